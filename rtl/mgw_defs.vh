@@ -1,0 +1,114 @@
+// Shared widths, fields and timing
+`ifndef MGW_DEFS_VH
+`define MGW_DEFS_VH
+
+// Code and array
+`define MGW_N              256
+`define MGW_K              239
+`define MGW_STRIPES        16
+`define MGW_TILE           16
+`define MGW_BANKS          16
+`define MGW_SETS           4
+`define MGW_SET_W          2
+`define MGW_POS_W          8
+
+// Per-position widths (argument: 1 for the hard build)
+`define MGW_IN_W(hard)     ((hard) ? 1 : 6)
+`define MGW_CH_W(hard)     ((hard) ? 1 : 4)
+`define MGW_ST_W(hard)     ((hard) ? 1 : 2)
+
+// Stored channel value, soft build (sign-magnitude)
+`define MGW_CH_MAG         2:0
+`define MGW_CH_SIGN        3
+`define MGW_MAG_MAX        7
+
+// Stored state, soft build (hard build keeps bit 0 only)
+`define MGW_ST_H           0
+`define MGW_ST_F           1
+
+// Beats and streams
+`define MGW_LLR_PER_BEAT   512
+`define MGW_BEATS_IN       128
+`define MGW_BEATS_OUT      120
+`define MGW_INFO_W         478
+`define MGW_INFO_TUSER_W   34
+`define MGW_TUSER_SOF      0
+`define MGW_TUSER_UPPER    1
+`define MGW_TUSER_STATUS   33:2
+
+// Status word
+`define MGW_STATUS_W       32
+`define MGW_STS_SEQ        15:0
+`define MGW_STS_HALVES     19:16
+`define MGW_STS_EARLY      20
+`define MGW_STS_FAILS      29:21
+`define MGW_STS_UNCORR     30
+
+// Frame configuration, latched at an accepted start of frame
+`define MGW_CFG_W          59
+`define MGW_CFG_ITERS      2:0
+`define MGW_CFG_WINDOW     5:3
+`define MGW_CFG_ES         6
+`define MGW_CFG_SCALE      14:7
+`define MGW_CFG_W1         19:15
+`define MGW_CFG_W2         24:20
+`define MGW_CFG_W3         29:25
+`define MGW_CFG_W4         34:30
+`define MGW_CFG_T1         40:35
+`define MGW_CFG_T2         46:41
+`define MGW_CFG_T3         52:47
+`define MGW_CFG_T4         58:53
+`define MGW_WEIGHT_W       5
+`define MGW_THRESH_W       6
+`define MGW_SCALE_W        8
+
+// Stripe tag, carried from the read request to the write-back
+`define MGW_TAG_W          24
+`define MGW_TAG_SET        1:0
+`define MGW_TAG_COL        2
+`define MGW_TAG_STRIPE     6:3
+`define MGW_TAG_CHAN       7
+`define MGW_TAG_HALF       10:8
+`define MGW_TAG_FIRST      11
+`define MGW_TAG_WEIGHT     16:12
+`define MGW_TAG_THRESH     22:17
+`define MGW_TAG_VETO       23
+
+// Lane result widths
+`define MGW_CNT_W          9
+`define MGW_CORR_W         17
+`define MGW_STAMP_W        12
+`define MGW_SEQ_W          16
+
+// Timing contract, in clock cycles
+`define MGW_SLOT           16
+`define MGW_FB_RD_LAT      4
+`define MGW_LANE_LAT       10
+`define MGW_FB_WR_LAT      2
+`define MGW_BDD_LAT        7
+`define MGW_BDD_LR_OFS     2
+`define MGW_FB_CH_WR_LAT   1
+`define MGW_EG_RD_LAT      3
+`define MGW_IDLE_MAX       16
+`define MGW_FILL_LAT       3
+`define MGW_WAIT_MAX       32
+`define MGW_DECODE_CYCLES  256
+`define MGW_LAUNCH         434
+`define MGW_EG_OUT_LAT     6
+`define MGW_LATENCY        440
+
+// Register reset values
+`define MGW_RST_ITERS      3'd4
+`define MGW_RST_WINDOW     3'd2
+`define MGW_RST_ES         1'b1
+`define MGW_RST_SCALE      8'h10
+`define MGW_RST_W1         5'd4
+`define MGW_RST_W2         5'd6
+`define MGW_RST_W3         5'd8
+`define MGW_RST_W4         5'd12
+`define MGW_RST_T1         6'd6
+`define MGW_RST_T2         6'd8
+`define MGW_RST_T3         6'd10
+`define MGW_RST_T4         6'd12
+
+`endif
