@@ -1,0 +1,223 @@
+// Slot scheduler checker
+
+`include "mgw_defs.vh"
+
+module mgw_sched_chk (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [`MGW_STAMP_W-1:0] time_now,
+    input logic                    fill_done,
+    input logic [  `MGW_SET_W-1:0] fill_rec_set,
+    input logic [  `MGW_CFG_W-1:0] fill_rec_cfg,
+    input logic [   `MGW_SETS-1:0] st_busy,
+    input logic                    dec_start,
+    input logic [  `MGW_SET_W-1:0] dec_start_set,
+    input logic                    dec_drop,
+    input logic [  `MGW_SET_W-1:0] dec_drop_set,
+    input logic                    rd_valid,
+    input logic [  `MGW_TAG_W-1:0] rd_tag,
+    input logic                    res_valid,
+    input logic [  `MGW_TAG_W-1:0] res_tag,
+    input logic                    done_valid,
+    input logic [  `MGW_SET_W-1:0] done_set
+);
+
+  localparam int STAMP_W = `MGW_STAMP_W;
+  localparam int SET_W = `MGW_SET_W;
+  localparam int RETURN_LAT = `MGW_FB_RD_LAT + `MGW_LANE_LAT;
+  localparam int WRITE_LAT = RETURN_LAT + `MGW_FB_WR_LAT;
+  localparam int HALF_CYCLES = 2 * `MGW_SLOT;
+
+  // Decode the cycle
+  logic slot_start;
+  logic chan_now;
+  assign slot_start = (time_now[3:0] == 4'd0);
+  assign chan_now   = time_now[4];
+
+  // Track the pending frame
+  logic pend_reg;
+  logic [1:0] cands_reg;
+  logic [SET_W-1:0] pend_set_reg;
+  logic [1:0] cands_now;
+  assign cands_now = cands_reg + {1'b0, slot_start};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_reg  <= 1'b0;
+      cands_reg <= 2'd0;
+    end else if (fill_done) begin
+      pend_reg     <= 1'b1;
+      cands_reg    <= 2'd0;
+      pend_set_reg <= fill_rec_set;
+    end else if (dec_start || dec_drop) begin
+      pend_reg <= 1'b0;
+    end else if (pend_reg && cands_now != 2'd3) begin
+      cands_reg <= cands_now;
+    end
+  end
+
+  // Keep the set busy flags of the previous cycle
+  logic [`MGW_SETS-1:0] st_busy_last_reg;
+
+  always_ff @(posedge clk) begin
+    st_busy_last_reg <= st_busy;
+  end
+
+  // Track each channel frame
+  logic [1:0] active_reg;
+  logic [STAMP_W-1:0] start_reg[2];
+  logic [SET_W-1:0] set_reg[2];
+  logic [1:0] read_seen_reg;
+  logic [2:0] read_half_reg[2];
+  logic [STAMP_W-1:0] read_time_reg[2];
+
+  logic [1:0] active_now;
+  logic [STAMP_W-1:0] age_run[2];
+  logic [STAMP_W-1:0] age_now[2];
+  logic [SET_W-1:0] set_now[2];
+
+  always_comb begin
+    for (int chan = 0; chan < 2; chan++) begin
+      age_run[chan] = time_now - start_reg[chan];
+      if (dec_start && chan_now == chan) begin
+        active_now[chan] = 1'b1;
+        age_now[chan]    = '0;
+        set_now[chan]    = dec_start_set;
+      end else begin
+        active_now[chan] = active_reg[chan];
+        age_now[chan]    = age_run[chan];
+        set_now[chan]    = set_reg[chan];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg    <= 2'b00;
+      read_seen_reg <= 2'b00;
+    end else begin
+      for (int chan = 0; chan < 2; chan++) begin
+        if (dec_start && chan_now == chan) begin
+          active_reg[chan]    <= 1'b1;
+          start_reg[chan]     <= time_now;
+          set_reg[chan]       <= dec_start_set;
+          read_seen_reg[chan] <= 1'b0;
+        end else if (active_reg[chan] && age_run[chan] == STAMP_W'(`MGW_DECODE_CYCLES)) begin
+          active_reg[chan] <= 1'b0;
+        end
+      end
+      if (rd_valid) begin
+        read_seen_reg[rd_tag[`MGW_TAG_CHAN]] <= 1'b1;
+        read_half_reg[rd_tag[`MGW_TAG_CHAN]] <= rd_tag[`MGW_TAG_HALF];
+        read_time_reg[rd_tag[`MGW_TAG_CHAN]] <= time_now;
+      end
+    end
+  end
+
+  // Name the fields of a read
+  logic rd_chan;
+  logic [2:0] rd_half;
+  logic [3:0] rd_stripe;
+  logic [STAMP_W-1:0] since_read;
+  assign rd_chan    = rd_tag[`MGW_TAG_CHAN];
+  assign rd_half    = rd_tag[`MGW_TAG_HALF];
+  assign rd_stripe  = rd_tag[`MGW_TAG_STRIPE];
+  assign since_read = time_now - read_time_reg[rd_chan];
+
+  // Reads
+  a_read_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_valid |-> rd_chan == chan_now && rd_stripe == time_now[3:0])
+  else $error("read outside its channel slot or stripe cycle");
+
+  a_read_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_valid |-> active_now[rd_chan] && rd_tag[`MGW_TAG_SET] == set_now[rd_chan] &&
+      age_now[rd_chan] == STAMP_W'(HALF_CYCLES * rd_half + rd_stripe))
+  else $error("read not at its frame slot");
+
+  a_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_valid && read_seen_reg[rd_chan] && rd_half != read_half_reg[rd_chan] && !dec_start |->
+      rd_half == read_half_reg[rd_chan] + 3'd1 && since_read > STAMP_W'(WRITE_LAT))
+  else $error("half read before the previous half was written back");
+
+  a_result :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> $past(
+      rd_valid, RETURN_LAT
+  ) && res_tag == $past(
+      rd_tag, RETURN_LAT
+  ))
+  else $error("result without a matching read");
+
+  // Start and drop
+  a_one_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_done |-> !pend_reg || dec_start || dec_drop)
+  else $error("second frame while one is pending");
+
+  a_config :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_done |-> fill_rec_cfg[`MGW_CFG_ITERS] inside {[3'd1 : 3'd4]} &&
+      fill_rec_cfg[`MGW_CFG_WINDOW] <= 3'd4)
+  else $error("frame configuration out of range");
+
+  a_start_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_start |-> pend_reg && slot_start && cands_now inside {2'd1, 2'd2} &&
+      dec_start_set == pend_set_reg)
+  else $error("start outside a candidate slot");
+
+  a_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_start |-> (!active_reg[chan_now] ||
+      age_run[chan_now] == STAMP_W'(`MGW_DECODE_CYCLES)) && !st_busy_last_reg[dec_start_set])
+  else $error("start on a busy channel or set");
+
+  a_drop_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_drop |-> pend_reg && slot_start && cands_now == 2'd2 && dec_drop_set == pend_set_reg)
+  else $error("drop outside the second candidate slot");
+
+  a_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(dec_start && dec_drop))
+  else $error("start and drop together");
+
+  a_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill_done |-> ##[1:`MGW_WAIT_MAX] (dec_start || dec_drop))
+  else $error("frame neither started nor dropped in time");
+
+  // Decode end
+  a_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid |-> active_reg[chan_now] &&
+      age_run[chan_now] == STAMP_W'(`MGW_DECODE_CYCLES) && done_set == set_reg[chan_now])
+  else $error("done without a frame at its decode end");
+
+  a_done_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active_reg[chan_now] && age_run[chan_now] == STAMP_W'(`MGW_DECODE_CYCLES) |-> done_valid)
+  else $error("frame reached its decode end without done");
+
+endmodule
+
+bind mgw_sched mgw_sched_chk u_sched_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .time_now     (time_now),
+    .fill_done    (fill_done),
+    .fill_rec_set (fill_rec_set),
+    .fill_rec_cfg (fill_rec_cfg),
+    .st_busy      (st_busy),
+    .dec_start    (dec_start),
+    .dec_start_set(dec_start_set),
+    .dec_drop     (dec_drop),
+    .dec_drop_set (dec_drop_set),
+    .rd_valid     (rd_valid),
+    .rd_tag       (rd_tag),
+    .res_valid    (res_valid),
+    .res_tag      (res_tag),
+    .done_valid   (done_valid),
+    .done_set     (done_set)
+);

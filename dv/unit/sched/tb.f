@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/mgw_popcount.v
+rtl/mgw_sched_chan.v
+rtl/mgw_sched.v
+dv/checkers/mgw_sched_chk.sv
+dv/unit/sched/tb_sched_env.sv
+dv/unit/sched/tb_sched.sv

@@ -1,0 +1,394 @@
+// Scheduler unit testbench
+
+`include "mgw_defs.vh"
+
+module tb_sched;
+
+  localparam int SLOT = `MGW_SLOT;
+  localparam int SETTLE = 320;
+
+  logic                      clk;
+  logic                      rst_n;
+  logic                      fill_done;
+  logic   [  `MGW_SET_W-1:0] fill_rec_set;
+  logic   [  `MGW_SEQ_W-1:0] fill_rec_seq;
+  logic   [`MGW_STAMP_W-1:0] fill_rec_stamp;
+  logic   [  `MGW_CFG_W-1:0] fill_rec_cfg;
+  logic   [             7:0] plan_ok;
+  logic   [             7:0] plan_changed;
+  logic   [             3:0] plan_stripe;
+  logic   [   `MGW_SETS-1:0] force_busy;
+
+  longint                    cycle;
+  int                        next_seq;
+  int                        next_set;
+  string                     case_name;
+
+  tb_sched_env #(
+      .HARD(0)
+  ) u_soft (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fill_done     (fill_done),
+      .fill_rec_set  (fill_rec_set),
+      .fill_rec_seq  (fill_rec_seq),
+      .fill_rec_stamp(fill_rec_stamp),
+      .fill_rec_cfg  (fill_rec_cfg),
+      .plan_ok       (plan_ok),
+      .plan_changed  (plan_changed),
+      .plan_stripe   (plan_stripe),
+      .force_busy    (force_busy)
+  );
+
+  tb_sched_env #(
+      .HARD(1)
+  ) u_hard (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fill_done     (fill_done),
+      .fill_rec_set  (fill_rec_set),
+      .fill_rec_seq  (fill_rec_seq),
+      .fill_rec_stamp(fill_rec_stamp),
+      .fill_rec_cfg  (fill_rec_cfg),
+      .plan_ok       (plan_ok),
+      .plan_changed  (plan_changed),
+      .plan_stripe   (plan_stripe),
+      .force_busy    (force_busy)
+  );
+
+  // Clock and cycle count
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  // Build a frame configuration
+  function automatic logic [`MGW_CFG_W-1:0] make_cfg(int iters, int window, int early, int w1 = 4,
+                                                     int w2 = 6, int w3 = 8, int w4 = 12);
+    logic [`MGW_CFG_W-1:0] cfg;
+    cfg = '0;
+    cfg[`MGW_CFG_ITERS] = iters;
+    cfg[`MGW_CFG_WINDOW] = window;
+    cfg[`MGW_CFG_ES] = early;
+    cfg[`MGW_CFG_SCALE] = 8'h10;
+    cfg[`MGW_CFG_W1] = w1;
+    cfg[`MGW_CFG_W2] = w2;
+    cfg[`MGW_CFG_W3] = w3;
+    cfg[`MGW_CFG_W4] = w4;
+    cfg[`MGW_CFG_T1] = 6;
+    cfg[`MGW_CFG_T2] = 8;
+    cfg[`MGW_CFG_T3] = 10;
+    cfg[`MGW_CFG_T4] = 12;
+    return cfg;
+  endfunction
+
+  // Wait until the given phase of a slot
+  task automatic wait_phase(int phase);
+    do @(negedge clk); while (cycle % SLOT != phase);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Pulse fill_done for one frame in the current cycle
+  task automatic send(logic [`MGW_CFG_W-1:0] cfg, logic [7:0] ok, logic [7:0] changed, int stripe,
+                      output int seq);
+    seq = next_seq;
+    fill_done = 1'b1;
+    fill_rec_set = next_set;
+    fill_rec_seq = seq;
+    fill_rec_stamp = 12'(cycle * 7);
+    fill_rec_cfg = cfg;
+    plan_ok = ok;
+    plan_changed = changed;
+    plan_stripe = stripe;
+    next_seq++;
+    next_set = (next_set + 1) % `MGW_SETS;
+    @(negedge clk);
+    fill_done = 1'b0;
+  endtask
+
+  // Check what both builds did with a frame
+  task automatic expect_run(int seq, int soft_halves, int soft_early, int hard_halves,
+                            int hard_early);
+    if (u_soft.outcome_halves[seq] != soft_halves || u_soft.outcome_early[seq] != soft_early)
+      $fatal(
+          1,
+          "tb_sched %s: soft build ran %0d halves (early %0d), expected %0d (%0d)",
+          case_name,
+          u_soft.outcome_halves[seq],
+          u_soft.outcome_early[seq],
+          soft_halves,
+          soft_early
+      );
+    if (u_hard.outcome_halves[seq] != hard_halves || u_hard.outcome_early[seq] != hard_early)
+      $fatal(
+          1,
+          "tb_sched %s: hard build ran %0d halves (early %0d), expected %0d (%0d)",
+          case_name,
+          u_hard.outcome_halves[seq],
+          u_hard.outcome_early[seq],
+          hard_halves,
+          hard_early
+      );
+  endtask
+
+  task automatic expect_start(int seq, int wait_cycles_expected);
+    longint waited;
+    waited = u_soft.start_time[seq] - u_soft.fill_time[seq];
+    if (u_soft.start_time[seq] < 0 || waited != wait_cycles_expected)
+      $fatal(
+          1,
+          "tb_sched %s: frame %0d started after %0d cycles, expected %0d",
+          case_name,
+          seq,
+          waited,
+          wait_cycles_expected
+      );
+    if (waited > `MGW_WAIT_MAX) $fatal(1, "tb_sched %s: wait over bound", case_name);
+  endtask
+
+  task automatic expect_drop(int seq, int wait_cycles_expected);
+    if (u_soft.drop_time[seq] - u_soft.fill_time[seq] != wait_cycles_expected ||
+        u_hard.drop_time[seq] < 0)
+      $fatal(
+          1,
+          "tb_sched %s: frame %0d not dropped after %0d cycles",
+          case_name,
+          seq,
+          wait_cycles_expected
+      );
+  endtask
+
+  // Run one isolated frame and check its halves
+  task automatic early_case(string name, logic [`MGW_CFG_W-1:0] cfg, logic [7:0] ok,
+                            logic [7:0] changed, int stripe, int soft_halves, int soft_early,
+                            int hard_halves, int hard_early);
+    int seq;
+    case_name = name;
+    wait_phase(5);
+    send(cfg, ok, changed, stripe, seq);
+    wait_cycles(SETTLE);
+    expect_run(seq, soft_halves, soft_early, hard_halves, hard_early);
+    $display("tb_sched: %s: soft %0d halves, hard %0d halves", name, soft_halves, hard_halves);
+  endtask
+
+  // Apply the datapath reset
+  task automatic reset(int cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  initial begin
+    int seq;
+    int first_wait;
+    int frames;
+
+    fill_done = 1'b0;
+    fill_rec_set = '0;
+    fill_rec_seq = '0;
+    fill_rec_stamp = '0;
+    fill_rec_cfg = '0;
+    plan_ok = '0;
+    plan_changed = '0;
+    plan_stripe = '0;
+    force_busy = '0;
+    next_seq = 0;
+    next_set = 0;
+    rst_n = 1'b0;
+    @(negedge clk);
+    reset(4);
+    $display("tb_sched: reset released");
+
+    // Read pattern for one to four iterations
+    for (int iters = 1; iters <= 4; iters++) begin
+      early_case($sformatf("read pattern N=%0d", iters), make_cfg(iters, 2, 0), 8'hFF, 8'h00, 15,
+                 2 * iters, 0, 2 * iters, 0);
+    end
+    early_case("window 0", make_cfg(4, 0, 0), 8'h55, 8'hAA, 3, 8, 0, 8, 0);
+    early_case("window 4", make_cfg(4, 4, 0), 8'h0F, 8'hF0, 9, 8, 0, 8, 0);
+
+    // Early stop rule
+    early_case("stop after half 1", make_cfg(4, 2, 1), 8'hFF, 8'h00, 15, 2, 1, 2, 1);
+    early_case("change in half 1", make_cfg(4, 2, 1), 8'hFF, 8'h02, 15, 3, 1, 3, 1);
+    early_case("change at stripe 0", make_cfg(4, 2, 1), 8'hFF, 8'h06, 0, 4, 1, 4, 1);
+    early_case("fail in half 0", make_cfg(4, 2, 1), 8'hFE, 8'h00, 15, 3, 1, 3, 1);
+    early_case("fail in half 1", make_cfg(4, 2, 1), 8'hFD, 8'h00, 15, 4, 1, 4, 1);
+    early_case("fail at stripe 0", make_cfg(4, 2, 1), 8'hFD, 8'h00, 0, 4, 1, 4, 1);
+    early_case("stop disabled", make_cfg(4, 2, 0), 8'hFF, 8'h00, 15, 8, 0, 8, 0);
+    early_case("one iteration", make_cfg(1, 2, 1), 8'hFF, 8'h00, 15, 2, 0, 2, 0);
+    early_case("stop at half 2N-2", make_cfg(2, 2, 1), 8'hFE, 8'h00, 15, 3, 1, 3, 1);
+    early_case("no stop at half 2N-1", make_cfg(2, 2, 1), 8'hFA, 8'h00, 15, 4, 0, 4, 0);
+    early_case("stop at half 4 of 3", make_cfg(3, 2, 1), 8'hFF, 8'h0E, 15, 5, 1, 5, 1);
+    early_case("never ok", make_cfg(4, 2, 1), 8'h00, 8'h00, 7, 8, 0, 8, 0);
+    early_case("later weight smaller", make_cfg(4, 4, 1, 8, 4, 8, 8), 8'hFF, 8'h00, 15, 4, 1, 2, 1);
+    early_case("equal weights", make_cfg(4, 2, 1, 6, 6, 6, 6), 8'hFF, 8'h00, 15, 2, 1, 2, 1);
+    early_case("small weight beyond N", make_cfg(2, 2, 1, 8, 8, 4, 4), 8'hFF, 8'h00, 15, 2, 1, 2,
+               1);
+    early_case("small weight within N", make_cfg(3, 2, 1, 8, 8, 4, 4), 8'hFF, 8'h00, 15, 6, 0, 2,
+               1);
+    early_case("last weight smaller", make_cfg(4, 2, 1, 4, 6, 8, 7), 8'hFF, 8'h1E, 15, 8, 0, 6, 1);
+
+    // Drop when the set stays busy at both candidates
+    case_name = "drop on busy set";
+    wait_phase(8);
+    force_busy[next_set] = 1'b1;
+    wait_phase(4);
+    send(make_cfg(4, 2, 1), 8'hFF, 8'h00, 15, seq);
+    wait_phase(8);
+    wait_phase(8);
+    wait_phase(8);
+    force_busy = '0;
+    expect_drop(seq, 28);
+    wait_cycles(SETTLE);
+    $display("tb_sched: %s", case_name);
+
+    // Set busy at the first candidate only
+    case_name = "start at second candidate";
+    wait_phase(8);
+    force_busy[next_set] = 1'b1;
+    wait_phase(10);
+    send(make_cfg(2, 2, 1), 8'hFF, 8'h00, 15, seq);
+    wait_phase(8);
+    force_busy = '0;
+    wait_cycles(SETTLE);
+    expect_start(seq, 22);
+    $display("tb_sched: %s", case_name);
+
+    // Both channels busy: frames A and B hold them when C arrives
+    case_name = "drop on busy channels";
+    begin
+      int frame_a, frame_b, frame_c;
+      wait_phase(5);
+      send(make_cfg(4, 2, 0), 8'hFF, 8'h00, 15, frame_a);
+      wait_cycles(40);
+      send(make_cfg(3, 2, 1), 8'hF7, 8'h01, 15, frame_b);
+      wait_cycles(40);
+      send(make_cfg(1, 2, 1), 8'hFF, 8'h00, 15, frame_c);
+      wait_cycles(2 * SETTLE);
+      expect_start(frame_a, 11);
+      if (u_soft.start_time[frame_b] < 0) $fatal(1, "tb_sched %s: frame B not started", case_name);
+      if (u_soft.drop_time[frame_c] < 0) $fatal(1, "tb_sched %s: frame C not dropped", case_name);
+    end
+    $display("tb_sched: %s", case_name);
+
+    // First channel busy, second free
+    case_name = "channel busy at first candidate";
+    begin
+      int frame_a, frame_b;
+      wait_phase(5);
+      send(make_cfg(4, 2, 1), 8'hFF, 8'h02, 15, frame_a);
+      wait_cycles(30);
+      send(make_cfg(4, 2, 1), 8'hFF, 8'h00, 3, frame_b);
+      wait_cycles(2 * SETTLE);
+      expect_start(frame_a, 11);
+      expect_start(frame_b, 28);
+    end
+    $display("tb_sched: %s", case_name);
+
+    // Set busy at the first candidate, channel busy at the second
+    case_name = "drop on set then channel";
+    begin
+      int frame_a, frame_b;
+      wait_phase(5);
+      send(make_cfg(4, 2, 0), 8'hFF, 8'h00, 15, frame_a);
+      wait_cycles(15);
+      force_busy[next_set] = 1'b1;
+      send(make_cfg(4, 2, 1), 8'hFF, 8'h00, 3, frame_b);
+      wait_phase(8);
+      wait_phase(8);
+      wait_phase(8);
+      force_busy = '0;
+      wait_cycles(2 * SETTLE);
+      expect_start(frame_a, 11);
+      expect_drop(frame_b, 27);
+    end
+    $display("tb_sched: %s", case_name);
+
+    // Wait bound over every phase of fill_done
+    for (int phase = 0; phase < SLOT; phase++) begin
+      case_name  = $sformatf("wait from phase %0d", phase);
+      first_wait = (phase == 0) ? SLOT : SLOT - phase;
+      wait_phase(phase);
+      send(make_cfg(1 + phase % 4, 2, 1), 8'hFF, 8'h00, phase, seq);
+      wait_cycles(SETTLE);
+      expect_start(seq, first_wait);
+
+      // Hold the set busy over the first candidate only
+      wait_phase(8);
+      force_busy[next_set] = 1'b1;
+      wait_phase(phase);
+      send(make_cfg(1 + phase % 4, 2, 1), 8'hFF, 8'h00, phase, seq);
+      wait_phase(8);
+      if (phase < 7) wait_phase(8);
+      force_busy = '0;
+      wait_cycles(SETTLE);
+      expect_start(seq, first_wait + SLOT);
+      $display("tb_sched: %s: waits %0d and %0d", case_name, first_wait, first_wait + SLOT);
+    end
+
+    // Frames at the input rate with random settings
+    case_name = "random frames";
+    frames = 0;
+    for (int index = 0; index < 80; index++) begin
+      logic [`MGW_CFG_W-1:0] cfg;
+      logic [7:0] ok, changed;
+      int weights[4];
+      for (int j = 0; j < 4; j++) weights[j] = 1 + $urandom_range(0, 15);
+      cfg = make_cfg(
+          $urandom_range(
+              1, 4
+          ),
+          $urandom_range(
+              0, 4
+          ),
+          $urandom_range(
+              0, 3
+          ) != 0,
+          weights[0],
+          weights[1],
+          weights[2],
+          weights[3]
+      );
+      ok = 8'($urandom()) | 8'($urandom()) | 8'($urandom());
+      changed = 8'($urandom()) & 8'($urandom()) & 8'($urandom());
+      if ($urandom_range(0, 9) == 0) begin
+        wait_phase(8);
+        force_busy[next_set] = 1'b1;
+        send(cfg, ok, changed, $urandom_range(0, 15), seq);
+        wait_cycles($urandom_range(10, 40));
+        wait_phase(8);
+        force_busy = '0;
+      end else begin
+        send(cfg, ok, changed, $urandom_range(0, 15), seq);
+      end
+      frames++;
+      wait_cycles(`MGW_BEATS_IN + $urandom_range(0, 40));
+    end
+    wait_cycles(2 * SETTLE);
+    $display("tb_sched: %s: %0d frames, soft %0d starts %0d drops, hard %0d starts %0d drops",
+             case_name, frames, u_soft.starts, u_soft.drops, u_hard.starts, u_hard.drops);
+
+    // Reset while two frames decode, then run one more frame
+    case_name = "reset in flight";
+    send(make_cfg(4, 2, 0), 8'hFF, 8'h00, 15, seq);
+    wait_cycles(60);
+    send(make_cfg(4, 2, 0), 8'hFF, 8'h00, 15, seq);
+    wait_cycles(100);
+    reset(3);
+    wait_cycles(SETTLE);
+    early_case("after reset", make_cfg(4, 2, 1), 8'hFF, 8'h00, 15, 2, 1, 2, 1);
+
+    if (!u_soft.idle() || !u_hard.idle()) $fatal(1, "tb_sched: expectations left over");
+    $display("tb_sched: %0d reads and %0d half reports checked in each build", u_soft.reads,
+             u_soft.halves_seen);
+    $display("PASS tb_sched");
+    $finish;
+  end
+
+endmodule

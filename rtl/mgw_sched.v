@@ -1,0 +1,419 @@
+// Slot scheduler
+
+`include "mgw_defs.vh"
+
+module mgw_sched #(
+    parameter HARD  = 0,
+    parameter LANES = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    output wire [`MGW_STAMP_W-1:0] time_now,
+
+    input wire                    fill_done,
+    input wire [  `MGW_SET_W-1:0] fill_rec_set,
+    input wire [  `MGW_SEQ_W-1:0] fill_rec_seq,
+    input wire [`MGW_STAMP_W-1:0] fill_rec_stamp,
+    input wire [  `MGW_CFG_W-1:0] fill_rec_cfg,
+
+    input  wire [ `MGW_SETS-1:0] st_busy,
+    output wire                  dec_start,
+    output wire [`MGW_SET_W-1:0] dec_start_set,
+    output wire                  dec_drop,
+    output wire [`MGW_SET_W-1:0] dec_drop_set,
+
+    output wire                  rd_valid,
+    output wire [`MGW_TAG_W-1:0] rd_tag,
+
+    input wire                        res_valid,
+    // Only the channel, half and stripe of a returned tag are needed.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [      `MGW_TAG_W-1:0] res_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [           LANES-1:0] res_ok,
+    input wire [           LANES-1:0] res_changed,
+    input wire [           LANES-1:0] res_vetoed,
+    input wire [LANES*`MGW_CNT_W-1:0] res_ones,
+    input wire [LANES*`MGW_CNT_W-1:0] res_zeros,
+
+    output wire                    done_valid,
+    output wire [  `MGW_SET_W-1:0] done_set,
+    output wire [  `MGW_SEQ_W-1:0] done_seq,
+    output wire [`MGW_STAMP_W-1:0] done_stamp,
+    output wire [             3:0] done_halves,
+    output wire                    done_early,
+    output wire [  `MGW_CNT_W-1:0] done_fails,
+
+    output wire                   ev_drop_decode,
+    output wire                   ev_half_valid,
+    output wire [            1:0] ev_half_iter,
+    output wire [ `MGW_CNT_W-1:0] ev_half_fails,
+    output wire [ `MGW_CNT_W-1:0] ev_half_vetoes,
+    output wire                   ev_corr_valid,
+    output wire [`MGW_CORR_W-1:0] ev_corr_ones,
+    output wire [`MGW_CORR_W-1:0] ev_corr_zeros
+);
+
+  localparam integer SET_W = `MGW_SET_W;
+  localparam integer SEQ_W = `MGW_SEQ_W;
+  localparam integer STAMP_W = `MGW_STAMP_W;
+  localparam integer CFG_W = `MGW_CFG_W;
+  localparam integer CNT_W = `MGW_CNT_W;
+  localparam integer CORR_W = `MGW_CORR_W;
+  localparam integer TAG_W = `MGW_TAG_W;
+  localparam integer HALVES_W = 4;
+  localparam integer ITER_W = 2;
+  localparam integer PHASE_W = 4;
+  localparam integer CHAN_BIT = 4;
+  localparam integer GROUP = 4;
+  localparam integer GROUPS = (LANES + GROUP - 1) / GROUP;
+  localparam integer GROUP_W = CNT_W + 2;
+  localparam [PHASE_W-1:0] LAST_PHASE = {PHASE_W{1'b1}};
+
+  // Cycle counter
+  reg  [STAMP_W-1:0] time_reg;
+  wire [STAMP_W-1:0] time_next = time_reg + 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      time_reg <= {STAMP_W{1'b0}};
+    end else begin
+      time_reg <= time_next;
+    end
+  end
+
+  assign time_now = time_reg;
+
+  // The start decision is taken in the last cycle of the previous slot, so that the first read
+  // leaves a register. st_busy is therefore sampled one cycle before the slot start.
+  wire slot_edge = (time_reg[PHASE_W-1:0] == LAST_PHASE);
+  wire next_chan = time_next[CHAN_BIT];
+
+  // Hold the pending frame
+  reg pend_valid_reg;
+  reg pend_valid_next;
+  reg pend_second_reg;
+  reg pend_second_next;
+  reg [SET_W-1:0] pend_set_reg;
+  reg [SEQ_W-1:0] pend_seq_reg;
+  reg [STAMP_W-1:0] pend_stamp_reg;
+  reg [CFG_W-1:0] pend_cfg_reg;
+
+  wire rec_valid = fill_done || pend_valid_reg;
+  wire rec_second = !fill_done && pend_second_reg;
+  wire [SET_W-1:0] rec_set = fill_done ? fill_rec_set : pend_set_reg;
+  wire [SEQ_W-1:0] rec_seq = fill_done ? fill_rec_seq : pend_seq_reg;
+  wire [STAMP_W-1:0] rec_stamp = fill_done ? fill_rec_stamp : pend_stamp_reg;
+  wire [CFG_W-1:0] rec_cfg = fill_done ? fill_rec_cfg : pend_cfg_reg;
+
+  // Start or drop at a slot edge
+  wire [1:0] chan_free;
+  wire launch = slot_edge && rec_valid && chan_free[next_chan] && !st_busy[rec_set];
+  wire drop = slot_edge && rec_valid && !launch && rec_second;
+  wire [1:0] chan_start = {launch && next_chan, launch && !next_chan};
+
+  always @* begin
+    pend_valid_next  = pend_valid_reg;
+    pend_second_next = pend_second_reg;
+    if (launch || drop) begin
+      pend_valid_next  = 1'b0;
+      pend_second_next = 1'b0;
+    end else if (fill_done) begin
+      pend_valid_next  = 1'b1;
+      pend_second_next = slot_edge;
+    end else if (slot_edge && pend_valid_reg) begin
+      pend_second_next = 1'b1;
+    end
+  end
+
+  // Register the start and drop
+  reg dec_start_reg;
+  reg [SET_W-1:0] dec_start_set_reg;
+  reg dec_drop_reg;
+  reg [SET_W-1:0] dec_drop_set_reg;
+  reg ev_drop_decode_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_valid_reg     <= 1'b0;
+      pend_second_reg    <= 1'b0;
+      dec_start_reg      <= 1'b0;
+      dec_start_set_reg  <= {SET_W{1'b0}};
+      dec_drop_reg       <= 1'b0;
+      dec_drop_set_reg   <= {SET_W{1'b0}};
+      ev_drop_decode_reg <= 1'b0;
+    end else begin
+      pend_valid_reg     <= pend_valid_next;
+      pend_second_reg    <= pend_second_next;
+      dec_start_reg      <= launch;
+      dec_start_set_reg  <= rec_set;
+      dec_drop_reg       <= drop;
+      dec_drop_set_reg   <= rec_set;
+      ev_drop_decode_reg <= drop;
+    end
+  end
+
+  assign dec_start      = dec_start_reg;
+  assign dec_start_set  = dec_start_set_reg;
+  assign dec_drop       = dec_drop_reg;
+  assign dec_drop_set   = dec_drop_set_reg;
+  assign ev_drop_decode = ev_drop_decode_reg;
+
+  // Latch the new frame record
+  always @(posedge clk) begin
+    if (fill_done) begin
+      pend_set_reg   <= fill_rec_set;
+      pend_seq_reg   <= fill_rec_seq;
+      pend_stamp_reg <= fill_rec_stamp;
+      pend_cfg_reg   <= fill_rec_cfg;
+    end
+  end
+
+  // Reduce the results of one stripe
+  wire result_first = (res_tag[`MGW_TAG_STRIPE] == {PHASE_W{1'b0}});
+  wire result_last = (res_tag[`MGW_TAG_STRIPE] == LAST_PHASE);
+  // The low half bit (row or column) does not matter for the iteration.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] result_half = res_tag[`MGW_TAG_HALF];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire result_ok = &res_ok;
+  wire result_changed = |res_changed;
+  wire [CNT_W-1:0] result_fails;
+  wire [CNT_W-1:0] result_vetoes;
+
+  mgw_popcount #(
+      .WIDTH(LANES),
+      .OUT_W(CNT_W)
+  ) u_fails (
+      .in_bits  (~res_ok),
+      .out_count(result_fails)
+  );
+
+  mgw_popcount #(
+      .WIDTH(LANES),
+      .OUT_W(CNT_W)
+  ) u_vetoes (
+      .in_bits  (res_vetoed),
+      .out_count(result_vetoes)
+  );
+
+  reg [GROUPS*GROUP_W-1:0] result_ones;
+  reg [GROUPS*GROUP_W-1:0] result_zeros;
+
+  always @* begin : p_group_sum
+    integer group;
+    integer member;
+    integer lane;
+    result_ones  = {GROUPS * GROUP_W{1'b0}};
+    result_zeros = {GROUPS * GROUP_W{1'b0}};
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      for (member = 0; member < GROUP; member = member + 1) begin
+        lane = group * GROUP + member;
+        if (lane < LANES) begin
+          result_ones[group*GROUP_W+:GROUP_W] = result_ones[group*GROUP_W+:GROUP_W] +
+              {2'b00, res_ones[lane*CNT_W+:CNT_W]};
+          result_zeros[group*GROUP_W+:GROUP_W] = result_zeros[group*GROUP_W+:GROUP_W] +
+              {2'b00, res_zeros[lane*CNT_W+:CNT_W]};
+        end
+      end
+    end
+  end
+
+  // Register the stripe counts
+  // The success and change flags skip this stage and go straight to the channel, because the
+  // early stop must be known two cycles after the last stripe of a half returns.
+  reg count_valid_reg;
+  reg count_chan_reg;
+  reg count_first_reg;
+  reg count_last_reg;
+  reg [ITER_W-1:0] count_iter_reg;
+  reg [CNT_W-1:0] count_fails_reg;
+  reg [CNT_W-1:0] count_vetoes_reg;
+  reg [GROUPS*GROUP_W-1:0] count_ones_reg;
+  reg [GROUPS*GROUP_W-1:0] count_zeros_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_valid_reg <= 1'b0;
+    end else begin
+      count_valid_reg <= res_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    count_chan_reg   <= res_tag[`MGW_TAG_CHAN];
+    count_first_reg  <= result_first;
+    count_last_reg   <= result_last;
+    count_iter_reg   <= result_half[2:1];
+    count_fails_reg  <= result_fails;
+    count_vetoes_reg <= result_vetoes;
+    count_ones_reg   <= result_ones;
+    count_zeros_reg  <= result_zeros;
+  end
+
+  // Channel records
+  wire [1:0] chan_read;
+  wire [2*TAG_W-1:0] chan_tag;
+  wire [2*CNT_W-1:0] chan_half_fails;
+  wire [2*CNT_W-1:0] chan_half_vetoes;
+  wire [1:0] chan_finish;
+  wire [2*SET_W-1:0] chan_done_set;
+  wire [2*SEQ_W-1:0] chan_done_seq;
+  wire [2*STAMP_W-1:0] chan_done_stamp;
+  wire [2*HALVES_W-1:0] chan_done_halves;
+  wire [1:0] chan_done_early;
+  wire [2*CNT_W-1:0] chan_done_fails;
+  wire [2*CORR_W-1:0] chan_corr_ones;
+  wire [2*CORR_W-1:0] chan_corr_zeros;
+
+  genvar chan;
+  generate
+    for (chan = 0; chan < 2; chan = chan + 1) begin : g_chan
+      mgw_sched_chan #(
+          .HARD   (HARD),
+          .CHAN   (chan),
+          .GROUPS (GROUPS),
+          .GROUP_W(GROUP_W)
+      ) u_chan (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .slot_edge   (slot_edge && (next_chan == chan)),
+          .start       (chan_start[chan]),
+          .start_set   (rec_set),
+          .start_seq   (rec_seq),
+          .start_stamp (rec_stamp),
+          .start_cfg   (rec_cfg),
+          .free        (chan_free[chan]),
+          .read_valid  (chan_read[chan]),
+          .read_tag    (chan_tag[chan*TAG_W+:TAG_W]),
+          .flag_valid  (res_valid && (res_tag[`MGW_TAG_CHAN] == chan)),
+          .flag_first  (result_first),
+          .flag_ok     (result_ok),
+          .flag_changed(result_changed),
+          .count_valid (count_valid_reg && (count_chan_reg == chan)),
+          .count_first (count_first_reg),
+          .count_fails (count_fails_reg),
+          .count_vetoes(count_vetoes_reg),
+          .count_ones  (count_ones_reg),
+          .count_zeros (count_zeros_reg),
+          .half_fails  (chan_half_fails[chan*CNT_W+:CNT_W]),
+          .half_vetoes (chan_half_vetoes[chan*CNT_W+:CNT_W]),
+          .finish      (chan_finish[chan]),
+          .done_set    (chan_done_set[chan*SET_W+:SET_W]),
+          .done_seq    (chan_done_seq[chan*SEQ_W+:SEQ_W]),
+          .done_stamp  (chan_done_stamp[chan*STAMP_W+:STAMP_W]),
+          .done_halves (chan_done_halves[chan*HALVES_W+:HALVES_W]),
+          .done_early  (chan_done_early[chan]),
+          .done_fails  (chan_done_fails[chan*CNT_W+:CNT_W]),
+          .corr_ones   (chan_corr_ones[chan*CORR_W+:CORR_W]),
+          .corr_zeros  (chan_corr_zeros[chan*CORR_W+:CORR_W])
+      );
+    end
+  endgenerate
+
+  // Issue the read of the next cycle
+  reg [TAG_W-1:0] read_tag;
+
+  always @* begin
+    read_tag = chan_tag[next_chan*TAG_W+:TAG_W];
+    read_tag[`MGW_TAG_STRIPE] = time_next[PHASE_W-1:0];
+  end
+
+  reg rd_valid_reg;
+  reg [TAG_W-1:0] rd_tag_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid_reg <= 1'b0;
+      rd_tag_reg   <= {TAG_W{1'b0}};
+    end else begin
+      rd_valid_reg <= chan_read[next_chan];
+      rd_tag_reg   <= read_tag;
+    end
+  end
+
+  assign rd_valid = rd_valid_reg;
+  assign rd_tag   = rd_tag_reg;
+
+  // Report each half run
+  reg ev_half_valid_reg;
+  reg [ITER_W-1:0] ev_half_iter_reg;
+  reg [CNT_W-1:0] ev_half_fails_reg;
+  reg [CNT_W-1:0] ev_half_vetoes_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ev_half_valid_reg  <= 1'b0;
+      ev_half_iter_reg   <= {ITER_W{1'b0}};
+      ev_half_fails_reg  <= {CNT_W{1'b0}};
+      ev_half_vetoes_reg <= {CNT_W{1'b0}};
+    end else begin
+      ev_half_valid_reg <= count_valid_reg && count_last_reg;
+      if (count_valid_reg && count_last_reg) begin
+        ev_half_iter_reg   <= count_iter_reg;
+        ev_half_fails_reg  <= chan_half_fails[count_chan_reg*CNT_W+:CNT_W];
+        ev_half_vetoes_reg <= chan_half_vetoes[count_chan_reg*CNT_W+:CNT_W];
+      end
+    end
+  end
+
+  assign ev_half_valid  = ev_half_valid_reg;
+  assign ev_half_iter   = ev_half_iter_reg;
+  assign ev_half_fails  = ev_half_fails_reg;
+  assign ev_half_vetoes = ev_half_vetoes_reg;
+
+  // Push the finished frame to egress
+  // The two channels finish at different slot edges, so at most one finish is seen at a time.
+  wire finish_chan = chan_finish[1];
+  reg done_valid_reg;
+  reg [SET_W-1:0] done_set_reg;
+  reg [SEQ_W-1:0] done_seq_reg;
+  reg [STAMP_W-1:0] done_stamp_reg;
+  reg [HALVES_W-1:0] done_halves_reg;
+  reg done_early_reg;
+  reg [CNT_W-1:0] done_fails_reg;
+  reg ev_corr_valid_reg;
+  reg [CORR_W-1:0] ev_corr_ones_reg;
+  reg [CORR_W-1:0] ev_corr_zeros_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid_reg    <= 1'b0;
+      done_set_reg      <= {SET_W{1'b0}};
+      done_seq_reg      <= {SEQ_W{1'b0}};
+      done_stamp_reg    <= {STAMP_W{1'b0}};
+      done_halves_reg   <= {HALVES_W{1'b0}};
+      done_early_reg    <= 1'b0;
+      done_fails_reg    <= {CNT_W{1'b0}};
+      ev_corr_valid_reg <= 1'b0;
+      ev_corr_ones_reg  <= {CORR_W{1'b0}};
+      ev_corr_zeros_reg <= {CORR_W{1'b0}};
+    end else begin
+      done_valid_reg    <= |chan_finish;
+      ev_corr_valid_reg <= |chan_finish;
+      if (|chan_finish) begin
+        done_set_reg      <= chan_done_set[finish_chan*SET_W+:SET_W];
+        done_seq_reg      <= chan_done_seq[finish_chan*SEQ_W+:SEQ_W];
+        done_stamp_reg    <= chan_done_stamp[finish_chan*STAMP_W+:STAMP_W];
+        done_halves_reg   <= chan_done_halves[finish_chan*HALVES_W+:HALVES_W];
+        done_early_reg    <= chan_done_early[finish_chan];
+        done_fails_reg    <= chan_done_fails[finish_chan*CNT_W+:CNT_W];
+        ev_corr_ones_reg  <= chan_corr_ones[finish_chan*CORR_W+:CORR_W];
+        ev_corr_zeros_reg <= chan_corr_zeros[finish_chan*CORR_W+:CORR_W];
+      end
+    end
+  end
+
+  assign done_valid    = done_valid_reg;
+  assign done_set      = done_set_reg;
+  assign done_seq      = done_seq_reg;
+  assign done_stamp    = done_stamp_reg;
+  assign done_halves   = done_halves_reg;
+  assign done_early    = done_early_reg;
+  assign done_fails    = done_fails_reg;
+  assign ev_corr_valid = ev_corr_valid_reg;
+  assign ev_corr_ones  = ev_corr_ones_reg;
+  assign ev_corr_zeros = ev_corr_zeros_reg;
+
+endmodule

@@ -1,0 +1,292 @@
+// Scheduler channel
+
+`include "mgw_defs.vh"
+
+module mgw_sched_chan #(
+    parameter HARD    = 0,
+    parameter CHAN    = 0,
+    parameter GROUPS  = 4,
+    parameter GROUP_W = 11
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire slot_edge,
+    input wire start,
+    input wire [`MGW_SET_W-1:0] start_set,
+    input wire [`MGW_SEQ_W-1:0] start_seq,
+    input wire [`MGW_STAMP_W-1:0] start_stamp,
+    input wire [`MGW_CFG_W-1:0] start_cfg,
+    output wire free,
+
+    output wire read_valid,
+    output reg [`MGW_TAG_W-1:0] read_tag,
+
+    input wire flag_valid,
+    input wire flag_first,
+    input wire flag_ok,
+    input wire flag_changed,
+
+    input wire count_valid,
+    input wire count_first,
+    input wire [`MGW_CNT_W-1:0] count_fails,
+    input wire [`MGW_CNT_W-1:0] count_vetoes,
+    input wire [GROUPS*GROUP_W-1:0] count_ones,
+    input wire [GROUPS*GROUP_W-1:0] count_zeros,
+    output wire [`MGW_CNT_W-1:0] half_fails,
+    output wire [`MGW_CNT_W-1:0] half_vetoes,
+
+    output wire finish,
+    output wire [`MGW_SET_W-1:0] done_set,
+    output wire [`MGW_SEQ_W-1:0] done_seq,
+    output wire [`MGW_STAMP_W-1:0] done_stamp,
+    output wire [3:0] done_halves,
+    output wire done_early,
+    output wire [`MGW_CNT_W-1:0] done_fails,
+    output wire [`MGW_CORR_W-1:0] corr_ones,
+    output wire [`MGW_CORR_W-1:0] corr_zeros
+);
+
+  localparam integer SET_W = `MGW_SET_W;
+  localparam integer SEQ_W = `MGW_SEQ_W;
+  localparam integer STAMP_W = `MGW_STAMP_W;
+  localparam integer CFG_W = `MGW_CFG_W;
+  localparam integer CNT_W = `MGW_CNT_W;
+  localparam integer CORR_W = `MGW_CORR_W;
+  localparam integer WEIGHT_W = `MGW_WEIGHT_W;
+  localparam integer TAG_W = `MGW_TAG_W;
+  localparam integer HALF_W = 3;
+  localparam integer HALVES_W = 4;
+  localparam [HALF_W-1:0] FINAL_HALF = 3'd7;
+
+  // Frame record
+  reg live_reg;
+  reg live_next;
+  reg go_reg;
+  reg go_next;
+  reg early_reg;
+  reg early_next;
+  reg [HALF_W-1:0] half_reg;
+  reg [HALF_W-1:0] half_next;
+  reg [HALVES_W-1:0] runs_reg;
+  reg [HALVES_W-1:0] runs_next;
+  reg [SET_W-1:0] set_reg;
+  reg [SEQ_W-1:0] seq_reg;
+  reg [STAMP_W-1:0] stamp_reg;
+  reg [CFG_W-1:0] cfg_reg;
+  wire [SET_W-1:0] set_next;
+  // The tag takes only the weights, thresholds and window of the configuration.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CFG_W-1:0] cfg_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Result state
+  reg ok_reg;
+  reg prev_ok_reg;
+  reg changed_reg;
+  reg stop_reg;
+  reg [3:1] weight_ok_reg;
+  reg [CNT_W-1:0] fails_reg;
+  reg [CNT_W-1:0] vetoes_reg;
+  reg [CORR_W-1:0] ones_reg;
+  reg [CORR_W-1:0] zeros_reg;
+  reg [CORR_W-1:0] ones_next;
+  reg [CORR_W-1:0] zeros_next;
+
+  // Decode the frame configuration
+  wire [HALVES_W-1:0] last_half = {cfg_reg[`MGW_CFG_ITERS], 1'b0} - 1'b1;
+  wire [HALVES_W-1:0] half_wide = {1'b0, half_reg};
+
+  assign free   = !live_reg || (half_reg == FINAL_HALF);
+  assign finish = slot_edge && live_reg && (half_reg == FINAL_HALF);
+
+  // Check that no later weight drops below the current one
+  // Weight index j serves halves 2j-1 and 2j, and only iterations up to N count.
+  wire [3:1] weight_ok_now;
+
+  generate
+    if (HARD) begin : g_hard_weights
+      assign weight_ok_now = 3'b111;
+    end else begin : g_soft_weights
+      wire [2:0] iters = cfg_reg[`MGW_CFG_ITERS];
+      wire [WEIGHT_W-1:0] weight_1 = cfg_reg[`MGW_CFG_W1];
+      wire [WEIGHT_W-1:0] weight_2 = cfg_reg[`MGW_CFG_W2];
+      wire [WEIGHT_W-1:0] weight_3 = cfg_reg[`MGW_CFG_W3];
+      wire [WEIGHT_W-1:0] weight_4 = cfg_reg[`MGW_CFG_W4];
+
+      assign weight_ok_now[1] = (iters < 3'd2 || weight_2 >= weight_1) &&
+          (iters < 3'd3 || weight_3 >= weight_1) && (iters < 3'd4 || weight_4 >= weight_1);
+      assign weight_ok_now[2] = (iters < 3'd3 || weight_3 >= weight_2) &&
+          (iters < 3'd4 || weight_4 >= weight_2);
+      assign weight_ok_now[3] = (iters < 3'd4 || weight_4 >= weight_3);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    weight_ok_reg <= weight_ok_now;
+  end
+
+  // Evaluate the early stop for the current half
+  reg weight_ok;
+
+  always @* begin
+    case (half_reg)
+      3'd1, 3'd2: weight_ok = weight_ok_reg[1];
+      3'd3, 3'd4: weight_ok = weight_ok_reg[2];
+      3'd5, 3'd6: weight_ok = weight_ok_reg[3];
+      default:    weight_ok = 1'b0;
+    endcase
+  end
+
+  // The flags of half h are complete one cycle before its slot edge, and the registered decision
+  // is ready at the edge.
+  wire stop_now = cfg_reg[`MGW_CFG_ES] && ok_reg && prev_ok_reg && !changed_reg && weight_ok &&
+      (half_wide < last_half);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stop_reg <= 1'b0;
+    end else begin
+      stop_reg <= stop_now;
+    end
+  end
+
+  // Advance the frame at the channel's slot edge
+  always @* begin
+    live_next  = live_reg;
+    go_next    = go_reg;
+    early_next = early_reg;
+    half_next  = half_reg;
+    runs_next  = runs_reg;
+
+    if (start) begin
+      live_next  = 1'b1;
+      go_next    = 1'b1;
+      early_next = 1'b0;
+      half_next  = {HALF_W{1'b0}};
+      runs_next  = {{(HALVES_W - 1) {1'b0}}, 1'b1};
+    end else if (slot_edge && live_reg) begin
+      if (half_reg == FINAL_HALF) begin
+        live_next = 1'b0;
+        go_next   = 1'b0;
+      end else begin
+        half_next = half_reg + 1'b1;
+        if (go_reg && stop_reg) begin
+          early_next = 1'b1;
+        end
+        if (go_reg && !stop_reg && (half_wide != last_half)) begin
+          runs_next = runs_reg + 1'b1;
+        end else begin
+          go_next = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign set_next = start ? start_set : set_reg;
+  assign cfg_next = start ? start_cfg : cfg_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_reg  <= 1'b0;
+      go_reg    <= 1'b0;
+      early_reg <= 1'b0;
+      half_reg  <= {HALF_W{1'b0}};
+      runs_reg  <= {HALVES_W{1'b0}};
+    end else begin
+      live_reg  <= live_next;
+      go_reg    <= go_next;
+      early_reg <= early_next;
+      half_reg  <= half_next;
+      runs_reg  <= runs_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      set_reg   <= start_set;
+      seq_reg   <= start_seq;
+      stamp_reg <= start_stamp;
+      cfg_reg   <= start_cfg;
+    end
+  end
+
+  // Build the read tag for the next cycle
+  assign read_valid = live_next && go_next;
+
+  always @* begin
+    read_tag                 = {TAG_W{1'b0}};
+    read_tag[`MGW_TAG_SET]   = set_next;
+    read_tag[`MGW_TAG_COL]   = half_next[0];
+    read_tag[`MGW_TAG_CHAN]  = CHAN[0];
+    read_tag[`MGW_TAG_HALF]  = half_next;
+    read_tag[`MGW_TAG_FIRST] = (half_next == {HALF_W{1'b0}});
+    read_tag[`MGW_TAG_VETO]  = ({1'b0, half_next[2:1]} < cfg_next[`MGW_CFG_WINDOW]);
+    case (half_next)
+      3'd0, 3'd1, 3'd2: read_tag[`MGW_TAG_WEIGHT] = cfg_next[`MGW_CFG_W1];
+      3'd3, 3'd4:       read_tag[`MGW_TAG_WEIGHT] = cfg_next[`MGW_CFG_W2];
+      3'd5, 3'd6:       read_tag[`MGW_TAG_WEIGHT] = cfg_next[`MGW_CFG_W3];
+      default:          read_tag[`MGW_TAG_WEIGHT] = cfg_next[`MGW_CFG_W4];
+    endcase
+    case (half_next[2:1])
+      2'd0:    read_tag[`MGW_TAG_THRESH] = cfg_next[`MGW_CFG_T1];
+      2'd1:    read_tag[`MGW_TAG_THRESH] = cfg_next[`MGW_CFG_T2];
+      2'd2:    read_tag[`MGW_TAG_THRESH] = cfg_next[`MGW_CFG_T3];
+      default: read_tag[`MGW_TAG_THRESH] = cfg_next[`MGW_CFG_T4];
+    endcase
+  end
+
+  // Collect the success and change flags of a half
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ok_reg      <= 1'b0;
+      prev_ok_reg <= 1'b0;
+      changed_reg <= 1'b0;
+    end else if (flag_valid) begin
+      if (flag_first) begin
+        prev_ok_reg <= ok_reg;
+        ok_reg      <= flag_ok;
+        changed_reg <= flag_changed;
+      end else begin
+        ok_reg      <= ok_reg && flag_ok;
+        changed_reg <= changed_reg || flag_changed;
+      end
+    end
+  end
+
+  // Accumulate the counts of a half
+  // Skipped halves return no results, so at decode end these registers still hold the counts of
+  // the last half run.
+  assign half_fails  = (count_first ? {CNT_W{1'b0}} : fails_reg) + count_fails;
+  assign half_vetoes = (count_first ? {CNT_W{1'b0}} : vetoes_reg) + count_vetoes;
+
+  always @* begin : p_corr_sum
+    integer group;
+    ones_next  = count_first ? {CORR_W{1'b0}} : ones_reg;
+    zeros_next = count_first ? {CORR_W{1'b0}} : zeros_reg;
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      ones_next  = ones_next + {{(CORR_W - GROUP_W) {1'b0}}, count_ones[group*GROUP_W+:GROUP_W]};
+      zeros_next = zeros_next + {{(CORR_W - GROUP_W) {1'b0}}, count_zeros[group*GROUP_W+:GROUP_W]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (count_valid) begin
+      fails_reg  <= half_fails;
+      vetoes_reg <= half_vetoes;
+      ones_reg   <= ones_next;
+      zeros_reg  <= zeros_next;
+    end
+  end
+
+  // Report the finished frame
+  assign done_set    = set_reg;
+  assign done_seq    = seq_reg;
+  assign done_stamp  = stamp_reg;
+  assign done_halves = runs_reg;
+  assign done_early  = early_reg;
+  assign done_fails  = fails_reg;
+  assign corr_ones   = ones_reg;
+  assign corr_zeros  = zeros_reg;
+
+endmodule
