@@ -1,0 +1,166 @@
+// Frame store write networks
+
+`include "mgw_defs.vh"
+
+module mgw_fbuf_wr #(
+    parameter HARD = 0
+) (
+    input                                            clk,
+    input                                            rst_n,
+    input                                            ch_wr_valid,
+    input  [                         `MGW_SET_W-1:0] ch_wr_set,
+    input  [               $clog2(`MGW_STRIPES)-1:0] ch_wr_stripe,
+    input  [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_wr_data,
+    input                                            eng_out_valid,
+    input  [                         `MGW_SET_W-1:0] eng_out_set,
+    input                                            eng_out_column,
+    input  [               $clog2(`MGW_STRIPES)-1:0] eng_out_stripe,
+    input  [`MGW_STRIPES*`MGW_N*`MGW_ST_W(HARD)-1:0] eng_out_st,
+    output                                           ch_write_valid,
+    output [                         `MGW_SET_W-1:0] ch_write_set,
+    output [               $clog2(`MGW_STRIPES)-1:0] ch_write_stripe,
+    output [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_write_data,
+    output                                           st_write_valid,
+    output [                         `MGW_SET_W-1:0] st_write_set,
+    output                                           st_write_column,
+    output [               $clog2(`MGW_STRIPES)-1:0] st_write_stripe,
+    output [`MGW_STRIPES*`MGW_N*`MGW_ST_W(HARD)-1:0] st_write_data
+);
+
+  localparam STRIPE_W = $clog2(`MGW_STRIPES);
+  localparam CH_W = `MGW_CH_W(HARD);
+  localparam ST_W = `MGW_ST_W(HARD);
+  localparam CH_STRIPE_W = `MGW_STRIPES * `MGW_N * CH_W;
+  localparam ST_STRIPE_W = `MGW_STRIPES * `MGW_N * ST_W;
+
+  wire [CH_STRIPE_W-1:0] ch_tiles;
+  wire [CH_STRIPE_W-1:0] ch_banks;
+  wire [ST_STRIPE_W-1:0] st_tiles;
+  wire [ST_STRIPE_W-1:0] st_banks;
+
+  reg ch_valid_reg;
+  reg [`MGW_SET_W-1:0] ch_set_reg;
+  reg [STRIPE_W-1:0] ch_stripe_reg;
+  reg [CH_STRIPE_W-1:0] ch_data_reg;
+
+  reg tile_valid_reg;
+  reg [`MGW_SET_W-1:0] tile_set_reg;
+  reg tile_column_reg;
+  reg [STRIPE_W-1:0] tile_stripe_reg;
+  reg [ST_STRIPE_W-1:0] tile_data_reg;
+
+  reg st_valid_reg;
+  reg [`MGW_SET_W-1:0] st_set_reg;
+  reg st_column_reg;
+  reg [STRIPE_W-1:0] st_stripe_reg;
+  reg [ST_STRIPE_W-1:0] st_data_reg;
+
+  // Skew the ingress stripe
+  mgw_fbuf_xpose #(
+      .CELL_W  (CH_W),
+      .TO_LANES(0)
+  ) u_ch_xpose (
+      .column  (1'b0),
+      .data_in (ch_wr_data),
+      .data_out(ch_tiles)
+  );
+
+  mgw_fbuf_rot #(
+      .WORD_W (`MGW_TILE * `MGW_TILE * CH_W),
+      .INVERSE(1)
+  ) u_ch_rot (
+      .amount  (ch_wr_stripe),
+      .data_in (ch_tiles),
+      .data_out(ch_banks)
+  );
+
+  // Register the ingress write
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ch_valid_reg  <= 1'b0;
+      ch_set_reg    <= {`MGW_SET_W{1'b0}};
+      ch_stripe_reg <= {STRIPE_W{1'b0}};
+    end else begin
+      ch_valid_reg  <= ch_wr_valid;
+      ch_set_reg    <= ch_wr_set;
+      ch_stripe_reg <= ch_wr_stripe;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ch_wr_valid) begin
+      ch_data_reg <= ch_banks;
+    end
+  end
+
+  // Regroup the write-back into tiles
+  mgw_fbuf_xpose #(
+      .CELL_W  (ST_W),
+      .TO_LANES(0)
+  ) u_st_xpose (
+      .column  (eng_out_column),
+      .data_in (eng_out_st),
+      .data_out(st_tiles)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tile_valid_reg  <= 1'b0;
+      tile_set_reg    <= {`MGW_SET_W{1'b0}};
+      tile_column_reg <= 1'b0;
+      tile_stripe_reg <= {STRIPE_W{1'b0}};
+    end else begin
+      tile_valid_reg  <= eng_out_valid;
+      tile_set_reg    <= eng_out_set;
+      tile_column_reg <= eng_out_column;
+      tile_stripe_reg <= eng_out_stripe;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (eng_out_valid) begin
+      tile_data_reg <= st_tiles;
+    end
+  end
+
+  // Skew the write-back
+  mgw_fbuf_rot #(
+      .WORD_W (`MGW_TILE * `MGW_TILE * ST_W),
+      .INVERSE(1)
+  ) u_st_rot (
+      .amount  (tile_stripe_reg),
+      .data_in (tile_data_reg),
+      .data_out(st_banks)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      st_valid_reg  <= 1'b0;
+      st_set_reg    <= {`MGW_SET_W{1'b0}};
+      st_column_reg <= 1'b0;
+      st_stripe_reg <= {STRIPE_W{1'b0}};
+    end else begin
+      st_valid_reg  <= tile_valid_reg;
+      st_set_reg    <= tile_set_reg;
+      st_column_reg <= tile_column_reg;
+      st_stripe_reg <= tile_stripe_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tile_valid_reg) begin
+      st_data_reg <= st_banks;
+    end
+  end
+
+  assign ch_write_valid  = ch_valid_reg;
+  assign ch_write_set    = ch_set_reg;
+  assign ch_write_stripe = ch_stripe_reg;
+  assign ch_write_data   = ch_data_reg;
+  assign st_write_valid  = st_valid_reg;
+  assign st_write_set    = st_set_reg;
+  assign st_write_column = st_column_reg;
+  assign st_write_stripe = st_stripe_reg;
+  assign st_write_data   = st_data_reg;
+
+endmodule

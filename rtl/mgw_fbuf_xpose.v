@@ -1,0 +1,43 @@
+// Tile and lane reordering
+
+`include "mgw_defs.vh"
+
+module mgw_fbuf_xpose #(
+    parameter CELL_W   = 1,
+    parameter TO_LANES = 1
+) (
+    input                                              column,
+    input  [`MGW_BANKS*`MGW_TILE*`MGW_TILE*CELL_W-1:0] data_in,
+    output [`MGW_BANKS*`MGW_TILE*`MGW_TILE*CELL_W-1:0] data_out
+);
+
+  localparam TILE = `MGW_TILE;
+  localparam TILES = `MGW_BANKS;
+
+  // Map cells between tile order and lane order
+  // Tile order holds cell (a, b) of tile k at k*256 + a*16 + b. Lane order holds lane a,
+  // position 16k + b at a*256 + k*16 + b for rows, and swaps a and b inside the tile for columns.
+  genvar a;
+  genvar k;
+  genvar b;
+  generate
+    for (a = 0; a < TILE; a = a + 1) begin : g_major
+      for (k = 0; k < TILES; k = k + 1) begin : g_tile
+        for (b = 0; b < TILE; b = b + 1) begin : g_minor
+          localparam LANE_ROW = a * TILES * TILE + k * TILE + b;
+          localparam TILE_ROW = k * TILE * TILE + a * TILE + b;
+          localparam TILE_COLUMN = k * TILE * TILE + b * TILE + a;
+          localparam LANE_COLUMN = b * TILES * TILE + k * TILE + a;
+          if (TO_LANES) begin : g_lanes
+            assign data_out[LANE_ROW*CELL_W+:CELL_W] = column ?
+                data_in[TILE_COLUMN*CELL_W+:CELL_W] : data_in[TILE_ROW*CELL_W+:CELL_W];
+          end else begin : g_tiles
+            assign data_out[TILE_ROW*CELL_W+:CELL_W] = column ?
+                data_in[LANE_COLUMN*CELL_W+:CELL_W] : data_in[LANE_ROW*CELL_W+:CELL_W];
+          end
+        end
+      end
+    end
+  endgenerate
+
+endmodule
