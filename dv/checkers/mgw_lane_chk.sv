@@ -1,0 +1,147 @@
+// Lane checker
+
+`include "mgw_defs.vh"
+
+module mgw_lane_chk #(
+    parameter HARD = 0
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              in_valid,
+    input logic                              in_first,
+    input logic [         `MGW_WEIGHT_W-1:0] in_weight,
+    input logic [         `MGW_THRESH_W-1:0] in_thresh,
+    input logic                              in_veto_en,
+    input logic [`MGW_N*`MGW_CH_W(HARD)-1:0] in_ch,
+    input logic [`MGW_N*`MGW_ST_W(HARD)-1:0] in_st,
+    input logic                              out_valid,
+    input logic [`MGW_N*`MGW_ST_W(HARD)-1:0] out_st,
+    input logic                              out_ok
+);
+
+  localparam int N = `MGW_N;
+  localparam int CH_W = `MGW_CH_W(HARD);
+  localparam int ST_W = `MGW_ST_W(HARD);
+  localparam int LAT = `MGW_LANE_LAT;
+  localparam int MAX_FLIPS = (HARD != 0) ? 2 : 3;
+
+  // Multiply by alpha in GF(2^8)
+  function automatic logic [7:0] times_alpha(logic [7:0] value);
+    return {value[6:0], 1'b0} ^ (value[7] ? 8'h1D : 8'h00);
+  endfunction
+
+  // Check zero syndromes and even parity
+  function automatic bit is_codeword(logic [N-1:0] bits);
+    logic [7:0] s1 = '0;
+    logic [7:0] s3 = '0;
+    logic [7:0] weight1 = 8'h01;
+    logic [7:0] weight3 = 8'h01;
+    for (int pos = N - 2; pos >= 0; pos--) begin
+      if (bits[pos]) begin
+        s1 ^= weight1;
+        s3 ^= weight3;
+      end
+      weight1 = times_alpha(weight1);
+      weight3 = times_alpha(times_alpha(times_alpha(weight3)));
+    end
+    return s1 == 8'h00 && s3 == 8'h00 && !(^bits);
+  endfunction
+
+  // Recompute the hard input and the marks of the input
+  logic [N-1:0] y_now;
+  logic [N-1:0] hr_now;
+
+  always_comb begin
+    for (int pos = 0; pos < N; pos++) begin
+      if (HARD != 0) begin
+        y_now[pos]  = in_first ? in_ch[pos*CH_W] : in_st[pos*ST_W];
+        hr_now[pos] = 1'b0;
+      end else begin
+        int   sign;
+        int   level;
+        int   mu;
+        int   sr;
+        logic stored_h;
+        sign = in_ch[pos*CH_W+`MGW_CH_SIGN];
+        level = sign ? -int'(in_ch[pos*CH_W+:3]) : int'(in_ch[pos*CH_W+:3]);
+        stored_h = in_st[pos*ST_W+`MGW_ST_H];
+        mu = (in_first || !in_st[pos*ST_W+`MGW_ST_F]) ? 0 : stored_h ? -1 : 1;
+        sr = int'(in_weight) * mu + level;
+        y_now[pos] = sr < 0 ? 1'b1 : sr > 0 ? 1'b0 : in_first ? sign[0] : stored_h;
+        hr_now[pos] = (sr < 0 ? -sr : sr) >= int'(in_thresh);
+      end
+    end
+  end
+
+  // Delay them to the output
+  logic [N-1:0] y_pipe   [1:LAT];
+  logic [N-1:0] hr_pipe  [1:LAT];
+  logic         veto_pipe[1:LAT];
+
+  always_ff @(posedge clk) begin
+    y_pipe[1] <= y_now;
+    hr_pipe[1] <= hr_now;
+    veto_pipe[1] <= in_veto_en && HARD == 0;
+    for (int stage = 2; stage <= LAT; stage++) begin
+      y_pipe[stage] <= y_pipe[stage-1];
+      hr_pipe[stage] <= hr_pipe[stage-1];
+      veto_pipe[stage] <= veto_pipe[stage-1];
+    end
+  end
+
+  logic [N-1:0] out_h;
+  logic [N-1:0] out_f;
+
+  always_comb begin
+    for (int pos = 0; pos < N; pos++) begin
+      out_h[pos] = out_st[pos*ST_W+`MGW_ST_H];
+      out_f[pos] = (HARD != 0) ? out_ok : out_st[pos*ST_W+ST_W-1];
+    end
+  end
+
+  wire [N-1:0] net_flips = out_h ^ y_pipe[LAT];
+
+  // Latency
+  a_latency_in :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##LAT out_valid);
+  a_latency_out :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, LAT));
+
+  // A success is a codeword
+  a_ok_codeword :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_ok |-> is_codeword(out_h));
+
+  // A success flips at most three bits and sets every f
+  a_ok_flips :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_ok |-> $countones(
+      net_flips
+  ) <= MAX_FLIPS && &out_f);
+
+  // A failure keeps the hard input and clears every f
+  a_fail_keeps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_valid && !out_ok |-> net_flips == '0 && out_f == '0);
+
+  // No marked bit flips inside the window
+  a_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_valid && veto_pipe[LAT] |-> (net_flips & hr_pipe[LAT]) == '0);
+
+endmodule
+
+bind mgw_lane mgw_lane_chk #(
+    .HARD(HARD)
+) u_lane_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (in_valid),
+    .in_first  (in_first),
+    .in_weight (in_weight),
+    .in_thresh (in_thresh),
+    .in_veto_en(in_veto_en),
+    .in_ch     (in_ch),
+    .in_st     (in_st),
+    .out_valid (out_valid),
+    .out_st    (out_st),
+    .out_ok    (out_ok)
+);
