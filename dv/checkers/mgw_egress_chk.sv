@@ -1,0 +1,133 @@
+// Egress checker
+
+`include "mgw_defs.vh"
+
+module mgw_egress_chk (
+    input                         clk,
+    input                         rst_n,
+    input                         queue_push,
+    input                         queue_pop,
+    input                         queue_full,
+    input                         eg_rd_valid,
+    input [                  3:0] eg_rd_stripe,
+    input                         eg_launch,
+    input                         eg_drain,
+    input                         m_axis_info_tvalid,
+    input                         m_axis_info_tready,
+    input [      `MGW_INFO_W-1:0] m_axis_info_tdata,
+    input [`MGW_INFO_TUSER_W-1:0] m_axis_info_tuser,
+    input                         m_axis_info_tlast,
+    input                         ev_frame_out
+);
+
+  localparam [3:0] LAST_STRIPE = `MGW_STRIPES - 1;
+  localparam integer OUT_LAT = `MGW_EG_OUT_LAT;
+
+  wire handshake = m_axis_info_tvalid && m_axis_info_tready;
+  wire sof = m_axis_info_tuser[`MGW_TUSER_SOF];
+
+  reg  held_reg;
+  reg  open_reg;
+
+  // Track a held beat and the frame in progress
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg <= 1'b0;
+      open_reg <= 1'b0;
+    end else begin
+      held_reg <= m_axis_info_tvalid && !m_axis_info_tready;
+      if (eg_launch) begin
+        open_reg <= 1'b1;
+      end else if (handshake && m_axis_info_tlast) begin
+        open_reg <= 1'b0;
+      end
+    end
+  end
+
+  wire new_beat = m_axis_info_tvalid && !held_reg;
+
+  // Check the stream rules
+  a_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !m_axis_info_tvalid)
+  else $error("tvalid high after a reset cycle");
+
+  a_hold_under_backpressure :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_info_tvalid && !m_axis_info_tready |=>
+      m_axis_info_tvalid && $stable(
+      m_axis_info_tdata
+  ) && $stable(
+      m_axis_info_tuser
+  ) && $stable(
+      m_axis_info_tlast
+  ))
+  else $error("beat changed or withdrawn under backpressure");
+
+  a_last_has_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_info_tvalid && !m_axis_info_tlast |->
+      m_axis_info_tuser[`MGW_TUSER_STATUS] == 0 && m_axis_info_tuser[`MGW_TUSER_UPPER])
+  else $error("status or upper flag on a beat other than the last");
+
+  a_last_lower_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_info_tvalid && m_axis_info_tlast |->
+      !m_axis_info_tuser[`MGW_TUSER_UPPER] && !sof &&
+      m_axis_info_tdata[`MGW_INFO_W-1:`MGW_K] == 0)
+  else $error("last beat carries an upper row");
+
+  // Never overflow the queue
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push && queue_full |-> queue_pop)
+  else $error("frame queue overflow");
+
+  // Check launch and read order
+  a_launch_reads_stripe_0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eg_launch |-> eg_rd_valid && eg_rd_stripe == 0)
+  else $error("launch without the read of stripe 0");
+
+  a_launch_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) eg_launch |-> !open_reg)
+  else $error("launch while a frame is still leaving");
+
+  a_drain_with_stripe_15 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eg_drain == (eg_rd_valid && eg_rd_stripe == LAST_STRIPE))
+  else $error("eg_drain apart from the read of stripe 15");
+
+  // Time the first beat exactly
+  a_first_beat_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) eg_launch |-> ##OUT_LAT(new_beat && sof))
+  else $error("first beat not valid MGW_EG_OUT_LAT cycles after launch");
+
+  a_first_beat_launched :
+  assert property (@(posedge clk) disable iff (!rst_n) new_beat && sof |-> $past(
+      eg_launch, OUT_LAT
+  ))
+  else $error("first beat without a launch MGW_EG_OUT_LAT cycles before");
+
+  a_frame_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_frame_out == (handshake && m_axis_info_tlast))
+  else $error("ev_frame_out differs from the last handshake");
+
+endmodule
+
+bind mgw_egress mgw_egress_chk u_egress_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .queue_push        (done_valid && !(launch && bypass)),
+    .queue_pop         (launch && !bypass),
+    .queue_full        (queue_full),
+    .eg_rd_valid       (eg_rd_valid),
+    .eg_rd_stripe      (eg_rd_stripe),
+    .eg_launch         (eg_launch),
+    .eg_drain          (eg_drain),
+    .m_axis_info_tvalid(m_axis_info_tvalid),
+    .m_axis_info_tready(m_axis_info_tready),
+    .m_axis_info_tdata (m_axis_info_tdata),
+    .m_axis_info_tuser (m_axis_info_tuser),
+    .m_axis_info_tlast (m_axis_info_tlast),
+    .ev_frame_out      (ev_frame_out)
+);

@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/mgw_syndrome.v
+rtl/mgw_eg_check.v
+rtl/mgw_eg_queue.v
+rtl/mgw_egress.v
+dv/checkers/mgw_egress_chk.sv
+dv/unit/egress/tb_egress.sv

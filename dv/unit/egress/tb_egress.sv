@@ -1,0 +1,520 @@
+// Egress unit testbench
+
+`include "mgw_defs.vh"
+
+module tb_egress;
+
+  localparam integer N = `MGW_N;
+  localparam integer K = `MGW_K;
+  localparam integer BEATS = `MGW_BEATS_OUT;
+  localparam integer LAUNCH = `MGW_LAUNCH;
+  localparam integer OUT_LAT = `MGW_EG_OUT_LAT;
+  localparam integer FRAMES = 64;
+  localparam [8:0] POLY = 9'h11D;
+
+  // Generate clock, reset and time base
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  reg [`MGW_STAMP_W-1:0] time_now;
+  integer cycle = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) time_now <= 0;
+    else time_now <= time_now + 1'b1;
+  end
+
+  // Drive the decode-end records
+  reg done_valid = 1'b0;
+  reg [1:0] done_set = 0;
+  reg [15:0] done_seq = 0;
+  reg [11:0] done_stamp = 0;
+  reg [3:0] done_halves = 0;
+  reg done_early = 1'b0;
+  reg [8:0] done_fails = 0;
+  integer done_id = 0;
+
+  // Model the state store read path
+  reg [N-1:0] st_rows[0:3][0:N-1];
+  wire eg_rd_valid;
+  wire [1:0] eg_rd_set;
+  wire [3:0] eg_rd_stripe;
+  reg [2:0] rd_valid_pipe = 0;
+  reg [1:0] rd_set_pipe[0:2];
+  reg [3:0] rd_stripe_pipe[0:2];
+  reg eg_rd_data_valid;
+  reg [16*N-1:0] eg_rd_h;
+  integer r;
+
+  always @(posedge clk) begin
+    rd_valid_pipe <= {rd_valid_pipe[1:0], eg_rd_valid && rst_n};
+    rd_set_pipe[0] <= eg_rd_set;
+    rd_stripe_pipe[0] <= eg_rd_stripe;
+    rd_set_pipe[1] <= rd_set_pipe[0];
+    rd_stripe_pipe[1] <= rd_stripe_pipe[0];
+    rd_set_pipe[2] <= rd_set_pipe[1];
+    rd_stripe_pipe[2] <= rd_stripe_pipe[1];
+    eg_rd_data_valid <= rd_valid_pipe[1] && rst_n;
+    for (r = 0; r < 16; r = r + 1) begin
+      eg_rd_h[r*N+:N] <= st_rows[rd_set_pipe[1]][16*rd_stripe_pipe[1]+r];
+    end
+  end
+
+  // Drive tready
+  reg ready_random = 1'b0;
+  reg stall = 1'b0;
+  reg tready = 1'b1;
+
+  always @(posedge clk) begin
+    tready <= !stall && (!ready_random || ($urandom % 2 == 0));
+  end
+
+  // Connect the design
+  wire eg_launch;
+  wire [1:0] eg_launch_set;
+  wire eg_drain;
+  wire [1:0] eg_drain_set;
+  wire tvalid;
+  wire [`MGW_INFO_W-1:0] tdata;
+  wire [`MGW_INFO_TUSER_W-1:0] tuser;
+  wire tlast;
+  wire ev_frame_out;
+  wire ev_uncorrectable;
+
+  mgw_egress #(
+      .HARD(0)
+  ) dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .time_now          (time_now),
+      .done_valid        (done_valid),
+      .done_set          (done_set),
+      .done_seq          (done_seq),
+      .done_stamp        (done_stamp),
+      .done_halves       (done_halves),
+      .done_early        (done_early),
+      .done_fails        (done_fails),
+      .eg_rd_valid       (eg_rd_valid),
+      .eg_rd_set         (eg_rd_set),
+      .eg_rd_stripe      (eg_rd_stripe),
+      .eg_rd_data_valid  (eg_rd_data_valid),
+      .eg_rd_h           (eg_rd_h),
+      .eg_launch         (eg_launch),
+      .eg_launch_set     (eg_launch_set),
+      .eg_drain          (eg_drain),
+      .eg_drain_set      (eg_drain_set),
+      .m_axis_info_tvalid(tvalid),
+      .m_axis_info_tready(tready),
+      .m_axis_info_tdata (tdata),
+      .m_axis_info_tuser (tuser),
+      .m_axis_info_tlast (tlast),
+      .ev_frame_out      (ev_frame_out),
+      .ev_uncorrectable  (ev_uncorrectable)
+  );
+
+  // Multiply in GF(2^8)
+  function automatic [7:0] gf_mul(input [7:0] a, input [7:0] b);
+    integer i;
+    reg [8:0] p;
+    begin
+      p = 0;
+      for (i = 7; i >= 0; i = i - 1) begin
+        p = p << 1;
+        if (p[8]) p = p ^ POLY;
+        if (b[i]) p = p ^ a;
+      end
+      gf_mul = p[7:0];
+    end
+  endfunction
+
+  function automatic [7:0] gf_pow(input integer e);
+    integer i;
+    begin
+      gf_pow = 8'h01;
+      for (i = 0; i < e % 255; i = i + 1) gf_pow = gf_mul(gf_pow, 8'h02);
+    end
+  endfunction
+
+  reg [ 7:0] alpha_pow [0:254];
+  reg [16:0] generator;
+
+  // Build the generator polynomial from the conjugates of alpha and alpha^3
+  task automatic build_generator;
+    reg [7:0] coef[0:16];
+    integer i, j, e, deg;
+    reg [7:0] root;
+    begin
+      for (i = 0; i < 255; i = i + 1) alpha_pow[i] = gf_pow(i);
+      for (i = 0; i <= 16; i = i + 1) coef[i] = 0;
+      coef[0] = 1;
+      deg = 0;
+      for (j = 0; j < 2; j = j + 1) begin
+        e = (j == 0) ? 1 : 3;
+        for (i = 0; i < 8; i = i + 1) begin
+          root = alpha_pow[e];
+          deg  = deg + 1;
+          for (r = deg; r >= 1; r = r - 1) coef[r] = coef[r-1] ^ gf_mul(coef[r], root);
+          coef[0] = gf_mul(coef[0], root);
+          e = (2 * e) % 255;
+        end
+      end
+      for (i = 0; i <= 16; i = i + 1) begin
+        if (coef[i] > 1) $fatal(1, "generator coefficient %0d is %h", i, coef[i]);
+        generator[i] = coef[i][0];
+      end
+      $display("generator polynomial %h", generator);
+    end
+  endtask
+
+  // Compute the syndromes of a row, position j weighted by alpha^(254-j)
+  task automatic row_syndromes(input [N-1:0] y, output [7:0] s1, output [7:0] s3, output parity);
+    integer j;
+    begin
+      s1 = 0;
+      s3 = 0;
+      for (j = 0; j < 255; j = j + 1) begin
+        if (y[j]) begin
+          s1 = s1 ^ alpha_pow[254-j];
+          s3 = s3 ^ alpha_pow[(3*(254-j))%255];
+        end
+      end
+      parity = ^y;
+    end
+  endtask
+
+  // Encode random information bits
+  function automatic [N-1:0] random_codeword;
+    integer j;
+    reg [15:0] rem;
+    reg feedback;
+    reg [N-1:0] y;
+    begin
+      y   = 0;
+      rem = 0;
+      for (j = 0; j < K; j = j + 1) begin
+        y[j] = $urandom % 2;
+        feedback = y[j] ^ rem[15];
+        rem = {rem[14:0], 1'b0} ^ (feedback ? generator[15:0] : 16'h0);
+      end
+      for (j = 0; j < 16; j = j + 1) y[254-j] = rem[j];
+      y[255] = ^y[254:0];
+      random_codeword = y;
+    end
+  endfunction
+
+  // Keep the expected frames
+  reg [N-1:0] f_rows[0:FRAMES-1][0:N-1];
+  reg [1:0] f_set[0:FRAMES-1];
+  reg [15:0] f_seq[0:FRAMES-1];
+  reg [3:0] f_halves[0:FRAMES-1];
+  reg f_early[0:FRAMES-1];
+  reg [8:0] f_fails[0:FRAMES-1];
+  reg f_uncorr[0:FRAMES-1];
+  integer f_stamp_cycle[0:FRAMES-1];
+  integer f_push_cycle[0:FRAMES-1];
+  integer launch_q[$];
+  integer out_q[$];
+  integer next_id = 0;
+  integer errors = 0;
+  integer frames_out = 0;
+  integer uncorr_out = 0;
+  integer last_end = -1000;
+  integer launch_cycle = 0;
+  integer beat = 0;
+  integer max_queue = 0;
+  reg pressure = 1'b0;
+  reg [3:0] set_busy = 0;
+  reg [1:0] next_set = 0;
+
+  // Make a frame of codewords, optionally with one bad row
+  task automatic make_frame(input integer id, input integer bad_row, input integer bad_pos,
+                            input [8:0] fails);
+    integer i;
+    reg [7:0] s1, s3;
+    reg p;
+    begin
+      for (i = 0; i < N; i = i + 1) begin
+        f_rows[id][i] = random_codeword();
+        row_syndromes(f_rows[id][i], s1, s3, p);
+        if (s1 != 0 || s3 != 0 || p != 0) $fatal(1, "encoder gave a non-codeword row");
+      end
+      if (bad_row >= 0) f_rows[id][bad_row][bad_pos] = !f_rows[id][bad_row][bad_pos];
+      f_seq[id] = $urandom;
+      f_halves[id] = 1 + $urandom % 8;
+      f_early[id] = $urandom % 2;
+      f_fails[id] = fails;
+      f_uncorr[id] = (fails != 0) || (bad_row >= 0);
+    end
+  endtask
+
+  // Present one queued record a clock, stamped age cycles before that clock
+  integer push_q[$];
+  integer age_q[$];
+  integer push_id;
+  integer push_age;
+
+  always @(posedge clk) begin
+    if (push_q.size() != 0) begin
+      push_id  = push_q.pop_front();
+      push_age = age_q.pop_front();
+      done_valid <= 1'b1;
+      done_set <= f_set[push_id];
+      done_seq <= f_seq[push_id];
+      done_stamp <= time_now + 1'b1 - push_age[11:0];
+      done_halves <= f_halves[push_id];
+      done_early <= f_early[push_id];
+      done_fails <= f_fails[push_id];
+      done_id <= push_id;
+    end else begin
+      done_valid <= 1'b0;
+    end
+  end
+
+  // Push a frame whose start of frame was age cycles ago
+  task automatic push_frame(input integer id, input integer age);
+    integer i;
+    begin
+      @(negedge clk);
+      if (set_busy[next_set]) begin
+        $error("set %0d reused before its drain", next_set);
+        errors = errors + 1;
+      end
+      f_set[id] = next_set;
+      for (i = 0; i < N; i = i + 1) st_rows[next_set][i] = f_rows[id][i];
+      set_busy[next_set] = 1'b1;
+      launch_q.push_back(id);
+      next_set = next_set + 1'b1;
+      push_q.push_back(id);
+      age_q.push_back(age);
+      while (push_q.size() != 0) @(negedge clk);
+    end
+  endtask
+
+  // Record pushes, launches and drains
+  integer id, expected;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (done_valid) begin
+        id = done_id;
+        f_push_cycle[id] = cycle;
+        f_stamp_cycle[id] = cycle - ((time_now - done_stamp) & 12'hFFF);
+      end
+      if (launch_q.size() > max_queue) max_queue = launch_q.size();
+      if (tvalid && !tready) pressure = 1'b1;
+      if (eg_launch) begin
+        id = launch_q.pop_front();
+        expected = f_stamp_cycle[id] + LAUNCH;
+        if (f_push_cycle[id] > expected) expected = f_push_cycle[id];
+        if (last_end + 1 > expected) expected = last_end + 1;
+        if (cycle != expected || eg_launch_set != f_set[id]) begin
+          $error("frame %0d launched in cycle %0d set %0d, expected cycle %0d set %0d", id, cycle,
+                 eg_launch_set, expected, f_set[id]);
+          errors = errors + 1;
+        end
+        launch_cycle = cycle;
+        pressure = 1'b0;
+        out_q.push_back(id);
+        beat = 0;
+      end
+      if (eg_drain) begin
+        if (out_q.size() == 0 || eg_drain_set != f_set[out_q[0]]) begin
+          $error("drain of set %0d out of turn", eg_drain_set);
+          errors = errors + 1;
+        end
+        set_busy[eg_drain_set] = 1'b0;
+      end
+    end
+  end
+
+  // Compare every accepted beat
+  reg [`MGW_INFO_W-1:0] exp_data;
+  reg [`MGW_INFO_TUSER_W-1:0] exp_user;
+  reg [31:0] status;
+  integer bad_beats = 0;
+  always @(posedge clk) begin
+    if (rst_n && tvalid && tready) begin
+      id = out_q[0];
+      status = {1'b0, f_uncorr[id], f_fails[id], f_early[id], f_halves[id], f_seq[id]};
+      exp_data[K-1:0] = f_rows[id][2*beat][K-1:0];
+      exp_data[2*K-1:K] = (beat < BEATS - 1) ? f_rows[id][2*beat+1][K-1:0] : {K{1'b0}};
+      exp_user = {(beat == BEATS - 1) ? status : 32'h0, beat < BEATS - 1, beat == 0};
+      if (tdata !== exp_data || tuser !== exp_user || tlast !== (beat == BEATS - 1)) begin
+        if (bad_beats < 5)
+          $error(
+              "frame %0d beat %0d: tuser %h expected %h, data %s",
+              id,
+              beat,
+              tuser,
+              exp_user,
+              tdata === exp_data ? "equal" : "differs"
+          );
+        bad_beats = bad_beats + 1;
+        errors = errors + 1;
+      end
+      if (!pressure && cycle != launch_cycle + OUT_LAT + beat) begin
+        $error("frame %0d beat %0d accepted in cycle %0d, expected %0d", id, beat, cycle,
+               launch_cycle + OUT_LAT + beat);
+        errors = errors + 1;
+      end
+      if (ev_frame_out != (beat == BEATS - 1) ||
+          ev_uncorrectable != (beat == BEATS - 1 && f_uncorr[id])) begin
+        $error("frame %0d beat %0d: event pulses %b%b", id, beat, ev_frame_out, ev_uncorrectable);
+        errors = errors + 1;
+      end
+      beat = beat + 1;
+      if (beat == BEATS) begin
+        void'(out_q.pop_front());
+        last_end   = cycle;
+        frames_out = frames_out + 1;
+        if (f_uncorr[id]) uncorr_out = uncorr_out + 1;
+        $display("[%0d] frame %0d out: seq %0d status %h, launched %0d cycles after its stamp",
+                 cycle, id, f_seq[id], status, launch_cycle - f_stamp_cycle[id]);
+      end
+    end else if (rst_n && (ev_frame_out || ev_uncorrectable)) begin
+      $error("event pulse without a last-beat handshake");
+      errors = errors + 1;
+    end
+  end
+
+  task automatic wait_idle;
+    begin
+      while (launch_q.size() != 0 || out_q.size() != 0) @(posedge clk);
+      repeat (4) @(posedge clk);
+    end
+  endtask
+
+  task automatic expect_out(input string name, input integer count);
+    begin
+      if (frames_out != count) begin
+        $error("%s: %0d frames out, expected %0d", name, frames_out, count);
+        errors = errors + 1;
+      end else begin
+        $display("[%0d] %s: %0d frames out as expected", cycle, name, frames_out);
+      end
+    end
+  endtask
+
+  integer k, t, base;
+
+  // Stop a run that hangs
+  initial begin
+    #100000;
+    $fatal(1, "tb_egress: timeout in cycle %0d", cycle);
+  end
+
+  initial begin
+    $display("tb_egress");
+    build_generator();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (10) @(posedge clk);
+
+    // Launch frames with the output ready
+    $display("[%0d] launch timing", cycle);
+    make_frame(0, -1, 0, 0);
+    push_frame(0, 400);
+    make_frame(1, -1, 0, 0);
+    push_frame(1, 200);
+    wait_idle();
+    expect_out("launch timing", 2);
+
+    // Push frames that are already due or late
+    $display("[%0d] push when due", cycle);
+    make_frame(2, -1, 0, 0);
+    push_frame(2, LAUNCH);
+    wait_idle();
+    make_frame(3, -1, 0, 0);
+    push_frame(3, LAUNCH + 77);
+    wait_idle();
+    make_frame(4, -1, 0, 0);
+    push_frame(4, LAUNCH - 1);
+    wait_idle();
+    expect_out("push when due", 5);
+
+    // Run at full rate with status variants, stamps 128 cycles apart
+    $display("[%0d] full rate", cycle);
+    make_frame(5, -1, 0, 0);
+    make_frame(6, -1, 0, 3);
+    make_frame(7, 250, 17, 0);
+    make_frame(8, 3, 255, 0);
+    make_frame(9, 239, 100, 0);
+    make_frame(10, 0, 5, 0);
+    make_frame(11, 255, 240, 0);
+    make_frame(12, -1, 0, 256);
+    base = cycle;
+    for (k = 5; k <= 12; k = k + 1) begin
+      t = (k % 2) ? LAUNCH : 400;
+      while (cycle < base + 128 * (k - 5) + t) @(posedge clk);
+      push_frame(k, t);
+    end
+    wait_idle();
+    expect_out("full rate", 13);
+
+    // Apply random backpressure
+    $display("[%0d] random backpressure", cycle);
+    ready_random = 1'b1;
+    for (k = 13; k < 23; k = k + 1) make_frame(k, (k % 3 == 0) ? 128 + k : -1, k, 0);
+    base = cycle;
+    for (k = 13; k < 23; k = k + 1) begin
+      while (cycle < base + 128 * (k - 13) || set_busy[next_set]) @(posedge clk);
+      push_frame(k, 420);
+    end
+    wait_idle();
+    ready_random = 1'b0;
+    expect_out("random backpressure", 23);
+
+    // Stall the output with four frames queued
+    $display("[%0d] stall with a full queue", cycle);
+    for (k = 23; k < 28; k = k + 1) make_frame(k, (k == 26) ? 247 : -1, 9, 0);
+    push_frame(23, LAUNCH);
+    while (out_q.size() == 0 || out_q[0] != 23 || beat < 113) @(posedge clk);
+    stall = 1'b1;
+    for (k = 24; k < 28; k = k + 1) begin
+      while (set_busy[next_set]) @(posedge clk);
+      push_frame(k, 300);
+    end
+    repeat (600) @(posedge clk);
+    if (launch_q.size() != 4) begin
+      $error("%0d frames queued during the stall, expected 4", launch_q.size());
+      errors = errors + 1;
+    end
+    stall = 1'b0;
+    wait_idle();
+    expect_out("stall with a full queue", 28);
+
+    // Reset with frames queued and one leaving
+    $display("[%0d] reset", cycle);
+    for (k = 28; k < 31; k = k + 1) make_frame(k, -1, 0, 0);
+    push_frame(28, LAUNCH);
+    for (k = 29; k < 31; k = k + 1) push_frame(k, 400);
+    repeat (40) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    launch_q.delete();
+    out_q.delete();
+    set_busy = 0;
+    next_set = 0;
+    last_end = -1000;
+    rst_n <= 1'b1;
+    t = cycle;
+    while (cycle < t + 600) begin
+      @(posedge clk);
+      if (eg_launch || tvalid) begin
+        $error("egress active after reset with nothing pushed");
+        errors = errors + 1;
+      end
+    end
+    make_frame(31, 100, 0, 0);
+    push_frame(31, 430);
+    wait_idle();
+    expect_out("after reset", 29);
+
+    $display("largest queue seen by the testbench: %0d", max_queue);
+    if (errors != 0) $fatal(1, "tb_egress: %0d errors", errors);
+    $display("PASS tb_egress");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/mgw_in_scale.v
+rtl/mgw_ingress.v
+dv/checkers/mgw_ingress_chk.sv
+dv/unit/ingress/tb_ingress.sv

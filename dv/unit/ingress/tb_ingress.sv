@@ -1,0 +1,592 @@
+// Ingress unit testbench
+
+`include "mgw_defs.vh"
+
+module tb_ingress;
+
+  parameter HARD = 0;
+
+  localparam integer IN_W = `MGW_IN_W(HARD);
+  localparam integer CH_W = `MGW_CH_W(HARD);
+  localparam integer LLRS = `MGW_LLR_PER_BEAT;
+  localparam integer BEAT_W = LLRS * IN_W;
+  localparam integer STRIPE_W = `MGW_STRIPES * `MGW_N * CH_W;
+  localparam integer BEATS = `MGW_BEATS_IN;
+  localparam integer G = `MGW_IDLE_MAX;
+  localparam integer SLOTS = 64;
+
+  // Generate clock, reset and time base
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  reg [`MGW_STAMP_W-1:0] time_now;
+  integer cycle = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) time_now <= 0;
+    else time_now <= time_now + 1'b1;
+  end
+
+  // Drive the stream
+  reg s_tvalid = 1'b0;
+  reg [BEAT_W-1:0] s_tdata = 0;
+  reg s_tuser = 1'b0;
+  reg s_tlast = 1'b0;
+  wire s_tready;
+
+  // Model the register file commit
+  reg [`MGW_CFG_W-1:0] shadow_cfg;
+  reg [`MGW_CFG_W-1:0] active_cfg;
+  reg pending;
+  reg commit_req = 1'b0;
+  reg [`MGW_CFG_W-1:0] shadow_write;
+  reg shadow_write_en = 1'b0;
+  wire [`MGW_CFG_W-1:0] cfg_next = pending ? shadow_cfg : active_cfg;
+  wire cfg_take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_cfg <= 0;
+      active_cfg <= 0;
+      pending <= 1'b0;
+    end else begin
+      if (cfg_take) begin
+        active_cfg <= shadow_cfg;
+        pending <= 1'b0;
+      end
+      if (commit_req) pending <= 1'b1;
+      if (shadow_write_en) shadow_cfg <= shadow_write;
+    end
+  end
+
+  // Model the allocator
+  reg [1:0] fill_ptr;
+  reg [3:0] occupied;
+  reg fill_free_reg;
+  reg [3:0] release_req = 4'b0;
+  wire fill_start;
+  wire fill_abort;
+  reg [1:0] ptr_n;
+  reg [3:0] occ_n;
+
+  always @* begin
+    ptr_n = fill_ptr;
+    occ_n = occupied & ~release_req;
+    if (fill_abort) begin
+      ptr_n = fill_ptr - 1'b1;
+      occ_n[ptr_n] = 1'b0;
+    end
+    if (fill_start) begin
+      occ_n[ptr_n] = 1'b1;
+      ptr_n = ptr_n + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_ptr <= 0;
+      occupied <= 0;
+      fill_free_reg <= 1'b1;
+    end else begin
+      fill_ptr <= ptr_n;
+      occupied <= occ_n;
+      fill_free_reg <= !occ_n[ptr_n];
+    end
+  end
+
+  // Connect the design
+  wire ch_wr_valid;
+  wire [1:0] ch_wr_set;
+  wire [3:0] ch_wr_stripe;
+  wire [STRIPE_W-1:0] ch_wr_data;
+  wire fill_done;
+  wire [1:0] fill_rec_set;
+  wire [15:0] fill_rec_seq;
+  wire [11:0] fill_rec_stamp;
+  wire [`MGW_CFG_W-1:0] fill_rec_cfg;
+  wire ev_frame_in;
+  wire ev_drop_sof;
+  wire ev_framing_err;
+
+  mgw_ingress #(
+      .HARD(HARD)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axis_llr_tvalid(s_tvalid),
+      .s_axis_llr_tready(s_tready),
+      .s_axis_llr_tdata (s_tdata),
+      .s_axis_llr_tuser (s_tuser),
+      .s_axis_llr_tlast (s_tlast),
+      .time_now         (time_now),
+      .cfg_next         (cfg_next),
+      .cfg_take         (cfg_take),
+      .fill_set         (fill_ptr),
+      .fill_free        (fill_free_reg),
+      .fill_start       (fill_start),
+      .fill_abort       (fill_abort),
+      .ch_wr_valid      (ch_wr_valid),
+      .ch_wr_set        (ch_wr_set),
+      .ch_wr_stripe     (ch_wr_stripe),
+      .ch_wr_data       (ch_wr_data),
+      .fill_done        (fill_done),
+      .fill_rec_set     (fill_rec_set),
+      .fill_rec_seq     (fill_rec_seq),
+      .fill_rec_stamp   (fill_rec_stamp),
+      .fill_rec_cfg     (fill_rec_cfg),
+      .ev_frame_in      (ev_frame_in),
+      .ev_drop_sof      (ev_drop_sof),
+      .ev_framing_err   (ev_framing_err)
+  );
+
+  // Keep the sent frames by sequence number
+  reg [BEAT_W-1:0] sent[0:SLOTS-1][0:BEATS-1];
+  reg [11:0] sof_stamp[0:SLOTS-1];
+  reg [`MGW_CFG_W-1:0] sof_cfg[0:SLOTS-1];
+  integer last_cycle[0:SLOTS-1];
+
+  // Model the channel store
+  reg [STRIPE_W-1:0] store[0:3][0:15];
+  integer stripe15_cycle;
+
+  // Count events
+  integer n_done = 0;
+  integer n_drop = 0;
+  integer n_err = 0;
+  integer n_take = 0;
+  integer err_cycle = -1;
+  integer done_seq_log[$];
+  integer done_set_log[$];
+  integer errors = 0;
+
+  // Count start-of-frame beats independently of the design
+  integer sof_count = 0;
+  integer sof_cycle = 0;
+  integer cur_seq = -1;
+  integer cur_beat = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sof_count = 0;
+      cur_seq   = -1;
+    end else if (s_tvalid && s_tready) begin
+      if (s_tuser) begin
+        cur_seq = sof_count % SLOTS;
+        sof_stamp[cur_seq] = time_now;
+        sof_cfg[cur_seq] = cfg_next;
+        sof_count = sof_count + 1;
+        sof_cycle = cycle;
+        cur_beat = 0;
+      end
+      if (cur_seq >= 0 && cur_beat < BEATS) begin
+        sent[cur_seq][cur_beat] = s_tdata;
+        if (s_tlast) last_cycle[cur_seq] = cycle;
+        cur_beat = cur_beat + 1;
+      end
+    end
+  end
+
+  // Record stripe writes and events
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ch_wr_valid) begin
+        if (!occupied[ch_wr_set]) begin
+          $error("stripe %0d written to set %0d, which is not occupied", ch_wr_stripe, ch_wr_set);
+          errors = errors + 1;
+        end
+        store[ch_wr_set][ch_wr_stripe] = ch_wr_data;
+        if (ch_wr_stripe == 15) stripe15_cycle = cycle + 1;
+      end
+      if (ev_drop_sof) n_drop = n_drop + 1;
+      if (ev_framing_err) begin
+        n_err = n_err + 1;
+        err_cycle = cycle;
+      end
+      if (cfg_take) n_take = n_take + 1;
+      if (fill_done) check_frame();
+    end
+  end
+
+  // Keep the three most significant one bits
+  function automatic [7:0] kept_scale(input [7:0] s);
+    integer i, ones;
+    begin
+      kept_scale = 0;
+      ones = 0;
+      for (i = 7; i >= 0; i = i - 1) begin
+        if (s[i] && ones < 3) begin
+          kept_scale[i] = 1'b1;
+          ones = ones + 1;
+        end
+      end
+    end
+  endfunction
+
+  // Compute a stored value with a multiply
+  function automatic [CH_W-1:0] expected_ch(input [IN_W-1:0] x, input [7:0] scale);
+    integer v, a, m;
+    begin
+      if (HARD) begin
+        expected_ch = x;
+      end else begin
+        v = $signed(x);
+        a = (v < 0) ? -v : v;
+        m = (a * kept_scale(scale) + 8) / 16;
+        if (m > 7) m = 7;
+        expected_ch = {x[IN_W-1], m[2:0]};
+      end
+    end
+  endfunction
+
+  // Compare a completed frame with what was sent
+  task automatic check_frame;
+    integer seq, s, r, c, k, i, bad;
+    reg [7:0] scale;
+    reg [IN_W-1:0] x;
+    reg [CH_W-1:0] got, exp;
+    begin
+      seq   = fill_rec_seq % SLOTS;
+      bad   = 0;
+      scale = sof_cfg[seq][`MGW_CFG_SCALE];
+      if (fill_rec_stamp !== sof_stamp[seq]) begin
+        $error("frame %0d stamp %0d, expected %0d", fill_rec_seq, fill_rec_stamp, sof_stamp[seq]);
+        bad = bad + 1;
+      end
+      if (fill_rec_cfg !== sof_cfg[seq]) begin
+        $error("frame %0d configuration differs from the one at its start", fill_rec_seq);
+        bad = bad + 1;
+      end
+      if (cycle - last_cycle[seq] > `MGW_FILL_LAT || cycle - last_cycle[seq] < 1) begin
+        $error("frame %0d fill_done %0d cycles after beat 127", fill_rec_seq,
+               cycle - last_cycle[seq]);
+        bad = bad + 1;
+      end
+      if (cycle != stripe15_cycle) begin
+        $error("frame %0d fill_done not in the RAM write cycle of stripe 15", fill_rec_seq);
+        bad = bad + 1;
+      end
+      for (s = 0; s < 16; s = s + 1) begin
+        for (r = 0; r < 16; r = r + 1) begin
+          k = 8 * s + r / 2;
+          for (c = 0; c < 256; c = c + 1) begin
+            i   = (r % 2) * 256 + c;
+            x   = sent[seq][k][i*IN_W+:IN_W];
+            exp = expected_ch(x, scale);
+            got = store[fill_rec_set][s][(r*256+c)*CH_W+:CH_W];
+            if (got !== exp && bad < 8) begin
+              $error("frame %0d row %0d col %0d: x=%0d scale=%02h got %h expected %h",
+                     fill_rec_seq, 16 * s + r, c, $signed(x), scale, got, exp);
+              bad = bad + 1;
+            end
+          end
+        end
+      end
+      errors = errors + bad;
+      n_done = n_done + 1;
+      done_seq_log.push_back(fill_rec_seq);
+      done_set_log.push_back(fill_rec_set);
+      if (bad) $display("[%0d] frame %0d in set %0d differs", cycle, fill_rec_seq, fill_rec_set);
+      else
+        $display(
+            "[%0d] frame %0d complete in set %0d, scale %02h",
+            cycle,
+            fill_rec_seq,
+            fill_rec_set,
+            scale
+        );
+    end
+  endtask
+
+  // Present one queued beat or idle cycle a clock
+  reg [BEAT_W+2:0] beat_q[$];
+
+  always @(posedge clk) begin
+    if (beat_q.size() != 0) begin
+      {s_tvalid, s_tuser, s_tlast, s_tdata} <= beat_q.pop_front();
+    end else begin
+      s_tvalid <= 1'b0;
+      s_tuser  <= 1'b0;
+      s_tlast  <= 1'b0;
+    end
+  end
+
+  // Queue a beat, starting a new burst between clock edges
+  task automatic put_beat(input [BEAT_W-1:0] data, input sof, input last);
+    begin
+      if (beat_q.size() == 0) @(negedge clk);
+      beat_q.push_back({1'b1, sof, last, data});
+    end
+  endtask
+
+  task automatic gap(input integer n);
+    repeat (n) beat_q.push_back({(BEAT_W + 3) {1'b0}});
+  endtask
+
+  // Wait until every queued beat has been presented
+  task automatic flush;
+    begin
+      while (beat_q.size() != 0) @(negedge clk);
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic idle(input integer n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Draw a random beat with extreme values mixed in
+  function automatic [BEAT_W-1:0] random_beat;
+    integer i;
+    reg [IN_W-1:0] x;
+    begin
+      for (i = 0; i < LLRS; i = i + 1) begin
+        x = $urandom;
+        if (!HARD && ($urandom % 8 == 0)) x = 6'b100000;
+        random_beat[i*IN_W+:IN_W] = x;
+      end
+    end
+  endfunction
+
+  // Send n beats with tlast on beat last_at and gaps idle cycles inside
+  task automatic send_frame(input integer n, input integer last_at, input integer gaps);
+    integer b, left;
+    begin
+      left = gaps;
+      for (b = 0; b < n; b = b + 1) begin
+        put_beat(random_beat(), b == 0, b == last_at);
+        if (b < n - 1 && left > 0 && ($urandom % 4 == 0 || (n - 2 - b) < left)) begin
+          gap(1);
+          left = left - 1;
+          if (left > 0 && $urandom % 2) begin
+            gap(1);
+            left = left - 1;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Free every set, as egress launches would
+  task automatic release_all;
+    begin
+      flush();
+      idle(4);
+      release_req <= 4'hF;
+      @(posedge clk);
+      release_req <= 4'h0;
+    end
+  endtask
+
+  // Commit a new configuration
+  task automatic commit_cfg(input [7:0] scale);
+    reg [`MGW_CFG_W-1:0] cfg;
+    begin
+      flush();
+      cfg = {$urandom, $urandom};
+      cfg[`MGW_CFG_SCALE] = scale;
+      shadow_write <= cfg;
+      shadow_write_en <= 1'b1;
+      commit_req <= 1'b1;
+      @(posedge clk);
+      shadow_write_en <= 1'b0;
+      commit_req <= 1'b0;
+    end
+  endtask
+
+  // Compare the event counts
+  task automatic expect_counts(input string name, input integer done, input integer drop,
+                               input integer err);
+    begin
+      flush();
+      idle(6);
+      if (n_done != done || n_drop != drop || n_err != err) begin
+        $error("%s: done %0d drop %0d framing %0d, expected %0d %0d %0d", name, n_done, n_drop,
+               n_err, done, drop, err);
+        errors = errors + 1;
+      end else begin
+        $display("[%0d] %s: done %0d drop %0d framing %0d as expected", cycle, name, n_done,
+                 n_drop, n_err);
+      end
+    end
+  endtask
+
+  integer d0, e0, t0, k, set0, seq0;
+  reg [7:0] scales[0:9];
+
+  initial begin
+    scales[0] = 8'h10;
+    scales[1] = 8'h13;
+    scales[2] = 8'h1C;
+    scales[3] = 8'hE0;
+    scales[4] = 8'h07;
+    scales[5] = 8'h01;
+    scales[6] = 8'h00;
+    scales[7] = 8'hFF;
+    scales[8] = 8'h2A;
+    scales[9] = 8'h38;
+
+    // Check ready through reset
+    $display("tb_ingress HARD=%0d", HARD);
+    repeat (4) @(posedge clk);
+    if (s_tready !== 1'b0) begin
+      $error("tready high in reset");
+      errors = errors + 1;
+    end
+    rst_n <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    if (s_tready !== 1'b1) begin
+      $error("tready low after reset");
+      errors = errors + 1;
+    end
+
+    // Scale back-to-back frames, one scale each
+    $display("[%0d] scaling", cycle);
+    for (k = 0; k < 10; k = k + 1) begin
+      commit_cfg(scales[k]);
+      send_frame(BEATS, BEATS - 1, 0);
+      if (k % 3 == 2) release_all();
+    end
+    release_all();
+    expect_counts("scaling", 10, 0, 0);
+    if (n_take != 10) begin
+      $error("cfg_take pulsed %0d times for 10 frames", n_take);
+      errors = errors + 1;
+    end
+
+    // Stretch frames by G and G+1 idle cycles
+    $display("[%0d] gaps of G", cycle);
+    send_frame(BEATS, BEATS - 1, G);
+    flush();
+    if (last_cycle[(sof_count-1)%SLOTS] - sof_cycle != BEATS - 1 + G) begin
+      $error("frame spans %0d cycles, expected %0d", last_cycle[(sof_count-1)%SLOTS] - sof_cycle,
+             BEATS - 1 + G);
+      errors = errors + 1;
+    end
+    release_all();
+    send_frame(BEATS, BEATS - 1, G);
+    release_all();
+    expect_counts("gaps of G", 12, 0, 0);
+
+    $display("[%0d] gaps of G+1", cycle);
+    send_frame(BEATS, BEATS - 1, G + 1);
+    flush();
+    t0 = sof_cycle;
+    if (err_cycle != t0 + BEATS - 1 + G) begin
+      $error("over-long frame aborted in cycle %0d, expected %0d", err_cycle, t0 + BEATS - 1 + G);
+      errors = errors + 1;
+    end
+    expect_counts("gaps of G+1", 12, 0, 1);
+    send_frame(BEATS, BEATS - 1, 3);
+    release_all();
+    expect_counts("frame after an abort", 13, 0, 1);
+
+    // Break the framing
+    $display("[%0d] early tlast", cycle);
+    send_frame(57, 56, 0);
+    expect_counts("early tlast", 13, 0, 2);
+
+    $display("[%0d] missing tlast", cycle);
+    send_frame(BEATS, -1, 0);
+    expect_counts("missing tlast", 13, 0, 3);
+
+    $display("[%0d] beats outside a frame", cycle);
+    for (k = 0; k < 20; k = k + 1) put_beat(random_beat(), 1'b0, k == 19);
+    expect_counts("beats outside a frame", 13, 0, 3);
+
+    $display("[%0d] one-beat frame", cycle);
+    put_beat(random_beat(), 1'b1, 1'b1);
+    expect_counts("one-beat frame", 13, 0, 4);
+
+    $display("[%0d] start with tlast inside a frame", cycle);
+    send_frame(32, -1, 0);
+    put_beat(random_beat(), 1'b1, 1'b1);
+    expect_counts("start with tlast inside a frame", 13, 0, 5);
+    if (fill_ptr != (done_set_log[$] + 1) % 4 || occupied != 4'b0000) begin
+      $error("sets not released after aborts: pointer %0d occupied %b", fill_ptr, occupied);
+      errors = errors + 1;
+    end
+
+    // Cut a frame with a new start of frame
+    $display("[%0d] early start of frame", cycle);
+    set0 = fill_ptr;
+    seq0 = sof_count;
+    send_frame(56, -1, 2);
+    send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("early start of frame", 14, 0, 6);
+    if (done_seq_log[$] != seq0 + 1 || done_set_log[$] != set0) begin
+      $error("early start: frame %0d in set %0d, expected %0d in set %0d", done_seq_log[$],
+             done_set_log[$], seq0 + 1, set0);
+      errors = errors + 1;
+    end
+    if (fill_ptr != (set0 + 1) % 4 || occupied != (4'b1 << set0)) begin
+      $error("early start: pointer %0d occupied %b", fill_ptr, occupied);
+      errors = errors + 1;
+    end
+    release_all();
+
+    // Fill every set and drop the next frame
+    $display("[%0d] drop at start of frame", cycle);
+    for (k = 0; k < 4; k = k + 1) send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("four sets filled", 18, 0, 6);
+    d0 = n_take;
+    commit_cfg(8'h30);
+    seq0 = sof_count;
+    send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("fifth frame dropped", 18, 1, 6);
+    if (n_take != d0 || !pending) begin
+      $error("dropped frame took the pending configuration");
+      errors = errors + 1;
+    end
+    flush();
+    release_req <= 4'b0001 << fill_ptr;
+    @(posedge clk);
+    release_req <= 4'b0;
+    @(posedge clk);
+    send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("frame after a drop", 19, 1, 6);
+    if (done_seq_log[$] != seq0 + 1 || n_take != d0 + 1 || sof_cfg[(seq0+1)%SLOTS][`MGW_CFG_SCALE] != 8'h30) begin
+      $error("frame after a drop: sequence %0d, expected %0d", done_seq_log[$], seq0 + 1);
+      errors = errors + 1;
+    end
+    release_all();
+
+    // Mix random gaps between and inside frames
+    $display("[%0d] random gaps", cycle);
+    e0 = n_done;
+    for (k = 0; k < 6; k = k + 1) begin
+      gap($urandom % 5);
+      send_frame(BEATS, BEATS - 1, $urandom % (G + 1));
+      release_all();
+    end
+    expect_counts("random gaps", e0 + 6, 1, 6);
+
+    // Reset in mid-frame
+    $display("[%0d] reset in mid-frame", cycle);
+    send_frame(40, -1, 0);
+    flush();
+    rst_n <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    if (s_tready !== 1'b0) begin
+      $error("tready high in reset");
+      errors = errors + 1;
+    end
+    rst_n <= 1'b1;
+    @(posedge clk);
+    for (k = 40; k < BEATS; k = k + 1) put_beat(random_beat(), 1'b0, k == BEATS - 1);
+    send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("reset in mid-frame", e0 + 7, 1, 6);
+    if (done_set_log[$] != 0) begin
+      $error("first frame after reset went to set %0d", done_set_log[$]);
+      errors = errors + 1;
+    end
+
+    if (errors != 0) $fatal(1, "tb_ingress: %0d errors", errors);
+    $display("PASS tb_ingress");
+    $finish;
+  end
+
+endmodule

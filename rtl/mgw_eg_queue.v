@@ -1,0 +1,85 @@
+// Egress frame queue
+
+`include "mgw_defs.vh"
+
+module mgw_eg_queue (
+    input                     clk,
+    input                     rst_n,
+    input  [`MGW_STAMP_W-1:0] time_now,
+    input                     push,
+    input                     push_due,
+    input  [  `MGW_SET_W-1:0] push_set,
+    input  [  `MGW_SEQ_W-1:0] push_seq,
+    input  [`MGW_STAMP_W-1:0] push_stamp,
+    input  [             3:0] push_halves,
+    input                     push_early,
+    input  [  `MGW_CNT_W-1:0] push_fails,
+    input                     pop,
+    output                    head_valid,
+    output                    head_due,
+    output [  `MGW_SET_W-1:0] head_set,
+    output [  `MGW_SEQ_W-1:0] head_seq,
+    output [             3:0] head_halves,
+    output                    head_early,
+    output [  `MGW_CNT_W-1:0] head_fails,
+    output                    full
+);
+
+  localparam integer DEPTH = `MGW_SETS;
+  localparam integer PTR_W = `MGW_SET_W;
+  localparam integer HALVES_W = 4;
+  localparam integer RECORD_W = `MGW_SET_W + `MGW_SEQ_W + HALVES_W + 1 + `MGW_CNT_W;
+  localparam [`MGW_STAMP_W-1:0] LAUNCH = `MGW_LAUNCH;
+
+  reg [RECORD_W-1:0] record_reg[0:DEPTH-1];
+  reg [`MGW_STAMP_W-1:0] target_reg[0:DEPTH-1];
+  reg [DEPTH-1:0] valid_reg;
+  reg [DEPTH-1:0] due_reg;
+  reg [PTR_W-1:0] head_reg;
+  reg [PTR_W-1:0] tail_reg;
+
+  wire [DEPTH-1:0] due_now;
+
+  // Mark entries whose launch time has come
+  genvar i;
+  generate
+    for (i = 0; i < DEPTH; i = i + 1) begin : g_due
+      assign due_now[i] = due_reg[i] || (time_now == target_reg[i]);
+    end
+  endgenerate
+
+  // Update pointers and flags
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {DEPTH{1'b0}};
+      due_reg   <= {DEPTH{1'b0}};
+      head_reg  <= {PTR_W{1'b0}};
+      tail_reg  <= {PTR_W{1'b0}};
+    end else begin
+      due_reg <= due_now & valid_reg;
+      if (pop) begin
+        valid_reg[head_reg] <= 1'b0;
+        head_reg <= head_reg + 1'b1;
+      end
+      if (push) begin
+        valid_reg[tail_reg] <= 1'b1;
+        due_reg[tail_reg] <= push_due;
+        tail_reg <= tail_reg + 1'b1;
+      end
+    end
+  end
+
+  // Store the record
+  always @(posedge clk) begin
+    if (push) begin
+      record_reg[tail_reg] <= {push_set, push_seq, push_halves, push_early, push_fails};
+      target_reg[tail_reg] <= push_stamp + LAUNCH;
+    end
+  end
+
+  assign head_valid = valid_reg[head_reg];
+  assign head_due = due_now[head_reg];
+  assign {head_set, head_seq, head_halves, head_early, head_fails} = record_reg[head_reg];
+  assign full = valid_reg[tail_reg];
+
+endmodule

@@ -1,0 +1,132 @@
+// Ingress LLR scaler
+
+`include "mgw_defs.vh"
+
+module mgw_in_scale #(
+    parameter HARD = 0
+) (
+    input                                          clk,
+    input                                          in_valid,
+    input  [`MGW_LLR_PER_BEAT*`MGW_IN_W(HARD)-1:0] in_data,
+    input                                          scale_load,
+    input  [                     `MGW_SCALE_W-1:0] scale,
+    output [`MGW_LLR_PER_BEAT*`MGW_CH_W(HARD)-1:0] out_ch
+);
+
+  localparam integer LLRS = `MGW_LLR_PER_BEAT;
+  localparam integer IN_W = `MGW_IN_W(HARD);
+  localparam integer CH_W = `MGW_CH_W(HARD);
+  localparam integer SCALE_W = `MGW_SCALE_W;
+  localparam integer FRACTION = 4;
+  localparam integer ABS_W = 6;
+  localparam integer MAG_W = 3;
+  localparam integer PRODUCT_W = ABS_W + SCALE_W;
+  localparam [PRODUCT_W-1:0] ROUND = 1 << (FRACTION - 1);
+  localparam [PRODUCT_W-1:0] LIMIT = (`MGW_MAG_MAX + 1) << FRACTION;
+  localparam [MAG_W-1:0] MAG_MAX = `MGW_MAG_MAX;
+
+  // Keep the most significant one bit
+  function [SCALE_W-1:0] top_one;
+    input [SCALE_W-1:0] value;
+    integer i;
+    reg higher;
+    begin
+      top_one = {SCALE_W{1'b0}};
+      higher  = 1'b0;
+      for (i = SCALE_W - 1; i >= 0; i = i - 1) begin
+        top_one[i] = value[i] && !higher;
+        higher = higher || value[i];
+      end
+    end
+  endfunction
+
+  // Shift by a one-hot amount
+  function [PRODUCT_W-1:0] shifted;
+    input [ABS_W-1:0] value;
+    input [SCALE_W-1:0] shift;
+    integer i;
+    begin
+      shifted = {PRODUCT_W{1'b0}};
+      for (i = 0; i < SCALE_W; i = i + 1) begin
+        shifted = shifted | ({PRODUCT_W{shift[i]}} & ({{SCALE_W{1'b0}}, value} << i));
+      end
+    end
+  endfunction
+
+  generate
+    if (HARD) begin : g_hard
+
+      reg [LLRS-1:0] bit_reg;
+
+      // Leave the scale unused, because the hard build stores the input bit.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_scale = scale_load ^ (^scale);
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // Register the hard bits
+      always @(posedge clk) begin
+        if (in_valid) begin
+          bit_reg <= in_data;
+        end
+      end
+
+      assign out_ch = bit_reg;
+
+    end else begin : g_soft
+
+      wire [SCALE_W-1:0] first_one = top_one(scale);
+      wire [SCALE_W-1:0] second_one = top_one(scale & ~first_one);
+      wire [SCALE_W-1:0] third_one = top_one(scale & ~first_one & ~second_one);
+
+      reg  [SCALE_W-1:0] first_reg;
+      reg  [SCALE_W-1:0] second_reg;
+      reg  [SCALE_W-1:0] third_reg;
+
+      // Latch the frame's scale as three one-hot shifts
+      always @(posedge clk) begin
+        if (scale_load) begin
+          first_reg  <= first_one;
+          second_reg <= second_one;
+          third_reg  <= third_one;
+        end
+      end
+
+      genvar n;
+      for (n = 0; n < LLRS; n = n + 1) begin : g_llr
+
+        wire [IN_W-1:0] x = in_data[n*IN_W+:IN_W];
+        wire [ABS_W-1:0] abs_value = x[IN_W-1] ? -x : x;
+
+        reg sign_reg;
+        reg [ABS_W-1:0] abs_reg;
+        wire [PRODUCT_W-1:0] sum;
+        wire [MAG_W-1:0] magnitude;
+
+        // Register sign and magnitude
+        always @(posedge clk) begin
+          if (in_valid) begin
+            sign_reg <= x[IN_W-1];
+            abs_reg  <= abs_value;
+          end
+        end
+
+        // Add the shifted copies and round
+        assign sum = shifted(
+            abs_reg, first_reg
+        ) + shifted(
+            abs_reg, second_reg
+        ) + shifted(
+            abs_reg, third_reg
+        ) + ROUND;
+
+        // Saturate to the largest magnitude
+        assign magnitude = (sum >= LIMIT) ? MAG_MAX : sum[FRACTION+:MAG_W];
+
+        assign out_ch[n*CH_W+:CH_W] = {sign_reg, magnitude};
+
+      end
+
+    end
+  endgenerate
+
+endmodule

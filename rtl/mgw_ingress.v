@@ -1,0 +1,239 @@
+// LLR stream ingress
+
+`include "mgw_defs.vh"
+
+module mgw_ingress #(
+    parameter HARD = 0
+) (
+    input                                            clk,
+    input                                            rst_n,
+    input                                            s_axis_llr_tvalid,
+    output                                           s_axis_llr_tready,
+    input  [  `MGW_LLR_PER_BEAT*`MGW_IN_W(HARD)-1:0] s_axis_llr_tdata,
+    input  [                                    0:0] s_axis_llr_tuser,
+    input                                            s_axis_llr_tlast,
+    input  [                       `MGW_STAMP_W-1:0] time_now,
+    input  [                         `MGW_CFG_W-1:0] cfg_next,
+    output                                           cfg_take,
+    input  [                         `MGW_SET_W-1:0] fill_set,
+    input                                            fill_free,
+    output                                           fill_start,
+    output                                           fill_abort,
+    output                                           ch_wr_valid,
+    output [                         `MGW_SET_W-1:0] ch_wr_set,
+    output [                                    3:0] ch_wr_stripe,
+    output [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_wr_data,
+    output                                           fill_done,
+    output [                         `MGW_SET_W-1:0] fill_rec_set,
+    output [                         `MGW_SEQ_W-1:0] fill_rec_seq,
+    output [                       `MGW_STAMP_W-1:0] fill_rec_stamp,
+    output [                         `MGW_CFG_W-1:0] fill_rec_cfg,
+    output                                           ev_frame_in,
+    output                                           ev_drop_sof,
+    output                                           ev_framing_err
+);
+
+  localparam integer CH_W = `MGW_CH_W(HARD);
+  localparam integer BEAT_W = `MGW_LLR_PER_BEAT * CH_W;
+  localparam integer STAGE_W = `MGW_STRIPES * `MGW_N * CH_W;
+  localparam integer INDEX_W = 7;
+  localparam integer PAIR_W = 3;
+  localparam integer STRIPE_W = 4;
+  localparam integer AGE_W = 8;
+  localparam integer LAST_BEAT_N = `MGW_BEATS_IN - 1;
+  localparam integer LAST_STRIPE_N = `MGW_STRIPES - 1;
+  localparam integer AGE_LIMIT_N = `MGW_BEATS_IN - 1 + `MGW_IDLE_MAX;
+  localparam [INDEX_W-1:0] LAST_BEAT = LAST_BEAT_N[INDEX_W-1:0];
+  localparam [PAIR_W-1:0] LAST_PAIR = {PAIR_W{1'b1}};
+  localparam [STRIPE_W-1:0] LAST_STRIPE = LAST_STRIPE_N[STRIPE_W-1:0];
+  localparam [AGE_W-1:0] AGE_LIMIT = AGE_LIMIT_N[AGE_W-1:0];
+
+  // Track the stream and the frame
+  reg tready_reg;
+  reg in_frame_reg;
+  reg in_frame_next;
+  reg [INDEX_W-1:0] beat_reg;
+  reg [INDEX_W-1:0] beat_next;
+  reg [AGE_W-1:0] age_reg;
+  reg [AGE_W-1:0] age_next;
+  reg [`MGW_SEQ_W-1:0] seq_reg;
+  reg [`MGW_SET_W-1:0] frame_set_reg;
+  reg [`MGW_SEQ_W-1:0] frame_seq_reg;
+  reg [`MGW_STAMP_W-1:0] frame_stamp_reg;
+  reg [`MGW_CFG_W-1:0] frame_cfg_reg;
+
+  // Stage the scaled beats
+  reg stage_valid_reg;
+  reg [INDEX_W-1:0] stage_beat_reg;
+  reg [`MGW_SET_W-1:0] stage_set_reg;
+  reg [STAGE_W-1:0] staging_reg;
+  reg ch_wr_valid_reg;
+  reg [`MGW_SET_W-1:0] ch_wr_set_reg;
+  reg [STRIPE_W-1:0] ch_wr_stripe_reg;
+
+  // Keep the record of a completed frame
+  reg fill_done_reg;
+  reg [`MGW_SET_W-1:0] rec_set_reg;
+  reg [`MGW_SEQ_W-1:0] rec_seq_reg;
+  reg [`MGW_STAMP_W-1:0] rec_stamp_reg;
+  reg [`MGW_CFG_W-1:0] rec_cfg_reg;
+
+  wire [BEAT_W-1:0] scaled;
+
+  // Classify the beat
+  wire handshake = s_axis_llr_tvalid && tready_reg;
+  wire sof_beat = handshake && s_axis_llr_tuser[0];
+  wire data_beat = handshake && !s_axis_llr_tuser[0] && in_frame_reg;
+  wire at_last_beat = (beat_reg == LAST_BEAT);
+  wire data_good = data_beat && (s_axis_llr_tlast == at_last_beat);
+  wire data_bad = data_beat && (s_axis_llr_tlast != at_last_beat);
+  wire complete = data_good && at_last_beat;
+  wire timeout = in_frame_reg && !handshake && (age_reg == AGE_LIMIT);
+  wire timeout_beat = data_good && !at_last_beat && (age_reg == AGE_LIMIT);
+
+  // Decide the start-of-frame outcome
+  wire sof_drop = sof_beat && !in_frame_reg && !fill_free;
+  wire sof_take = sof_beat && (in_frame_reg || fill_free);
+  wire sof_open = sof_take && !s_axis_llr_tlast;
+  wire sof_cut = sof_beat && in_frame_reg;
+  wire sof_single = sof_take && s_axis_llr_tlast;
+  wire [`MGW_SET_W-1:0] start_set = sof_cut ? frame_set_reg : fill_set;
+
+  // Decide the abort
+  wire abort = in_frame_reg && (data_bad || timeout || timeout_beat || sof_cut);
+  wire accept = sof_open || (data_good && !timeout_beat);
+
+  assign s_axis_llr_tready = tready_reg;
+  assign cfg_take = sof_take;
+  assign fill_start = sof_open;
+  assign fill_abort = abort;
+  assign ev_drop_sof = sof_drop;
+  assign ev_framing_err = abort || sof_single;
+
+  // Compute the next frame state
+  always @* begin
+    in_frame_next = in_frame_reg;
+    beat_next = beat_reg;
+    age_next = age_reg + 1'b1;
+
+    if (abort || complete) begin
+      in_frame_next = 1'b0;
+    end
+    if (accept) begin
+      beat_next = beat_reg + 1'b1;
+    end
+    if (sof_open) begin
+      in_frame_next = 1'b1;
+      beat_next = {{(INDEX_W - 1) {1'b0}}, 1'b1};
+      age_next = {{(AGE_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // Update the frame state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tready_reg <= 1'b0;
+      in_frame_reg <= 1'b0;
+      beat_reg <= {INDEX_W{1'b0}};
+      age_reg <= {AGE_W{1'b0}};
+      seq_reg <= {`MGW_SEQ_W{1'b0}};
+    end else begin
+      tready_reg <= 1'b1;
+      in_frame_reg <= in_frame_next;
+      beat_reg <= beat_next;
+      if (in_frame_next) begin
+        age_reg <= age_next;
+      end
+      if (sof_beat) begin
+        seq_reg <= seq_reg + 1'b1;
+      end
+    end
+  end
+
+  // Capture the frame record at its start
+  always @(posedge clk) begin
+    if (sof_open) begin
+      frame_set_reg   <= start_set;
+      frame_seq_reg   <= seq_reg;
+      frame_stamp_reg <= time_now;
+      frame_cfg_reg   <= cfg_next;
+    end
+  end
+
+  // Scale the beat
+  mgw_in_scale #(
+      .HARD(HARD)
+  ) u_scale (
+      .clk       (clk),
+      .in_valid  (accept),
+      .in_data   (s_axis_llr_tdata),
+      .scale_load(sof_take),
+      .scale     (cfg_next[`MGW_CFG_SCALE]),
+      .out_ch    (scaled)
+  );
+
+  // Track the beat through the scaler
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_reg <= 1'b0;
+    end else begin
+      stage_valid_reg <= accept;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept) begin
+      stage_beat_reg <= sof_open ? {INDEX_W{1'b0}} : beat_reg;
+      stage_set_reg  <= sof_open ? start_set : frame_set_reg;
+    end
+  end
+
+  // Stage two rows a beat
+  always @(posedge clk) begin
+    if (stage_valid_reg) begin
+      staging_reg[stage_beat_reg[PAIR_W-1:0]*BEAT_W+:BEAT_W] <= scaled;
+    end
+  end
+
+  // Write a stripe after its eighth beat
+  // Drop the stripe write of a frame that aborts while its last beat is in the scaler, because
+  // the aborted set can already belong to the next frame.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ch_wr_valid_reg <= 1'b0;
+      fill_done_reg   <= 1'b0;
+    end else begin
+      ch_wr_valid_reg <= stage_valid_reg && (stage_beat_reg[PAIR_W-1:0] == LAST_PAIR) && !abort;
+      fill_done_reg   <= ch_wr_valid_reg && (ch_wr_stripe_reg == LAST_STRIPE);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stage_valid_reg) begin
+      ch_wr_set_reg    <= stage_set_reg;
+      ch_wr_stripe_reg <= stage_beat_reg[INDEX_W-1:PAIR_W];
+    end
+  end
+
+  // Hold the record of the frame being completed
+  always @(posedge clk) begin
+    if (complete) begin
+      rec_set_reg   <= frame_set_reg;
+      rec_seq_reg   <= frame_seq_reg;
+      rec_stamp_reg <= frame_stamp_reg;
+      rec_cfg_reg   <= frame_cfg_reg;
+    end
+  end
+
+  assign ch_wr_valid = ch_wr_valid_reg;
+  assign ch_wr_set = ch_wr_set_reg;
+  assign ch_wr_stripe = ch_wr_stripe_reg;
+  assign ch_wr_data = staging_reg;
+  assign fill_done = fill_done_reg;
+  assign fill_rec_set = rec_set_reg;
+  assign fill_rec_seq = rec_seq_reg;
+  assign fill_rec_stamp = rec_stamp_reg;
+  assign fill_rec_cfg = rec_cfg_reg;
+  assign ev_frame_in = fill_done_reg;
+
+endmodule
