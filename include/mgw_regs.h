@@ -1,0 +1,88 @@
+/* Mangawhai-FEC register map */
+#ifndef MGW_REGS_H
+#define MGW_REGS_H
+
+/* Register offsets */
+#define MGW_REG_ID            0x000u
+#define MGW_REG_BUILD         0x004u
+#define MGW_REG_CTRL          0x008u
+#define MGW_REG_SCALE         0x00Cu
+#define MGW_REG_WEIGHTS       0x010u
+#define MGW_REG_THRESH        0x014u
+#define MGW_REG_COMMIT        0x018u
+#define MGW_REG_ACT_CTRL      0x020u
+#define MGW_REG_ACT_SCALE     0x024u
+#define MGW_REG_ACT_WEIGHTS   0x028u
+#define MGW_REG_ACT_THRESH    0x02Cu
+#define MGW_REG_IRQ_STATUS    0x030u
+#define MGW_REG_IRQ_ENABLE    0x034u
+#define MGW_REG_SNAPSHOT      0x038u
+#define MGW_REG_COUNTER_BASE  0x040u
+#define MGW_REG_COUNTER_LO(i) (MGW_REG_COUNTER_BASE + 8u * (unsigned)(i))
+#define MGW_REG_COUNTER_HI(i) (MGW_REG_COUNTER_BASE + 8u * (unsigned)(i) + 4u)
+
+/* Identification */
+#define MGW_ID_VALUE          0x4D475746u
+#define MGW_BUILD_HARD        (1u << 0)
+#define MGW_BUILD_LANES_SHIFT 8
+#define MGW_BUILD_LANES_MASK  (0x1Fu << MGW_BUILD_LANES_SHIFT)
+#define MGW_BUILD_VER_SHIFT   16
+#define MGW_BUILD_VER_MASK    (0xFFFFu << MGW_BUILD_VER_SHIFT)
+
+/* CTRL and ACT_CTRL */
+#define MGW_CTRL_ITERS_SHIFT  0
+#define MGW_CTRL_ITERS_MASK   (0x7u << MGW_CTRL_ITERS_SHIFT)
+#define MGW_CTRL_WINDOW_SHIFT 4
+#define MGW_CTRL_WINDOW_MASK  (0x7u << MGW_CTRL_WINDOW_SHIFT)
+#define MGW_CTRL_ES           (1u << 8)
+#define MGW_ITERS_MIN         1u
+#define MGW_ITERS_MAX         4u
+#define MGW_WINDOW_MAX        4u
+
+/* SCALE and ACT_SCALE */
+#define MGW_SCALE_MASK        0xFFu
+#define MGW_SCALE_FRAC_BITS   4
+
+/* WEIGHTS and ACT_WEIGHTS, weight k in 1..4 */
+#define MGW_WEIGHT_SHIFT(k)   (8 * ((k) - 1))
+#define MGW_WEIGHT_MASK(k)    (0x1Fu << MGW_WEIGHT_SHIFT(k))
+
+/* THRESH and ACT_THRESH, threshold k in 1..4 */
+#define MGW_THRESH_SHIFT(k)   (8 * ((k) - 1))
+#define MGW_THRESH_MASK(k)    (0x3Fu << MGW_THRESH_SHIFT(k))
+
+/* COMMIT and SNAPSHOT */
+#define MGW_COMMIT_REQUEST    (1u << 0)
+#define MGW_COMMIT_PENDING    (1u << 0)
+#define MGW_SNAPSHOT_REQUEST  (1u << 0)
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define MGW_IRQ_DROP          (1u << 0)
+#define MGW_IRQ_FRAMING       (1u << 1)
+#define MGW_IRQ_UNCORR        (1u << 2)
+#define MGW_IRQ_SAT           (1u << 3)
+#define MGW_IRQ_ALL           0xFu
+
+/* Counter indexes */
+#define MGW_CNT_FRAMES_IN     0
+#define MGW_CNT_DROP_SOF      1
+#define MGW_CNT_DROP_DECODE   2
+#define MGW_CNT_FRAMING_ERR   3
+#define MGW_CNT_FRAMES_OUT    4
+#define MGW_CNT_UNCORRECTABLE 5
+#define MGW_CNT_CORR_ONES     6
+#define MGW_CNT_CORR_ZEROS    7
+#define MGW_CNT_FAIL_ITER(k)  (7 + (k))
+#define MGW_CNT_VETO_ITER(k)  (11 + (k))
+#define MGW_COUNTERS          16
+#define MGW_COUNTER_HI_MASK   0xFFFFu
+#define MGW_COUNTER_MAX       0xFFFFFFFFFFFFull
+
+/* Reset values */
+#define MGW_RST_CTRL          0x00000124u
+#define MGW_RST_SCALE         0x00000010u
+#define MGW_RST_WEIGHTS       0x0C080604u
+#define MGW_RST_THRESH        0x0C0A0806u
+#define MGW_RST_IRQ_ENABLE    0x00000000u
+
+#endif
