@@ -1,0 +1,39 @@
+// Reference model calls
+
+import "DPI-C" function int mgw_model_store_llr(
+  input int x,
+  input int scale
+);
+
+import "DPI-C" function void mgw_model_lane(
+  input  int  lcfg   [8],
+  input  byte ch     [256],
+  input  byte st_in  [256],
+  output byte st_out [256],
+  output int  flags  [8]
+);
+
+import "DPI-C" function void mgw_model_decode(
+  input  int  cfg  [16],
+  input  byte in   [65536],
+  output byte info [57121],
+  output int  res  [16]
+);
+
+import "DPI-C" function int mgw_model_status(
+  input int res [16],
+  input int seq
+);
+
+import "DPI-C" function void mgw_model_encode(
+  input  byte info [57121],
+  output byte code [65536]
+);
+
+import "DPI-C" function void mgw_model_channel(
+  input  int  kind,
+  input  int  snr_cdb,
+  input  int  seed,
+  output byte code [65536],
+  output byte llr  [65536]
+);

@@ -1,0 +1,18 @@
+// Top-level testbench package
+
+`include "mgw_defs.vh"
+
+package mgw_tb_pkg;
+  timeunit 1ps; timeprecision 1ps;
+
+  `include "mgw_tb_model.svh"
+  `include "mgw_tb_cfg.svh"
+  `include "mgw_tb_gf.svh"
+  `include "mgw_tb_frame.svh"
+  `include "mgw_tb_source.svh"
+  `include "mgw_tb_sink.svh"
+  `include "mgw_tb_apb.svh"
+  `include "mgw_tb_cov.svh"
+  `include "mgw_tb_env.svh"
+  `include "mgw_tb_tests.svh"
+endpackage
