@@ -99,16 +99,16 @@
 
 // Register reset values
 `define MGW_RST_ITERS      3'd4
-`define MGW_RST_WINDOW     3'd2
+`define MGW_RST_WINDOW     3'd4
 `define MGW_RST_ES         1'b1
-`define MGW_RST_SCALE      8'h10
-`define MGW_RST_W1         5'd4
-`define MGW_RST_W2         5'd6
-`define MGW_RST_W3         5'd8
-`define MGW_RST_W4         5'd12
+`define MGW_RST_SCALE      8'h07
+`define MGW_RST_W1         5'd5
+`define MGW_RST_W2         5'd5
+`define MGW_RST_W3         5'd6
+`define MGW_RST_W4         5'd8
 `define MGW_RST_T1         6'd6
-`define MGW_RST_T2         6'd8
-`define MGW_RST_T3         6'd10
-`define MGW_RST_T4         6'd12
+`define MGW_RST_T2         6'd7
+`define MGW_RST_T3         6'd11
+`define MGW_RST_T4         6'd13
 
 `endif

@@ -14,11 +14,11 @@ endfunction
 
 class mgw_cfg;
   int iters = 4;
-  int window = 2;
+  int window = 4;
   int early = 1;
-  int scale = 'h10;
-  int w[4] = '{4, 6, 8, 12};
-  int t[4] = '{6, 8, 10, 12};
+  int scale = 'h07;
+  int w[4] = '{5, 5, 6, 8};
+  int t[4] = '{6, 7, 11, 13};
 
   function mgw_cfg copy();
     copy = new();

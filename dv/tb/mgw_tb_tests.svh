@@ -1084,10 +1084,10 @@ class mgw_tests;
     // Read identity and reset values
     expect_reg(12'h000, 32'h4D475746, "ID");
     expect_reg(12'h004, {16'h0001, 3'd0, 5'd16, 7'd0, hard}, "BUILD");
-    expect_reg(12'h008, 32'h0000_0124, "CTRL reset");
-    expect_reg(12'h00C, 32'h0000_0010, "SCALE reset");
-    expect_reg(12'h010, 32'h0C08_0604, "WEIGHTS reset");
-    expect_reg(12'h014, 32'h0C0A_0806, "THRESH reset");
+    expect_reg(12'h008, 32'h0000_0144, "CTRL reset");
+    expect_reg(12'h00C, 32'h0000_0007, "SCALE reset");
+    expect_reg(12'h010, 32'h0806_0505, "WEIGHTS reset");
+    expect_reg(12'h014, 32'h0D0B_0706, "THRESH reset");
     expect_reg(12'h018, 32'h0, "COMMIT reset");
     expect_reg(12'h020, reset_cfg.ctrl_word(), "ACT_CTRL reset");
     expect_reg(12'h030, 32'h0, "IRQ_STATUS reset");
@@ -1105,9 +1105,9 @@ class mgw_tests;
 
     // Write with byte strobes
     env.apb.write(12'h014, 32'h3F3F_3F3F, 4'b0101);
-    expect_reg(12'h014, 32'h0C3F_083F, "THRESH with strobes 0101");
+    expect_reg(12'h014, 32'h0D3F_073F, "THRESH with strobes 0101");
     env.apb.write(12'h010, 32'hFFFF_FFFF, 4'b1000);
-    expect_reg(12'h010, 32'h1C08_0604, "WEIGHTS with strobe 1000");
+    expect_reg(12'h010, 32'h1C06_0505, "WEIGHTS with strobe 1000");
 
     // Write read-only and unmapped addresses
     env.apb.write(12'h000, 32'h0);
@@ -1133,7 +1133,7 @@ class mgw_tests;
     env.expect_all_out(1);
     expect_reg(12'h018, 32'h0, "COMMIT taken");
     expect_reg(12'h020, 32'h0000_0034, "ACT_CTRL after the frame");
-    expect_reg(12'h028, 32'h1C08_0604, "ACT_WEIGHTS after the frame");
+    expect_reg(12'h028, 32'h1C06_0505, "ACT_WEIGHTS after the frame");
 
     // Enable interrupts
     env.apb.write(12'h034, 32'hF);

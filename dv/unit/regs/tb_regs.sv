@@ -32,10 +32,10 @@ module tb_regs;
   localparam [31:0] ID_VALUE = 32'h4D475746;
   localparam [31:0] BUILD_SOFT = 32'h0001_1000;
   localparam [31:0] BUILD_HARD = 32'h0001_1001;
-  localparam [31:0] RESET_CTRL = 32'h0000_0124;
-  localparam [31:0] RESET_SCALE = 32'h0000_0010;
-  localparam [31:0] RESET_WEIGHTS = 32'h0C08_0604;
-  localparam [31:0] RESET_THRESH = 32'h0C0A_0806;
+  localparam [31:0] RESET_CTRL = 32'h0000_0144;
+  localparam [31:0] RESET_SCALE = 32'h0000_0007;
+  localparam [31:0] RESET_WEIGHTS = 32'h0806_0505;
+  localparam [31:0] RESET_THRESH = 32'h0D0B_0706;
 
   // Event codes for hooks
   localparam EV_FRAME_IN = 0;
@@ -235,17 +235,17 @@ module tb_regs;
   function automatic config_t reset_config();
     config_t c;
     c.iters = 3'd4;
-    c.window = 3'd2;
+    c.window = 3'd4;
     c.es = 1'b1;
-    c.scale = 8'h10;
-    c.w1 = 5'd4;
-    c.w2 = 5'd6;
-    c.w3 = 5'd8;
-    c.w4 = 5'd12;
+    c.scale = 8'h07;
+    c.w1 = 5'd5;
+    c.w2 = 5'd5;
+    c.w3 = 5'd6;
+    c.w4 = 5'd8;
     c.t1 = 6'd6;
-    c.t2 = 6'd8;
-    c.t3 = 6'd10;
-    c.t4 = 6'd12;
+    c.t2 = 6'd7;
+    c.t3 = 6'd11;
+    c.t4 = 6'd13;
     return c;
   endfunction
 

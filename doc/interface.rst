@@ -1,0 +1,744 @@
+Mangawhai-FEC interface specification
+=====================================
+
+Mangawhai-FEC decodes a 256 x 256 product code whose rows and columns are
+extended BCH(256,239) codewords. The soft build runs the soft-aided bit-marking
+decoder with scaled reliabilities (SABM-SR) on 16 component-decoder lanes, for
+one to four iterations, at one frame every 128 cycles. The hard build runs
+iterative bounded-distance decoding (iBDD) on the same lanes and schedule.
+
+Frames enter on ``s_axis_llr`` as 128 beats of two array rows, are held in one
+of four frame sets, are decoded row by row and column by column in 16-cycle
+slots, and leave on ``m_axis_info`` as 120 beats of two 239-bit information
+rows. Every frame leaves a fixed number of cycles after its start of frame.
+An APB register file holds the decoder configuration, the event counters and
+the interrupt.
+
+This document is the reference for the ports, the frame formats, the decoding
+algorithm, the timing and the registers. The model in ``dv/model`` and the
+testbench in ``dv/tb`` are written from it.
+
+Clocks and resets
+-----------------
+
+The block has one clock, ``clk`` (533 MHz target). Both resets are
+synchronous and active low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Scope
+     - While asserted
+   * - ``rst_n``
+     - Datapath: ingress, frame store, scheduler, lanes, egress
+     - ``s_axis_llr_tready`` and ``m_axis_info_tvalid`` are low and every
+       frame in flight is discarded. APB accesses and counters keep working.
+   * - ``presetn``
+     - Register file and monitor
+     - Registers and counters return to their reset values. The datapath
+       keeps decoding. A frame that starts while ``presetn`` is low takes the
+       reset-value configuration, and frames already accepted keep the
+       configuration they carry.
+
+``s_axis_llr_tready`` is a registered flag. It is low in every cycle in which
+``rst_n`` was sampled low at the previous edge, and high from the first cycle
+after ``rst_n`` is sampled high. A start of frame presented in that first
+cycle is accepted. ``pready`` follows ``presetn`` in the same way, so an APB
+transfer started during the reset or in the cycle it ends completes in the
+first cycle in which ``pready`` is high.
+
+Ports
+-----
+
+The top level is ``mgw_top`` with parameter ``HARD`` (0 for the soft build,
+1 for the hard build).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Datapath reset
+   * - ``presetn``
+     - in
+     - 1
+     - APB-side reset
+   * - ``s_axis_llr_tvalid``
+     - in
+     - 1
+     - Input beat valid
+   * - ``s_axis_llr_tready``
+     - out
+     - 1
+     - High whenever the datapath is out of reset
+   * - ``s_axis_llr_tdata``
+     - in
+     - 3072 (soft), 512 (hard)
+     - 512 six-bit LLRs, or 512 hard bits
+   * - ``s_axis_llr_tuser``
+     - in
+     - 1
+     - Start of frame
+   * - ``s_axis_llr_tlast``
+     - in
+     - 1
+     - Last beat of a frame (beat 127)
+   * - ``m_axis_info_tvalid``
+     - out
+     - 1
+     - Output beat valid
+   * - ``m_axis_info_tready``
+     - in
+     - 1
+     - Output backpressure
+   * - ``m_axis_info_tdata``
+     - out
+     - 478
+     - Two 239-bit information rows
+   * - ``m_axis_info_tuser``
+     - out
+     - 34
+     - Start of frame, upper-row flag and status word
+   * - ``m_axis_info_tlast``
+     - out
+     - 1
+     - Last beat of a frame (beat 119)
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 12
+     - Byte address
+   * - ``pwdata``, ``prdata``
+     - in, out
+     - 32 each
+     - Write and read data
+   * - ``pstrb``
+     - in
+     - 4
+     - Byte strobes
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``pready``
+     - out
+     - 1
+     - High whenever the register file is out of reset
+   * - ``pslverr``
+     - out
+     - 1
+     - High for an access to an unmapped address
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt
+
+Both streams follow AXI4-Stream rules: a beat transfers in a cycle where
+``tvalid`` and ``tready`` are both high, and once ``m_axis_info_tvalid`` is
+high its data, user and last bits stay stable until the beat is taken.
+
+Input frame format
+------------------
+
+A frame is the whole 256 x 256 array, rows ``r`` and columns ``c`` from 0 to
+255, sent row-major as 128 beats. Beat ``k`` carries rows ``2k`` and
+``2k+1``. In the soft build, LLR ``i`` of a beat is
+``tdata[6i+5:6i]``, at row ``2k + floor(i/256)`` and column ``i mod 256``.
+In the hard build, ``tdata[i]`` is the hard bit of the same position.
+
+An LLR is a six-bit two's complement value, positive for bit 0. A hard bit of
+1 stands for bit 1.
+
+The first beat of a frame has ``tuser[0]`` high and beat 127 has ``tlast``
+high. No other beat of the frame may have either bit set.
+
+The array holds a product codeword of the extended BCH(256,239) code. In
+each row and column, position ``j`` below 255 carries the coefficient of
+``x^(254-j)`` of a codeword of the narrow-sense BCH(255,239) code over
+GF(2^8) with primitive polynomial ``x^8+x^4+x^3+x^2+1``, and position 255 is
+an even overall parity bit over the other 255. Positions 0 to 238 are
+information. The information of a frame is rows 0 to 238, columns 0 to 238
+(57,121 bits).
+
+Framing
+~~~~~~~
+
+The idle allowance ``G`` is 16 cycles. If the start-of-frame beat is
+accepted in cycle ``t0``, beat 127 must be accepted no later than cycle
+``t0 + 127 + G``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - Start-of-frame beat outside a frame, a frame set free
+     - A new frame starts in the set at the fill pointer.
+   * - Start-of-frame beat outside a frame, no set free
+     - The frame is dropped and counted (DROP_SOF). Its beats are
+       discarded.
+   * - Beat without start of frame outside a frame
+     - Discarded without a count.
+   * - ``tlast`` on beat 1 to 126, or on the start-of-frame beat
+     - Framing error. The frame is aborted and its set is freed. The beat is
+       discarded, and so are the beats up to the next start of frame.
+   * - No ``tlast`` on beat 127
+     - Framing error, handled the same way.
+   * - Start of frame on beat 1 to 127
+     - Framing error for the frame in progress, which is aborted. The beat is
+       beat 0 of a new frame, which reuses the aborted frame's set.
+   * - Beat 127 not accepted by cycle ``t0 + 127 + G``
+     - Framing error at the end of that cycle. A start-of-frame beat in any
+       later cycle starts a new frame.
+
+A set is free for a new frame when the frame it last held has been launched
+to egress, dropped or aborted.
+
+Every start-of-frame beat accepted on ``s_axis_llr`` takes the next 16-bit
+sequence number, starting from 0 after ``rst_n`` is released, whether its
+frame is then decoded, dropped or aborted. The status word of each output
+frame carries its sequence number, so that a receiver can tell which input
+frames are missing.
+
+Ingress scaling
+~~~~~~~~~~~~~~~
+
+In the soft build every LLR ``x`` is stored as a four-bit sign-magnitude
+value. The sign is the input's sign bit ``x[5]``. The magnitude is
+``min(7, (|x| * scale + 8) >> 4)``, where ``|-32|`` is 32 and ``scale`` is the
+frame's eight-bit scale with four fraction bits. The scale has at most three
+one bits, so the product is at most three shifted copies of ``|x|`` added. A
+negative input whose magnitude rounds to zero keeps sign 1 (a negative zero).
+The channel value of the position is ``L = -mag`` for sign 1 and ``+mag``
+for sign 0.
+
+The hard build stores the input bit.
+
+Output frame format
+-------------------
+
+A frame leaves as 120 beats. Beat ``k`` carries information row ``2k`` in
+``tdata[238:0]`` and row ``2k+1`` in ``tdata[477:239]``, with column ``c`` at
+bit ``c`` of its field. Beat 119 carries row 238 alone and its upper field is
+zero. A bit is 1 where the decoded bit is 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``tuser`` bits
+     - Meaning
+   * - 0
+     - Start of frame, high on beat 0 only
+   * - 1
+     - Upper row valid, high on beats 0 to 118
+   * - 33:2
+     - Status word on beat 119, zero on other beats
+
+``tlast`` is high on beat 119. After a datapath reset in the middle of an
+output frame, the frame's remaining beats are never sent, so a receiver must
+discard an unfinished frame when it sees a beat with ``tuser[0]`` high.
+
+Status word
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 15:0
+     - ``seq``
+     - Sequence number of the frame's start-of-frame beat
+   * - 19:16
+     - ``halves``
+     - Half-iterations run (2 to 8)
+   * - 20
+     - ``early``
+     - The decode stopped early
+   * - 29:21
+     - ``fails``
+     - Codewords that failed in the last half-iteration run (0 to 256)
+   * - 30
+     - ``uncorrectable``
+     - ``fails`` is nonzero, or some row 0 to 255 of the output decisions is
+       not a codeword
+   * - 31
+     - reserved
+     - Zero
+
+Rows are checked as well as failures counted, because a miscorrection in the
+last (column) half-iteration leaves every column decoded and some rows wrong.
+
+Decoding
+--------
+
+The decoder follows "30% Reach Increase via Low-complexity Hybrid HD/SD FEC
+and Nonlinearity-tolerant 4D Modulation" (section II), with the code
+parameters given there. Each frame is decoded in up to eight half-iterations ``h`` (0 to 7). Even
+halves decode every row, odd halves every column. Half ``h`` belongs to
+iteration ``k = floor(h/2) + 1``. A frame with ``N`` iterations runs halves
+0 to ``2N - 1`` unless it stops early.
+
+For each bit the frame store keeps the channel value ``L`` and, in the soft
+build, a state of two bits: the decision ``h`` and the flag ``f`` that the
+bit's last decode succeeded. The hard build keeps ``h`` only. In half 0 the
+stored state is not used, because it still holds an older frame.
+
+Codeword position
+~~~~~~~~~~~~~~~~~
+
+A codeword's position ``j`` is the column index for a row codeword and the
+row index for a column codeword. The syndromes of a 256-bit word ``y`` are
+``S1 = sum over j < 255 of y_j alpha^(254-j)`` and
+``S3 = sum over j < 255 of y_j alpha^(3(254-j))``, with ``alpha = 0x02``,
+and the parity ``p`` is the XOR of all 256 bits.
+
+Soft lane algorithm
+~~~~~~~~~~~~~~~~~~~
+
+The weight ``Wt(h)`` used in half ``h`` (1 to 7) is ``w_j`` with
+``j = floor((h-1)/2) + 1``. Halves 1 and 2 use ``w_1``, halves 3 and 4 use
+``w_2``, halves 5 and 6 use ``w_3`` and half 7 uses ``w_4``. The result of a
+half-iteration in iteration ``j`` is thereby scaled by ``w_j`` when the next
+half forms its reliabilities. The threshold ``T_k`` and the window test use
+the current iteration ``k``.
+
+Each lane decodes one codeword as follows.
+
+1. The scaled reliability of each bit is ``SR = Wt(h) * mu + L``. ``mu`` is 0
+   in half 0 and where ``f = 0``, +1 where ``f = 1`` and ``h = 0``, and -1
+   where ``f = 1`` and ``h = 1``. ``|SR|`` is at most 35.
+2. The hard input ``y`` of a bit is 1 where ``SR < 0`` and 0 where
+   ``SR > 0``. Where ``SR = 0`` it is the stored ``h``, or the channel sign
+   bit in half 0.
+3. A bit is highly reliable where ``|SR| >= T_k``.
+4. The least reliable position ``b`` is the position of the smallest
+   ``|SR|``, the lowest position on a tie.
+5. Attempt A decodes ``y``. Attempt B decodes ``y`` with bit ``b`` flipped,
+   from ``S1 + alpha^(254-b)``, ``S3 + alpha^(3(254-b))`` and ``p`` inverted.
+   For ``b = 255`` only ``p`` changes.
+6. Each attempt runs the extended decode below. The net flips of A are its
+   decoder flips. The net flips of B are ``b`` together with its decoder
+   flips, combined by exclusive-or.
+7. While ``k <= l`` (the window), an attempt that decoded is vetoed if one
+   of its net flips is a highly reliable bit. An attempt that failed to
+   decode is never vetoed.
+8. A is chosen if it decoded and was not vetoed. Otherwise, if A failed to
+   decode, B is chosen if it decoded and was not vetoed. Otherwise the
+   codeword fails.
+9. A codeword that succeeds writes ``h = y XOR net flips`` and ``f = 1`` for
+   every bit. A failed codeword writes ``h = y`` and ``f = 0``.
+
+Extended decode
+~~~~~~~~~~~~~~~
+
+The number of errors ``e`` in positions 0 to 254 is found from ``S1`` and
+``S3`` in closed form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Syndromes
+     - Result
+   * - ``S1 = 0``, ``S3 = 0``
+     - ``e = 0``
+   * - ``S1 != 0``, ``S3 = S1^3``
+     - ``e = 1``, locator ``X1 = S1``
+   * - ``S1 != 0``, ``S3 != S1^3``
+     - ``c = (S3 + S1^3) / S1^3``. If the trace of ``c`` is 1 the decode
+       fails. Otherwise ``y0^2 + y0 = c``, ``X1 = S1 y0``,
+       ``X2 = X1 + S1`` and ``e = 2``
+   * - ``S1 = 0``, ``S3 != 0``
+     - Decode fails
+
+A locator ``X`` stands for position ``254 - log_alpha(X)``. The overall
+parity then decides the flips.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``e``
+     - ``p`` even
+     - ``p`` odd
+   * - 0
+     - No flip
+     - Flip position 255
+   * - 1
+     - Flip ``X1`` and position 255
+     - Flip ``X1``
+   * - 2
+     - Flip ``X1`` and ``X2``
+     - Decode fails
+
+At most two positions flip, so a successful decode always leaves a word with
+zero syndromes and even parity.
+
+Hard lane algorithm
+~~~~~~~~~~~~~~~~~~~
+
+The hard build decodes the stored ``h`` (the channel bit in half 0) with
+attempt A alone and no veto. A successful codeword writes ``h`` with its
+flips applied, and a failed one writes ``h`` unchanged.
+
+Lane reports
+~~~~~~~~~~~~
+
+Every decoded codeword reports the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Report
+     - Meaning
+   * - ok
+     - The codeword succeeded
+   * - vetoed
+     - A was vetoed, or A failed to decode and B was vetoed (always 0 in the
+       hard build)
+   * - changed
+     - A net flip was applied, or some bit has ``y`` different from its stored
+       ``h`` (the channel sign in half 0)
+   * - corrected ones
+     - Positions with channel sign 1 and new ``h = 0``
+   * - corrected zeros
+     - Positions with channel sign 0 and new ``h = 1``
+
+Early stop
+~~~~~~~~~~
+
+With early stop enabled, a frame stops after half ``h`` (``1 <= h <= 2N-2``)
+when all of the following hold:
+
+* every codeword of half ``h`` and of half ``h - 1`` succeeded,
+* no codeword of half ``h`` changed,
+* in the soft build, every later half ``h'`` up to ``2N - 1`` has
+  ``Wt(h') >= Wt(h)``.
+
+The decisions then form a product codeword, and every later half would see
+the same hard inputs and leave them unchanged. The output bits are therefore
+the same with early stop on or off, and only ``halves`` and ``early`` in the
+status word and the monitor counts of the skipped halves differ. Skipped
+halves keep their slots, so the latency does not change.
+
+Schedule and timing
+-------------------
+
+All figures are clock cycles.
+
+Slots
+~~~~~
+
+A free-running counter divides time into slots of 16 cycles. Slots
+alternate between two channels, so that two frames are decoded at once. A
+frame that starts at slot start ``S`` reads stripe ``i`` (0 to 15) of half
+``h`` in cycle ``S + 32h + i``. A stripe is 16 rows (even ``h``) or 16
+columns (odd ``h``). The decoded stripe is written back exactly 16 cycles
+later, in the other channel's slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+   * - Frame store read path (RAM read, set selection, rotation, transpose)
+     - 4
+   * - Lane
+     - 10
+   * - Frame store write path (inverse transpose and rotation, RAM write)
+     - 2
+   * - Read to write-back
+     - 16
+
+The last write of half ``h`` lands one cycle before the first read of half
+``h + 1``. A frame holds its channel for 16 slots (256 cycles) whatever its
+iteration count.
+
+Decode start
+~~~~~~~~~~~~
+
+The last row stripe of a frame is written to the frame store at most 3
+cycles after beat 127 is accepted. The frame then considers the first two
+slot starts strictly after that write. It starts at the first of them whose
+channel is free and whose frame set was no longer being read by egress in
+the cycle before that slot start. If
+neither qualifies, the frame is dropped at the second and counted
+(DROP_DECODE). The wait from the last write to the start is therefore at most
+32 cycles. With egress ready this drop never happens.
+
+Latency
+~~~~~~~
+
+Egress launches a frame 434 cycles after its start-of-frame beat was accepted
+and presents the frame's first beat 6 cycles later. The latency from the
+start-of-frame handshake to the first output beat is therefore 440 cycles for
+every frame when egress is ready. It does not depend on gaps inside or
+between frames, on the wait for a slot, on the iteration count or on early
+stop.
+
+Egress sends frames in the order they started decoding, each at its launch
+time or, when the previous frame is still being sent because of
+backpressure, as soon as the previous frame's last beat has been accepted.
+Latency returns to 440 once egress has caught up.
+
+Throughput
+~~~~~~~~~~
+
+With egress ready, frames may arrive back to back (one beat per cycle) with
+four iterations, and ``s_axis_llr_tready`` never falls and no frame is
+dropped.
+
+Frame sets and drops
+~~~~~~~~~~~~~~~~~~~~
+
+The block holds four frame sets in ring order. A set is taken by a frame at
+its start of frame and is free again once that frame is launched to egress,
+dropped or aborted. The set's decision store stays in use until egress has
+read it, and a frame that would start decoding into a set still being read
+is dropped at its decode start. Both drops keep frame order: frames that are
+not dropped leave in input order.
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Width
+     - Range
+     - Use
+   * - Iterations ``N``
+     - 3
+     - 1 to 4
+     - Iterations run
+   * - Window ``l``
+     - 3
+     - 0 to 4
+     - Iterations with the miscorrection veto
+   * - Early stop
+     - 1
+     -
+     - Enables the early stop
+   * - Scale
+     - 8
+     - At most three one bits
+     - Ingress scale, four fraction bits
+   * - ``w_1`` to ``w_4``
+     - 5 each
+     - At most three one bits
+     - Weights
+   * - ``T_1`` to ``T_4``
+     - 6 each
+     - 0 to 63
+     - Thresholds
+
+The configuration is written to shadow registers and copied to the active
+set by a commit. A commit takes effect at the first start of frame accepted
+into a set after it. The frame keeps the active configuration of its start of
+frame until it has left, whatever is written later.
+
+When a value is written to the scale or a weight, the register keeps only
+the three most significant one bits of the written value (0x13 becomes
+0x13, 0xFF becomes 0xE0). This is the shift-and-add product of "Low
+Complexity Log-Likelihood Ratio Calculation Scheme with Bit Shifts and
+Summations" (section 2.4) with ``C = 3``, in the form that keeps the three
+leading one bits wherever they lie. The paper's own form keeps a window of
+``C`` bit positions from the leading one instead, which would turn 0x13 into
+0x10.
+
+Registers
+---------
+
+All registers are 32 bits wide at byte addresses. Reads of unused bits
+return 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4D475746
+     - Block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - 0x00011000 (soft), 0x00011001 (hard)
+     - [0] hard build, [12:8] lanes, [31:16] version
+   * - 0x008
+     - CTRL
+     - RW
+     - 0x00000144
+     - [2:0] iterations (0 is written as 1, above 4 as 4), [6:4] window
+       (above 4 is written as 4), [8] early-stop enable
+   * - 0x00C
+     - SCALE
+     - RW
+     - 0x00000007
+     - [7:0] scale
+   * - 0x010
+     - WEIGHTS
+     - RW
+     - 0x08060505
+     - [4:0] ``w_1``, [12:8] ``w_2``, [20:16] ``w_3``, [28:24] ``w_4``
+   * - 0x014
+     - THRESH
+     - RW
+     - 0x0D0B0706
+     - [5:0] ``T_1``, [13:8] ``T_2``, [21:16] ``T_3``, [29:24] ``T_4``
+   * - 0x018
+     - COMMIT
+     - W, R
+     - 0
+     - Write [0] = 1 to request a commit. Reads return [0] = commit pending.
+   * - 0x020
+     - ACT_CTRL
+     - RO
+     - as CTRL
+     - Active copy of CTRL
+   * - 0x024
+     - ACT_SCALE
+     - RO
+     - as SCALE
+     - Active copy of SCALE
+   * - 0x028
+     - ACT_WEIGHTS
+     - RO
+     - as WEIGHTS
+     - Active copy of WEIGHTS
+   * - 0x02C
+     - ACT_THRESH
+     - RO
+     - as THRESH
+     - Active copy of THRESH
+   * - 0x030
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - [0] frame dropped, [1] framing error, [2] uncorrectable frame,
+       [3] counter saturated
+   * - 0x034
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits as IRQ_STATUS
+   * - 0x038
+     - SNAPSHOT
+     - W
+     - 0
+     - Write [0] = 1 to copy every counter into its snapshot register. Reads
+       return 0.
+   * - 0x040 + 8i
+     - CNT_LO(i)
+     - RO
+     - 0
+     - Snapshot of counter ``i``, bits 31:0
+   * - 0x044 + 8i
+     - CNT_HI(i)
+     - RO
+     - 0
+     - Snapshot of counter ``i``, bits 47:32 in [15:0]
+
+Writes to read-only registers are ignored and do not raise ``pslverr``.
+Bytes whose ``pstrb`` bit is low keep their value, and COMMIT, SNAPSHOT and
+IRQ_STATUS act only when ``pstrb[0]`` is high. An access to any other
+address, including one that is not a multiple of 4, raises ``pslverr``,
+reads 0 and has no effect. ``prdata`` and ``pslverr`` are valid in the access
+phase, and a write takes effect at the end of it. ``irq`` is high while
+any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+
+Counters
+~~~~~~~~
+
+The monitor keeps 16 counters of 48 bits that saturate at ``2^48 - 1``. They
+are read through their snapshot registers, which hold 0 until the first
+snapshot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``i``
+     - Name
+     - Counts
+   * - 0
+     - FRAMES_IN
+     - Frames whose 128 beats were received and stored
+   * - 1
+     - DROP_SOF
+     - Frames dropped at start of frame
+   * - 2
+     - DROP_DECODE
+     - Frames dropped at decode start
+   * - 3
+     - FRAMING_ERR
+     - Framing errors
+   * - 4
+     - FRAMES_OUT
+     - Frames whose last beat was accepted
+   * - 5
+     - UNCORRECTABLE
+     - Output frames with the uncorrectable flag
+   * - 6
+     - CORR_ONES
+     - Corrected ones of the last half-iteration run of each decoded frame
+   * - 7
+     - CORR_ZEROS
+     - Corrected zeros, likewise
+   * - 8 to 11
+     - FAIL_ITER1 to FAIL_ITER4
+     - Failed codewords, summed over the half-iterations of iteration 1 to 4
+   * - 12 to 15
+     - VETO_ITER1 to VETO_ITER4
+     - Vetoed codewords, likewise
+
+CORR_ONES and CORR_ZEROS add, for every decoded frame, the positions where
+the final decision differs from the channel sign. Their sum estimates the
+pre-FEC error count. The counts are taken from the last half-iteration run
+only, because every half covers all 65,536 bits once and earlier halves would
+count the same channel error again.
+
+Collisions
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - COMMIT write and an accepted start of frame
+     - The frame takes the configuration active before the write. The commit
+       stays pending for the next start of frame.
+   * - Shadow register write and a start of frame that takes a pending commit
+     - The frame gets the shadow value from before the write. The write
+       lands in the shadow register.
+   * - SNAPSHOT write and a counter event
+     - The snapshot holds the value from before the event. The event is
+       counted in the live counter.
+   * - IRQ_STATUS write of 1 and a new event of the same bit
+     - The bit stays set.
+   * - Counter saturation and any event
+     - The counter stays at ``2^48 - 1`` and the saturation bit is set once.
+   * - Start of frame in the first cycle after ``rst_n`` is released
+     - Accepted, with sequence number 0.
+   * - Start of frame that also carries ``tlast``, a set free
+     - A framing error. The beat takes a sequence number and any pending
+       commit, like every accepted start of frame.
