@@ -1,0 +1,28 @@
+# Reference model library and BER program
+
+CC     = gcc
+CFLAGS ?= -O2 -std=c99 -Wall -Wextra -pedantic
+BUILD  ?= ../../build/model
+
+MODEL_SRC  := mgw_model.c
+MODEL_HDR  := mgw_model.h mgw_internal.h
+
+.PHONY: all lib ber clean
+
+all: lib ber
+
+lib: $(BUILD)/libmgw_model.so
+
+ber: $(BUILD)/ber
+
+$(BUILD):
+	mkdir -p $@
+
+$(BUILD)/libmgw_model.so: $(MODEL_SRC) $(MODEL_HDR) | $(BUILD)
+	$(CC) $(CFLAGS) -fPIC -shared -o $@ $(MODEL_SRC) -lm
+
+$(BUILD)/ber: ber.c $(MODEL_SRC) $(MODEL_HDR) | $(BUILD)
+	$(CC) $(CFLAGS) -o $@ ber.c $(MODEL_SRC) -lm
+
+clean:
+	rm -f $(BUILD)/libmgw_model.so $(BUILD)/ber
