@@ -386,6 +386,7 @@ class mgw_tests;
     for (int i = 0; i < 4; i++) frame.set_llr(row, positions[i], -1);
 
     for (int window = 1; window >= 0; window--) begin
+      cfg.scale = 'h10;
       cfg.window = window;
       cfg.iters = 1;
       cfg.early = 0;
@@ -965,6 +966,7 @@ class mgw_tests;
     for (int i = 0; i < 4; i++) frame.set_llr(positions[i], column, -7);
     frame.set_llr(positions[4], column, 1);
     frame.set_llr(255, column, 1);
+    cfg.scale = 'h10;
     cfg.iters = 1;
     cfg.window = 1;
     cfg.early = 0;

@@ -1,0 +1,110 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who worked
+concrete cases through it: operations that meet on the same state, full
+queues, errors and resets in mid-operation, and the cycle and memory budgets.
+Each row below is a fault they could show, with the change made and the test
+or run that covers it. A second reading of the plan against the requirements
+added rows 9 to 13.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Latency timed from fill completion made a frame with idle input
+       cycles leave later, and 30 idle cycles gave 454 cycles, over 448.
+     - high
+     - Egress launches a fixed number of cycles after the accepted start of
+       frame, with an allowance of 16 idle cycles inside a frame. A slower
+       frame is aborted as a framing error.
+     - ``latency_gaps``, ``idle_overrun``
+   * - 2
+     - Gating lane clocks for a skipped half-iteration froze the other
+       frame's stripes, still in the one-slot pipeline, so they were written
+       back stale.
+     - high
+     - Every stripe carries a valid bit from read to write-back, and stage
+       enables, clock gates and write enables follow it.
+     - ``iter_mix``
+   * - 3
+     - An early stop changed the soft build's output, because the next half's
+       hard input is the sign of the scaled reliability, not the stored
+       decision.
+     - medium
+     - The stop also needs no codeword changed and later weights at least
+       the current one, so that the skipped halves provably change nothing.
+     - ``early_stop_equiv``, ``early_stop_weight``
+   * - 4
+     - The shift-and-add reference keeps a window of bit positions, while the
+       requirements keep the three most significant one bits (0x13 differs).
+     - low
+     - The requirements' rule is kept, and the specification notes the
+       reference's form.
+     - ``tb_regs``
+   * - 5
+     - A fill completing on a slot boundary let the engine read a channel
+       store in the same cycle as ingress wrote it.
+     - medium
+     - Decode starts at the first slot strictly after the last write, and the
+       wait bound is 32 cycles.
+     - ``slot_phase``, frame store checker
+   * - 6
+     - After a long egress stall at full rate, a frame missed its slot, every
+       later frame stayed late, and egress read frames still being decoded.
+     - high
+     - A frame never starts later than the wait bound and is dropped instead.
+       Ingress drops a frame whose set still holds an unlaunched frame.
+     - ``sets_full_stall``
+   * - 7
+     - The encoder had no start of frame, so a reset in mid-frame turned the
+       old frame's tail into an extra padded frame.
+     - medium
+     - The encoder input carries a start of frame and discards beats until
+       the next one after a reset or framing error.
+     - Not built yet (encoder)
+   * - 8
+     - A miscorrection in the last column half-iteration left every column
+       successful and some rows wrong, and the uncorrectable flag missed it.
+     - medium
+     - Egress checks the syndromes and parity of all 256 rows.
+     - ``last_half_miscorrect``, ``waterfall_awgn``
+   * - 9
+     - The weight of the scaled reliability was one iteration ahead at every
+       iteration boundary (half 2 used ``w_2`` for a result of iteration 1).
+     - high
+     - Half ``h`` uses ``w_j`` with ``j = floor((h-1)/2) + 1``, and the
+       early-stop weight test compares with that weight.
+     - ``weight_index``, ``tb_lane``
+   * - 10
+     - A frame dropped at its decode start left a hole in the set ring, so
+       egress stepping round the ring could send a later frame first.
+     - high
+     - Egress takes frames from a queue filled at each frame's decode end,
+       which dropped frames never enter.
+     - ``drop_order``
+   * - 11
+     - Corrected-bit counts summed over every half-iteration counted one
+       channel error up to eight times.
+     - medium
+     - Only the last half-iteration run is counted.
+     - ``corr_counts``
+   * - 12
+     - After a datapath reset in mid-output, a receiver could not find the
+       start of the next frame.
+     - medium
+     - ``m_axis_info`` carries a start-of-frame flag on beat 0.
+     - ``reset_mid_output``
+   * - 13
+     - It was open whether a start of frame inside a frame is lost or begins
+       a new frame.
+     - medium
+     - The beat aborts the frame in progress and is beat 0 of a new frame,
+       in ingress now and in the encoder when it is built.
+     - ``early_sof``

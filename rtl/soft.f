@@ -1,0 +1,33 @@
++incdir+rtl
+rtl/mgw_alloc.v
+rtl/mgw_bdd.v
+rtl/mgw_bdd_locate.v
+rtl/mgw_bdd_pos_rom.v
+rtl/mgw_bdd_root_rom.v
+rtl/mgw_bdd_s1_rom.v
+rtl/mgw_clock_gate.v
+rtl/mgw_eg_check.v
+rtl/mgw_eg_queue.v
+rtl/mgw_egress.v
+rtl/mgw_engine.v
+rtl/mgw_fbuf.v
+rtl/mgw_fbuf_addr.v
+rtl/mgw_fbuf_bank.v
+rtl/mgw_fbuf_rd.v
+rtl/mgw_fbuf_rot.v
+rtl/mgw_fbuf_wr.v
+rtl/mgw_fbuf_xpose.v
+rtl/mgw_in_scale.v
+rtl/mgw_ingress.v
+rtl/mgw_lane.v
+rtl/mgw_lr_search.v
+rtl/mgw_min_tree.v
+rtl/mgw_mon.v
+rtl/mgw_popcount.v
+rtl/mgw_ram_sp.v
+rtl/mgw_regs.v
+rtl/mgw_sabm.v
+rtl/mgw_sched.v
+rtl/mgw_sched_chan.v
+rtl/mgw_syndrome.v
+rtl/mgw_top.v
