@@ -302,6 +302,8 @@ def run_one(row):
     if not builds(root, row["test"]):
         return "no build", "the mutant does not compile"
     result = make(row["test"].split(), root, TEST_LIMIT)
+    if result.returncode == 124 or "timed out" in (result.stdout or ""):
+        return "timed out", "a wall-clock time-out is no kill"
     if result.returncode != 0:
         return "killed", ""
     return "survived", ""
@@ -318,7 +320,7 @@ def run(args):
         return 1
     say(f"mutants: running {len(rows)} of the table's rows")
 
-    counts = {"killed": 0, "survived": 0, "no build": 0}
+    counts = {"killed": 0, "survived": 0, "no build": 0, "timed out": 0}
     survivors = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, row): row for row in rows}
@@ -334,8 +336,8 @@ def run(args):
     for survivor in sorted(survivors):
         say(f"survivor: {survivor}")
     say(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
-        f"{counts['no build']} did not build")
-    return 1 if counts["survived"] else 0
+        f"{counts['timed out']} timed out, {counts['no build']} did not build")
+    return 1 if counts["survived"] or counts["timed out"] or counts["no build"] else 0
 
 
 def main():
