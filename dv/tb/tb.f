@@ -1,6 +1,15 @@
 +incdir+rtl
 +incdir+dv/tb
 -f rtl/soft.f
+dv/checkers/mgw_ingress_chk.sv
+dv/checkers/mgw_fbuf_chk.sv
+dv/checkers/mgw_sched_chk.sv
+dv/checkers/mgw_lane_chk.sv
+dv/checkers/mgw_bdd_chk.sv
+dv/checkers/mgw_clock_gate_chk.sv
+dv/checkers/mgw_egress_chk.sv
+dv/checkers/mgw_regs_chk.sv
+dv/checkers/mgw_mon_chk.sv
 dv/tb/mgw_tb_if.sv
 dv/tb/mgw_tb_pkg.sv
 dv/tb/tb.sv

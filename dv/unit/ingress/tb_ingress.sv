@@ -413,7 +413,7 @@ module tb_ingress;
   endtask
 
   integer d0, e0, t0, k, set0, seq0;
-  reg [7:0] scales[0:9];
+  reg [7:0] scales[0:15];
 
   initial begin
     scales[0] = 8'h10;
@@ -426,6 +426,14 @@ module tb_ingress;
     scales[7] = 8'hFF;
     scales[8] = 8'h2A;
     scales[9] = 8'h38;
+
+    // Scales whose product reaches the saturation limit exactly
+    scales[10] = 8'h08;
+    scales[11] = 8'h05;
+    scales[12] = 8'h06;
+    scales[13] = 8'h0C;
+    scales[14] = 8'h18;
+    scales[15] = 8'h28;
 
     // Check ready through reset
     $display("tb_ingress HARD=%0d", HARD);
@@ -444,15 +452,15 @@ module tb_ingress;
 
     // Scale back-to-back frames, one scale each
     $display("[%0d] scaling", cycle);
-    for (k = 0; k < 10; k = k + 1) begin
+    for (k = 0; k < 16; k = k + 1) begin
       commit_cfg(scales[k]);
       send_frame(BEATS, BEATS - 1, 0);
       if (k % 3 == 2) release_all();
     end
     release_all();
-    expect_counts("scaling", 10, 0, 0);
-    if (n_take != 10) begin
-      $error("cfg_take pulsed %0d times for 10 frames", n_take);
+    expect_counts("scaling", 16, 0, 0);
+    if (n_take != 16) begin
+      $error("cfg_take pulsed %0d times for 16 frames", n_take);
       errors = errors + 1;
     end
 
@@ -468,7 +476,7 @@ module tb_ingress;
     release_all();
     send_frame(BEATS, BEATS - 1, G);
     release_all();
-    expect_counts("gaps of G", 12, 0, 0);
+    expect_counts("gaps of G", 18, 0, 0);
 
     $display("[%0d] gaps of G+1", cycle);
     send_frame(BEATS, BEATS - 1, G + 1);
@@ -478,32 +486,32 @@ module tb_ingress;
       $error("over-long frame aborted in cycle %0d, expected %0d", err_cycle, t0 + BEATS - 1 + G);
       errors = errors + 1;
     end
-    expect_counts("gaps of G+1", 12, 0, 1);
+    expect_counts("gaps of G+1", 18, 0, 1);
     send_frame(BEATS, BEATS - 1, 3);
     release_all();
-    expect_counts("frame after an abort", 13, 0, 1);
+    expect_counts("frame after an abort", 19, 0, 1);
 
     // Break the framing
     $display("[%0d] early tlast", cycle);
     send_frame(57, 56, 0);
-    expect_counts("early tlast", 13, 0, 2);
+    expect_counts("early tlast", 19, 0, 2);
 
     $display("[%0d] missing tlast", cycle);
     send_frame(BEATS, -1, 0);
-    expect_counts("missing tlast", 13, 0, 3);
+    expect_counts("missing tlast", 19, 0, 3);
 
     $display("[%0d] beats outside a frame", cycle);
     for (k = 0; k < 20; k = k + 1) put_beat(random_beat(), 1'b0, k == 19);
-    expect_counts("beats outside a frame", 13, 0, 3);
+    expect_counts("beats outside a frame", 19, 0, 3);
 
     $display("[%0d] one-beat frame", cycle);
     put_beat(random_beat(), 1'b1, 1'b1);
-    expect_counts("one-beat frame", 13, 0, 4);
+    expect_counts("one-beat frame", 19, 0, 4);
 
     $display("[%0d] start with tlast inside a frame", cycle);
     send_frame(32, -1, 0);
     put_beat(random_beat(), 1'b1, 1'b1);
-    expect_counts("start with tlast inside a frame", 13, 0, 5);
+    expect_counts("start with tlast inside a frame", 19, 0, 5);
     if (fill_ptr != (done_set_log[$] + 1) % 4 || occupied != 4'b0000) begin
       $error("sets not released after aborts: pointer %0d occupied %b", fill_ptr, occupied);
       errors = errors + 1;
@@ -515,7 +523,7 @@ module tb_ingress;
     seq0 = sof_count;
     send_frame(56, -1, 2);
     send_frame(BEATS, BEATS - 1, 0);
-    expect_counts("early start of frame", 14, 0, 6);
+    expect_counts("early start of frame", 20, 0, 6);
     if (done_seq_log[$] != seq0 + 1 || done_set_log[$] != set0) begin
       $error("early start: frame %0d in set %0d, expected %0d in set %0d", done_seq_log[$],
              done_set_log[$], seq0 + 1, set0);
@@ -530,12 +538,12 @@ module tb_ingress;
     // Fill every set and drop the next frame
     $display("[%0d] drop at start of frame", cycle);
     for (k = 0; k < 4; k = k + 1) send_frame(BEATS, BEATS - 1, 0);
-    expect_counts("four sets filled", 18, 0, 6);
+    expect_counts("four sets filled", 24, 0, 6);
     d0 = n_take;
     commit_cfg(8'h30);
     seq0 = sof_count;
     send_frame(BEATS, BEATS - 1, 0);
-    expect_counts("fifth frame dropped", 18, 1, 6);
+    expect_counts("fifth frame dropped", 24, 1, 6);
     if (n_take != d0 || !pending) begin
       $error("dropped frame took the pending configuration");
       errors = errors + 1;
@@ -546,7 +554,7 @@ module tb_ingress;
     release_req <= 4'b0;
     @(posedge clk);
     send_frame(BEATS, BEATS - 1, 0);
-    expect_counts("frame after a drop", 19, 1, 6);
+    expect_counts("frame after a drop", 25, 1, 6);
     if (done_seq_log[$] != seq0 + 1 || n_take != d0 + 1 || sof_cfg[(seq0+1)%SLOTS][`MGW_CFG_SCALE] != 8'h30) begin
       $error("frame after a drop: sequence %0d, expected %0d", done_seq_log[$], seq0 + 1);
       errors = errors + 1;

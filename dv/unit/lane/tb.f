@@ -12,4 +12,5 @@ rtl/mgw_bdd_locate.v
 rtl/mgw_bdd.v
 rtl/mgw_lane.v
 dv/checkers/mgw_lane_chk.sv
+dv/checkers/mgw_clock_gate_chk.sv
 dv/unit/lane/tb_lane.sv
