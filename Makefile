@@ -17,7 +17,7 @@ MODEL_C   := $(filter-out %/ber.c,$(wildcard dv/model/*.c))
 LINT_VLT  := lint/verilator.vlt
 BUILD_DIR := $(abspath $(BUILD))
 
-.PHONY: all lint test elab mutants mutants-draw ber clean top
+.PHONY: all lint test elab mutants mutants-draw ber clean top model-check
 .PHONY: $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 
 all: lint test elab
@@ -44,6 +44,12 @@ $(addprefix elab-,$(VARIANTS)): elab-%:
 # Every unit test and every listed top-level test
 test:
 	@scripts/run_tests.sh "$(MAKE)"
+
+# The model against galois
+model-check:
+	@mkdir -p $(BUILD_DIR)/model-check
+	@$(CURDIR)/scripts/sim_check.sh model-check $(BUILD_DIR)/model-check/check.log \
+	  $(TEST_TIMEOUT) python3 dv/scripts/check_model.py
 
 # One unit test
 unit-%:

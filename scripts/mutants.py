@@ -22,7 +22,8 @@ COLUMNS = ["id", "file", "line", "old", "new", "unit", "test"]
 
 HEADER = """\
 # Deliberate test bugs. Each row plants one fault in a copy of the RTL, and the
-# named test must fail on it. They never enter the shipped design.
+# named test must fail on it. They never enter the shipped design. A row whose
+# test reads "eqy TOP [PARAMS]" is proved equal to the original module instead.
 """
 
 CONTROL_WORDS = re.compile(
@@ -293,12 +294,42 @@ def read_units():
     return set(words)
 
 
+def equivalent(row, root):
+    """Prove the mutated module equal to the original for each parameter set."""
+    words = row["test"].split()
+    top, param_sets = words[1], words[2:] or [""]
+    for index, params in enumerate(param_sets):
+        chparam = ""
+        if params:
+            settings = " ".join(f"-set {name} {value}" for name, value in
+                                (item.split("=") for item in params.split(",")))
+            chparam = f"chparam {settings} {top}\n"
+        sides = []
+        for name, base in (("gold", REPO), ("gate", root)):
+            sides.append(f"[{name}]\nread_verilog -sv -I{base / 'rtl'} {base / row['file']}\n"
+                         f"{chparam}prep -top {top}\n")
+        job = root / f"equiv{index}.eqy"
+        job.write_text("\n".join(sides) + "\n[strategy sat]\nuse sat\ndepth 1\n")
+        try:
+            result = subprocess.run(["eqy", "-f", job.name], cwd=root, capture_output=True,
+                                    text=True, timeout=TEST_LIMIT)
+        except subprocess.TimeoutExpired:
+            return False
+        if result.returncode != 0:
+            return False
+    return True
+
+
 def run_one(row):
-    """Return killed, survived or no build for one mutant."""
+    """Return killed, equivalent, survived or no build for one mutant."""
     try:
         root = prepare(row["id"], row["file"], int(row["line"]), row["old"], row["new"])
     except ValueError as error:
         return "no build", str(error)
+    if row["test"].startswith("eqy "):
+        if equivalent(row, root):
+            return "equivalent", "proved equal to the original"
+        return "survived", "equivalence not proved"
     if not builds(root, row["test"]):
         return "no build", "the mutant does not compile"
     result = make(row["test"].split(), root, TEST_LIMIT)
@@ -320,7 +351,7 @@ def run(args):
         return 1
     say(f"mutants: running {len(rows)} of the table's rows")
 
-    counts = {"killed": 0, "survived": 0, "no build": 0, "timed out": 0}
+    counts = {"killed": 0, "equivalent": 0, "survived": 0, "no build": 0, "timed out": 0}
     survivors = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, row): row for row in rows}
@@ -335,7 +366,8 @@ def run(args):
 
     for survivor in sorted(survivors):
         say(f"survivor: {survivor}")
-    say(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
+    say(f"mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
+        f"{counts['survived']} survived, "
         f"{counts['timed out']} timed out, {counts['no build']} did not build")
     return 1 if counts["survived"] or counts["timed out"] or counts["no build"] else 0
 

@@ -30,7 +30,7 @@ export make_cmd results
 
 # Collect the jobs: unit tests, then top-level tests (name seed [build])
 list=$results/jobs.txt
-: >"$list"
+echo "model-check model-check" >"$list"
 for file in dv/unit/*/tb.f; do
   [ -e "$file" ] || continue
   unit=$(basename "$(dirname "$file")")
