@@ -47,7 +47,7 @@ added rows 9 to 13.
      - low
      - The requirements' rule is kept, and the specification notes the
        reference's form.
-     - ``tb_regs``
+     - ``reg_reduce``, ``tb_regs``
    * - 5
      - A fill completing on a slot boundary let the engine read a channel
        store in the same cycle as ingress wrote it.
@@ -81,14 +81,14 @@ added rows 9 to 13.
      - high
      - Half ``h`` uses ``w_j`` with ``j = floor((h-1)/2) + 1``, and the
        early-stop weight test compares with that weight.
-     - ``weight_index``, ``tb_lane``
+     - ``weight_index``, ``early_stop_weight``, ``tb_lane``
    * - 10
      - A frame dropped at its decode start left a hole in the set ring, so
        egress stepping round the ring could send a later frame first.
      - high
      - Egress takes frames from a queue filled at each frame's decode end,
        which dropped frames never enter.
-     - ``drop_order``
+     - ``drop_order``, ``sets_full_stall``
    * - 11
      - Corrected-bit counts summed over every half-iteration counted one
        channel error up to eight times.

@@ -511,6 +511,22 @@ read it, and a frame that would start decoding into a set still being read
 is dropped at its decode start. Both drops keep frame order: frames that are
 not dropped leave in input order.
 
+Encoder
+-------
+
+The streaming product encoder is specified here ahead of its RTL and is not
+yet part of ``mgw_top``. It takes two 239-bit information rows a beat (120
+beats a frame, start of frame on ``tuser[0]``, ``tlast`` on beat 119) and
+sends two 256-bit coded rows a beat (128 beats, start of frame and ``tlast``
+likewise). Its input is not ready while the 17 parity rows go out.
+
+A frame cut short by an early ``tlast`` or by a start of frame is completed
+with zero information rows, so that every output frame is a codeword, and a
+framing error is counted. A start-of-frame beat that cuts a frame short is
+beat 0 of the next frame: the encoder holds it, with its input not ready,
+until the cut frame has been sent. After a reset or an early ``tlast``, beats
+are discarded until the next start of frame.
+
 Configuration
 -------------
 
