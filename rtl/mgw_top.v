@@ -9,17 +9,17 @@ module mgw_top #(
     input wire rst_n,
     input wire presetn,
 
-    input  wire                                 s_axis_llr_tvalid,
-    output wire                                 s_axis_llr_tready,
+    input  wire                                         s_axis_llr_tvalid,
+    output wire                                         s_axis_llr_tready,
     input  wire [`MGW_LLR_PER_BEAT*`MGW_IN_W(HARD)-1:0] s_axis_llr_tdata,
-    input  wire [0:0]                           s_axis_llr_tuser,
-    input  wire                                 s_axis_llr_tlast,
+    input  wire [                                  0:0] s_axis_llr_tuser,
+    input  wire                                         s_axis_llr_tlast,
 
-    output wire                          m_axis_info_tvalid,
-    input  wire                          m_axis_info_tready,
+    output wire                         m_axis_info_tvalid,
+    input  wire                         m_axis_info_tready,
     output wire [      `MGW_INFO_W-1:0] m_axis_info_tdata,
     output wire [`MGW_INFO_TUSER_W-1:0] m_axis_info_tuser,
-    output wire                          m_axis_info_tlast,
+    output wire                         m_axis_info_tlast,
 
     input  wire        psel,
     input  wire        penable,
@@ -45,85 +45,85 @@ module mgw_top #(
   localparam COUNTER_W = 48;
 
   // Time base and configuration
-  wire [  `MGW_STAMP_W-1:0] time_now;
-  wire [    `MGW_CFG_W-1:0] cfg_next;
-  wire                      cfg_take;
+  wire [      `MGW_STAMP_W-1:0] time_now;
+  wire [        `MGW_CFG_W-1:0] cfg_next;
+  wire                          cfg_take;
 
   // Ingress to frame store and scheduler
-  wire                      fill_start;
-  wire                      fill_abort;
-  wire [  `MGW_SET_W-1:0]   fill_set;
-  wire                      fill_free;
-  wire                      ch_wr_valid;
-  wire [  `MGW_SET_W-1:0]   ch_wr_set;
-  wire [             3:0]   ch_wr_stripe;
-  wire [ STRIPE_CH_W-1:0]   ch_wr_data;
-  wire                      fill_done;
-  wire [  `MGW_SET_W-1:0]   fill_rec_set;
-  wire [  `MGW_SEQ_W-1:0]   fill_rec_seq;
-  wire [`MGW_STAMP_W-1:0]   fill_rec_stamp;
-  wire [  `MGW_CFG_W-1:0]   fill_rec_cfg;
+  wire                          fill_start;
+  wire                          fill_abort;
+  wire [        `MGW_SET_W-1:0] fill_set;
+  wire                          fill_free;
+  wire                          ch_wr_valid;
+  wire [        `MGW_SET_W-1:0] ch_wr_set;
+  wire [                   3:0] ch_wr_stripe;
+  wire [       STRIPE_CH_W-1:0] ch_wr_data;
+  wire                          fill_done;
+  wire [        `MGW_SET_W-1:0] fill_rec_set;
+  wire [        `MGW_SEQ_W-1:0] fill_rec_seq;
+  wire [      `MGW_STAMP_W-1:0] fill_rec_stamp;
+  wire [        `MGW_CFG_W-1:0] fill_rec_cfg;
 
   // Scheduler to frame store
-  wire [`MGW_SETS-1:0]      st_busy;
-  wire                      dec_start;
-  wire [  `MGW_SET_W-1:0]   dec_start_set;
-  wire                      dec_drop;
-  wire [  `MGW_SET_W-1:0]   dec_drop_set;
-  wire                      rd_valid;
-  wire [  `MGW_TAG_W-1:0]   rd_tag;
+  wire [         `MGW_SETS-1:0] st_busy;
+  wire                          dec_start;
+  wire [        `MGW_SET_W-1:0] dec_start_set;
+  wire                          dec_drop;
+  wire [        `MGW_SET_W-1:0] dec_drop_set;
+  wire                          rd_valid;
+  wire [        `MGW_TAG_W-1:0] rd_tag;
 
   // Frame store to engine and back
-  wire                      eng_in_valid;
-  wire [  `MGW_TAG_W-1:0]   eng_in_tag;
-  wire [ STRIPE_CH_W-1:0]   eng_in_ch;
-  wire [ STRIPE_ST_W-1:0]   eng_in_st;
-  wire                      eng_out_valid;
-  wire [  `MGW_TAG_W-1:0]   eng_out_tag;
-  wire [ STRIPE_ST_W-1:0]   eng_out_st;
-  wire [       LANES-1:0]   eng_out_ok;
-  wire [       LANES-1:0]   eng_out_changed;
-  wire [       LANES-1:0]   eng_out_vetoed;
-  wire [LANES*`MGW_CNT_W-1:0] eng_out_ones;
-  wire [LANES*`MGW_CNT_W-1:0] eng_out_zeros;
+  wire                          eng_in_valid;
+  wire [        `MGW_TAG_W-1:0] eng_in_tag;
+  wire [       STRIPE_CH_W-1:0] eng_in_ch;
+  wire [       STRIPE_ST_W-1:0] eng_in_st;
+  wire                          eng_out_valid;
+  wire [        `MGW_TAG_W-1:0] eng_out_tag;
+  wire [       STRIPE_ST_W-1:0] eng_out_st;
+  wire [             LANES-1:0] eng_out_ok;
+  wire [             LANES-1:0] eng_out_changed;
+  wire [             LANES-1:0] eng_out_vetoed;
+  wire [  LANES*`MGW_CNT_W-1:0] eng_out_ones;
+  wire [  LANES*`MGW_CNT_W-1:0] eng_out_zeros;
 
   // Scheduler to egress
-  wire                      done_valid;
-  wire [  `MGW_SET_W-1:0]   done_set;
-  wire [  `MGW_SEQ_W-1:0]   done_seq;
-  wire [`MGW_STAMP_W-1:0]   done_stamp;
-  wire [             3:0]   done_halves;
-  wire                      done_early;
-  wire [   `MGW_CNT_W-1:0]  done_fails;
+  wire                          done_valid;
+  wire [        `MGW_SET_W-1:0] done_set;
+  wire [        `MGW_SEQ_W-1:0] done_seq;
+  wire [      `MGW_STAMP_W-1:0] done_stamp;
+  wire [                   3:0] done_halves;
+  wire                          done_early;
+  wire [        `MGW_CNT_W-1:0] done_fails;
 
   // Egress to frame store
-  wire                      eg_rd_valid;
-  wire [  `MGW_SET_W-1:0]   eg_rd_set;
-  wire [             3:0]   eg_rd_stripe;
-  wire                      eg_rd_data_valid;
-  wire [  STRIPE_H_W-1:0]   eg_rd_h;
-  wire                      eg_launch;
-  wire [  `MGW_SET_W-1:0]   eg_launch_set;
-  wire                      eg_drain;
-  wire [  `MGW_SET_W-1:0]   eg_drain_set;
+  wire                          eg_rd_valid;
+  wire [        `MGW_SET_W-1:0] eg_rd_set;
+  wire [                   3:0] eg_rd_stripe;
+  wire                          eg_rd_data_valid;
+  wire [        STRIPE_H_W-1:0] eg_rd_h;
+  wire                          eg_launch;
+  wire [        `MGW_SET_W-1:0] eg_launch_set;
+  wire                          eg_drain;
+  wire [        `MGW_SET_W-1:0] eg_drain_set;
 
   // Monitor events
-  wire                      ev_frame_in;
-  wire                      ev_drop_sof;
-  wire                      ev_framing_err;
-  wire                      ev_drop_decode;
-  wire                      ev_half_valid;
-  wire [             1:0]   ev_half_iter;
-  wire [   `MGW_CNT_W-1:0]  ev_half_fails;
-  wire [   `MGW_CNT_W-1:0]  ev_half_vetoes;
-  wire                      ev_corr_valid;
-  wire [  `MGW_CORR_W-1:0]  ev_corr_ones;
-  wire [  `MGW_CORR_W-1:0]  ev_corr_zeros;
-  wire                      ev_frame_out;
-  wire                      ev_uncorrectable;
-  wire                      snapshot;
+  wire                          ev_frame_in;
+  wire                          ev_drop_sof;
+  wire                          ev_framing_err;
+  wire                          ev_drop_decode;
+  wire                          ev_half_valid;
+  wire [                   1:0] ev_half_iter;
+  wire [        `MGW_CNT_W-1:0] ev_half_fails;
+  wire [        `MGW_CNT_W-1:0] ev_half_vetoes;
+  wire                          ev_corr_valid;
+  wire [       `MGW_CORR_W-1:0] ev_corr_ones;
+  wire [       `MGW_CORR_W-1:0] ev_corr_zeros;
+  wire                          ev_frame_out;
+  wire                          ev_uncorrectable;
+  wire                          snapshot;
   wire [COUNTERS*COUNTER_W-1:0] snap_counters;
-  wire                      sat_event;
+  wire                          sat_event;
 
   mgw_ingress #(
       .HARD(HARD)
