@@ -563,8 +563,10 @@ Configuration
      - Thresholds
 
 The configuration is written to shadow registers and copied to the active
-set by a commit. A commit takes effect at the first start of frame accepted
-into a set after it. The frame keeps the active configuration of its start of
+set by a commit. A commit takes effect at the first start-of-frame beat
+accepted on ``s_axis_llr`` after it, whether that frame is then decoded,
+dropped or aborted, so that the frame a commit applies to never depends on
+the occupancy of the frame sets. The frame keeps the active configuration of its start of
 frame until it has left, whatever is written later.
 
 When a value is written to the scale or a weight, the register keeps only
@@ -755,6 +757,10 @@ Collisions
      - The counter stays at ``2^48 - 1`` and the saturation bit is set once.
    * - Start of frame in the first cycle after ``rst_n`` is released
      - Accepted, with sequence number 0.
-   * - Start of frame that also carries ``tlast``, a set free
-     - A framing error. The beat takes a sequence number and any pending
-       commit, like every accepted start of frame.
+   * - Start of frame that also carries ``tlast``
+     - A framing error, counted once more if the beat cuts a frame in
+       progress. The beat takes a sequence number and any pending commit,
+       like every accepted start of frame.
+   * - Start of frame dropped because no set is free
+     - Counted in DROP_SOF only. The frame's beats are discarded without a
+       framing check.

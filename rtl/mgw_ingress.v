@@ -30,7 +30,7 @@ module mgw_ingress #(
     output [                         `MGW_CFG_W-1:0] fill_rec_cfg,
     output                                           ev_frame_in,
     output                                           ev_drop_sof,
-    output                                           ev_framing_err
+    output [                                    1:0] ev_framing_err
 );
 
   localparam integer CH_W = `MGW_CH_W(HARD);
@@ -104,11 +104,12 @@ module mgw_ingress #(
   wire accept = sof_open || (data_good && !timeout_beat);
 
   assign s_axis_llr_tready = tready_reg;
-  assign cfg_take = sof_take;
+  assign cfg_take = sof_beat;
   assign fill_start = sof_open;
   assign fill_abort = abort;
   assign ev_drop_sof = sof_drop;
-  assign ev_framing_err = abort || sof_single;
+  // Count a one-beat frame that cuts a frame as two errors
+  assign ev_framing_err = {1'b0, abort} + {1'b0, sof_single};
 
   // Compute the next frame state
   always @* begin

@@ -7,7 +7,7 @@ module mgw_mon (
     input                    ev_frame_in,
     input                    ev_drop_sof,
     input                    ev_drop_decode,
-    input                    ev_framing_err,
+    input  [            1:0] ev_framing_err,
     input                    ev_frame_out,
     input                    ev_uncorrectable,
     input                    ev_half_valid,
@@ -53,7 +53,7 @@ module mgw_mon (
     amount_next[CNT_FRAMES_IN*AMOUNT_W] = ev_frame_in;
     amount_next[CNT_DROP_SOF*AMOUNT_W] = ev_drop_sof;
     amount_next[CNT_DROP_DECODE*AMOUNT_W] = ev_drop_decode;
-    amount_next[CNT_FRAMING_ERR*AMOUNT_W] = ev_framing_err;
+    amount_next[CNT_FRAMING_ERR*AMOUNT_W+:2] = ev_framing_err;
     amount_next[CNT_FRAMES_OUT*AMOUNT_W] = ev_frame_out;
     amount_next[CNT_UNCORRECTABLE*AMOUNT_W] = ev_uncorrectable;
     if (ev_corr_valid) begin

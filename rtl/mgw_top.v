@@ -110,7 +110,7 @@ module mgw_top #(
   // Monitor events
   wire                          ev_frame_in;
   wire                          ev_drop_sof;
-  wire                          ev_framing_err;
+  wire [                   1:0] ev_framing_err;
   wire                          ev_drop_decode;
   wire                          ev_half_valid;
   wire [                   1:0] ev_half_iter;
@@ -329,7 +329,7 @@ module mgw_top #(
       .snapshot     (snapshot),
       .snap_counters(snap_counters),
       .ev_drop      (ev_drop_sof | ev_drop_decode),
-      .ev_framing   (ev_framing_err),
+      .ev_framing   (|ev_framing_err),
       .ev_uncorr    (ev_uncorrectable),
       .ev_sat       (sat_event),
       .irq          (irq)

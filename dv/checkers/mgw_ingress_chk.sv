@@ -19,7 +19,7 @@ module mgw_ingress_chk (
     input       fill_done,
     input       ev_frame_in,
     input       ev_drop_sof,
-    input       ev_framing_err
+    input [1:0] ev_framing_err
 );
 
   localparam [3:0] LAST_STRIPE = `MGW_STRIPES - 1;
@@ -69,20 +69,20 @@ module mgw_ingress_chk (
   else $error("fill_start on an occupied set");
 
   a_abort_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_abort |-> in_frame && ev_framing_err)
+  assert property (@(posedge clk) disable iff (!rst_n) fill_abort |-> in_frame && ev_framing_err != 2'd0)
   else $error("fill_abort outside a frame or without a framing error");
 
-  a_drop_no_take :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_drop_sof |-> !cfg_take && !fill_start)
-  else $error("dropped start of frame took the configuration");
+  a_drop_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_drop_sof |-> !fill_start)
+  else $error("dropped start of frame took a set");
 
   a_take_on_sof :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_take |-> sof_beat)
   else $error("cfg_take without a start-of-frame beat");
 
-  a_sof_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) sof_beat |-> cfg_take != ev_drop_sof)
-  else $error("start-of-frame beat neither taken nor dropped");
+  a_sof_takes_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n) sof_beat |-> cfg_take)
+  else $error("start-of-frame beat without cfg_take");
 
 endmodule
 

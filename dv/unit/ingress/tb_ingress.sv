@@ -108,7 +108,7 @@ module tb_ingress;
   wire [`MGW_CFG_W-1:0] fill_rec_cfg;
   wire ev_frame_in;
   wire ev_drop_sof;
-  wire ev_framing_err;
+  wire [1:0] ev_framing_err;
 
   mgw_ingress #(
       .HARD(HARD)
@@ -200,8 +200,8 @@ module tb_ingress;
         if (ch_wr_stripe == 15) stripe15_cycle = cycle + 1;
       end
       if (ev_drop_sof) n_drop = n_drop + 1;
-      if (ev_framing_err) begin
-        n_err = n_err + 1;
+      if (ev_framing_err != 2'd0) begin
+        n_err = n_err + ev_framing_err;
         err_cycle = cycle;
       end
       if (cfg_take) n_take = n_take + 1;
@@ -511,7 +511,7 @@ module tb_ingress;
     $display("[%0d] start with tlast inside a frame", cycle);
     send_frame(32, -1, 0);
     put_beat(random_beat(), 1'b1, 1'b1);
-    expect_counts("start with tlast inside a frame", 19, 0, 5);
+    expect_counts("start with tlast inside a frame", 19, 0, 6);
     if (fill_ptr != (done_set_log[$] + 1) % 4 || occupied != 4'b0000) begin
       $error("sets not released after aborts: pointer %0d occupied %b", fill_ptr, occupied);
       errors = errors + 1;
@@ -523,7 +523,7 @@ module tb_ingress;
     seq0 = sof_count;
     send_frame(56, -1, 2);
     send_frame(BEATS, BEATS - 1, 0);
-    expect_counts("early start of frame", 20, 0, 6);
+    expect_counts("early start of frame", 20, 0, 7);
     if (done_seq_log[$] != seq0 + 1 || done_set_log[$] != set0) begin
       $error("early start: frame %0d in set %0d, expected %0d in set %0d", done_seq_log[$],
              done_set_log[$], seq0 + 1, set0);
@@ -538,14 +538,14 @@ module tb_ingress;
     // Fill every set and drop the next frame
     $display("[%0d] drop at start of frame", cycle);
     for (k = 0; k < 4; k = k + 1) send_frame(BEATS, BEATS - 1, 0);
-    expect_counts("four sets filled", 24, 0, 6);
+    expect_counts("four sets filled", 24, 0, 7);
     d0 = n_take;
     commit_cfg(8'h30);
     seq0 = sof_count;
     send_frame(BEATS, BEATS - 1, 0);
-    expect_counts("fifth frame dropped", 24, 1, 6);
-    if (n_take != d0 || !pending) begin
-      $error("dropped frame took the pending configuration");
+    expect_counts("fifth frame dropped", 24, 1, 7);
+    if (n_take != d0 + 1 || pending) begin
+      $error("dropped frame did not take the pending configuration");
       errors = errors + 1;
     end
     flush();
@@ -554,8 +554,8 @@ module tb_ingress;
     release_req <= 4'b0;
     @(posedge clk);
     send_frame(BEATS, BEATS - 1, 0);
-    expect_counts("frame after a drop", 25, 1, 6);
-    if (done_seq_log[$] != seq0 + 1 || n_take != d0 + 1 || sof_cfg[(seq0+1)%SLOTS][`MGW_CFG_SCALE] != 8'h30) begin
+    expect_counts("frame after a drop", 25, 1, 7);
+    if (done_seq_log[$] != seq0 + 1 || n_take != d0 + 2 || sof_cfg[(seq0+1)%SLOTS][`MGW_CFG_SCALE] != 8'h30) begin
       $error("frame after a drop: sequence %0d, expected %0d", done_seq_log[$], seq0 + 1);
       errors = errors + 1;
     end
@@ -569,7 +569,7 @@ module tb_ingress;
       send_frame(BEATS, BEATS - 1, $urandom % (G + 1));
       release_all();
     end
-    expect_counts("random gaps", e0 + 6, 1, 6);
+    expect_counts("random gaps", e0 + 6, 1, 7);
 
     // Reset in mid-frame
     $display("[%0d] reset in mid-frame", cycle);
@@ -586,7 +586,7 @@ module tb_ingress;
     @(posedge clk);
     for (k = 40; k < BEATS; k = k + 1) put_beat(random_beat(), 1'b0, k == BEATS - 1);
     send_frame(BEATS, BEATS - 1, 0);
-    expect_counts("reset in mid-frame", e0 + 7, 1, 6);
+    expect_counts("reset in mid-frame", e0 + 7, 1, 7);
     if (done_set_log[$] != 0) begin
       $error("first frame after reset went to set %0d", done_set_log[$]);
       errors = errors + 1;

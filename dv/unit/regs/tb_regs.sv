@@ -75,7 +75,7 @@ module tb_regs;
   logic ev_frame_in = 1'b0;
   logic ev_drop_sof = 1'b0;
   logic ev_drop_decode = 1'b0;
-  logic ev_framing_err = 1'b0;
+  logic [1:0] ev_framing_err = 2'd0;
   logic ev_frame_out = 1'b0;
   logic ev_uncorrectable = 1'b0;
   logic ev_half_valid = 1'b0;
@@ -131,7 +131,7 @@ module tb_regs;
       .snapshot     (snapshot),
       .snap_counters(snap_counters),
       .ev_drop      (ev_drop_sof | ev_drop_decode),
-      .ev_framing   (ev_framing_err),
+      .ev_framing   (|ev_framing_err),
       .ev_uncorr    (ev_uncorrectable),
       .ev_sat       (sat_event),
       .irq          (irq)
@@ -165,7 +165,7 @@ module tb_regs;
       .snapshot     (snapshot_hard),
       .snap_counters(snap_counters),
       .ev_drop      (ev_drop_sof | ev_drop_decode),
-      .ev_framing   (ev_framing_err),
+      .ev_framing   (|ev_framing_err),
       .ev_uncorr    (ev_uncorrectable),
       .ev_sat       (sat_event),
       .irq          (irq_hard)
@@ -450,7 +450,7 @@ module tb_regs;
       irq_events = {
         ref_sat_delay[SAT_IRQ_DELAY-1],
         ev_uncorrectable,
-        ev_framing_err,
+        |ev_framing_err,
         ev_drop_sof | ev_drop_decode
       };
       next_status = ref_status;
@@ -472,7 +472,7 @@ module tb_regs;
       ev_frame_in = ($urandom_range(99) < traffic_percent);
       ev_drop_sof = ($urandom_range(99) < traffic_percent);
       ev_drop_decode = ($urandom_range(99) < traffic_percent);
-      ev_framing_err = ($urandom_range(99) < traffic_percent);
+      ev_framing_err = ($urandom_range(99) < traffic_percent) ? 2'($urandom_range(2, 1)) : 2'd0;
       ev_frame_out = ($urandom_range(99) < traffic_percent);
       ev_uncorrectable = ($urandom_range(99) < traffic_percent);
       ev_half_valid = ($urandom_range(99) < traffic_percent);
