@@ -268,6 +268,55 @@ Test plan
    * - ``hard_random``
      - Random frames, gaps, commits and backpressure in the hard build.
      - Hard build
+   * - ``soak``
+     - Twelve epochs of 25 frames that mix random register writes and
+       commits with extreme values, every kind of framing error, egress
+       stalls of 1 to 1500 cycles, random backpressure and one ``rst_n`` or
+       ``presetn`` pulse in some epochs. Each epoch ends with every counter
+       checked against the limits that the frames seen allow, the sticky
+       interrupt bits and the ``irq`` level.
+     - Drops, resets and errors together
+   * - ``hard_soak``
+     - The same soak, ten epochs, in the hard build.
+     - Hard build
+   * - ``extreme_b2b``
+     - Back-to-back frames that each take a new commit, with weights 0 and
+       28, thresholds 0 and 63, window 0 and 4, one and four iterations and
+       early stop on and off. ``tready`` must stay high with no drop.
+     - Extreme settings at full rate
+   * - ``sof_first_cycle``
+     - A start of frame held through ``rst_n`` is accepted in the first
+       cycle after release with sequence number 0, when idle and in
+       mid-traffic.
+     - First cycle after reset
+   * - ``info_ready_edges``
+     - Back-to-back frames with ``m_axis_info_tready`` low for one to four
+       cycles around each first beat and for up to ten cycles around every
+       other last beat, across the next frame's launch.
+     - Delayed and exact latency
+   * - ``framing_edges``
+     - Frames cut at beats 1 and 127, the idle allowance used on
+       back-to-back frames, a start of frame on the deadline cycle and one
+       and two cycles after it, and a one-beat frame that cuts a frame. Each
+       section checks its own counts.
+     - Deadline and double errors
+   * - ``inv_codeword_every_cfg``
+     - Codeword frames with random magnitudes under extreme and random
+       configurations, one commit per frame. Every frame leaves unchanged
+       with no failure and no uncorrectable flag.
+     - Invariant 4 over configurations
+   * - ``hard_codeword_every_cfg``
+     - The same in the hard build.
+     - Hard build
+   * - ``seq_wrap``
+     - 65,534 one-beat frames, then four frames whose status words carry
+       sequence numbers 65534, 65535, 0 and 1.
+     - Sequence number wrap
+   * - ``regs_strobes``
+     - Unaligned addresses, snapshot registers at zero before the first
+       snapshot, and SNAPSHOT, COMMIT and IRQ_STATUS writes without
+       ``pstrb[0]``.
+     - Strobes and alignment
 
 Targets
 -------

@@ -146,6 +146,16 @@ class mgw_tests;
       "regs": test_regs();
       "hard_smoke": test_smoke();
       "hard_random": test_order_latency();
+      "soak": test_soak(12, 25);
+      "hard_soak": test_soak(10, 25);
+      "extreme_b2b": test_extreme_b2b();
+      "sof_first_cycle": test_sof_first_cycle();
+      "info_ready_edges": test_info_ready_edges();
+      "framing_edges": test_framing_edges();
+      "inv_codeword_every_cfg": test_codeword_every_cfg();
+      "hard_codeword_every_cfg": test_codeword_every_cfg();
+      "seq_wrap": test_seq_wrap();
+      "regs_strobes": test_regs_strobes();
       default: $fatal(1, "tb: unknown test %s", name);
     endcase
     pass();
@@ -1142,5 +1152,638 @@ class mgw_tests;
     expect_reg(12'h034, 32'hF, "IRQ_ENABLE");
     read_reg(12'h030, data);
     if (vif.irq !== |data[3:0]) $fatal(1, "regs: irq %b with IRQ_STATUS 0x%08h", vif.irq, data);
+  endtask
+
+  // Soak bookkeeping, indexed by the monitor's start-of-frame count
+  longint    soak_sof_time[int];
+  longint    soak_done_time[int];
+  mgw_record soak_record[int];
+  bit        soak_flushed[int];
+  longint    soak_framing_time[$];
+  bit        soak_preset = 0;
+  longint    soak_release = 0;
+  bit        soak_active = 0;
+  longint    soak_lower[18];
+  longint    soak_upper[18];
+
+  // Record when each event of an epoch happened
+  task soak_recorder();
+    int        sof_seen = env.sof_count;
+    int        complete_seen = env.frames_complete;
+    int        framing_seen = env.framing_errors;
+    int        flushed_seen = env.frames_flushed;
+    mgw_record previous_q[$];
+    forever begin
+      @(posedge vif.clk);
+      #1;
+      if (env.frames_complete < complete_seen) complete_seen = 0;
+      if (env.framing_errors < framing_seen) framing_seen = 0;
+      while (sof_seen < env.sof_count) begin
+        soak_sof_time[sof_seen] = env.cyc;
+        sof_seen++;
+      end
+      for (int i = env.expect_q.size() - (env.frames_complete - complete_seen);
+           i < env.expect_q.size(); i++) begin
+        soak_done_time[env.expect_q[i].sof_index] = env.cyc;
+        soak_record[env.expect_q[i].sof_index] = env.expect_q[i];
+      end
+      complete_seen = env.frames_complete;
+      while (framing_seen < env.framing_errors) begin
+        soak_framing_time.push_back(env.cyc);
+        framing_seen++;
+      end
+      if (env.frames_flushed != flushed_seen)
+        foreach (previous_q[i]) soak_flushed[previous_q[i].sof_index] = 1;
+      flushed_seen = env.frames_flushed;
+      previous_q = env.expect_q;
+    end
+  endtask
+
+  // Add an event whose count and cycle are known within limits
+  function void soak_event(int counter, longint t_low, longint t_high, int count_low,
+                           int count_high);
+    if (!soak_preset || t_low > soak_release + 4) begin
+      soak_lower[counter] += count_low;
+      soak_upper[counter] += count_high;
+    end else if (t_high >= soak_release - 4) soak_upper[counter] += count_high;
+  endfunction
+
+  function void soak_clear();
+    soak_sof_time.delete();
+    soak_done_time.delete();
+    soak_record.delete();
+    soak_flushed.delete();
+    soak_framing_time.delete();
+    soak_preset = 0;
+  endfunction
+
+  // Compare counters with what the epoch allows
+  task soak_check(int epoch);
+    longint unsigned counters[16];
+    longint          value[18];
+    bit              out_index[int];
+    bit [31:0]       status;
+    int              kept_irq;
+    soak_lower = '{default: 0};
+    soak_upper = '{default: 0};
+
+    foreach (env.results[i]) begin
+      mgw_record record = env.results[i].expected;
+      longint    done = soak_done_time[record.sof_index];
+      out_index[record.sof_index] = 1;
+      soak_event(CNT_FRAMES_OUT, env.results[i].t_last - 1, env.results[i].t_last + 4, 1, 1);
+      soak_event(CNT_UNCORR, env.results[i].t_last - 1, env.results[i].t_last + 4,
+                 env.results[i].status[`MGW_STS_UNCORR], env.results[i].status[`MGW_STS_UNCORR]);
+      soak_event(CNT_FRAMES_IN, done - 1, done + 4, 1, 1);
+      soak_event(17, done - 1, done + 4, 1, 1);
+      for (int k = 0; k < 10; k++)
+        soak_event(CNT_CORR_ONES + k, done, record.t_sof + `MGW_LATENCY,
+                   record.res[RES_ONES+k], record.res[RES_ONES+k]);
+    end
+
+    foreach (soak_sof_time[index]) begin
+      longint t_sof = soak_sof_time[index];
+      if (out_index.exists(index)) continue;
+      if (soak_record.exists(index)) begin
+        mgw_record record = soak_record[index];
+        longint    done = soak_done_time[index];
+        if (soak_flushed.exists(index)) begin
+          soak_event(CNT_FRAMES_IN, done - 1, done + 4, 0, 1);
+          soak_event(16, t_sof - 1, done + 40, 0, 1);
+          soak_event(17, t_sof - 1, done + 4, 0, 1);
+          for (int k = 0; k < 10; k++)
+            soak_event(CNT_CORR_ONES + k, done, t_sof + `MGW_LATENCY, 0, record.res[RES_ONES+k]);
+        end else begin
+          soak_event(CNT_FRAMES_IN, done - 1, done + 4, 0, 1);
+          soak_event(16, t_sof - 1, done + 40, 1, 1);
+          soak_event(17, t_sof - 1, done + 4, 1, 1);
+        end
+      end else begin
+        soak_event(16, t_sof - 1, t_sof + 3, 0, 1);
+        soak_event(17, t_sof - 1, t_sof + 3, 0, 1);
+      end
+    end
+    foreach (soak_framing_time[i])
+      soak_event(CNT_FRAMING_ERR, soak_framing_time[i] - 2, soak_framing_time[i] + 4, 1, 1);
+
+    // Read the counters against the epoch's baseline
+    env.apb.read_counters(counters);
+    for (int i = 0; i < 16; i++) value[i] = soak_preset ? counters[i] : counters[i] - env.base_counters[i];
+    value[16] = value[CNT_DROP_SOF] + value[CNT_DROP_DECODE];
+    value[17] = value[CNT_FRAMES_IN] + value[CNT_DROP_SOF];
+
+    // Let a frame dropped at start of frame go without its framing error. The specification
+    // discards such a frame's beats and does not say whether its framing is still checked.
+    soak_lower[CNT_FRAMING_ERR] -= value[CNT_DROP_SOF];
+    $display("soak: epoch %0d, %0d out, %0d missing, %0d flushed, %0d framing errors%s", epoch,
+             env.results.size(), env.frames_missing, soak_flushed.size(), env.framing_errors,
+             soak_preset ? ", counters restarted by presetn" : "");
+    $display("soak: epoch %0d counters in %0d, drop_sof %0d, drop_decode %0d, framing %0d, out %0d",
+             epoch, value[CNT_FRAMES_IN], value[CNT_DROP_SOF], value[CNT_DROP_DECODE],
+             value[CNT_FRAMING_ERR], value[CNT_FRAMES_OUT]);
+    for (int i = 0; i < 18; i++)
+      if (i != CNT_DROP_SOF && i != CNT_DROP_DECODE &&
+          (value[i] < soak_lower[i] || value[i] > soak_upper[i]))
+        $fatal(1, "soak: epoch %0d counter %0d rose by %0d, expected %0d to %0d", epoch, i,
+               value[i], soak_lower[i], soak_upper[i]);
+
+    // Check the sticky interrupt bits against the counters
+    read_reg(12'h030, status);
+    if (!soak_preset) begin
+      if (status[0] !== (value[16] != 0) || status[1] !== (value[CNT_FRAMING_ERR] != 0))
+        $fatal(1, "soak: epoch %0d IRQ_STATUS 0x%08h with %0d drops and %0d framing errors",
+               epoch, status, value[16], value[CNT_FRAMING_ERR]);
+      if (value[CNT_UNCORR] != 0 && !status[2])
+        $fatal(1, "soak: epoch %0d IRQ_STATUS 0x%08h lacks the uncorrectable bit", epoch, status);
+    end
+    repeat (2) @(posedge vif.clk);
+    kept_irq = |(status[3:0] & env.irq_enable);
+    if (vif.irq !== kept_irq[0])
+      $fatal(1, "soak: irq %b with IRQ_STATUS 0x%08h and IRQ_ENABLE 0x%0h", vif.irq, status,
+             env.irq_enable);
+    env.apb.write(12'h030, 32'hF);
+  endtask
+
+  // Draw a register value with its extremes
+  function bit [31:0] soak_register_value(bit [11:0] address);
+    bit [31:0] word = $urandom;
+    case (address)
+      12'h008: word = {$urandom_range(1, 0) ? 23'd0 : word[31:9], 1'($urandom_range(1, 0)),
+                       1'b0, 3'($urandom_range(7, 0)), 1'b0, 3'($urandom_range(7, 0))};
+      12'h00C:
+      case ($urandom_range(4, 0))
+        0: word[7:0] = 8'h01;
+        1: word[7:0] = 8'hFF;
+        2: word[7:0] = 8'h00;
+        default: ;
+      endcase
+      12'h010:
+      for (int k = 0; k < 4; k++)
+        case ($urandom_range(3, 0))
+          0: word[8*k+:5] = 5'd0;
+          1: word[8*k+:5] = 5'd28;
+          2: word[8*k+:5] = 5'd31;
+          default: ;
+        endcase
+      12'h014:
+      for (int k = 0; k < 4; k++)
+        case ($urandom_range(3, 0))
+          0: word[8*k+:6] = 6'd0;
+          1: word[8*k+:6] = 6'd63;
+          2: word[8*k+:6] = 6'($urandom_range(12, 3));
+          default: ;
+        endcase
+      default: ;
+    endcase
+    return word;
+  endfunction
+
+  // Write configuration, commits and side registers at random
+  task soak_registers(ref bit running);
+    bit [11:0] config_addresses[4] = '{12'h008, 12'h00C, 12'h010, 12'h014};
+    while (running) begin
+      repeat ($urandom_range(400, 30)) @(posedge vif.clk);
+      foreach (config_addresses[i])
+        if ($urandom_range(2, 0) != 0)
+          env.apb.write(config_addresses[i], soak_register_value(config_addresses[i]),
+                        $urandom_range(5, 0) == 0 ? 4'($urandom) : 4'hF);
+      while (sets_maybe_held() > 1) @(posedge vif.clk);
+      env.apb.write(12'h018, {31'($urandom), 1'($urandom_range(9, 0) != 0)},
+                    $urandom_range(7, 0) == 0 ? 4'hE : 4'hF);
+      if ($urandom_range(9, 0) == 0) env.apb.write(12'h034, 32'($urandom_range(15, 0)));
+      if ($urandom_range(9, 0) == 0) env.apb.write(12'h038, 32'd1);
+    end
+  endtask
+
+  // Count frames that may still hold a set, which is every frame while egress is busy
+  function int sets_maybe_held();
+    bit busy = env.out_started || vif.info_tvalid || env.sink.hold;
+    sets_maybe_held = 0;
+    foreach (env.expect_q[i])
+      if (busy || env.expect_q[i].t_sof + `MGW_LAUNCH + 8 >= env.cyc) sets_maybe_held++;
+  endfunction
+
+  // Stall egress for random lengths
+  task soak_stalls(ref bit running);
+    while (running) begin
+      repeat ($urandom_range(2000, 100)) @(posedge vif.clk);
+      if (!running) break;
+      env.sink.hold = 1;
+      repeat ($urandom_range(3, 0) == 0 ? $urandom_range(1500, 200) : $urandom_range(100, 1))
+        @(posedge vif.clk);
+      env.sink.hold = 0;
+    end
+  endtask
+
+  // Draw a soak frame, malformed about one time in four
+  function mgw_frame soak_frame();
+    mgw_frame frame;
+    int       kind = $urandom_range(1, 0);
+    if ($urandom_range(6, 0) == 0) frame = codeword_frame(0, 32, "soak codeword");
+    else frame = channel_frame(kind, kind ? $urandom_range(1000, 780) : $urandom_range(750, 450),
+                               "soak");
+    frame.gap_before = $urandom_range(9, 0) < 6 ? 0 : $urandom_range(300, 0);
+    frame.scatter_idle($urandom_range(`MGW_IDLE_MAX, 0));
+    if ($urandom_range(3, 0) == 0)
+      case ($urandom_range(7, 0))
+        0: frame.tlast_beat = $urandom_range(126, 1);
+        1: frame.tlast_beat = -1;
+        2: frame.beats = $urandom_range(127, 1);
+        3: begin
+          frame.beats = 1;
+          frame.tlast_beat = 0;
+        end
+        4: begin
+          frame.with_sof = 0;
+          frame.beats = $urandom_range(30, 1);
+          frame.tlast_beat = frame.beats - 1;
+        end
+        5: begin
+          frame.beats = $urandom_range(127, 1);
+          frame.tlast_beat = -1;
+        end
+        6: frame.scatter_idle(`MGW_IDLE_MAX + $urandom_range(8, 1));
+        default: frame.scatter_idle(`MGW_IDLE_MAX);
+      endcase
+    return frame;
+  endfunction
+
+  // Pulse one reset at a random point of the epoch
+  task soak_reset(int kind, int delay);
+    int length = $urandom_range(30, 1);
+    repeat (delay) @(posedge vif.clk);
+    #1;
+    if (kind == 1) begin
+      $display("soak: rst_n low for %0d cycles at cycle %0d", length, env.cyc + 1);
+      vif.rst_n <= 1'b0;
+      repeat (length) @(posedge vif.clk);
+      #1;
+      vif.rst_n <= 1'b1;
+    end else begin
+      $display("soak: presetn low for %0d cycles at cycle %0d", length, env.cyc + 1);
+      soak_preset = 1;
+      vif.presetn <= 1'b0;
+      repeat (length) @(posedge vif.clk);
+      #1;
+      soak_release = env.cyc + 1;
+      vif.presetn <= 1'b1;
+    end
+  endtask
+
+  // Mix traffic, errors, stalls, commits and resets
+  task test_soak(int epochs, int frames_per_epoch);
+    int total_out = 0;
+    env.watchdog = 64'd400 * epochs * frames_per_epoch + 100000;
+    fork
+      soak_recorder();
+    join_none
+    for (int epoch = 0; epoch < epochs; epoch++) begin
+      bit running = 1;
+      int reset_kind = $urandom_range(3, 0) < 2 ? 0 : $urandom_range(2, 1);
+      env.baseline();
+      env.apb.write(12'h030, 32'hF);
+      soak_clear();
+      env.sink.mode = mgw_sink_mode_e'($urandom_range(2, 0));
+      env.sink.ready_percent = $urandom_range(95, 40);
+      env.sink.burst_max = $urandom_range(120, 5);
+      $display("soak: epoch %0d, sink mode %0d, reset kind %0d", epoch, env.sink.mode, reset_kind);
+      fork
+        begin
+          for (int i = 0; i < frames_per_epoch; i++) begin
+            mgw_frame frame = soak_frame();
+
+            env.src.send(frame);
+          end
+          running = 0;
+        end
+        soak_registers(running);
+        soak_stalls(running);
+        if (reset_kind != 0) soak_reset(reset_kind, $urandom_range(100 * frames_per_epoch, 200));
+      join
+      env.sink.mode = SINK_READY;
+      env.sink.hold = 0;
+      env.drain();
+
+      // Read back the register file, which the monitor predicts
+      for (bit [11:0] address = 12'h008; address <= 12'h02C; address += 4) begin
+        bit [31:0] unused;
+        read_reg(address, unused);
+      end
+      soak_check(epoch);
+      total_out += env.results.size();
+    end
+    $display("soak: %0d epochs, %0d frames out in all", epochs, total_out);
+  endtask
+
+  // Draw a configuration from the extremes of every field
+  function mgw_cfg extreme_cfg(int index);
+    mgw_cfg cfg = new();
+    int     scales[5] = '{8'h01, 8'h07, 8'h10, 8'hE0, 8'h00};
+    cfg.iters  = index % 2 ? 4 : 1;
+    cfg.window = (index / 2) % 2 ? 4 : 0;
+    cfg.early  = (index / 4) % 2;
+    cfg.scale  = $urandom_range(3, 0) == 0 ? scales[$urandom_range(4, 0)] : $urandom_range(8'h30, 8'h04);
+    for (int k = 0; k < 4; k++) begin
+      cfg.w[k] = $urandom_range(1, 0) ? 28 : 0;
+      cfg.t[k] = $urandom_range(1, 0) ? 63 : 0;
+    end
+    if (index % 8 == 7) cfg.scale = 8'h07;
+    cfg.normalise();
+    return cfg;
+  endfunction
+
+  // Commit extreme settings on every back-to-back frame
+  task test_extreme_b2b();
+    int frames = 40;
+    env.watchdog = 200 * frames + 10000;
+    for (int i = 0; i < frames; i++) begin
+      mgw_cfg   cfg = extreme_cfg(i);
+      mgw_frame frame = i % 5 == 4 ? codeword_frame(0, 32) : channel_frame(0, $urandom_range(750, 460));
+      fork
+        env.src.send(frame);
+        set_cfg(cfg);
+      join
+      $display("extreme: frame %0d sent, next frame takes %s", i, cfg.text());
+    end
+    env.src.send(channel_frame(0, 700));
+    env.expect_all_out(frames + 1);
+    if (env.ingress_ready_low) $fatal(1, "extreme: s_axis_llr_tready fell");
+  endtask
+
+  // Hold a start of frame through rst_n so that it lands in the first cycle
+  task test_sof_first_cycle();
+    env.watchdog = 60000;
+    for (int trial = 0; trial < 4; trial++) begin
+      longint release_cycle;
+      int     delay = trial == 0 ? 0 : $urandom_range(700, 1);
+      for (int i = 0; i < 2; i++) env.src.send(channel_frame(0, 680));
+      repeat (delay) @(posedge vif.clk);
+      #1;
+      vif.rst_n <= 1'b0;
+      repeat (2) @(posedge vif.clk);
+      env.baseline();
+      fork
+        begin
+          mgw_frame frame;
+          for (int i = 0; i < 3; i++) begin
+            frame = channel_frame(0, 680);
+            env.src.send(frame);
+          end
+        end
+        begin
+          repeat ($urandom_range(4, 0)) @(posedge vif.clk);
+          #1;
+          release_cycle = env.cyc + 1;
+          vif.rst_n <= 1'b1;
+        end
+      join
+      env.expect_all_out(3);
+      $display("sof first cycle: trial %0d, rst_n sampled high at cycle %0d, start of frame at %0d",
+               trial, release_cycle, env.results[0].expected.t_sof);
+      if (env.results[0].expected.seq != 0 || env.results[0].expected.t_sof != release_cycle + 1)
+        $fatal(1, "sof first cycle: first frame seq %0d accepted at cycle %0d, expected seq 0 at %0d",
+               env.results[0].expected.seq, env.results[0].expected.t_sof, release_cycle + 1);
+    end
+  endtask
+
+  // Hold egress off around each frame's first and last beats
+  task test_info_ready_edges();
+    int frames = 24;
+    bit running = 1;
+    env.watchdog = 200 * frames + 10000;
+    fork
+      begin
+        int hold_left = 0;
+        bit stalled = 0;
+        while (running) begin
+          longint target;
+          bit     low = 0;
+          @(posedge vif.clk);
+          #1;
+
+          // Decide tready for the edge two cycles ahead
+          target = env.cyc + 2;
+          foreach (env.expect_q[i]) begin
+            int     seq = env.expect_q[i].seq;
+            longint due = env.expect_q[i].t_sof + `MGW_LATENCY + (seq % 4) - 2;
+            if (seq % 2 == 0 && target >= due && target < due + 1 + (seq * 5) % 4) low = 1;
+          end
+          // Stall every other last beat, so that egress can catch up in between
+          if (env.results.size() % 2 == 1 && env.out_beat == 116 + env.results.size() % 8 / 2 &&
+              !stalled) begin
+            hold_left = $urandom_range(10, 1);
+            stalled = 1;
+          end
+          if (env.out_beat < 100) stalled = 0;
+          if (hold_left > 0) begin
+            hold_left--;
+            low = 1;
+          end
+          env.sink.hold = low;
+        end
+        env.sink.hold = 0;
+      end
+      begin
+        for (int i = 0; i < frames; i++) env.src.send(channel_frame(0, $urandom_range(720, 600)));
+        env.drain();
+        running = 0;
+      end
+    join
+    env.expect_all_out(frames);
+  endtask
+
+  // Check one section of framing edges against its expected counts
+  task framing_section(string section, int errors, int complete);
+    longint unsigned delta[16];
+    env.drain();
+    env.check_accounting(delta);
+    $display("framing edges: %s, %0d framing errors, %0d frames out", section,
+             env.framing_errors, env.results.size());
+    if (env.framing_errors != errors || env.results.size() != complete || env.frames_missing != 0)
+      $fatal(1, "framing edges: %s, reference saw %0d errors and %0d frames out, expected %0d and %0d",
+             section, env.framing_errors, env.results.size(), errors, complete);
+    env.baseline();
+  endtask
+
+  // Cut frames at beats 1 and 127, hit the idle allowance and its deadline
+  task test_framing_edges();
+    mgw_frame frame;
+    int       cut_beats[2] = '{$urandom_range(126, 1), 127};
+    env.watchdog = 100000;
+
+    // Cut at beat 1 or 127, back to back
+    for (int i = 0; i < 12; i++) begin
+      frame = channel_frame(0, 700, "cut");
+      frame.beats = i % 2 ? 1 : 127;
+      env.src.send(frame);
+      if (i % 3 == 2) env.src.send(channel_frame(0, 700));
+    end
+    framing_section("cut at beats 1 and 127", 12, 4);
+
+    // Use the whole idle allowance on back-to-back frames
+    for (int i = 0; i < 8; i++) begin
+      frame = channel_frame(0, 700, "idle allowance");
+      if (i % 2) frame.scatter_idle(`MGW_IDLE_MAX);
+      else frame.idle_after[126] = `MGW_IDLE_MAX;
+      env.src.send(frame);
+    end
+    framing_section("idle allowance back to back", 0, 8);
+
+    // Start a frame on the deadline cycle and just after it
+    for (int gap = 0; gap <= 2; gap++) begin
+      frame = channel_frame(0, 700, "stopped");
+      frame.beats = 127;
+      frame.tlast_beat = -1;
+      frame.idle_after[60] = `MGW_IDLE_MAX;
+      env.src.send(frame);
+      frame = channel_frame(0, 700);
+      frame.gap_before = gap;
+      env.src.send(frame);
+      framing_section($sformatf("start of frame %0d cycles after the deadline", gap), 1, 1);
+    end
+
+    // Cut on beat 127 with the allowance used
+    frame = channel_frame(0, 700, "cut late");
+    frame.beats = 127;
+    frame.idle_after[10] = `MGW_IDLE_MAX - 1;
+    env.src.send(frame);
+    env.src.send(channel_frame(0, 700));
+    framing_section("cut on beat 127 after G - 1 idle cycles", 1, 1);
+
+    // Cut a frame with a one-beat frame, in mid-frame and on beat 127
+    foreach (cut_beats[i]) begin
+      frame = channel_frame(0, 700, "cut");
+      frame.beats = cut_beats[i];
+      env.src.send(frame);
+      frame = channel_frame(0, 700, "one beat");
+      frame.beats = 1;
+      frame.tlast_beat = 0;
+      env.src.send(frame);
+      env.src.send(channel_frame(0, 700));
+      framing_section($sformatf("one-beat frame on beat %0d", cut_beats[i]), 2, 1);
+    end
+  endtask
+
+  // Send codewords under every configuration
+  task test_codeword_every_cfg();
+    int frames = 48;
+    env.watchdog = 200 * frames + 10000;
+    for (int i = 0; i < frames; i++) begin
+      mgw_cfg   cfg = i < 24 ? extreme_cfg(i) : random_cfg();
+      mgw_frame frame;
+      case (i % 4)
+        0: frame = codeword_frame(0, 32);
+        1: frame = codeword_frame(0, 0);
+        2: frame = codeword_frame(0, 4);
+        default: frame = codeword_frame(20, 32);
+      endcase
+      if (i >= 24) begin
+        cfg.iters  = (i / 2) % 4 + 1;
+        cfg.window = i % 5;
+        cfg.early  = i % 2;
+        cfg.w[i%4] = 0;
+        cfg.t[(i+1)%4] = 0;
+        cfg.normalise();
+      end
+      fork
+        env.src.send(frame);
+        set_cfg(cfg);
+      join
+      $display("codeword: frame %0d sent, next frame takes %s", i, cfg.text());
+    end
+    env.src.send(codeword_frame(0, 32));
+    env.expect_all_out(frames + 1);
+    foreach (env.results[i])
+      if (env.results[i].status[`MGW_STS_UNCORR] || env.results[i].status[`MGW_STS_FAILS] != 0)
+        $fatal(1, "codeword: frame %0d status 0x%08h (%s)", i, env.results[i].status,
+               env.results[i].expected.cfg.text());
+  endtask
+
+  // Run the sequence number through its wrap with one-beat frames
+  task test_seq_wrap();
+    mgw_frame        one_beat = channel_frame(0, 700, "one beat");
+    longint unsigned delta[16];
+    int              count = 65534;
+    env.watchdog = 120000;
+    one_beat.beats = 1;
+    one_beat.tlast_beat = 0;
+    $display("seq wrap: %0d one-beat frames", count);
+    for (int i = 0; i < count; i++) env.src.send(one_beat);
+    for (int i = 0; i < 4; i++) env.src.send(channel_frame(0, 700));
+    env.drain();
+    env.check_accounting(delta);
+    if (env.results.size() != 4) $fatal(1, "seq wrap: %0d of 4 frames out", env.results.size());
+    foreach (env.results[i]) begin
+      int expected = (count + i) & 16'hFFFF;
+      $display("seq wrap: frame %0d has seq %0d", i, env.results[i].status[15:0]);
+      if (env.results[i].status[15:0] != expected)
+        $fatal(1, "seq wrap: frame %0d has seq %0d, expected %0d", i, env.results[i].status[15:0],
+               expected);
+    end
+  endtask
+
+  // Check strobes, alignment and snapshots
+  task test_regs_strobes();
+    bit [31:0]       data;
+    bit [31:0]       ctrl_before;
+    bit [11:0]       unaligned[5] = '{12'h001, 12'h002, 12'h00A, 12'h013, 12'h041};
+    env.watchdog = 30000;
+
+    // Refuse unaligned addresses without effect
+    $display("strobes: unaligned addresses");
+    read_reg(12'h008, ctrl_before);
+    foreach (unaligned[i]) begin
+      env.apb.write(unaligned[i], 32'h0000_0011);
+      if (!env.apb.last_error) $fatal(1, "strobes: write to 0x%03h gave no pslverr", unaligned[i]);
+      read_reg(unaligned[i], data);
+      if (!env.apb.last_error || data != 0)
+        $fatal(1, "strobes: read of 0x%03h gave 0x%08h, pslverr %b", unaligned[i], data,
+               env.apb.last_error);
+    end
+    expect_reg(12'h008, ctrl_before, "CTRL after unaligned writes");
+
+    // Keep the snapshot registers at zero until the first snapshot
+    $display("strobes: snapshot registers after presetn");
+    pulse_presetn(3);
+    repeat (3) @(posedge vif.clk);
+    env.src.send(channel_frame(0, 700));
+    env.drain();
+    expect_reg(12'h040, 32'd0, "FRAMES_IN snapshot before any snapshot");
+    expect_reg(12'h060, 32'd0, "FRAMES_OUT snapshot before any snapshot");
+
+    // Ignore SNAPSHOT, COMMIT and IRQ_STATUS writes without pstrb[0]
+    $display("strobes: writes without pstrb[0]");
+    env.apb.write(12'h038, 32'd1, 4'hE);
+    expect_reg(12'h060, 32'd0, "FRAMES_OUT after a snapshot without pstrb[0]");
+    env.apb.write(12'h038, 32'd1, 4'h1);
+    expect_reg(12'h060, 32'd1, "FRAMES_OUT after a snapshot");
+    env.apb.write(12'h008, 32'h0000_0012);
+    env.apb.write(12'h018, 32'd1, 4'hE);
+    expect_reg(12'h018, 32'd0, "COMMIT without pstrb[0]");
+    env.apb.write(12'h018, 32'hFFFF_FFFF, 4'h1);
+    expect_reg(12'h018, 32'd1, "COMMIT with pstrb[0] alone");
+    env.src.send(channel_frame(0, 700));
+    env.drain();
+    expect_reg(12'h020, 32'h0000_0012, "ACT_CTRL after the commit");
+
+    // Leave a framing error bit set against a W1C without pstrb[0]
+    begin
+      mgw_frame frame = channel_frame(0, 700, "early tlast");
+      frame.tlast_beat = 5;
+      env.src.send(frame);
+    end
+    repeat (10) @(posedge vif.clk);
+    read_reg(12'h030, data);
+    if (!data[1]) $fatal(1, "strobes: IRQ_STATUS 0x%08h lacks the framing bit", data);
+    env.apb.write(12'h030, 32'hFFFF_FFFF, 4'hE);
+    read_reg(12'h030, data);
+    if (!data[1]) $fatal(1, "strobes: W1C without pstrb[0] cleared IRQ_STATUS");
+    env.apb.write(12'h034, 32'h2);
+    repeat (2) @(posedge vif.clk);
+    if (!vif.irq) $fatal(1, "strobes: irq low with the framing bit set and enabled");
+    env.apb.write(12'h030, 32'h2, 4'h1);
+    read_reg(12'h030, data);
+    repeat (2) @(posedge vif.clk);
+    if (data[1] || vif.irq) $fatal(1, "strobes: IRQ_STATUS 0x%08h, irq %b after W1C", data, vif.irq);
   endtask
 endclass
