@@ -4,13 +4,11 @@
 
 module mgw_eg_check (
     input  [`MGW_STRIPES*`MGW_N-1:0] rows,
-    output                           bad
+    output [       `MGW_STRIPES-1:0] bad
 );
 
   localparam integer ROWS = `MGW_STRIPES;
   localparam integer N = `MGW_N;
-
-  wire [ROWS-1:0] row_bad;
 
   genvar r;
   generate
@@ -28,11 +26,9 @@ module mgw_eg_check (
           .parity(parity)
       );
 
-      assign row_bad[r] = (|s1) || (|s3) || parity;
+      assign bad[r] = (|s1) || (|s3) || parity;
 
     end
   endgenerate
-
-  assign bad = |row_bad;
 
 endmodule

@@ -81,7 +81,8 @@ module mgw_egress #(
   reg [STRIPE_W-1:0] capture_stripe_reg;
   reg [1:0] buffer_busy_reg;
   reg [1:0] buffer_full_reg;
-  reg [STRIPE_BITS-1:0] buffer_reg[0:1];
+  reg [STRIPE_BITS-1:0] even_buffer_reg;
+  reg [STRIPE_BITS-1:0] odd_buffer_reg;
 
   // Collect the row checks
   reg check_valid_reg;
@@ -89,7 +90,10 @@ module mgw_egress #(
   reg check_last_reg;
   reg check_done_reg;
   reg row_bad_reg;
-  wire stripe_bad;
+  reg flags_valid_reg;
+  reg flags_last_reg;
+  reg [`MGW_STRIPES-1:0] stripe_flags_reg;
+  wire [`MGW_STRIPES-1:0] stripe_flags;
 
   // Hold the output beat
   reg [WAIT_W-1:0] wait_reg;
@@ -147,7 +151,7 @@ module mgw_egress #(
   wire [PAIR_W-1:0] pair = beat_reg[PAIR_W-1:0];
   wire beat_buffer = beat_reg[PAIR_W];
   wire last_beat = (beat_reg == LAST_BEAT);
-  wire [STRIPE_BITS-1:0] beat_rows = buffer_reg[beat_buffer];
+  wire [STRIPE_BITS-1:0] beat_rows = beat_buffer ? odd_buffer_reg : even_buffer_reg;
   wire [K-1:0] lower_row = beat_rows[{pair, 1'b0}*N+:K];
   wire [K-1:0] upper_row = last_beat ? {K{1'b0}} : beat_rows[{pair, 1'b1}*N+:K];
   wire uncorrectable = (frame_fails_reg != {`MGW_CNT_W{1'b0}}) || row_bad_reg;
@@ -175,6 +179,7 @@ module mgw_egress #(
       buffer_busy_reg <= 2'b00;
       buffer_full_reg <= 2'b00;
       check_valid_reg <= 1'b0;
+      flags_valid_reg <= 1'b0;
       check_done_reg <= 1'b0;
       row_bad_reg <= 1'b0;
       wait_reg <= {WAIT_W{1'b0}};
@@ -214,13 +219,18 @@ module mgw_egress #(
         capture_stripe_reg <= capture_stripe_reg + 1'b1;
       end
 
-      // Accumulate the row checks and release the parity stripe
-      if (check_valid_reg) begin
-        row_bad_reg <= row_bad_reg || stripe_bad;
-        if (check_last_reg) begin
+      // Release the parity stripe once its row flags are taken
+      flags_valid_reg <= check_valid_reg;
+      if (check_valid_reg && check_last_reg) begin
+        buffer_busy_reg[check_buffer_reg] <= 1'b0;
+        buffer_full_reg[check_buffer_reg] <= 1'b0;
+      end
+
+      // Accumulate the row checks
+      if (flags_valid_reg) begin
+        row_bad_reg <= row_bad_reg || (|stripe_flags_reg);
+        if (flags_last_reg) begin
           check_done_reg <= 1'b1;
-          buffer_busy_reg[check_buffer_reg] <= 1'b0;
-          buffer_full_reg[check_buffer_reg] <= 1'b0;
         end
       end
 
@@ -260,17 +270,30 @@ module mgw_egress #(
   // Capture the stripe data
   always @(posedge clk) begin
     if (eg_rd_data_valid) begin
-      buffer_reg[capture_stripe_reg[0]] <= eg_rd_h;
+      if (capture_stripe_reg[0]) begin
+        odd_buffer_reg <= eg_rd_h;
+      end else begin
+        even_buffer_reg <= eg_rd_h;
+      end
       check_buffer_reg <= capture_stripe_reg[0];
-      check_last_reg <= (capture_stripe_reg == LAST_STRIPE);
+      check_last_reg   <= (capture_stripe_reg == LAST_STRIPE);
     end
   end
 
   // Check the rows of the stripe captured last
+  // The row flags are registered before they are ORed, to keep the buffer select, the
+  // syndromes and the reduction out of one cycle.
   mgw_eg_check u_check (
-      .rows(buffer_reg[check_buffer_reg]),
-      .bad (stripe_bad)
+      .rows(check_buffer_reg ? odd_buffer_reg : even_buffer_reg),
+      .bad (stripe_flags)
   );
+
+  always @(posedge clk) begin
+    if (check_valid_reg) begin
+      stripe_flags_reg <= stripe_flags;
+      flags_last_reg   <= check_last_reg;
+    end
+  end
 
   // Load the output registers
   always @(posedge clk) begin

@@ -40,7 +40,6 @@ module mgw_ram_sp #(
             .we_in    (we),
             .addr_in  (macro_addr),
             .wd_in    (wdata[m*MACRO_W+:MACRO_W]),
-            .w_mask_in({MACRO_W{1'b1}}),
             .rd_out   (rdata[m*MACRO_W+:MACRO_W])
         );
       end

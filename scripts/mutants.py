@@ -200,9 +200,13 @@ def prepare(mutant_id, rel_path, number, old, new):
             (root / name).symlink_to(REPO / name)
     target = root / rel_path
     lines = target.read_text().splitlines(keepends=True)
+    if number > len(lines) or lines[number - 1].strip() != old:
+        # Follow a line that moved, as long as its text stands exactly once in the file
+        matches = [index + 1 for index, line in enumerate(lines) if line.strip() == old]
+        if len(matches) != 1:
+            raise ValueError(f"{rel_path}:{number} is gone: '{old}'")
+        number = matches[0]
     original = lines[number - 1]
-    if original.strip() != old:
-        raise ValueError(f"{rel_path}:{number} no longer reads '{old}'")
     indent = original[:len(original) - len(original.lstrip())]
     lines[number - 1] = indent + new + "\n"
     target.write_text("".join(lines))
