@@ -1,6 +1,7 @@
 # Mangawhai-FEC build and test
 
 include tools/tools.mk
+include tools/synth.mk
 
 ROOT         ?= .
 BUILD        ?= build
@@ -17,8 +18,9 @@ MODEL_C   := $(filter-out %/ber.c,$(wildcard dv/model/*.c))
 LINT_VLT  := lint/verilator.vlt
 BUILD_DIR := $(abspath $(BUILD))
 
-.PHONY: all lint test elab mutants mutants-draw ber clean top model-check
+.PHONY: all lint test elab formal mutants mutants-draw ber clean top model-check
 .PHONY: $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
+.PHONY: synth $(addprefix synth-,$(VARIANTS))
 
 all: lint test elab
 
@@ -40,6 +42,47 @@ $(addprefix elab-,$(VARIANTS)): elab-%:
 	@echo "elab $* build"
 	$(call elab_cmd,rtl/$*.f,$(TOP),$(PARAMS_$*))
 	@echo "PASS elab-$*"
+
+# Slow-corner cells and macros of the ASAP7 platform, as its own flow uses them
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_VT     ?= RVT
+SYNTH_SDC    := syn/constraints.sdc
+SYNTH_CELLS  := AO_$(SYNTH_VT)_SS_nldm_211120.lib.gz INVBUF_$(SYNTH_VT)_SS_nldm_220122.lib.gz \
+                OA_$(SYNTH_VT)_SS_nldm_211120.lib.gz SEQ_$(SYNTH_VT)_SS_nldm_220123.lib \
+                SIMPLE_$(SYNTH_VT)_SS_nldm_211120.lib.gz
+SYNTH_MACROS := fakeram7_64x256
+SYNTH_LIBS   := $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_,$(SYNTH_CELLS)) \
+                $(foreach m,$(SYNTH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+SYNTH_LEFS   := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef \
+                $(PLATFORM_DIR)/lef/asap7sc7p5t_28_$(patsubst %VT,%,$(SYNTH_VT))_1x_220121a.lef \
+                $(foreach m,$(SYNTH_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Refuse a flop array that the RAM wrapper should have put in macros
+SYNTH_MEMORY_MAX_BITS ?= 4096
+
+# Synthesize and time a build: make synth (soft) or make synth-hard
+# SYNTH_LIST replaces the build's file list, for example to time one unit on its own.
+synth: synth-soft
+
+$(addprefix synth-,$(VARIANTS)): synth-%:
+	@test -d "$(PLATFORM_DIR)" || { echo "FAIL synth-$* (no platform at PLATFORM_DIR)"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/synth-$*
+	@echo "synth $* build"
+	@$(call synth_cmd,$(or $(SYNTH_LIST),rtl/$*.f),$(or $(SYNTH_TOP),$(TOP)),$(PARAMS_$*),MGW_SYNTH_MACROS,$(BUILD_DIR)/synth-$*)
+	@echo "PASS synth-$*"
+
+# Proofs of the bank skew and the allocator order at full size
+FORMAL_JOBS := fbuf_skew alloc_order
+
+formal:
+	@for job in $(FORMAL_JOBS); do \
+	  echo "formal $$job"; \
+	  ( cd dv/formal && sby -f -d $(BUILD_DIR)/formal/$$job $$job.sby > $(BUILD_DIR)/formal-$$job.log 2>&1 ) \
+	    && grep -q "DONE (PASS" $(BUILD_DIR)/formal-$$job.log \
+	    || { echo "FAIL formal-$$job (log in $(BUILD_DIR)/formal-$$job.log)"; exit 1; }; \
+	  echo "PASS formal-$$job"; \
+	done
 
 # Every unit test and every listed top-level test
 test:

@@ -347,5 +347,31 @@ Known issues
 * Review case 7 (encoder reset in mid-frame) has no test, because the
   encoder is not built and ``mgw_top`` has no encoder ports yet.
 * The counter-saturated interrupt and the saturation of the 48-bit counters
-  are not tested, because reaching 2^48 events takes far too long in
-  simulation.
+  are not tested at the top level, because reaching 2^48 events takes far
+  too long in simulation. The register testbench (``tb_regs``) tests them by
+  placing counter values directly into the monitor.
+* The encoder's framing rules (an early start of frame opens the next frame)
+  are specified but have no test, because the encoder is not built.
+* Line and branch coverage is not measured yet. The top-level testbench has
+  been built with Verilator only against a stand-in for the design, and the
+  Verilator builds of the lane and frame store testbenches take more than
+  seven minutes, which is too slow for the suite as it stands.
+* Synthesis lint warns that the clock-gated stage registers of the lane and
+  the frame store read path are enabled by registers of the same edge and
+  may race in simulation. Both simulators give the same results as the
+  model, and the clock-gate checker finds the enable latch stable while the
+  clock is high, but no gate-level simulation has been run.
+* The whole design has not been laid out, and no equivalence check of a
+  netlist has been run. Synthesis meets the clock only by its estimate of the
+  layout (``make synth``, worst slack +0.9 ps soft and +7.2 ps hard). As
+  written, before buffering, the soft netlist misses by 1104 ps on the
+  high-fan-out enables of the 384 RAM macros (see doc/synthesis.rst).
+* The behaviour of the RAM macro's read port while it is not enabled (the
+  wrapper assumes it holds its last data) is taken from no model, because the
+  PDK's macros come without one.
+* With the default weights the early stop rarely fires near the decoding
+  threshold (7.98 to 8 halves on average at 4.3 to 4.55 dB Eb/N0), because a
+  stored channel value above the weight flips its bit back in every half.
+  This limits the power saving of the early stop, not its correctness.
+* The channel generators of the model use the C library's ``log`` and
+  ``cos``, so the exact LLRs of a seed may differ on another C library.

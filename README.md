@@ -53,14 +53,15 @@ Software uses [include/mgw_regs.h](include/mgw_regs.h).
 | `dv/tb/`, `dv/tests/` | Top-level testbench and test list |
 | `dv/unit/` | Unit testbenches for the decoder, lane, frame store, scheduler, ingress, egress and registers |
 | `dv/checkers/` | Bound SystemVerilog assertion checkers |
-| `dv/formal/` | SymbiYosys proofs of the bank skew and the allocator |
+| `dv/formal/` | SymbiYosys proofs of the bank skew and the allocator (`make formal`) |
+| `syn/` | Timing constraints |
 | `dv/mutants/` | Planted-fault table |
 | `tools/` | Tool-specific make include and the tools used for each step |
 
 ## Running
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants
 ```
 
 This is the test command that continuous integration runs. `make test` runs
@@ -78,6 +79,10 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | `s_axis_llr_tready` over 64 back-to-back frames, four iterations | never low, no drop | never low, no drop, 128 cycles a frame | `make top TEST=target_throughput` |
 | Loss of the bit-exact decoder against floating-point SABM-SR at post-FEC BER 1e-4, BI-AWGN, 500 frames a point | at most 0.2 dB | 0.027 dB (4.430 against 4.403 dB Eb/N0) | `make ber` |
 
-Synthesis timing, layout and equivalence checking have not been run on the
-whole design yet. The encoder is not built yet. See the known issues in
-[doc/verification.rst](doc/verification.rst).
+| Slack at 533 MHz, slow corner, synthesis estimate of the layout | at least 0 | +0.9 ps soft, +7.2 ps hard | `make synth`, `make synth-hard` |
+
+Synthesis results and the paths closest to failing are in
+[doc/synthesis.rst](doc/synthesis.rst). Layout, hold timing and equivalence
+checking have not been run, and the netlist as written still misses the clock
+on unbuffered RAM-macro enables. The encoder is not built yet. See the known
+issues in [doc/verification.rst](doc/verification.rst).
