@@ -1,0 +1,105 @@
+# Synthesis and timing at the slow corner
+
+proc setting {name args} {
+  if {[info exists ::env($name)]} {
+    return $::env($name)
+  }
+  if {[llength $args] == 0} {
+    puts stderr "synth: $name is not set"
+    exit 1
+  }
+  return [lindex $args 0]
+}
+
+set top [setting SYNTH_TOP]
+set file_list [setting SYNTH_FILE_LIST]
+set sdc [setting SYNTH_SDC]
+set out_dir [setting SYNTH_OUT]
+set libs [setting SYNTH_LIBS]
+set lefs [setting SYNTH_LEFS {}]
+set params [setting SYNTH_PARAMS {}]
+set defines [setting SYNTH_DEFINES {}]
+set dont_use [setting SYNTH_DONT_USE {}]
+set threads [setting SYNTH_THREADS 1]
+set path_count [setting SYNTH_PATHS 10]
+set memory_max_bits [setting SYNTH_MEMORY_MAX_BITS 4096]
+
+file mkdir $out_dir
+set start [clock seconds]
+
+proc progress {text} {
+  puts "synth: [expr {[clock seconds] - $::start}] s: $text"
+  flush stdout
+}
+
+# Split the file list into sources and include folders
+set sources {}
+set includes {}
+set list_file [open $file_list]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+    continue
+  }
+  if {[regexp {^\+incdir\+(.+)$} $line -> dir]} {
+    lappend includes {*}[split [string trimright $dir +] +]
+  } else {
+    lappend sources $line
+  }
+}
+close $list_file
+
+# Read the cells, standard cells first for their time unit
+progress "reading [llength $libs] libraries"
+foreach lib $libs {
+  read_liberty $lib
+}
+foreach lef $lefs {
+  read_lef $lef
+}
+if {[llength $dont_use] > 0} {
+  set_dont_use $dont_use
+}
+
+# Read the design
+set rtl_options [list -top $top]
+foreach dir $includes {
+  lappend rtl_options -include $dir
+}
+foreach define $defines {
+  lappend rtl_options -define $define
+}
+foreach param $params {
+  lappend rtl_options -parameter $param
+}
+read_rtl {*}$rtl_options {*}$sources
+
+# Keep every register in its own polarity, so equivalence checks can pair them
+set_design_rules -same_polarity
+set_memory_limit $memory_max_bits
+set_thread_count $threads
+
+progress "linking $top ([llength $sources] files)"
+link_design
+read_sdc $sdc
+
+progress "synthesizing"
+synthesize
+
+# Write the netlist and the reports
+progress "writing results to $out_dir"
+write_netlist $out_dir/$top.v
+report_results > $out_dir/results.txt
+report_design_area > $out_dir/area.txt
+report_cell_usage > $out_dir/cells.txt
+report_wns > $out_dir/wns.txt
+report_tns > $out_dir/tns.txt
+report_checks -path_count $path_count -format full > $out_dir/paths.txt
+report_checks -path_count 1000000 -slack_max 0 -format end > $out_dir/violators.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.txt
+report_memories > $out_dir/memories.txt
+write_register_record $out_dir/registers.txt
+
+report_results
+progress "done"
