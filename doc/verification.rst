@@ -104,10 +104,12 @@ the model's C file on the command line:
      dv/model/mgw_model.c -LDFLAGS -lm --top-module tb
    obj_dir/Vtb +TEST=smoke +SEED=1
 
-Verilator takes every construct of the testbench. Its build takes about five
-minutes, because it unrolls the DPI-C copies of the 65,536-entry frame
-arrays. For the same reason, whole information arrays are compared in loops
-rather than with one equality.
+Verilator takes every construct of the testbench. Built against a small
+stand-in for the design, the build takes about five minutes, because it
+unrolls the DPI-C copies of the 65,536-entry frame arrays. For the same
+reason, whole information arrays are compared in loops rather than with one
+equality. Built against the full design, the build had not finished after
+an hour on two jobs, so no test has yet run in Verilator on the design.
 
 Add ``+VERBOSE`` to print every frame as the monitor completes, matches or
 aborts it.
