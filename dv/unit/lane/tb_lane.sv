@@ -334,13 +334,31 @@ module tb_lane;
     end
   endtask
 
+  // Ask the model for the lane's result
+  function automatic expect_t expected_item(input int lcfg[8], input byte ch[N], input byte st[N],
+                                            input int scenario, input bit hard);
+    byte st_out[N];
+    int flags[8];
+    expect_t item;
+    mgw_model_lane(lcfg, ch, st, st_out, flags);
+    item.cycle = cycle;
+    for (int pos = 0; pos < N; pos++) item.h[pos] = st_out[pos][0];
+    item.f = hard ? 1'b0 : st_out[0][1];
+    item.ok = flags[0][0];
+    item.changed = flags[1][0];
+    item.vetoed = flags[2][0];
+    item.ones = flags[3];
+    item.zeros = flags[4];
+    item.lr = hard ? 0 : flags[5];
+    item.scenario = scenario;
+    return item;
+  endfunction
+
   // Drive one soft input cycle
   task automatic drive_soft(input bit valid);
     int lcfg[8];
     byte ch[N];
     byte st[N];
-    byte st_out[N];
-    int flags[8];
     int scenario;
     expect_t item;
     make_soft(lcfg, ch, st, scenario);
@@ -354,17 +372,7 @@ module tb_lane;
       soft_st[pos*2+:2] = st[pos][1:0];
     end
     if (!valid) return;
-    mgw_model_lane(lcfg, ch, st, st_out, flags);
-    item.cycle = cycle;
-    for (int pos = 0; pos < N; pos++) item.h[pos] = st_out[pos][0];
-    item.f = st_out[0][1];
-    item.ok = flags[0][0];
-    item.changed = flags[1][0];
-    item.vetoed = flags[2][0];
-    item.ones = flags[3];
-    item.zeros = flags[4];
-    item.lr = flags[5];
-    item.scenario = scenario;
+    item = expected_item(lcfg, ch, st, scenario, 1'b0);
     soft_queue.push_back(item);
     soft_lr_queue.push_back(item);
     soft_sent++;
@@ -376,8 +384,6 @@ module tb_lane;
     int lcfg[8];
     byte ch[N];
     byte st[N];
-    byte st_out[N];
-    int flags[8];
     int scenario;
     expect_t item;
     make_hard(lcfg, ch, st, scenario);
@@ -391,17 +397,7 @@ module tb_lane;
       hard_st[pos] = st[pos][0];
     end
     if (!valid) return;
-    mgw_model_lane(lcfg, ch, st, st_out, flags);
-    item.cycle = cycle;
-    for (int pos = 0; pos < N; pos++) item.h[pos] = st_out[pos][0];
-    item.f = 1'b0;
-    item.ok = flags[0][0];
-    item.changed = flags[1][0];
-    item.vetoed = flags[2][0];
-    item.ones = flags[3];
-    item.zeros = flags[4];
-    item.lr = 0;
-    item.scenario = scenario;
+    item = expected_item(lcfg, ch, st, scenario, 1'b1);
     hard_queue.push_back(item);
     hard_sent++;
   endtask
