@@ -31,9 +31,10 @@ synchronous and active low.
      - Scope
      - While asserted
    * - ``rst_n``
-     - Datapath: ingress, frame store, scheduler, lanes, egress
-     - ``s_axis_llr_tready`` and ``m_axis_info_tvalid`` are low and every
-       frame in flight is discarded. APB accesses and counters keep working.
+     - Datapath: ingress, frame store, scheduler, lanes, egress, encoder
+     - ``s_axis_llr_tready``, ``m_axis_info_tvalid``, ``s_axis_enc_tready``
+       and ``m_axis_enc_tvalid`` are low and every frame in flight is
+       discarded. APB accesses and counters keep working.
    * - ``presetn``
      - Register file and monitor
      - Registers and counters return to their reset values. The datapath
@@ -113,6 +114,46 @@ The top level is ``mgw_top`` with parameter ``HARD`` (0 for the soft build,
      - out
      - 1
      - Last beat of a frame (beat 119)
+   * - ``s_axis_enc_tvalid``
+     - in
+     - 1
+     - Encoder input beat valid
+   * - ``s_axis_enc_tready``
+     - out
+     - 1
+     - Encoder input ready
+   * - ``s_axis_enc_tdata``
+     - in
+     - 478
+     - Two 239-bit information rows
+   * - ``s_axis_enc_tuser``
+     - in
+     - 1
+     - Start of frame
+   * - ``s_axis_enc_tlast``
+     - in
+     - 1
+     - Last beat of a frame (beat 119)
+   * - ``m_axis_enc_tvalid``
+     - out
+     - 1
+     - Encoder output beat valid
+   * - ``m_axis_enc_tready``
+     - in
+     - 1
+     - Encoder output backpressure
+   * - ``m_axis_enc_tdata``
+     - out
+     - 512
+     - Two 256-bit coded rows
+   * - ``m_axis_enc_tuser``
+     - out
+     - 1
+     - Start of frame
+   * - ``m_axis_enc_tlast``
+     - out
+     - 1
+     - Last beat of a frame (beat 127)
    * - ``psel``, ``penable``, ``pwrite``
      - in
      - 1 each
@@ -146,8 +187,8 @@ The top level is ``mgw_top`` with parameter ``HARD`` (0 for the soft build,
      - 1
      - Level interrupt
 
-Both streams follow AXI4-Stream rules: a beat transfers in a cycle where
-``tvalid`` and ``tready`` are both high, and once ``m_axis_info_tvalid`` is
+Every stream follows AXI4-Stream rules: a beat transfers in a cycle where
+``tvalid`` and ``tready`` are both high, and once an output's ``tvalid`` is
 high its data, user and last bits stay stable until the beat is taken.
 
 Input frame format
@@ -514,18 +555,100 @@ not dropped leave in input order.
 Encoder
 -------
 
-The streaming product encoder is specified here ahead of its RTL and is not
-yet part of ``mgw_top``. It takes two 239-bit information rows a beat (120
-beats a frame, start of frame on ``tuser[0]``, ``tlast`` on beat 119) and
-sends two 256-bit coded rows a beat (128 beats, start of frame and ``tlast``
-likewise). Its input is not ready while the 17 parity rows go out.
+The streaming product encoder ``mgw_enc`` turns 120 beats of information rows
+on ``s_axis_enc`` into a 128-beat coded frame on ``m_axis_enc``. It is the
+same in both builds and shares only the datapath reset and the monitor with
+the decoder.
 
-A frame cut short by an early ``tlast`` or by a start of frame is completed
-with zero information rows, so that every output frame is a codeword, and a
-framing error is counted. A start-of-frame beat that cuts a frame short is
-beat 0 of the next frame: the encoder holds it, with its input not ready,
-until the cut frame has been sent. After a reset or an early ``tlast``, beats
-are discarded until the next start of frame.
+Encoder frame formats
+~~~~~~~~~~~~~~~~~~~~~
+
+Input beat ``k`` (0 to 119) carries information row ``2k`` in
+``s_axis_enc_tdata[238:0]`` and row ``2k+1`` in ``tdata[477:239]``, with
+column ``c`` at bit ``c`` of its field. Beat 119 carries row 238 alone, and
+its upper field is ignored. The first beat has ``tuser[0]`` high and beat
+119 has ``tlast`` high.
+
+Output beat ``k`` (0 to 127) carries coded row ``2k`` in
+``m_axis_enc_tdata[255:0]`` and row ``2k+1`` in ``tdata[511:256]``, with
+column ``c`` at bit ``c``. This is the layout of ``s_axis_llr_tdata`` in the
+hard build, so an encoder output beat can be sent to a hard-build decoder as
+it is. ``tuser[0]`` is high on beat 0 only and ``tlast`` on beat 127 only.
+
+Coded rows 0 to 238 are the information rows, each extended with its 16 BCH
+parity bits in positions 239 to 254 and its overall parity in position 255.
+Rows 239 to 255 hold the column parity: column ``c`` (0 to 255), read from
+row 0 to row 255, is the codeword whose information is rows 0 to 238 of that
+column. Both follow the component code of the input frame format, so that
+position ``j < 255`` holds the coefficient of ``x^(254-j)`` of
+``m(x) x^16 + (m(x) x^16 mod g(x))``, where ``m(x)`` has the 239
+information bits of the row or column, position 0 as its highest term, and
+``g(x)`` is the generator polynomial of the narrow-sense BCH(255,239) code.
+Every row and every column of an output frame is a codeword. Output beat 119
+carries information row 238 and the first parity row, row 239.
+
+Encoder timing
+~~~~~~~~~~~~~~
+
+With ``m_axis_enc_tready`` high, the output beat that carries the rows of an
+input beat accepted in cycle ``t`` is valid in cycle ``t + 3``. The eight
+parity beats 120 to 127 follow beat 119 in consecutive cycles. For frames
+without framing errors and with ``m_axis_enc_tready`` high,
+``s_axis_enc_tready`` is low for exactly the eight cycles after beat 119 of
+a frame is accepted and high otherwise, so frames sent back to back are
+encoded at one frame every 128 cycles.
+
+Backpressure on ``m_axis_enc`` stops the encoder without losing or repeating
+a beat, and ``m_axis_enc`` keeps its data, user and last bits stable while
+``tvalid`` is high and ``tready`` low. ``s_axis_enc_tready`` is then low
+while the encoder has no room for another beat. Outside a datapath reset it
+is low for no other reason than these and the framing cases below.
+
+Encoder framing
+~~~~~~~~~~~~~~~
+
+An encoder frame has no idle allowance: the input may pause for any number
+of cycles inside a frame. Every frame that starts is completed to 128 output
+beats and is a codeword. Information rows that a cut frame lacks are sent as
+zero rows, and the encoder does not accept input while it sends them or its
+parity beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event on an accepted beat
+     - Outcome
+   * - Start of frame outside a frame
+     - Beat 0 of a new frame.
+   * - Beat without start of frame outside a frame
+     - Discarded without a count. This covers beats after a complete frame
+       and after a framing error.
+   * - ``tlast`` on beat 119
+     - The frame's information is complete.
+   * - ``tlast`` on beat 0 to 118 (beat 0 is a start of frame that also
+       carries ``tlast``)
+     - Framing error. The beat is encoded, the rows up to 238 are zero, and
+       later beats are discarded until the next start of frame.
+   * - No ``tlast`` on beat 119
+     - Framing error. The beat is encoded, the frame is complete, and later
+       beats are discarded until the next start of frame.
+   * - Start of frame on beat 1 to 119 of a frame in progress
+     - Framing error for the frame in progress, whose missing rows are zero.
+       The beat is accepted and held, ``s_axis_enc_tready`` stays low until
+       the cut frame's last beat has been encoded, and the held beat is then
+       beat 0 of the next frame. If it also carries ``tlast``, that one-beat
+       frame is a second framing error.
+
+The encoder counts every framing error in ENC_FRAMING_ERR and sets
+IRQ_STATUS bit 4. ENC_FRAMES counts the frames whose beat 127 was accepted
+on ``m_axis_enc``.
+
+While ``rst_n`` is low, ``s_axis_enc_tready`` and ``m_axis_enc_tvalid`` are
+low and the frame in flight is abandoned. ``s_axis_enc_tready`` is high from
+the first cycle after ``rst_n`` is sampled high, and a start of frame in
+that cycle is accepted. A receiver of ``m_axis_enc`` sees a coded frame cut
+by the reset as fewer than 128 beats without ``tlast``, followed by a beat
+with ``tuser[0]`` high, and must discard the unfinished frame.
 
 Configuration
 -------------
@@ -653,7 +776,7 @@ return 0.
      - RW1C
      - 0
      - [0] frame dropped, [1] framing error, [2] uncorrectable frame,
-       [3] counter saturated
+       [3] counter saturated, [4] encoder framing error
    * - 0x034
      - IRQ_ENABLE
      - RW
@@ -676,6 +799,8 @@ return 0.
      - 0
      - Snapshot of counter ``i``, bits 47:32 in [15:0]
 
+Counter ``i`` runs from 0 to 17, so the snapshot registers end at 0x0CC.
+
 Writes to read-only registers are ignored and do not raise ``pslverr``.
 Bytes whose ``pstrb`` bit is low keep their value, and COMMIT, SNAPSHOT and
 IRQ_STATUS act only when ``pstrb[0]`` is high. An access to any other
@@ -687,7 +812,7 @@ any bit is set in both IRQ_STATUS and IRQ_ENABLE.
 Counters
 ~~~~~~~~
 
-The monitor keeps 16 counters of 48 bits that saturate at ``2^48 - 1``. They
+The monitor keeps 18 counters of 48 bits that saturate at ``2^48 - 1``. They
 are read through their snapshot registers, which hold 0 until the first
 snapshot.
 
@@ -727,6 +852,12 @@ snapshot.
    * - 12 to 15
      - VETO_ITER1 to VETO_ITER4
      - Vetoed codewords, likewise
+   * - 16
+     - ENC_FRAMES
+     - Encoder frames whose beat 127 was accepted on ``m_axis_enc``
+   * - 17
+     - ENC_FRAMING_ERR
+     - Encoder framing errors
 
 CORR_ONES and CORR_ZEROS add, for every decoded frame, the positions where
 the final decision differs from the channel sign. Their sum estimates the
@@ -761,6 +892,11 @@ Collisions
      - A framing error, counted once more if the beat cuts a frame in
        progress. The beat takes a sequence number and any pending commit,
        like every accepted start of frame.
+   * - Encoder start of frame in the first cycle after ``rst_n`` is
+       released
+     - Accepted as beat 0 of a new frame.
+   * - Encoder start of frame that also carries ``tlast`` and cuts a frame
+     - Two encoder framing errors, counted in the same cycle.
    * - Start of frame dropped because no set is free
      - Counted in DROP_SOF only. The frame's beats are discarded without a
        framing check.

@@ -61,7 +61,8 @@
 #define MGW_IRQ_FRAMING       (1u << 1)
 #define MGW_IRQ_UNCORR        (1u << 2)
 #define MGW_IRQ_SAT           (1u << 3)
-#define MGW_IRQ_ALL           0xFu
+#define MGW_IRQ_ENC_FRAMING   (1u << 4)
+#define MGW_IRQ_ALL           0x1Fu
 
 /* Counter indexes */
 #define MGW_CNT_FRAMES_IN     0
@@ -74,7 +75,9 @@
 #define MGW_CNT_CORR_ZEROS    7
 #define MGW_CNT_FAIL_ITER(k)  (7 + (k))
 #define MGW_CNT_VETO_ITER(k)  (11 + (k))
-#define MGW_COUNTERS          16
+#define MGW_CNT_ENC_FRAMES    16
+#define MGW_CNT_ENC_FRAMING_ERR 17
+#define MGW_COUNTERS          18
 #define MGW_COUNTER_HI_MASK   0xFFFFu
 #define MGW_COUNTER_MAX       0xFFFFFFFFFFFFull
 

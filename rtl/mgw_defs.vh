@@ -36,6 +36,14 @@
 `define MGW_TUSER_UPPER    1
 `define MGW_TUSER_STATUS   33:2
 
+// Encoder streams
+`define MGW_ENC_IN_W       478
+`define MGW_ENC_OUT_W      512
+`define MGW_ENC_BEATS_IN   120
+`define MGW_ENC_BEATS_OUT  128
+`define MGW_ENC_PAR_W      17
+`define MGW_ENC_COL_W      17
+
 // Status word
 `define MGW_STATUS_W       32
 `define MGW_STS_SEQ        15:0
@@ -96,6 +104,12 @@
 `define MGW_LAUNCH         434
 `define MGW_EG_OUT_LAT     6
 `define MGW_LATENCY        440
+`define MGW_ENC_LAT        3
+
+// Monitor counters
+`define MGW_COUNTERS       18
+`define MGW_COUNTER_W      48
+`define MGW_IRQ_W          5
 
 // Register reset values
 `define MGW_RST_ITERS      3'd4

@@ -17,13 +17,15 @@ module mgw_mon (
     input                    ev_corr_valid,
     input  [`MGW_CORR_W-1:0] ev_corr_ones,
     input  [`MGW_CORR_W-1:0] ev_corr_zeros,
+    input                    ev_enc_frame,
+    input  [            1:0] ev_enc_framing_err,
     input                    snapshot,
-    output [      16*48-1:0] snap_counters,
+    output [`MGW_COUNTERS*`MGW_COUNTER_W-1:0] snap_counters,
     output                   sat_event
 );
 
-  localparam COUNTERS = 16;
-  localparam COUNT_W = 48;
+  localparam COUNTERS = `MGW_COUNTERS;
+  localparam COUNT_W = `MGW_COUNTER_W;
   localparam HALF_W = COUNT_W / 2;
   localparam AMOUNT_W = `MGW_CORR_W;
   localparam ITERATIONS = 4;
@@ -39,6 +41,8 @@ module mgw_mon (
   localparam CNT_CORR_ZEROS = 7;
   localparam CNT_FAIL_ITER = 8;
   localparam CNT_VETO_ITER = 12;
+  localparam CNT_ENC_FRAMES = 16;
+  localparam CNT_ENC_FRAMING_ERR = 17;
 
   reg  [COUNTERS*AMOUNT_W-1:0] amount_reg;
   reg  [COUNTERS*AMOUNT_W-1:0] amount_next;
@@ -56,6 +60,8 @@ module mgw_mon (
     amount_next[CNT_FRAMING_ERR*AMOUNT_W+:2] = ev_framing_err;
     amount_next[CNT_FRAMES_OUT*AMOUNT_W] = ev_frame_out;
     amount_next[CNT_UNCORRECTABLE*AMOUNT_W] = ev_uncorrectable;
+    amount_next[CNT_ENC_FRAMES*AMOUNT_W] = ev_enc_frame;
+    amount_next[CNT_ENC_FRAMING_ERR*AMOUNT_W+:2] = ev_enc_framing_err;
     if (ev_corr_valid) begin
       amount_next[CNT_CORR_ONES*AMOUNT_W+:AMOUNT_W]  = ev_corr_ones;
       amount_next[CNT_CORR_ZEROS*AMOUNT_W+:AMOUNT_W] = ev_corr_zeros;

@@ -19,11 +19,12 @@ module mgw_regs #(
     output     [`MGW_CFG_W-1:0] cfg_next,
     input                       cfg_take,
     output                      snapshot,
-    input      [     16*48-1:0] snap_counters,
+    input      [`MGW_COUNTERS*`MGW_COUNTER_W-1:0] snap_counters,
     input                       ev_drop,
     input                       ev_framing,
     input                       ev_uncorr,
     input                       ev_sat,
+    input                       ev_enc_framing,
     output                      irq
 );
 
@@ -52,8 +53,10 @@ module mgw_regs #(
   // Field widths and limits
   localparam ITERS_W = 3;
   localparam WINDOW_W = 3;
-  localparam IRQ_W = 4;
-  localparam COUNT_W = 48;
+  localparam IRQ_W = `MGW_IRQ_W;
+  localparam COUNT_W = `MGW_COUNTER_W;
+  localparam COUNTERS = `MGW_COUNTERS;
+  localparam INDEX_W = 5;
   localparam [ITERS_W-1:0] ITERS_MIN = 3'd1;
   localparam [ITERS_W-1:0] ITERS_MAX = 3'd4;
   localparam [WINDOW_W-1:0] WINDOW_MAX = 3'd4;
@@ -64,6 +67,7 @@ module mgw_regs #(
   localparam IRQ_FRAMING = 1;
   localparam IRQ_UNCORR = 2;
   localparam IRQ_SAT = 3;
+  localparam IRQ_ENC_FRAMING = 4;
 
   // Shadow and active configuration
   reg  [`MGW_CFG_W-1:0] shadow_reg;
@@ -83,7 +87,7 @@ module mgw_regs #(
   wire                  write_access;
   wire [          11:0] counter_offset;
   wire                  counter_hit;
-  wire [           3:0] counter_index;
+  wire [   INDEX_W-1:0] counter_index;
   wire [   COUNT_W-1:0] counter_value;
   reg  [          31:0] read_data;
   reg                   mapped;
@@ -164,8 +168,8 @@ module mgw_regs #(
 
   // Locate the counter words
   assign counter_offset = paddr - ADDR_COUNTER_BASE;
-  assign counter_hit = (counter_offset[11:7] == 5'd0) && (counter_offset[1:0] == 2'd0);
-  assign counter_index = counter_offset[6:3];
+  assign counter_hit = (counter_offset < COUNTERS * 8) && (counter_offset[1:0] == 2'd0);
+  assign counter_index = counter_offset[INDEX_W+2:3];
   assign counter_value = snap_counters[counter_index*COUNT_W+:COUNT_W];
 
   // Select the read word
@@ -311,6 +315,7 @@ module mgw_regs #(
     irq_events[IRQ_FRAMING] = ev_framing;
     irq_events[IRQ_UNCORR] = ev_uncorr;
     irq_events[IRQ_SAT] = ev_sat;
+    irq_events[IRQ_ENC_FRAMING] = ev_enc_framing;
   end
 
   // Clear written ones, then let events win

@@ -21,6 +21,18 @@ module mgw_top #(
     output wire [`MGW_INFO_TUSER_W-1:0] m_axis_info_tuser,
     output wire                         m_axis_info_tlast,
 
+    input  wire                      s_axis_enc_tvalid,
+    output wire                      s_axis_enc_tready,
+    input  wire [`MGW_ENC_IN_W-1:0]  s_axis_enc_tdata,
+    input  wire [               0:0] s_axis_enc_tuser,
+    input  wire                      s_axis_enc_tlast,
+
+    output wire                      m_axis_enc_tvalid,
+    input  wire                      m_axis_enc_tready,
+    output wire [`MGW_ENC_OUT_W-1:0] m_axis_enc_tdata,
+    output wire [               0:0] m_axis_enc_tuser,
+    output wire                      m_axis_enc_tlast,
+
     input  wire        psel,
     input  wire        penable,
     input  wire        pwrite,
@@ -41,8 +53,8 @@ module mgw_top #(
   localparam STRIPE_CH_W = `MGW_STRIPES * `MGW_N * CH_W;
   localparam STRIPE_ST_W = `MGW_STRIPES * `MGW_N * ST_W;
   localparam STRIPE_H_W = `MGW_STRIPES * `MGW_N;
-  localparam COUNTERS = 16;
-  localparam COUNTER_W = 48;
+  localparam COUNTERS = `MGW_COUNTERS;
+  localparam COUNTER_W = `MGW_COUNTER_W;
 
   // Time base and configuration
   wire [      `MGW_STAMP_W-1:0] time_now;
@@ -121,6 +133,8 @@ module mgw_top #(
   wire [       `MGW_CORR_W-1:0] ev_corr_zeros;
   wire                          ev_frame_out;
   wire                          ev_uncorrectable;
+  wire                          ev_enc_frame;
+  wire [                   1:0] ev_enc_framing_err;
   wire                          snapshot;
   wire [COUNTERS*COUNTER_W-1:0] snap_counters;
   wire                          sat_event;
@@ -288,6 +302,23 @@ module mgw_top #(
       .ev_uncorrectable  (ev_uncorrectable)
   );
 
+  mgw_enc u_enc (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axis_enc_tvalid (s_axis_enc_tvalid),
+      .s_axis_enc_tready (s_axis_enc_tready),
+      .s_axis_enc_tdata  (s_axis_enc_tdata),
+      .s_axis_enc_tuser  (s_axis_enc_tuser),
+      .s_axis_enc_tlast  (s_axis_enc_tlast),
+      .m_axis_enc_tvalid (m_axis_enc_tvalid),
+      .m_axis_enc_tready (m_axis_enc_tready),
+      .m_axis_enc_tdata  (m_axis_enc_tdata),
+      .m_axis_enc_tuser  (m_axis_enc_tuser),
+      .m_axis_enc_tlast  (m_axis_enc_tlast),
+      .ev_enc_frame      (ev_enc_frame),
+      .ev_enc_framing_err(ev_enc_framing_err)
+  );
+
   mgw_mon u_mon (
       .clk             (clk),
       .presetn         (presetn),
@@ -304,6 +335,8 @@ module mgw_top #(
       .ev_corr_valid   (ev_corr_valid),
       .ev_corr_ones    (ev_corr_ones),
       .ev_corr_zeros   (ev_corr_zeros),
+      .ev_enc_frame    (ev_enc_frame),
+      .ev_enc_framing_err(ev_enc_framing_err),
       .snapshot        (snapshot),
       .snap_counters   (snap_counters),
       .sat_event       (sat_event)
@@ -332,6 +365,7 @@ module mgw_top #(
       .ev_framing   (|ev_framing_err),
       .ev_uncorr    (ev_uncorrectable),
       .ev_sat       (sat_event),
+      .ev_enc_framing(|ev_enc_framing_err),
       .irq          (irq)
   );
 

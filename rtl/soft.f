@@ -7,6 +7,7 @@ rtl/mgw_bdd_root_rom.v
 rtl/mgw_bdd_s1_rom.v
 rtl/mgw_clock_gate.v
 rtl/mgw_eg_check.v
+rtl/mgw_enc.v
 rtl/mgw_eg_queue.v
 rtl/mgw_egress.v
 rtl/mgw_engine.v

@@ -4,11 +4,11 @@ module mgw_mon_chk (
     input             clk,
     input             presetn,
     input             snapshot,
-    input [16*48-1:0] snap_counters
+    input [`MGW_COUNTERS*`MGW_COUNTER_W-1:0] snap_counters
 );
 
-  localparam COUNTERS = 16;
-  localparam COUNT_W = 48;
+  localparam COUNTERS = `MGW_COUNTERS;
+  localparam COUNT_W = `MGW_COUNTER_W;
 
   // Snapshot registers move only for a snapshot or a reset
   a_snap_on_request :

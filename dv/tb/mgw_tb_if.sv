@@ -20,6 +20,18 @@ interface mgw_tb_if (
   logic [33:0]  info_tuser;
   logic         info_tlast;
 
+  // Encoder input and output
+  logic         enc_in_tvalid;
+  logic         enc_in_tready;
+  logic [477:0] enc_in_tdata;
+  logic [0:0]   enc_in_tuser;
+  logic         enc_in_tlast;
+  logic         enc_out_tvalid;
+  logic         enc_out_tready;
+  logic [511:0] enc_out_tdata;
+  logic [0:0]   enc_out_tuser;
+  logic         enc_out_tlast;
+
   // APB
   logic         psel;
   logic         penable;

@@ -31,6 +31,16 @@ module tb;
       .m_axis_info_tdata (bus.info_tdata),
       .m_axis_info_tuser (bus.info_tuser),
       .m_axis_info_tlast (bus.info_tlast),
+      .s_axis_enc_tvalid (bus.enc_in_tvalid),
+      .s_axis_enc_tready (bus.enc_in_tready),
+      .s_axis_enc_tdata  (bus.enc_in_tdata),
+      .s_axis_enc_tuser  (bus.enc_in_tuser),
+      .s_axis_enc_tlast  (bus.enc_in_tlast),
+      .m_axis_enc_tvalid (bus.enc_out_tvalid),
+      .m_axis_enc_tready (bus.enc_out_tready),
+      .m_axis_enc_tdata  (bus.enc_out_tdata),
+      .m_axis_enc_tuser  (bus.enc_out_tuser),
+      .m_axis_enc_tlast  (bus.enc_out_tlast),
       .psel              (bus.psel),
       .penable           (bus.penable),
       .pwrite            (bus.pwrite),
@@ -95,6 +105,11 @@ module tb;
     bus.llr_tuser   = '0;
     bus.llr_tlast   = 1'b0;
     bus.info_tready = 1'b0;
+    bus.enc_in_tvalid  = 1'b0;
+    bus.enc_in_tdata   = '0;
+    bus.enc_in_tuser   = '0;
+    bus.enc_in_tlast   = 1'b0;
+    bus.enc_out_tready = 1'b0;
     bus.psel        = 1'b0;
     bus.penable     = 1'b0;
     bus.pwrite      = 1'b0;
