@@ -4,7 +4,7 @@ CC     = gcc
 CFLAGS ?= -O2 -std=c99 -Wall -Wextra -pedantic
 BUILD  ?= ../../build/model
 
-MODEL_SRC  := mgw_model.c
+MODEL_SRC  := mgw_model.c mgw_enc_model.c
 MODEL_HDR  := mgw_model.h mgw_internal.h
 
 .PHONY: all lib ber clean

@@ -15,6 +15,12 @@ int  mgw_model_status(const int *res, int seq);
 void mgw_model_encode(const char *info, char *code);
 void mgw_model_channel(int kind, int snr_cdb, int seed, char *code, char *llr);
 
+/* Encoder: information is 239 x 239 and code 256 x 256, row-major, one bit a byte */
+unsigned mgw_enc_model_generator(void);
+void mgw_enc_model_line(const char *info, char *word);
+void mgw_enc_model_frame(const char *info, char *code);
+void mgw_enc_model_awgn(const char *code, int snr_cdb, int seed, char *llr);
+
 #ifdef __cplusplus
 }
 #endif

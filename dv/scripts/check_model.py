@@ -35,6 +35,10 @@ def load_model():
     lib.mgw_model_status.argtypes = [int_p, ctypes.c_int]
     lib.mgw_model_encode.argtypes = [char_p, char_p]
     lib.mgw_model_channel.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_int, char_p, char_p]
+    lib.mgw_enc_model_generator.restype = ctypes.c_uint
+    lib.mgw_enc_model_line.argtypes = [char_p, char_p]
+    lib.mgw_enc_model_frame.argtypes = [char_p, char_p]
+    lib.mgw_enc_model_awgn.argtypes = [char_p, ctypes.c_int, ctypes.c_int, char_p]
     return lib
 
 
@@ -110,6 +114,68 @@ def check_encoder(lib, ref, rng):
         lib.mgw_model_encode(buf(info.reshape(-1)), code)
         bad += int(not np.array_equal(to_np(code, FRAME).reshape(N, N), expect))
     report("product encoder", bad, 3)
+
+
+def is_codeword(ref, words):
+    """Zero BCH syndromes and even overall parity, one flag a word"""
+    detected = np.atleast_1d(np.asarray(ref.bch.detect(galois.GF2(words[:, :255].astype(np.uint8)))))
+    return ~detected & (words.sum(axis=1) % 2 == 0)
+
+
+def enc_frame(lib, info):
+    code = ctypes.create_string_buffer(FRAME)
+    lib.mgw_enc_model_frame(buf(info.reshape(-1)), code)
+    return to_np(code, FRAME).reshape(N, N)
+
+
+def check_enc_model(lib, ref, rng):
+    generator = int(ref.bch.generator_poly)
+    print(f"  (g(x) = 0x{generator:05X})", flush=True)
+    report("encoder generator polynomial", int(lib.mgw_enc_model_generator() != generator), 1)
+
+    # Encode single rows, unit vectors first
+    messages = np.vstack([np.eye(K, dtype=np.int8), rng.integers(0, 2, size=(PATTERNS, K), dtype=np.int8)])
+    expect = ref.encode_words(messages)
+    bad = 0
+    for message, want in zip(messages, expect):
+        word = ctypes.create_string_buffer(N)
+        lib.mgw_enc_model_line(buf(message), word)
+        bad += int(not np.array_equal(to_np(word, N), want))
+    report("encoder line against galois", bad, len(messages))
+
+    # Encode whole frames with corner patterns and random densities
+    frames = [np.zeros((K, K), np.int8), np.ones((K, K), np.int8), np.eye(K, dtype=np.int8)]
+    frames += [(rng.random((K, K)) < density).astype(np.int8) for density in (0.5, 0.5, 0.5, 0.02, 0.98)]
+    row_bad = column_bad = word_bad = same_bad = 0
+    for info in frames:
+        code = enc_frame(lib, info)
+        rows = ref.encode_words(info)
+        columns = ref.encode_words(code[:K, :].T)
+        row_bad += int((code[:K] != rows).any(axis=1).sum())
+        column_bad += int((code.T != columns).any(axis=1).sum())
+        word_bad += int((~is_codeword(ref, code)).sum() + (~is_codeword(ref, code.T)).sum())
+        other = ctypes.create_string_buffer(FRAME)
+        lib.mgw_model_encode(buf(info.reshape(-1)), other)
+        same_bad += int(not np.array_equal(to_np(other, FRAME).reshape(N, N), code))
+    report("encoder rows against galois", row_bad, K * len(frames))
+    report("encoder columns against galois", column_bad, N * len(frames))
+    report("encoder rows and columns are codewords", word_bad, 2 * N * len(frames))
+    report("encoder agrees with the stimulus encoder", same_bad, len(frames))
+
+    # Check the channel on a given frame against the hard-decision error rate
+    from math import erfc, sqrt
+
+    rate = INFO / FRAME
+    code = enc_frame(lib, rng.integers(0, 2, size=(K, K), dtype=np.int8))
+    errors = 0
+    for seed in range(4):
+        llr = ctypes.create_string_buffer(FRAME)
+        lib.mgw_enc_model_awgn(buf(code.reshape(-1)), 450, seed, llr)
+        errors += int(((to_np(llr, FRAME) < 0) != (code.reshape(-1) == 1)).sum())
+    measured = errors / (4 * FRAME)
+    expect = 0.5 * erfc(sqrt(rate * 10 ** 0.45))
+    print(f"  encoder frame on BI-AWGN 4.50 dB: hard BER {measured:.3e}, expected {expect:.3e}", flush=True)
+    report("encoder frame channel error rate", int(abs(measured / expect - 1) > 0.1), 1)
 
 
 def run_lane(lib, lcfg, ch, st):
@@ -309,6 +375,8 @@ def main():
     print("check_model: stored value and encoder", flush=True)
     check_store_llr(lib)
     check_encoder(lib, ref, rng)
+    print("check_model: product encoder against galois", flush=True)
+    check_enc_model(lib, ref, rng)
     print("check_model: hard lane against galois", flush=True)
     check_hard_bdd(lib, ref, rng)
     print("check_model: soft lane against galois", flush=True)
