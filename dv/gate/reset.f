@@ -1,0 +1,2 @@
++incdir+rtl
+dv/gate/reset_tb.sv
