@@ -2,6 +2,8 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/gate.mk
+include tools/equiv.mk
 
 ROOT         ?= .
 BUILD        ?= build
@@ -71,6 +73,93 @@ $(addprefix synth-,$(VARIANTS)): synth-%:
 	@echo "synth $* build"
 	@$(call synth_cmd,$(or $(SYNTH_LIST),rtl/$*.f),$(or $(SYNTH_TOP),$(TOP)),$(PARAMS_$*),MGW_SYNTH_MACROS,$(BUILD_DIR)/synth-$*)
 	@echo "PASS synth-$*"
+
+# Gate-level runs of the synthesized netlists: make gate (soft) or make gate-hard
+# Each build leaves reset from x with known control outputs, then runs its smoke test.
+# GATE_NETLIST replaces the netlist of synth-<build>.
+GATE_CELLS   = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+               $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GATE_MODELS  := dv/models/fakeram7_64x256.v
+GATE_TEST_soft := smoke
+GATE_TEST_hard := hard_smoke
+GATE_SEED    ?= 1
+GATE_TIMEOUT ?= 7200
+
+.PHONY: gate top-macros $(addprefix gate-,$(VARIANTS)) $(addprefix gate-reset-,$(VARIANTS))
+.PHONY: $(addprefix gate-smoke-,$(VARIANTS)) $(addprefix gate-netlist-,$(VARIANTS))
+
+gate: gate-soft
+
+$(addprefix gate-,$(VARIANTS)): gate-%:
+	@$(MAKE) --no-print-directory -k gate-reset-$* gate-smoke-$*
+
+gate_netlist = $(or $(GATE_NETLIST),$(BUILD_DIR)/synth-$(1)/$(TOP).v)
+
+# Copy the netlist, synthesizing the build first if it has none yet
+# The bound checkers name RTL modules that the flat netlist lacks, so the testbench list leaves them out.
+$(addprefix gate-netlist-,$(VARIANTS)): gate-netlist-%:
+	@if [ ! -f "$(call gate_netlist,$*)" ] && [ -z "$(GATE_NETLIST)" ]; then \
+	  $(MAKE) --no-print-directory synth-$* BUILD=$(BUILD) || exit 1; fi
+	@test -f "$(call gate_netlist,$*)" || { echo "FAIL gate-$* (no netlist at $(call gate_netlist,$*))"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/gate-$*
+	@grep -v -e '^dv/checkers/' -e '^-f rtl/' dv/tb/tb.f > $(BUILD_DIR)/gate-$*/tb.f
+	@echo "gate $*: netlist $(call gate_netlist,$*)"
+	@$(call gate_netlist_cmd,$(call gate_netlist,$*),$(BUILD_DIR)/gate-$*/$(TOP).v,$(if $(filter hard,$*),1,0))
+
+# Leave reset from x with every control output known
+$(addprefix gate-reset-,$(VARIANTS)): gate-reset-%: gate-netlist-%
+	@echo "gate $*: reset from x"
+	@$(CURDIR)/scripts/sim_check.sh gate-reset-$* $(BUILD_DIR)/gate-$*/reset.log $(GATE_TIMEOUT) \
+	  $(call gate_sim_cmd,dv/gate/reset.f,tb_reset,$(GATE_SEED),$(BUILD_DIR)/gate-$*/$(TOP).v,$(GATE_CELLS),\
+	  $(GATE_MODELS) $(call sim_param,$(PARAMS_$*)))
+
+# Run the build's smoke test on the netlist
+$(addprefix gate-smoke-,$(VARIANTS)): gate-smoke-%: gate-netlist-%
+	@echo "gate $*: $(GATE_TEST_$*)"
+	@$(CURDIR)/scripts/sim_check.sh gate-$(GATE_TEST_$*)-$* $(BUILD_DIR)/gate-$*/$(GATE_TEST_$*).log \
+	  $(GATE_TIMEOUT) $(call gate_sim_cmd,$(BUILD_DIR)/gate-$*/tb.f,tb,$(GATE_SEED),$(BUILD_DIR)/gate-$*/$(TOP).v,\
+	  $(GATE_CELLS),$(GATE_MODELS) $(MODEL_C) +TEST=$(GATE_TEST_$*) +SEED=$(GATE_SEED) \
+	  $(call sim_param,$(PARAMS_$*)))
+
+# One top-level test on the RTL with the RAM macros in place of the flop arrays
+top-macros:
+	@test -n "$(TEST)" || { echo "FAIL top-macros (set TEST=name)"; exit 1; }
+	@cd $(ROOT) && $(CURDIR)/scripts/sim_check.sh top-$(TEST)-$(SEED)-$(VARIANT)-macros \
+	  $(BUILD_DIR)/top-$(TEST)-$(SEED)-$(VARIANT)-macros/sim.log $(TEST_TIMEOUT) \
+	  $(call sim_cmd,dv/tb/tb.f,tb,$(SEED),$(call sim_define,MGW_SYNTH_MACROS) $(GATE_MODELS) $(TOP_ARGS))
+
+# Equivalence of a block's netlist and its RTL
+# make equiv-<block> synthesizes the block and proves that netlist. make equiv-routed-<block>
+# proves the routed netlist that EQUIV_ROUTED/<block>/block.txt lists, against the RTL it names.
+EQUIV_BLOCKS  := mgw_regs mgw_mon mgw_sched mgw_egress mgw_ingress mgw_engine mgw_fbuf mgw_enc
+EQUIV_ROUTED  ?= build/pnr
+EQUIV_COMMIT  ?= $(shell git rev-parse --short HEAD 2>/dev/null)
+EQUIV_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLER_ASAP7_75t_R FILLERxp5_ASAP7_75t_R \
+  $(foreach n,1 2 4 6 10,DECAPx$(n)_ASAP7_75t_R)
+
+EQUIV_PARAMS_mgw_regs    := HARD=0
+EQUIV_PARAMS_mgw_sched   := HARD=0
+EQUIV_PARAMS_mgw_egress  := HARD=0
+EQUIV_PARAMS_mgw_ingress := HARD=0
+EQUIV_PARAMS_mgw_engine  := HARD=0 LANES=4
+EQUIV_PARAMS_mgw_fbuf    := HARD=0
+
+.PHONY: equiv $(addprefix equiv-,$(EQUIV_BLOCKS)) $(addprefix equiv-routed-,$(EQUIV_BLOCKS))
+
+equiv: $(addprefix equiv-,$(EQUIV_BLOCKS))
+
+$(addprefix equiv-,$(EQUIV_BLOCKS)): equiv-%:
+	@$(call equiv_cmd,$(BUILD_DIR)/equiv-$*,$(or $(EQUIV_LIST),rtl/soft.f),$*,$(EQUIV_PARAMS_$*),\
+	  MGW_SYNTH_MACROS,,synthesized,,$(EQUIV_COMMIT))
+
+equiv_field = $(shell sed -n 's/^$(2) //p' $(EQUIV_ROUTED)/$(1)/block.txt)
+
+$(addprefix equiv-routed-,$(EQUIV_BLOCKS)): equiv-routed-%:
+	@test -f $(EQUIV_ROUTED)/$*/block.txt || { echo "FAIL equiv-routed-$* (no $(EQUIV_ROUTED)/$*/block.txt)"; exit 1; }
+	@test -f "$(call equiv_field,$*,netlist)" || { echo "FAIL equiv-routed-$* (no routed netlist)"; exit 1; }
+	@$(call equiv_cmd,$(BUILD_DIR)/equiv-routed-$*,$(call equiv_field,$*,file_list),$(call equiv_field,$*,top),\
+	  $(call equiv_field,$*,parameters),MGW_SYNTH_MACROS,$(call equiv_field,$*,netlist),routed,\
+	  $(EQUIV_PHYSICAL_CELLS),$(shell git rev-parse --short $(call equiv_field,$*,rtl_commit)))
 
 # Proofs of the bank skew and the allocator order at full size
 FORMAL_JOBS := fbuf_skew alloc_order
