@@ -62,7 +62,7 @@ class mgw_env;
   mgw_cfg           shadow = new();
   mgw_cfg           active = new();
   bit               pending = 0;
-  bit [3:0]         irq_enable = 0;
+  bit [4:0]         irq_enable = 0;
   longint           last_cfg_change = -10;
 
   // Track ingress framing
@@ -137,7 +137,7 @@ class mgw_env;
     if (address[1:0] != 0) return 0;
     if (address <= 12'h018) return 1;
     if (address >= 12'h020 && address <= 12'h038) return 1;
-    return address >= 12'h040 && address <= 12'h0BC;
+    return address >= 12'h040 && address <= 12'h0CC;
   endfunction
 
   // Predict a read, clearing known where the value is not predicted
@@ -151,7 +151,7 @@ class mgw_env;
       12'h00C: return shadow.scale_word();
       12'h010: return shadow.weights_word();
       12'h014: return shadow.thresh_word();
-      12'h034: return {28'd0, irq_enable};
+      12'h034: return {27'd0, irq_enable};
       12'h038: return 0;
       default: ;
     endcase
@@ -176,7 +176,7 @@ class mgw_env;
       12'h010: shadow.write_weights(merge(shadow.weights_word(), data, strobe));
       12'h014: shadow.write_thresh(merge(shadow.thresh_word(), data, strobe));
       12'h018: if (strobe[0] && data[0]) pending = 1;
-      12'h034: irq_enable = merge({28'd0, irq_enable}, data, strobe) & 4'hF;
+      12'h034: irq_enable = 5'(merge({27'd0, irq_enable}, data, strobe));
       default: ;
     endcase
     last_cfg_change = cyc;

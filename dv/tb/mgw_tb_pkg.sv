@@ -14,5 +14,7 @@ package mgw_tb_pkg;
   `include "mgw_tb_apb.svh"
   `include "mgw_tb_cov.svh"
   `include "mgw_tb_env.svh"
+  `include "mgw_tb_enc.svh"
   `include "mgw_tb_tests.svh"
+  `include "mgw_tb_enc_tests.svh"
 endpackage

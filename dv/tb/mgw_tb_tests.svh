@@ -156,6 +156,11 @@ class mgw_tests;
       "hard_codeword_every_cfg": test_codeword_every_cfg();
       "seq_wrap": test_seq_wrap();
       "regs_strobes": test_regs_strobes();
+      "enc_random", "enc_random_hard", "enc_throughput", "enc_codeword", "enc_framing",
+      "enc_reset", "enc_loopback", "enc_loopback_hard": begin
+        mgw_enc_tests encoder = new(this);
+        encoder.run(name);
+      end
       default: $fatal(1, "tb: unknown test %s", name);
     endcase
     pass();
@@ -1090,7 +1095,7 @@ class mgw_tests;
   task test_regs();
     mgw_cfg    reset_cfg = new();
     bit [31:0] data;
-    bit [11:0] unmapped[5] = '{12'h01C, 12'h03C, 12'h0C0, 12'h100, 12'hFFC};
+    bit [11:0] unmapped[5] = '{12'h01C, 12'h03C, 12'h0D0, 12'h100, 12'hFFC};
     env.watchdog = 20000;
 
     // Read identity and reset values
@@ -1136,6 +1141,8 @@ class mgw_tests;
                env.apb.last_error);
     end
     expect_reg(12'h038, 32'h0, "SNAPSHOT");
+    expect_reg(12'h0C8, 32'h0, "ENC_FRAMING_ERR snapshot");
+    expect_reg(12'h0CC, 32'h0, "ENC_FRAMING_ERR snapshot high word");
 
     // Hold a commit until a start of frame
     env.apb.write(12'h018, 32'h1);
@@ -1148,10 +1155,10 @@ class mgw_tests;
     expect_reg(12'h028, 32'h1C06_0505, "ACT_WEIGHTS after the frame");
 
     // Enable interrupts
-    env.apb.write(12'h034, 32'hF);
-    expect_reg(12'h034, 32'hF, "IRQ_ENABLE");
+    env.apb.write(12'h034, 32'hFFFF_FFFF);
+    expect_reg(12'h034, 32'h1F, "IRQ_ENABLE");
     read_reg(12'h030, data);
-    if (vif.irq !== |data[3:0]) $fatal(1, "regs: irq %b with IRQ_STATUS 0x%08h", vif.irq, data);
+    if (vif.irq !== |data[4:0]) $fatal(1, "regs: irq %b with IRQ_STATUS 0x%08h", vif.irq, data);
   endtask
 
   // Soak bookkeeping, indexed by the monitor's start-of-frame count
@@ -1163,8 +1170,10 @@ class mgw_tests;
   bit        soak_preset = 0;
   longint    soak_release = 0;
   bit        soak_active = 0;
-  longint    soak_lower[18];
-  longint    soak_upper[18];
+  localparam int SOAK_DROPS = 18;
+  localparam int SOAK_STARTS = 19;
+  longint    soak_lower[20];
+  longint    soak_upper[20];
 
   // Record when each event of an epoch happened
   task soak_recorder();
@@ -1220,9 +1229,10 @@ class mgw_tests;
   // Compare counters with what the epoch allows
   task soak_check(int epoch);
     longint unsigned counters[16];
-    longint          value[18];
+    longint          value[20];
     bit              out_index[int];
     bit [31:0]       status;
+    bit [31:0]       data;
     int              kept_irq;
     soak_lower = '{default: 0};
     soak_upper = '{default: 0};
@@ -1235,7 +1245,7 @@ class mgw_tests;
       soak_event(CNT_UNCORR, env.results[i].t_last - 1, env.results[i].t_last + 4,
                  env.results[i].status[`MGW_STS_UNCORR], env.results[i].status[`MGW_STS_UNCORR]);
       soak_event(CNT_FRAMES_IN, done - 1, done + 4, 1, 1);
-      soak_event(17, done - 1, done + 4, 1, 1);
+      soak_event(SOAK_STARTS, done - 1, done + 4, 1, 1);
       for (int k = 0; k < 10; k++)
         soak_event(CNT_CORR_ONES + k, done, record.t_sof + `MGW_LATENCY,
                    record.res[RES_ONES+k], record.res[RES_ONES+k]);
@@ -1249,18 +1259,18 @@ class mgw_tests;
         longint    done = soak_done_time[index];
         if (soak_flushed.exists(index)) begin
           soak_event(CNT_FRAMES_IN, done - 1, done + 4, 0, 1);
-          soak_event(16, t_sof - 1, done + 40, 0, 1);
-          soak_event(17, t_sof - 1, done + 4, 0, 1);
+          soak_event(SOAK_DROPS, t_sof - 1, done + 40, 0, 1);
+          soak_event(SOAK_STARTS, t_sof - 1, done + 4, 0, 1);
           for (int k = 0; k < 10; k++)
             soak_event(CNT_CORR_ONES + k, done, t_sof + `MGW_LATENCY, 0, record.res[RES_ONES+k]);
         end else begin
           soak_event(CNT_FRAMES_IN, done - 1, done + 4, 0, 1);
-          soak_event(16, t_sof - 1, done + 40, 1, 1);
-          soak_event(17, t_sof - 1, done + 4, 1, 1);
+          soak_event(SOAK_DROPS, t_sof - 1, done + 40, 1, 1);
+          soak_event(SOAK_STARTS, t_sof - 1, done + 4, 1, 1);
         end
       end else begin
-        soak_event(16, t_sof - 1, t_sof + 3, 0, 1);
-        soak_event(17, t_sof - 1, t_sof + 3, 0, 1);
+        soak_event(SOAK_DROPS, t_sof - 1, t_sof + 3, 0, 1);
+        soak_event(SOAK_STARTS, t_sof - 1, t_sof + 3, 0, 1);
       end
     end
     foreach (soak_framing_time[i])
@@ -1269,8 +1279,14 @@ class mgw_tests;
     // Read the counters against the epoch's baseline
     env.apb.read_counters(counters);
     for (int i = 0; i < 16; i++) value[i] = soak_preset ? counters[i] : counters[i] - env.base_counters[i];
-    value[16] = value[CNT_DROP_SOF] + value[CNT_DROP_DECODE];
-    value[17] = value[CNT_FRAMES_IN] + value[CNT_DROP_SOF];
+
+    // Require the idle encoder counters to stay at zero
+    read_reg(12'h040 + 12'(8 * CNT_ENC_FRAMES), data);
+    value[CNT_ENC_FRAMES] = data;
+    read_reg(12'h040 + 12'(8 * CNT_ENC_FRAMING_ERR), data);
+    value[CNT_ENC_FRAMING_ERR] = data;
+    value[SOAK_DROPS] = value[CNT_DROP_SOF] + value[CNT_DROP_DECODE];
+    value[SOAK_STARTS] = value[CNT_FRAMES_IN] + value[CNT_DROP_SOF];
 
     // Let a frame dropped at start of frame go without its framing error. The specification
     // discards such a frame's beats and does not say whether its framing is still checked.
@@ -1281,7 +1297,7 @@ class mgw_tests;
     $display("soak: epoch %0d counters in %0d, drop_sof %0d, drop_decode %0d, framing %0d, out %0d",
              epoch, value[CNT_FRAMES_IN], value[CNT_DROP_SOF], value[CNT_DROP_DECODE],
              value[CNT_FRAMING_ERR], value[CNT_FRAMES_OUT]);
-    for (int i = 0; i < 18; i++)
+    for (int i = 0; i < 20; i++)
       if (i != CNT_DROP_SOF && i != CNT_DROP_DECODE &&
           (value[i] < soak_lower[i] || value[i] > soak_upper[i]))
         $fatal(1, "soak: epoch %0d counter %0d rose by %0d, expected %0d to %0d", epoch, i,
@@ -1290,18 +1306,19 @@ class mgw_tests;
     // Check the sticky interrupt bits against the counters
     read_reg(12'h030, status);
     if (!soak_preset) begin
-      if (status[0] !== (value[16] != 0) || status[1] !== (value[CNT_FRAMING_ERR] != 0))
+      if (status[0] !== (value[SOAK_DROPS] != 0) || status[1] !== (value[CNT_FRAMING_ERR] != 0) ||
+          status[4])
         $fatal(1, "soak: epoch %0d IRQ_STATUS 0x%08h with %0d drops and %0d framing errors",
-               epoch, status, value[16], value[CNT_FRAMING_ERR]);
+               epoch, status, value[SOAK_DROPS], value[CNT_FRAMING_ERR]);
       if (value[CNT_UNCORR] != 0 && !status[2])
         $fatal(1, "soak: epoch %0d IRQ_STATUS 0x%08h lacks the uncorrectable bit", epoch, status);
     end
     repeat (2) @(posedge vif.clk);
-    kept_irq = |(status[3:0] & env.irq_enable);
+    kept_irq = |(status[4:0] & env.irq_enable);
     if (vif.irq !== kept_irq[0])
       $fatal(1, "soak: irq %b with IRQ_STATUS 0x%08h and IRQ_ENABLE 0x%0h", vif.irq, status,
              env.irq_enable);
-    env.apb.write(12'h030, 32'hF);
+    env.apb.write(12'h030, 32'h1F);
   endtask
 
   // Draw a register value with its extremes
@@ -1350,7 +1367,7 @@ class mgw_tests;
       while (sets_maybe_held() > 1) @(posedge vif.clk);
       env.apb.write(12'h018, {31'($urandom), 1'($urandom_range(9, 0) != 0)},
                     $urandom_range(7, 0) == 0 ? 4'hE : 4'hF);
-      if ($urandom_range(9, 0) == 0) env.apb.write(12'h034, 32'($urandom_range(15, 0)));
+      if ($urandom_range(9, 0) == 0) env.apb.write(12'h034, 32'($urandom_range(31, 0)));
       if ($urandom_range(9, 0) == 0) env.apb.write(12'h038, 32'd1);
     end
   endtask
@@ -1441,7 +1458,7 @@ class mgw_tests;
       bit running = 1;
       int reset_kind = $urandom_range(3, 0) < 2 ? 0 : $urandom_range(2, 1);
       env.baseline();
-      env.apb.write(12'h030, 32'hF);
+      env.apb.write(12'h030, 32'h1F);
       soak_clear();
       env.sink.mode = mgw_sink_mode_e'($urandom_range(2, 0));
       env.sink.ready_percent = $urandom_range(95, 40);

@@ -83,6 +83,25 @@ module tb;
     !$isunknown({bus.info_tvalid, bus.llr_tready}))
   else $error("stream handshake outputs unknown");
 
+  // Check the encoder streams
+  enc_out_stable :
+  assert property (@(posedge clk) disable iff (!bus.rst_n)
+    bus.enc_out_tvalid && !bus.enc_out_tready |=>
+      bus.enc_out_tvalid && $stable(bus.enc_out_tdata) && $stable(bus.enc_out_tuser) &&
+      $stable(bus.enc_out_tlast))
+  else $error("m_axis_enc changed or dropped tvalid under backpressure");
+
+  enc_quiet_in_reset :
+  assert property (@(posedge clk) checks_on && $past(!bus.rst_n) |->
+    !bus.enc_out_tvalid && !bus.enc_in_tready)
+  else $error("m_axis_enc_tvalid or s_axis_enc_tready high in the cycle after rst_n was sampled low");
+
+  enc_outputs_known :
+  assert property (@(posedge clk) bus.rst_n && $past(bus.rst_n) |->
+    !$isunknown({bus.enc_out_tvalid, bus.enc_in_tready}) &&
+    (!bus.enc_out_tvalid || !$isunknown({bus.enc_out_tdata, bus.enc_out_tuser, bus.enc_out_tlast})))
+  else $error("encoder stream outputs unknown");
+
   apb_ready :
   assert property (@(posedge clk) ##1 bus.pready == $past(bus.presetn))
   else $error("pready does not follow the presetn release");

@@ -1,0 +1,501 @@
+// Encoder testbench parts
+
+import "DPI-C" function void mgw_enc_model_frame(
+  input  byte info [57121],
+  output byte code [65536]
+);
+
+import "DPI-C" function void mgw_enc_model_awgn(
+  input  byte code    [65536],
+  input  int  snr_cdb,
+  input  int  seed,
+  output byte llr     [65536]
+);
+
+localparam int ENC_BEATS_IN = `MGW_ENC_BEATS_IN;
+localparam int ENC_BEATS_OUT = `MGW_ENC_BEATS_OUT;
+localparam int CNT_ENC_FRAMES = 16;
+localparam int CNT_ENC_FRAMING_ERR = 17;
+
+// Framing cases seen by the reference monitor
+localparam int ENC_ERR_EARLY_TLAST = 0;
+localparam int ENC_ERR_SOF_TLAST = 1;
+localparam int ENC_ERR_NO_TLAST = 2;
+localparam int ENC_ERR_CUT = 3;
+localparam int ENC_STRAY = 4;
+localparam int ENC_CASES = 5;
+
+typedef class mgw_enc_tests;
+
+class mgw_enc_frame;
+  byte   info[INFO_BITS];
+  string label = "enc";
+
+  // Set beat timing and framing
+  int    gap_before = 0;
+  int    idle_after[ENC_BEATS_IN];
+  int    beats = ENC_BEATS_IN;
+  int    tlast_beat = ENC_BEATS_IN - 1;
+  bit    with_sof = 1;
+
+  function new();
+    idle_after = '{default: 0};
+  endfunction
+
+  // Draw information bits, one in density_percent on average
+  function void fill(int density_percent = 50);
+    if (density_percent == 50) begin
+      bit [31:0] word;
+      for (int i = 0; i < INFO_BITS; i++) begin
+        if (i % 32 == 0) word = $urandom;
+        info[i] = word[i%32];
+      end
+    end else
+      foreach (info[i]) info[i] = $urandom_range(99, 0) < density_percent;
+  endfunction
+
+  function void scatter_idle(int total);
+    idle_after = '{default: 0};
+    for (int i = 0; i < total; i++) idle_after[$urandom_range(ENC_BEATS_IN - 2, 0)]++;
+  endfunction
+
+  // Stop after beat count beats, with tlast on beat last or on none (-1)
+  function void cut(int count, int last);
+    beats = count;
+    tlast_beat = last;
+  endfunction
+endclass
+
+// Information stream source
+class mgw_enc_source;
+  virtual mgw_tb_if vif;
+  int               beats_sent = 0;
+  bit               stop = 0;
+
+  function new(virtual mgw_tb_if vif);
+    this.vif = vif;
+  endfunction
+
+  function void idle();
+    vif.enc_in_tvalid <= 1'b0;
+    vif.enc_in_tuser  <= 1'b0;
+    vif.enc_in_tlast  <= 1'b0;
+  endfunction
+
+  // Drive one beat and hold it until taken or stopped
+  task put_beat(mgw_enc_frame frame, int beat);
+    bit [477:0] data;
+    for (int c = 0; c < 239; c++) begin
+      data[c] = frame.info[2*beat*239+c][0];
+      if (beat < ENC_BEATS_IN - 1) data[239+c] = frame.info[(2*beat+1)*239+c][0];
+    end
+
+    // Fill the ignored upper field of beat 119 with noise
+    if (beat == ENC_BEATS_IN - 1) begin
+      bit [31:0] word;
+      for (int c = 0; c < 239; c++) begin
+        if (c % 32 == 0) word = $urandom;
+        data[239+c] = word[c%32];
+      end
+    end
+
+    vif.enc_in_tvalid <= 1'b1;
+    vif.enc_in_tdata  <= data;
+    vif.enc_in_tuser  <= (beat == 0 && frame.with_sof);
+    vif.enc_in_tlast  <= (beat == frame.tlast_beat);
+    do @(posedge vif.clk); while (!(vif.enc_in_tready && vif.rst_n) && !stop);
+    if (!stop) beats_sent++;
+  endtask
+
+  task send(mgw_enc_frame frame);
+    if (frame.gap_before > 0) begin
+      idle();
+      repeat (frame.gap_before) @(posedge vif.clk);
+    end
+    for (int beat = 0; beat < frame.beats && !stop; beat++) begin
+      put_beat(frame, beat);
+      if (beat < frame.beats - 1 && frame.idle_after[beat] > 0) begin
+        idle();
+        repeat (frame.idle_after[beat]) @(posedge vif.clk);
+      end
+    end
+    idle();
+  endtask
+endclass
+
+// Coded stream sink
+class mgw_enc_sink;
+  virtual mgw_tb_if vif;
+  mgw_sink_mode_e   mode = SINK_READY;
+  int               ready_percent = 70;
+  int               burst_max = 40;
+  bit               hold = 0;
+  int               stall_left = 0;
+
+  function new(virtual mgw_tb_if vif);
+    this.vif = vif;
+  endfunction
+
+  task run();
+    forever begin
+      bit ready;
+      @(posedge vif.clk);
+      case (mode)
+        SINK_READY:  ready = 1'b1;
+        SINK_RANDOM: ready = $urandom_range(99, 0) < ready_percent;
+        default: begin
+          if (stall_left > 0) stall_left--;
+          else if ($urandom_range(99, 0) < 4) stall_left = $urandom_range(burst_max, 1);
+          ready = stall_left == 0;
+        end
+      endcase
+      vif.enc_out_tready <= ready && !hold;
+    end
+  endtask
+endclass
+
+// Expected coded frame
+class mgw_enc_expect;
+  int     index;
+  byte    info[INFO_BITS];
+  byte    code[FRAME_BITS];
+  int     beats_in = 0;
+  longint t_in[ENC_BEATS_IN];
+  bit     complete = 0;
+  int     errors = 0;
+endclass
+
+// Coded frame as seen on m_axis_enc
+class mgw_enc_seen;
+  mgw_enc_expect expected;
+  byte           code[FRAME_BITS];
+  longint        t_first;
+  longint        t_last;
+endclass
+
+// Reference monitor and scoreboard
+class mgw_enc_env;
+  virtual mgw_tb_if vif;
+  mgw_enc_source    src;
+  mgw_enc_sink      sink;
+  mgw_apb           apb;
+  longint           cyc = 0;
+  bit               verbose = 0;
+  bit               check_syndromes = 0;
+
+  // Track input framing
+  bit               in_frame = 0;
+  mgw_enc_expect    current;
+  int               started = 0;
+  longint           last_in_beat = 0;
+  longint           last_sof = -1;
+  longint           last_release = -1;
+  longint           tlast_cycles[$];
+  longint           ready_low_cycles[$];
+  bit               rst_n_prev = 0;
+
+  // Track the output stream
+  mgw_enc_expect    expect_q[$];
+  int               out_beat = 0;
+  bit               beat_valid = 0;
+  longint           beat_t_valid = 0;
+  longint           prev_accept = -1000;
+  longint           ready_low_last = -1000;
+  bit [511:0]       held_data;
+  bit               held_user;
+  bit               held_last;
+  byte              out_code[FRAME_BITS];
+  longint           out_t_first = 0;
+  longint           last_out_beat = 0;
+
+  // Results and counts since the baseline
+  mgw_enc_seen      seen[$];
+  int               framing_errors = 0;
+  int               frames_out = 0;
+  int               frames_flushed = 0;
+  int               frames_cut = 0;
+  int               exact_beats = 0;
+  int               latency_max = 0;
+  int               case_count[ENC_CASES];
+  longint unsigned  base_frames = 0;
+  longint unsigned  base_errors = 0;
+
+  function new(virtual mgw_tb_if vif, mgw_apb apb);
+    this.vif = vif;
+    this.apb = apb;
+    src      = new(vif);
+    sink     = new(vif);
+    case_count = '{default: 0};
+  endfunction
+
+  // Apply the framing rules to accepted beats
+  function void framing_error(int kind, string reason);
+    framing_errors++;
+    current.errors++;
+    case_count[kind]++;
+    if (verbose) $display("[%0d] enc: frame %0d framing error (%s)", cyc, current.index, reason);
+  endfunction
+
+  function void finish_input();
+    mgw_enc_model_frame(current.info, current.code);
+    current.complete = 1;
+    in_frame = 0;
+    if (verbose)
+      $display("[%0d] enc: frame %0d closed after %0d beats, %0d errors", cyc, current.index,
+               current.beats_in, current.errors);
+  endfunction
+
+  function void store_beat();
+    int beat = current.beats_in;
+    for (int c = 0; c < 239; c++) begin
+      current.info[2*beat*239+c] = vif.enc_in_tdata[c];
+      if (beat < ENC_BEATS_IN - 1) current.info[(2*beat+1)*239+c] = vif.enc_in_tdata[239+c];
+    end
+    current.t_in[beat] = cyc;
+    current.beats_in++;
+  endfunction
+
+  function void start_frame();
+    current = new();
+    current.index = started++;
+    expect_q.push_back(current);
+    in_frame = 1;
+    last_sof = cyc;
+  endfunction
+
+  function void input_step();
+    if (!(vif.enc_in_tvalid && vif.enc_in_tready)) return;
+    last_in_beat = cyc;
+    if ($isunknown({vif.enc_in_tuser, vif.enc_in_tlast, vif.enc_in_tdata}))
+      $fatal(1, "enc: unknown bits on an accepted input beat");
+
+    // Take a start of frame, cutting any frame in progress
+    if (vif.enc_in_tuser[0]) begin
+      if (in_frame) begin
+        framing_error(ENC_ERR_CUT, $sformatf("start of frame on beat %0d", current.beats_in));
+        finish_input();
+      end
+      start_frame();
+      store_beat();
+      if (vif.enc_in_tlast) begin
+        framing_error(ENC_ERR_SOF_TLAST, "start of frame with tlast");
+        finish_input();
+      end
+      return;
+    end
+
+    // Discard beats outside a frame
+    if (!in_frame) begin
+      case_count[ENC_STRAY]++;
+      return;
+    end
+
+    store_beat();
+    if (current.beats_in == ENC_BEATS_IN) begin
+      if (!vif.enc_in_tlast) framing_error(ENC_ERR_NO_TLAST, "no tlast on beat 119");
+      else tlast_cycles.push_back(cyc);
+      finish_input();
+    end else if (vif.enc_in_tlast) begin
+      framing_error(ENC_ERR_EARLY_TLAST, $sformatf("tlast on beat %0d", current.beats_in - 1));
+      finish_input();
+    end
+  endfunction
+
+  // Compare a finished output frame with the model
+  function void finish_output(mgw_enc_expect record);
+    mgw_enc_seen result = new();
+    int          mismatches = 0;
+    for (int i = 0; i < FRAME_BITS; i++) begin
+      if (out_code[i] != record.code[i]) begin
+        if (mismatches < 4)
+          $display("enc scoreboard: frame %0d row %0d column %0d is %0d, model %0d", record.index,
+                   i / 256, i % 256, out_code[i], record.code[i]);
+        mismatches++;
+      end
+    end
+    if (check_syndromes) check_codeword(record.index);
+    if (mismatches > 0)
+      $fatal(1, "enc scoreboard: frame %0d has %0d coded bits unlike the model (%0d input beats, %0d errors)",
+             record.index, mismatches, record.beats_in, record.errors);
+    result.expected = record;
+    result.code     = out_code;
+    result.t_first  = out_t_first;
+    result.t_last   = cyc;
+    seen.push_back(result);
+    frames_out++;
+    if (verbose) $display("[%0d] enc scoreboard: frame %0d matched", cyc, record.index);
+  endfunction
+
+  // Check every row and column of the frame seen by the testbench syndromes
+  function void check_codeword(int index);
+    for (int line = 0; line < 256; line++) begin
+      bit [255:0] row;
+      bit [255:0] column;
+      for (int j = 0; j < 256; j++) begin
+        row[j]    = out_code[line*256+j][0];
+        column[j] = out_code[j*256+line][0];
+      end
+      if (!mgw_gf::is_codeword(row))
+        $fatal(1, "enc codeword: frame %0d row %0d is not a codeword", index, line);
+      if (!mgw_gf::is_codeword(column))
+        $fatal(1, "enc codeword: frame %0d column %0d is not a codeword", index, line);
+    end
+  endfunction
+
+  // Check beat timing against the input handshake or the previous beat
+  function void check_timing(mgw_enc_expect record);
+    if (out_beat < record.beats_in) begin
+      longint t = record.t_in[out_beat];
+      int     latency = int'(beat_t_valid - t);
+      if (latency < `MGW_ENC_LAT)
+        $fatal(1, "enc latency: frame %0d beat %0d valid %0d cycles after its input beat",
+               record.index, out_beat, latency);
+      if (latency > latency_max) latency_max = latency;
+      if (ready_low_last < t && prev_accept <= t + `MGW_ENC_LAT - 1) begin
+        exact_beats++;
+        if (latency != `MGW_ENC_LAT)
+          $fatal(1, "enc latency: frame %0d beat %0d valid %0d cycles after its input beat, expected %0d",
+                 record.index, out_beat, latency, `MGW_ENC_LAT);
+      end
+    end else if (out_beat >= ENC_BEATS_IN && beat_t_valid != prev_accept + 1)
+      $fatal(1, "enc timing: frame %0d parity beat %0d valid %0d cycles after the previous beat was taken",
+             record.index, out_beat, beat_t_valid - prev_accept);
+  endfunction
+
+  function void output_step();
+    mgw_enc_expect record;
+    if (!vif.enc_out_tready) ready_low_last = cyc;
+    if (!vif.enc_out_tvalid) begin
+      if (beat_valid) $fatal(1, "enc: m_axis_enc_tvalid fell before the beat was taken");
+      return;
+    end
+    if ($isunknown({vif.enc_out_tdata, vif.enc_out_tuser, vif.enc_out_tlast}))
+      $fatal(1, "enc: unknown bits on output beat %0d", out_beat);
+
+    // Hold the beat stable while stalled
+    if (beat_valid) begin
+      if (vif.enc_out_tdata !== held_data || vif.enc_out_tuser[0] !== held_user ||
+          vif.enc_out_tlast !== held_last)
+        $fatal(1, "enc: output beat %0d changed while stalled", out_beat);
+    end else begin
+      beat_valid   = 1;
+      beat_t_valid = cyc;
+      held_data    = vif.enc_out_tdata;
+      held_user    = vif.enc_out_tuser[0];
+      held_last    = vif.enc_out_tlast;
+      if (expect_q.size() == 0)
+        $fatal(1, "enc scoreboard: output beat with no frame started (tuser %b)",
+               vif.enc_out_tuser[0]);
+      record = expect_q[0];
+      if (out_beat == 0) out_t_first = cyc;
+      if (vif.enc_out_tuser[0] !== (out_beat == 0))
+        $fatal(1, "enc: tuser[0]=%b on output beat %0d of frame %0d", vif.enc_out_tuser[0],
+               out_beat, record.index);
+      if (vif.enc_out_tlast !== (out_beat == ENC_BEATS_OUT - 1))
+        $fatal(1, "enc: tlast=%b on output beat %0d of frame %0d", vif.enc_out_tlast, out_beat,
+               record.index);
+      if (out_beat < ENC_BEATS_IN && !record.complete && out_beat >= record.beats_in)
+        $fatal(1, "enc: output beat %0d of frame %0d before its input beat", out_beat,
+               record.index);
+      check_timing(record);
+    end
+    if (!vif.enc_out_tready) return;
+
+    // Take the beat
+    record = expect_q[0];
+    for (int c = 0; c < 256; c++) begin
+      out_code[2*out_beat*256+c]   = vif.enc_out_tdata[c];
+      out_code[(2*out_beat+1)*256+c] = vif.enc_out_tdata[256+c];
+    end
+    beat_valid    = 0;
+    prev_accept   = cyc;
+    last_out_beat = cyc;
+    if (out_beat == ENC_BEATS_OUT - 1) begin
+      if (!record.complete) $fatal(1, "enc: frame %0d ended before its input", record.index);
+      void'(expect_q.pop_front());
+      finish_output(record);
+      out_beat = 0;
+    end else out_beat++;
+  endfunction
+
+  // Abandon every frame on a datapath reset
+  function void datapath_reset();
+    if (out_beat != 0 || beat_valid) frames_cut++;
+    frames_flushed += expect_q.size();
+    expect_q.delete();
+    in_frame   = 0;
+    out_beat   = 0;
+    beat_valid = 0;
+    prev_accept = -1000;
+  endfunction
+
+  task monitor();
+    forever begin
+      @(posedge vif.clk);
+      cyc++;
+      if (!vif.rst_n) datapath_reset();
+      else begin
+        if (!rst_n_prev) last_release = cyc;
+        if (!vif.enc_in_tready) ready_low_cycles.push_back(cyc);
+        input_step();
+        output_step();
+      end
+      rst_n_prev = vif.rst_n;
+    end
+  endtask
+
+  // Wait for both encoder streams to go quiet
+  task drain(int quiet = 40);
+    while (cyc - last_in_beat < quiet || cyc - last_out_beat < quiet || expect_q.size() != 0 ||
+           out_beat != 0)
+      @(posedge vif.clk);
+  endtask
+
+  // Read both encoder counters from a fresh snapshot
+  task read_counters(output longint unsigned frames, output longint unsigned errors);
+    bit [31:0] low;
+    bit [31:0] high;
+    apb.write(12'h038, 32'd1);
+    apb.read(12'h040 + 12'(8 * CNT_ENC_FRAMES), low);
+    apb.read(12'h044 + 12'(8 * CNT_ENC_FRAMES), high);
+    frames = {high[15:0], low};
+    apb.read(12'h040 + 12'(8 * CNT_ENC_FRAMING_ERR), low);
+    apb.read(12'h044 + 12'(8 * CNT_ENC_FRAMING_ERR), high);
+    errors = {high[15:0], low};
+  endtask
+
+  task baseline();
+    read_counters(base_frames, base_errors);
+    seen.delete();
+    tlast_cycles.delete();
+    ready_low_cycles.delete();
+    framing_errors = 0;
+    frames_out     = 0;
+    frames_flushed = 0;
+    exact_beats    = 0;
+    latency_max    = 0;
+  endtask
+
+  // Compare the counters with the monitor since the baseline
+  task check_counters(string what);
+    longint unsigned frames;
+    longint unsigned errors;
+    read_counters(frames, errors);
+    $display("%s: %0d frames out, %0d framing errors, counters ENC_FRAMES +%0d ENC_FRAMING_ERR +%0d",
+             what, frames_out, framing_errors, frames - base_frames, errors - base_errors);
+    if (frames - base_frames != frames_out)
+      $fatal(1, "%s: ENC_FRAMES rose by %0d, %0d frames seen", what, frames - base_frames,
+             frames_out);
+    if (errors - base_errors != framing_errors)
+      $fatal(1, "%s: ENC_FRAMING_ERR rose by %0d, expected %0d", what, errors - base_errors,
+             framing_errors);
+  endtask
+
+  function void report();
+    $display("enc: %0d frames out, %0d beats on exact latency, latency max %0d, %0d flushed, %0d cut by reset",
+             frames_out, exact_beats, latency_max, frames_flushed, frames_cut);
+    $display("enc cases: early tlast %0d, start with tlast %0d, no tlast %0d, cut %0d, stray beats %0d",
+             case_count[ENC_ERR_EARLY_TLAST], case_count[ENC_ERR_SOF_TLAST],
+             case_count[ENC_ERR_NO_TLAST], case_count[ENC_ERR_CUT], case_count[ENC_STRAY]);
+  endfunction
+endclass
