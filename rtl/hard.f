@@ -8,6 +8,8 @@ rtl/mgw_bdd_s1_rom.v
 rtl/mgw_clock_gate.v
 rtl/mgw_eg_check.v
 rtl/mgw_enc.v
+rtl/mgw_enc_col.v
+rtl/mgw_enc_row.v
 rtl/mgw_eg_queue.v
 rtl/mgw_egress.v
 rtl/mgw_engine.v
