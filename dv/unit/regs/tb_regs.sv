@@ -5,7 +5,7 @@
 module tb_regs;
 
   localparam CLK_PERIOD = 10;
-  localparam COUNTERS = 16;
+  localparam COUNTERS = `MGW_COUNTERS;
   localparam COUNT_W = 48;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
   localparam SAT_IRQ_DELAY = 3;
@@ -46,7 +46,9 @@ module tb_regs;
   localparam EV_UNCORR = 5;
   localparam EV_HALF = 6;
   localparam EV_CORR = 7;
-  localparam EVENT_KINDS = 8;
+  localparam EV_ENC_FRAME = 8;
+  localparam EV_ENC_FRAMING = 9;
+  localparam EVENT_KINDS = 10;
 
   // Clock and resets
   logic clk = 1'b0;
@@ -85,6 +87,8 @@ module tb_regs;
   logic ev_corr_valid = 1'b0;
   logic [`MGW_CORR_W-1:0] ev_corr_ones = '0;
   logic [`MGW_CORR_W-1:0] ev_corr_zeros = '0;
+  logic ev_enc_frame = 1'b0;
+  logic [1:0] ev_enc_framing_err = 2'd0;
 
   wire snapshot;
   wire [COUNTERS*COUNT_W-1:0] snap_counters;
@@ -106,6 +110,8 @@ module tb_regs;
       .ev_corr_valid   (ev_corr_valid),
       .ev_corr_ones    (ev_corr_ones),
       .ev_corr_zeros   (ev_corr_zeros),
+      .ev_enc_frame    (ev_enc_frame),
+      .ev_enc_framing_err(ev_enc_framing_err),
       .snapshot        (snapshot),
       .snap_counters   (snap_counters),
       .sat_event       (sat_event)
@@ -134,6 +140,7 @@ module tb_regs;
       .ev_framing   (|ev_framing_err),
       .ev_uncorr    (ev_uncorrectable),
       .ev_sat       (sat_event),
+      .ev_enc_framing(|ev_enc_framing_err),
       .irq          (irq)
   );
 
@@ -168,6 +175,7 @@ module tb_regs;
       .ev_framing   (|ev_framing_err),
       .ev_uncorr    (ev_uncorrectable),
       .ev_sat       (sat_event),
+      .ev_enc_framing(|ev_enc_framing_err),
       .irq          (irq_hard)
   );
 
@@ -190,8 +198,8 @@ module tb_regs;
   config_t ref_shadow;
   config_t ref_active;
   logic ref_pending;
-  logic [3:0] ref_status;
-  logic [3:0] ref_enable;
+  logic [`MGW_IRQ_W-1:0] ref_status;
+  logic [`MGW_IRQ_W-1:0] ref_enable;
   logic [COUNT_W-1:0] ref_count[COUNTERS];
   logic [COUNT_W-1:0] ref_snap[COUNTERS];
   logic [COUNTERS-1:0] ref_saturated;
@@ -296,11 +304,11 @@ module tb_regs;
       ADDR_ACT_SCALE: return {1'b0, 24'd0, ref_active.scale};
       ADDR_ACT_WEIGHTS: return {1'b0, weights_word(ref_active)};
       ADDR_ACT_THRESH: return {1'b0, thresh_word(ref_active)};
-      ADDR_IRQ_STATUS: return {1'b0, 28'd0, ref_status};
-      ADDR_IRQ_ENABLE: return {1'b0, 28'd0, ref_enable};
+      ADDR_IRQ_STATUS: return {1'b0, 27'd0, ref_status};
+      ADDR_IRQ_ENABLE: return {1'b0, 27'd0, ref_enable};
       ADDR_SNAPSHOT: return 33'd0;
       default: begin
-        if (addr >= 12'h040 && addr <= 12'h0BC && addr[1:0] == 2'd0) begin
+        if (addr >= 12'h040 && addr <= 12'h0CC && addr[1:0] == 2'd0) begin
           index = (addr - 12'h040) / 8;
           if (addr[2]) return {1'b0, 16'd0, ref_snap[index][47:32]};
           return {1'b0, ref_snap[index][31:0]};
@@ -313,7 +321,7 @@ module tb_regs;
   // Apply a write to the reference shadow state
   function automatic void ref_write(input logic [11:0] addr, input logic [31:0] data,
                                     input logic [3:0] strb, inout config_t c,
-                                    inout logic [3:0] enable);
+                                    inout logic [`MGW_IRQ_W-1:0] enable);
     case (addr)
       ADDR_CTRL: begin
         if (strb[0]) begin
@@ -335,7 +343,7 @@ module tb_regs;
         if (strb[2]) c.t3 = data[21:16];
         if (strb[3]) c.t4 = data[29:24];
       end
-      ADDR_IRQ_ENABLE: if (strb[0]) enable = data[3:0];
+      ADDR_IRQ_ENABLE: if (strb[0]) enable = data[`MGW_IRQ_W-1:0];
       default: ;
     endcase
   endfunction
@@ -351,6 +359,8 @@ module tb_regs;
       5: return ev_uncorrectable;
       6: return ev_corr_valid ? ev_corr_ones : 0;
       7: return ev_corr_valid ? ev_corr_zeros : 0;
+      16: return ev_enc_frame;
+      17: return ev_enc_framing_err;
       default: begin
         if (!ev_half_valid) return 0;
         if (index < 12 && ev_half_iter == index - 8) return ev_half_fails;
@@ -365,9 +375,9 @@ module tb_regs;
     config_t next_shadow;
     config_t next_active;
     logic next_pending;
-    logic [3:0] next_enable;
-    logic [3:0] next_status;
-    logic [3:0] irq_events;
+    logic [`MGW_IRQ_W-1:0] next_enable;
+    logic [`MGW_IRQ_W-1:0] next_status;
+    logic [`MGW_IRQ_W-1:0] irq_events;
     logic [COUNT_W:0] sum;
     logic [COUNTERS-1:0] newly_saturated;
     bit write_access;
@@ -407,8 +417,8 @@ module tb_regs;
       ref_shadow <= reset_config();
       ref_active <= reset_config();
       ref_pending <= 1'b0;
-      ref_status <= 4'd0;
-      ref_enable <= 4'd0;
+      ref_status <= '0;
+      ref_enable <= '0;
       ref_saturated <= '0;
       ref_sat_delay <= '0;
       for (int i = 0; i < COUNTERS; i++) begin
@@ -448,13 +458,15 @@ module tb_regs;
 
       // Interrupt status, where an event beats a clear
       irq_events = {
+        |ev_enc_framing_err,
         ref_sat_delay[SAT_IRQ_DELAY-1],
         ev_uncorrectable,
         |ev_framing_err,
         ev_drop_sof | ev_drop_decode
       };
       next_status = ref_status;
-      if (write_access && paddr == ADDR_IRQ_STATUS && pstrb[0]) next_status &= ~pwdata[3:0];
+      if (write_access && paddr == ADDR_IRQ_STATUS && pstrb[0])
+        next_status &= ~pwdata[`MGW_IRQ_W-1:0];
       next_status |= irq_events;
 
       ref_shadow  <= next_shadow;
@@ -482,6 +494,8 @@ module tb_regs;
       ev_corr_valid = ($urandom_range(99) < traffic_percent);
       ev_corr_ones = ($urandom_range(3) == 0) ? $urandom : $urandom_range(65536);
       ev_corr_zeros = ($urandom_range(3) == 0) ? $urandom : $urandom_range(65536);
+      ev_enc_frame = ($urandom_range(99) < traffic_percent);
+      ev_enc_framing_err = ($urandom_range(99) < traffic_percent) ? 2'($urandom_range(2, 1)) : 2'd0;
     end else begin
       set_events('0);
     end
@@ -503,6 +517,8 @@ module tb_regs;
     ev_corr_valid = kinds[EV_CORR];
     ev_corr_ones = kinds[EV_CORR] ? $urandom_range(65536) : 0;
     ev_corr_zeros = kinds[EV_CORR] ? $urandom_range(65536) : 0;
+    ev_enc_frame = kinds[EV_ENC_FRAME];
+    ev_enc_framing_err = kinds[EV_ENC_FRAMING];
   endtask
 
   // Run one APB transfer, leaving the bus driven when chained
@@ -628,6 +644,11 @@ module tb_regs;
         u_mon.g_counter[9].high_reg  = high;
         u_mon.g_counter[9].carry_reg = carry;
       end
+      17: begin
+        u_mon.g_counter[17].low_reg   = value[23:0];
+        u_mon.g_counter[17].high_reg  = high;
+        u_mon.g_counter[17].carry_reg = carry;
+      end
       default: $fatal(1, "no deposit path for counter %0d", index);
     endcase
     ref_count[index] = value;
@@ -648,7 +669,11 @@ module tb_regs;
       12'h040,
       12'h044,
       12'h0B8,
-      12'h0BC
+      12'h0BC,
+      12'h0C0,
+      12'h0C4,
+      12'h0C8,
+      12'h0CC
   };
 
   // Arm a take and events for the access cycle of the next transfer
@@ -778,8 +803,8 @@ module tb_regs;
     unmapped = '{
         12'h01C,
         12'h03C,
-        12'h0C0,
-        12'h0C4,
+        12'h0D0,
+        12'h0D4,
         12'h100,
         12'hFFC,
         12'h001,
@@ -790,11 +815,13 @@ module tb_regs;
         12'h041,
         12'h046,
         12'h0BF,
+        12'h0CF,
+        12'h0C9,
         12'h800,
         12'h808
     };
     for (int n = 0; n < 40; n++) begin
-      addr = $urandom_range(12'h0C0, 12'hFFF);
+      addr = $urandom_range(12'h0D0, 12'hFFF);
       unmapped.push_back(addr);
     end
     foreach (unmapped[k]) begin
@@ -921,31 +948,39 @@ module tb_regs;
 
     // Interrupt set, clear and mask
     $display("tb_regs: interrupt set, clear and mask");
-    write_reg(ADDR_IRQ_STATUS, 32'hF);
-    for (int bit_index = 0; bit_index < 3; bit_index++) begin
+    write_reg(ADDR_IRQ_STATUS, 32'h1F);
+    for (int bit_index = 0; bit_index < `MGW_IRQ_W; bit_index++) begin
+      if (bit_index == 3) continue;
       write_reg(ADDR_IRQ_ENABLE, 32'h1 << bit_index);
       case (bit_index)
-        0: hook_at_access(1'b0, 8'(1 << EV_DROP_SOF));
-        1: hook_at_access(1'b0, 8'(1 << EV_FRAMING));
-        default: hook_at_access(1'b0, 8'(1 << EV_UNCORR));
+        0: hook_at_access(1'b0, EVENT_KINDS'(1 << EV_DROP_SOF));
+        1: hook_at_access(1'b0, EVENT_KINDS'(1 << EV_FRAMING));
+        2: hook_at_access(1'b0, EVENT_KINDS'(1 << EV_UNCORR));
+        default: hook_at_access(1'b0, EVENT_KINDS'(1 << EV_ENC_FRAMING));
       endcase
       write_reg(ADDR_THRESH, $urandom);
       idle(2);
       if (irq !== 1'b1) $fatal(1, "irq not raised by status bit %0d", bit_index);
       write_reg(ADDR_IRQ_ENABLE, 32'h0);
       if (irq !== 1'b0) $fatal(1, "irq not masked for status bit %0d", bit_index);
-      write_reg(ADDR_IRQ_ENABLE, 32'hF);
+      write_reg(ADDR_IRQ_ENABLE, 32'h1F);
       write_reg(ADDR_IRQ_STATUS, 32'h1 << bit_index);
       check_reg(ADDR_IRQ_STATUS);
     end
-    hook_at_access(1'b0, 8'(1 << EV_DROP_DECODE));
-    write_reg(ADDR_IRQ_STATUS, 32'hF);
+    hook_at_access(1'b0, EVENT_KINDS'(1 << EV_DROP_DECODE));
+    write_reg(ADDR_IRQ_STATUS, 32'h1F);
     read_reg(ADDR_IRQ_STATUS, rdata);
     if (rdata !== 32'h1) $fatal(1, "event beside a clear: IRQ_STATUS reads 0x%08h", rdata);
-    hook_at_access(1'b0, 8'(1 << EV_FRAMING));
+    hook_at_access(1'b0, EVENT_KINDS'(1 << EV_FRAMING));
     write_reg(ADDR_IRQ_STATUS, 32'h2);
     read_reg(ADDR_IRQ_STATUS, rdata);
     if (rdata !== 32'h3) $fatal(1, "framing beside its clear: IRQ_STATUS reads 0x%08h", rdata);
+    hook_at_access(1'b0, EVENT_KINDS'(1 << EV_ENC_FRAMING));
+    write_reg(ADDR_IRQ_STATUS, 32'h10);
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    if (rdata !== 32'h13)
+      $fatal(1, "encoder framing beside its clear: IRQ_STATUS reads 0x%08h", rdata);
+    write_reg(ADDR_IRQ_STATUS, 32'h10);
     write_reg(ADDR_IRQ_STATUS, 32'h3, 4'hE);
     check_reg(ADDR_IRQ_STATUS);
     write_reg(ADDR_IRQ_STATUS, 32'h3, 4'h1);
@@ -960,7 +995,7 @@ module tb_regs;
     traffic_on = 1'b0;
     traffic_percent = 25;
     idle(3);
-    write_reg(ADDR_IRQ_STATUS, 32'hF);
+    write_reg(ADDR_IRQ_STATUS, 32'h1F);
 
     // Saturation from deposited counts
     $display("tb_regs: carries and saturation from deposited counts");
@@ -969,7 +1004,7 @@ module tb_regs;
     deposit(6, 48'h0000_FFFF_FF00, 1'b0);
     deposit(9, 48'h1234_56FF_FFF0, 1'b0);
     for (int n = 0; n < 20; n++) begin
-      hook_at_access(1'b0, 8'((1 << EV_FRAME_IN) | (1 << EV_CORR) | (1 << EV_HALF)));
+      hook_at_access(1'b0, EVENT_KINDS'((1 << EV_FRAME_IN) | (1 << EV_CORR) | (1 << EV_HALF)));
       write_reg(ADDR_THRESH, $urandom);
     end
     idle(3);
@@ -982,8 +1017,9 @@ module tb_regs;
     deposit(0, COUNT_MAX - 48'd3, 1'b0);
     deposit(6, COUNT_MAX - 48'd200000, 1'b0);
     deposit(9, 48'hFFFF_FEFF_FFF0, 1'b0);
+    deposit(17, COUNT_MAX - 48'd5, 1'b0);
     for (int n = 0; n < 12; n++) begin
-      hook_at_access(1'b0, 8'((1 << EV_FRAME_IN) | (1 << EV_CORR)));
+      hook_at_access(1'b0, EVENT_KINDS'((1 << EV_FRAME_IN) | (1 << EV_CORR) | (1 << EV_ENC_FRAMING)));
       write_reg(ADDR_SNAPSHOT, 32'h1, 4'h1);
       check_all();
       if (n == 6) write_reg(ADDR_IRQ_STATUS, 32'h8);
@@ -997,7 +1033,7 @@ module tb_regs;
     snapshot_now();
     check_all();
     for (int i = 0; i < COUNTERS; i++) begin
-      if (i == 0 || i == 6 || i == 9) begin
+      if (i == 0 || i == 6 || i == 9 || i == 17) begin
         if (ref_snap[i] !== COUNT_MAX)
           $fatal(1, "counter %0d did not saturate in the reference", i);
       end
@@ -1014,7 +1050,7 @@ module tb_regs;
 
     // Reset in mid-traffic, then an access in the first cycle after it
     $display("tb_regs: presetn in mid-traffic");
-    write_reg(ADDR_IRQ_ENABLE, 32'hF);
+    write_reg(ADDR_IRQ_ENABLE, 32'h1F);
     write_reg(ADDR_SCALE, 32'h0B);
     write_reg(ADDR_COMMIT, 32'h1, 4'h1);
     traffic_on   = 1'b1;
