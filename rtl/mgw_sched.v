@@ -23,6 +23,8 @@ module mgw_sched #(
     output wire                  dec_drop,
     output wire [`MGW_SET_W-1:0] dec_drop_set,
 
+    output wire                  rd_next_valid,
+    output wire [`MGW_TAG_W-1:0] rd_next_tag,
     output wire                  rd_valid,
     output wire [`MGW_TAG_W-1:0] rd_tag,
 
@@ -41,6 +43,7 @@ module mgw_sched #(
     output wire [  `MGW_SET_W-1:0] done_set,
     output wire [  `MGW_SEQ_W-1:0] done_seq,
     output wire [`MGW_STAMP_W-1:0] done_stamp,
+    output wire                    done_due,
     output wire [             3:0] done_halves,
     output wire                    done_early,
     output wire [  `MGW_CNT_W-1:0] done_fails,
@@ -70,6 +73,7 @@ module mgw_sched #(
   localparam integer GROUPS = (LANES + GROUP - 1) / GROUP;
   localparam integer GROUP_W = CNT_W + 2;
   localparam [PHASE_W-1:0] LAST_PHASE = {PHASE_W{1'b1}};
+  localparam [STAMP_W-1:0] LAUNCH = `MGW_LAUNCH;
 
   // Cycle counter
   reg  [STAMP_W-1:0] time_reg;
@@ -333,8 +337,10 @@ module mgw_sched #(
     end
   end
 
-  assign rd_valid = rd_valid_reg;
-  assign rd_tag   = rd_tag_reg;
+  assign rd_next_valid = chan_read[next_chan];
+  assign rd_next_tag   = read_tag;
+  assign rd_valid      = rd_valid_reg;
+  assign rd_tag        = rd_tag_reg;
 
   // Report each half run
   reg ev_half_valid_reg;
@@ -365,11 +371,15 @@ module mgw_sched #(
 
   // Push the finished frame to egress
   // The two channels finish at different slot edges, so at most one finish is seen at a time.
+  // The due flag is worked out here a cycle early, so that egress can launch a frame in the
+  // cycle it arrives without comparing stamps.
   wire finish_chan = chan_finish[1];
+  wire [STAMP_W-1:0] finish_stamp = chan_done_stamp[finish_chan*STAMP_W+:STAMP_W];
   reg done_valid_reg;
   reg [SET_W-1:0] done_set_reg;
   reg [SEQ_W-1:0] done_seq_reg;
   reg [STAMP_W-1:0] done_stamp_reg;
+  reg done_due_reg;
   reg [HALVES_W-1:0] done_halves_reg;
   reg done_early_reg;
   reg [CNT_W-1:0] done_fails_reg;
@@ -383,6 +393,7 @@ module mgw_sched #(
       done_set_reg      <= {SET_W{1'b0}};
       done_seq_reg      <= {SEQ_W{1'b0}};
       done_stamp_reg    <= {STAMP_W{1'b0}};
+      done_due_reg      <= 1'b0;
       done_halves_reg   <= {HALVES_W{1'b0}};
       done_early_reg    <= 1'b0;
       done_fails_reg    <= {CNT_W{1'b0}};
@@ -395,7 +406,8 @@ module mgw_sched #(
       if (|chan_finish) begin
         done_set_reg      <= chan_done_set[finish_chan*SET_W+:SET_W];
         done_seq_reg      <= chan_done_seq[finish_chan*SEQ_W+:SEQ_W];
-        done_stamp_reg    <= chan_done_stamp[finish_chan*STAMP_W+:STAMP_W];
+        done_stamp_reg    <= finish_stamp;
+        done_due_reg      <= (time_next - finish_stamp >= LAUNCH);
         done_halves_reg   <= chan_done_halves[finish_chan*HALVES_W+:HALVES_W];
         done_early_reg    <= chan_done_early[finish_chan];
         done_fails_reg    <= chan_done_fails[finish_chan*CNT_W+:CNT_W];
@@ -409,6 +421,7 @@ module mgw_sched #(
   assign done_set      = done_set_reg;
   assign done_seq      = done_seq_reg;
   assign done_stamp    = done_stamp_reg;
+  assign done_due      = done_due_reg;
   assign done_halves   = done_halves_reg;
   assign done_early    = done_early_reg;
   assign done_fails    = done_fails_reg;

@@ -14,12 +14,16 @@ module mgw_sched_chk (
     input logic [  `MGW_SET_W-1:0] dec_start_set,
     input logic                    dec_drop,
     input logic [  `MGW_SET_W-1:0] dec_drop_set,
+    input logic                    rd_next_valid,
+    input logic [  `MGW_TAG_W-1:0] rd_next_tag,
     input logic                    rd_valid,
     input logic [  `MGW_TAG_W-1:0] rd_tag,
     input logic                    res_valid,
     input logic [  `MGW_TAG_W-1:0] res_tag,
     input logic                    done_valid,
-    input logic [  `MGW_SET_W-1:0] done_set
+    input logic [  `MGW_SET_W-1:0] done_set,
+    input logic [`MGW_STAMP_W-1:0] done_stamp,
+    input logic                    done_due
 );
 
   localparam int STAMP_W = `MGW_STAMP_W;
@@ -142,6 +146,14 @@ module mgw_sched_chk (
       rd_half == read_half_reg[rd_chan] + 3'd1 && since_read > STAMP_W'(WRITE_LAT))
   else $error("half read before the previous half was written back");
 
+  a_read_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid == $past(
+      rd_next_valid
+  ) && (!rd_valid || rd_tag == $past(
+      rd_next_tag
+  )))
+  else $error("read differs from the request given a cycle ahead");
+
   a_result :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> $past(
       rd_valid, RETURN_LAT
@@ -195,6 +207,11 @@ module mgw_sched_chk (
       age_run[chan_now] == STAMP_W'(`MGW_DECODE_CYCLES) && done_set == set_reg[chan_now])
   else $error("done without a frame at its decode end");
 
+  a_done_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_valid |-> done_due == (STAMP_W'(time_now - done_stamp) >= STAMP_W'(`MGW_LAUNCH)))
+  else $error("done_due disagrees with the age of the frame");
+
   a_done_due :
   assert property (@(posedge clk) disable iff (!rst_n)
     active_reg[chan_now] && age_run[chan_now] == STAMP_W'(`MGW_DECODE_CYCLES) |-> done_valid)
@@ -214,10 +231,14 @@ bind mgw_sched mgw_sched_chk u_sched_chk (
     .dec_start_set(dec_start_set),
     .dec_drop     (dec_drop),
     .dec_drop_set (dec_drop_set),
+    .rd_next_valid(rd_next_valid),
+    .rd_next_tag  (rd_next_tag),
     .rd_valid     (rd_valid),
     .rd_tag       (rd_tag),
     .res_valid    (res_valid),
     .res_tag      (res_tag),
     .done_valid   (done_valid),
-    .done_set     (done_set)
+    .done_set     (done_set),
+    .done_stamp   (done_stamp),
+    .done_due     (done_due)
 );

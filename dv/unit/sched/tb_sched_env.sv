@@ -51,6 +51,8 @@ module tb_sched_env #(
   logic                    dec_drop;
   logic [  `MGW_SET_W-1:0] dec_drop_set;
   logic [`MGW_STAMP_W-1:0] time_now;
+  logic                    rd_next_valid;
+  logic [       TAG_W-1:0] rd_next_tag;
   logic                    rd_valid;
   logic [       TAG_W-1:0] rd_tag;
   logic                    res_valid;
@@ -64,6 +66,7 @@ module tb_sched_env #(
   logic [  `MGW_SET_W-1:0] done_set;
   logic [  `MGW_SEQ_W-1:0] done_seq;
   logic [`MGW_STAMP_W-1:0] done_stamp;
+  logic                    done_due;
   logic [             3:0] done_halves;
   logic                    done_early;
   logic [       CNT_W-1:0] done_fails;
@@ -97,6 +100,8 @@ module tb_sched_env #(
       .dec_start_set (dec_start_set),
       .dec_drop      (dec_drop),
       .dec_drop_set  (dec_drop_set),
+      .rd_next_valid (rd_next_valid),
+      .rd_next_tag   (rd_next_tag),
       .rd_valid      (rd_valid),
       .rd_tag        (rd_tag),
       .res_valid     (res_valid),
@@ -110,6 +115,7 @@ module tb_sched_env #(
       .done_set      (done_set),
       .done_seq      (done_seq),
       .done_stamp    (done_stamp),
+      .done_due      (done_due),
       .done_halves   (done_halves),
       .done_early    (done_early),
       .done_fails    (done_fails),
