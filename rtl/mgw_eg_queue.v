@@ -38,13 +38,16 @@ module mgw_eg_queue (
   reg [PTR_W-1:0] head_reg;
   reg [PTR_W-1:0] tail_reg;
 
-  wire [DEPTH-1:0] due_now;
+  wire [`MGW_STAMP_W-1:0] time_next = time_now + 1'b1;
+  wire [`MGW_STAMP_W-1:0] push_target = push_stamp + LAUNCH;
+  wire [DEPTH-1:0] due_next;
 
-  // Mark entries whose launch time has come
+  // Mark entries due from the next cycle
+  // The flags are set a cycle ahead, so that the launch never waits on a stamp compare.
   genvar i;
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_due
-      assign due_now[i] = due_reg[i] || (time_now == target_reg[i]);
+      assign due_next[i] = due_reg[i] || (time_next == target_reg[i]);
     end
   endgenerate
 
@@ -56,14 +59,14 @@ module mgw_eg_queue (
       head_reg  <= {PTR_W{1'b0}};
       tail_reg  <= {PTR_W{1'b0}};
     end else begin
-      due_reg <= due_now & valid_reg;
+      due_reg <= due_next & valid_reg;
       if (pop) begin
         valid_reg[head_reg] <= 1'b0;
         head_reg <= head_reg + 1'b1;
       end
       if (push) begin
         valid_reg[tail_reg] <= 1'b1;
-        due_reg[tail_reg] <= push_due;
+        due_reg[tail_reg] <= push_due || (time_next == push_target);
         tail_reg <= tail_reg + 1'b1;
       end
     end
@@ -73,12 +76,12 @@ module mgw_eg_queue (
   always @(posedge clk) begin
     if (push) begin
       record_reg[tail_reg] <= {push_set, push_seq, push_halves, push_early, push_fails};
-      target_reg[tail_reg] <= push_stamp + LAUNCH;
+      target_reg[tail_reg] <= push_target;
     end
   end
 
   assign head_valid = valid_reg[head_reg];
-  assign head_due = due_now[head_reg];
+  assign head_due = due_reg[head_reg];
   assign {head_set, head_seq, head_halves, head_early, head_fails} = record_reg[head_reg];
   assign full = valid_reg[tail_reg];
 

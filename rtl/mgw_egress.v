@@ -15,6 +15,7 @@ module mgw_egress #(
     input  [         `MGW_SET_W-1:0] done_set,
     input  [         `MGW_SEQ_W-1:0] done_seq,
     input  [       `MGW_STAMP_W-1:0] done_stamp,
+    input                            done_due,
     input  [                    3:0] done_halves,
     input                            done_early,
     input  [         `MGW_CNT_W-1:0] done_fails,
@@ -51,7 +52,6 @@ module mgw_egress #(
   localparam [PAIR_W-1:0] LAST_PAIR = {PAIR_W{1'b1}};
   localparam [STRIPE_W-1:0] LAST_STRIPE = LAST_STRIPE_N[STRIPE_W-1:0];
   localparam [WAIT_W-1:0] WAIT_START = WAIT_N[WAIT_W-1:0];
-  localparam [`MGW_STAMP_W-1:0] LAUNCH = `MGW_LAUNCH;
 
   // Read the queue head
   wire queue_valid;
@@ -106,9 +106,8 @@ module mgw_egress #(
 
   // Choose the frame to launch
   // Pass a pushed record straight through an empty queue, because a frame can reach egress in
-  // the very cycle it falls due.
-  wire [`MGW_STAMP_W-1:0] done_age = time_now - done_stamp;
-  wire done_due = (done_age >= LAUNCH);
+  // the very cycle it falls due. Every due flag here is registered, and the launch feeds the
+  // registered RAM controls of the frame store, which read stripe 0 in the next cycle.
   wire bypass = !queue_valid;
   wire launch = !busy_reg && (queue_valid ? queue_due : (done_valid && done_due));
   wire [`MGW_SET_W-1:0] launch_set = bypass ? done_set : queue_set;

@@ -9,6 +9,7 @@ module tb_egress;
   localparam integer BEATS = `MGW_BEATS_OUT;
   localparam integer LAUNCH = `MGW_LAUNCH;
   localparam integer OUT_LAT = `MGW_EG_OUT_LAT;
+  localparam integer RD_LAT = `MGW_EG_RD_LAT;
   localparam integer FRAMES = 64;
   localparam [8:0] POLY = 9'h11D;
 
@@ -31,6 +32,7 @@ module tb_egress;
   reg [1:0] done_set = 0;
   reg [15:0] done_seq = 0;
   reg [11:0] done_stamp = 0;
+  reg done_due = 1'b0;
   reg [3:0] done_halves = 0;
   reg done_early = 1'b0;
   reg [8:0] done_fails = 0;
@@ -41,24 +43,26 @@ module tb_egress;
   wire eg_rd_valid;
   wire [1:0] eg_rd_set;
   wire [3:0] eg_rd_stripe;
-  reg [2:0] rd_valid_pipe = 0;
-  reg [1:0] rd_set_pipe[0:2];
-  reg [3:0] rd_stripe_pipe[0:2];
+  reg [RD_LAT-2:0] rd_valid_pipe = 0;
+  reg [1:0] rd_set_pipe[0:RD_LAT-2];
+  reg [3:0] rd_stripe_pipe[0:RD_LAT-2];
   reg eg_rd_data_valid;
   reg [16*N-1:0] eg_rd_h;
   integer r;
 
+  // Return each read MGW_EG_RD_LAT cycles after its request
   always @(posedge clk) begin
-    rd_valid_pipe <= {rd_valid_pipe[1:0], eg_rd_valid && rst_n};
+    rd_valid_pipe[0] <= eg_rd_valid && rst_n;
     rd_set_pipe[0] <= eg_rd_set;
     rd_stripe_pipe[0] <= eg_rd_stripe;
-    rd_set_pipe[1] <= rd_set_pipe[0];
-    rd_stripe_pipe[1] <= rd_stripe_pipe[0];
-    rd_set_pipe[2] <= rd_set_pipe[1];
-    rd_stripe_pipe[2] <= rd_stripe_pipe[1];
-    eg_rd_data_valid <= rd_valid_pipe[1] && rst_n;
+    for (r = 1; r < RD_LAT - 1; r = r + 1) begin
+      rd_valid_pipe[r] <= rd_valid_pipe[r-1] && rst_n;
+      rd_set_pipe[r] <= rd_set_pipe[r-1];
+      rd_stripe_pipe[r] <= rd_stripe_pipe[r-1];
+    end
+    eg_rd_data_valid <= rd_valid_pipe[RD_LAT-2] && rst_n;
     for (r = 0; r < 16; r = r + 1) begin
-      eg_rd_h[r*N+:N] <= st_rows[rd_set_pipe[1]][16*rd_stripe_pipe[1]+r];
+      eg_rd_h[r*N+:N] <= st_rows[rd_set_pipe[RD_LAT-2]][16*rd_stripe_pipe[RD_LAT-2]+r];
     end
   end
 
@@ -93,6 +97,7 @@ module tb_egress;
       .done_set          (done_set),
       .done_seq          (done_seq),
       .done_stamp        (done_stamp),
+      .done_due          (done_due),
       .done_halves       (done_halves),
       .done_early        (done_early),
       .done_fails        (done_fails),
@@ -263,6 +268,7 @@ module tb_egress;
       done_set <= f_set[push_id];
       done_seq <= f_seq[push_id];
       done_stamp <= time_now + 1'b1 - push_age[11:0];
+      done_due <= (push_age >= LAUNCH);
       done_halves <= f_halves[push_id];
       done_early <= f_early[push_id];
       done_fails <= f_fails[push_id];
