@@ -2,6 +2,7 @@
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 include tools/gate.mk
 include tools/equiv.mk
 
@@ -160,6 +161,65 @@ $(addprefix equiv-routed-,$(EQUIV_BLOCKS)): equiv-routed-%:
 	@$(call equiv_cmd,$(BUILD_DIR)/equiv-routed-$*,$(call equiv_field,$*,file_list),$(call equiv_field,$*,top),\
 	  $(call equiv_field,$*,parameters),MGW_SYNTH_MACROS,$(call equiv_field,$*,netlist),routed,\
 	  $(EQUIV_PHYSICAL_CELLS),$(shell git rev-parse --short $(call equiv_field,$*,rtl_commit)))
+
+# Layout of each unit, soft build unless named
+# make pnr runs them all, two at a time, and then the report. make pnr-<block> runs one.
+# The 4-lane engine is past 40,000 cells, so its lane is laid out as mgw_sabm and mgw_bdd.
+PNR_BLOCKS  := mgw_regs mgw_mon mgw_sched mgw_sabm mgw_bdd mgw_ingress mgw_egress mgw_fbuf mgw_enc
+PNR_JOBS    ?= 2
+PNR_CORES   ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) )))
+PNR_PERIOD  ?= 1876
+PNR_COMMIT  ?= HEAD
+PNR_CONFIG  := $(abspath syn/pnr/config.mk)
+PNR_SDC     := $(abspath syn/pnr/constraints.sdc)
+PNR_TARGETS := $(addprefix pnr-,$(PNR_BLOCKS))
+
+PNR_PARAMS_mgw_regs    := HARD=0
+PNR_PARAMS_mgw_mon     :=
+PNR_PARAMS_mgw_sched   := HARD=0
+PNR_PARAMS_mgw_sabm    := HARD=0
+PNR_PARAMS_mgw_bdd     := HARD=0
+PNR_PARAMS_mgw_ingress := HARD=0
+PNR_PARAMS_mgw_egress  := HARD=0
+PNR_PARAMS_mgw_fbuf    := HARD=0
+PNR_PARAMS_mgw_enc     :=
+PNR_MACROS_mgw_fbuf    := $(SYNTH_MACROS)
+
+# Top and file list of a block, by default the block's own name and the soft build
+pnr_top  = $(or $(PNR_TOP_$(1)),$(1))
+pnr_list = $(or $(PNR_LIST_$(1)),soft.f)
+
+.PHONY: pnr $(PNR_TARGETS)
+
+pnr:
+	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(PNR_TARGETS) || status=1; \
+	  python3 scripts/pnr_report.py $(addprefix $(BUILD_DIR)/,$(PNR_BLOCKS)) || status=1; \
+	  exit $$status
+
+$(PNR_TARGETS): SYNTH_SDC := $(PNR_SDC)
+$(PNR_TARGETS): SYNTH_THREADS := $(PNR_CORES)
+$(PNR_TARGETS): export CLOCK_PERIOD := $(PNR_PERIOD)
+$(PNR_TARGETS): pnr-%:
+	@test -d "$(PLATFORM_DIR)" || { echo "FAIL pnr-$* (no platform at PLATFORM_DIR)"; exit 1; }
+	@rm -rf $(BUILD_DIR)/$*
+	@mkdir -p $(BUILD_DIR)/$*/synth $(BUILD_DIR)/$*/src
+	@echo "pnr $*: RTL of $$(git rev-parse --short $(PNR_COMMIT)), top $(call pnr_top,$*), parameters '$(PNR_PARAMS_$*)'"
+	@git archive $(PNR_COMMIT) rtl | tar -x -C $(BUILD_DIR)/$*/src
+	@cd $(BUILD_DIR)/$*/src && while read -r line; do \
+	  case "$$line" in +incdir+*) echo "+incdir+$$PWD/$${line#+incdir+}" ;; \
+	  *) if [ -f "$$line" ]; then echo "$$PWD/$$line"; fi ;; esac; \
+	  done < rtl/$(call pnr_list,$*) > ../rtl.f
+	@printf 'block %s\ntop %s\nparameters %s\nrtl_commit %s\nfile_list %s\nnetlist %s\n' \
+	  $* $(call pnr_top,$*) '$(PNR_PARAMS_$*)' $$(git rev-parse $(PNR_COMMIT)) $(BUILD_DIR)/$*/rtl.f \
+	  $(BUILD_DIR)/$*/results/asap7/$*/base/6_final.v > $(BUILD_DIR)/$*/block.txt
+	@echo "pnr $*: synthesis"
+	@$(call synth_cmd,$(BUILD_DIR)/$*/rtl.f,$(call pnr_top,$*),$(PNR_PARAMS_$*),MGW_SYNTH_MACROS,$(BUILD_DIR)/$*/synth)
+	@echo "pnr $*: layout (log in $(BUILD_DIR)/$*/flow.log)"
+	@$(call pnr_cmd,$(PNR_CONFIG),$(BUILD_DIR)/$*,$*,$(BUILD_DIR)/$*/synth/$(call pnr_top,$*).v,$(PNR_SDC),$(PNR_CORES),\
+	  PNR_BLOCK=$* PNR_TOP=$(call pnr_top,$*) PNR_NETLIST=$(BUILD_DIR)/$*/synth/$(call pnr_top,$*).v \
+	  PNR_CLOCK_PERIOD=$(PNR_PERIOD) PNR_MACROS='$(PNR_MACROS_$*)' $(PNR_FLOOR_$*)) \
+	  || { echo "FAIL pnr-$* (log in $(BUILD_DIR)/$*/flow.log)"; exit 1; }
+	@python3 scripts/pnr_report.py $(BUILD_DIR)/$*
 
 # Proofs of the bank skew and the allocator order at full size
 FORMAL_JOBS := fbuf_skew alloc_order

@@ -1,0 +1,168 @@
+#!/usr/bin/env python3
+"""Layout figures of routed blocks."""
+
+import argparse
+import glob
+import os
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+
+SLACK_LINE = re.compile(
+    r"^slack (\S+) (setup|hold) worst (-?[\d.]+) total (-?[\d.]+) failing (\d+)$")
+COUNT_LINE = re.compile(r"^(unrouted_nets|cells|macros) (\d+)$")
+AREA_LINE = re.compile(r"^(cell_area|core_area) ([\d.]+)$")
+DRC_LINE = re.compile(r"Number of violations = (\d+)")
+DESIGN_AREA_LINE = re.compile(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not os.path.isfile(path):
+        raise ReportError(f"missing {path}")
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        return handle.read()
+
+
+def flow_file(folder, kind, block, name):
+    matches = glob.glob(os.path.join(folder, kind, "*", block, "base", name))
+    if len(matches) != 1:
+        raise ReportError(f"missing {kind}/<platform>/{block}/base/{name} in {folder}")
+    return matches[0]
+
+
+def read_record(folder):
+    record = {}
+    for line in read_text(os.path.join(folder, "block.txt")).splitlines():
+        key, _, value = line.partition(" ")
+        record[key] = value.strip()
+    for key in ("block", "top", "rtl_commit"):
+        if not record.get(key):
+            raise ReportError(f"block.txt in {folder} has no {key}")
+    return record
+
+
+def read_figures(path):
+    slack = {}
+    counts = {}
+    areas = {}
+    for line in read_text(path).splitlines():
+        line = line.strip()
+        if not line:
+            continue
+        match = SLACK_LINE.match(line)
+        if match:
+            corner, check, worst, total, failing = match.groups()
+            slack[(corner, check)] = (float(worst), float(total), int(failing))
+            continue
+        match = COUNT_LINE.match(line)
+        if match:
+            counts[match.group(1)] = int(match.group(2))
+            continue
+        match = AREA_LINE.match(line)
+        if match:
+            areas[match.group(1)] = float(match.group(2))
+            continue
+        raise ReportError(f"unparsed line in {path}: {line}")
+
+    # Check every section is present
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in slack:
+                raise ReportError(f"no {check} slack at {corner} in {path}")
+    for key in ("unrouted_nets", "cells", "macros"):
+        if key not in counts:
+            raise ReportError(f"no {key} in {path}")
+    for key in ("cell_area", "core_area"):
+        if key not in areas:
+            raise ReportError(f"no {key} in {path}")
+    return slack, counts, areas
+
+
+def read_drc(log_path, report_path):
+    counts = DRC_LINE.findall(read_text(log_path))
+    if not counts:
+        raise ReportError(f"no violation count in {log_path}")
+    violations = int(counts[-1])
+
+    # An empty router report must agree with a count of zero
+    report = read_text(report_path)
+    if violations == 0 and report.strip():
+        raise ReportError(f"{report_path} lists violations but {log_path} counts none")
+    return violations
+
+
+def read_design_area(path):
+    for line in read_text(path).splitlines():
+        match = DESIGN_AREA_LINE.match(line.strip())
+        if match:
+            return float(match.group(1)), float(match.group(2))
+    raise ReportError(f"no design area in {path}")
+
+
+def report_block(folder):
+    record = read_record(folder)
+    block = record["block"]
+    slack, counts, areas = read_figures(flow_file(folder, "reports", block, "6_figures.rpt"))
+    violations = read_drc(flow_file(folder, "logs", block, "5_2_route.log"),
+                          flow_file(folder, "reports", block, "5_route_drc.rpt"))
+    design_area, utilization = read_design_area(
+        flow_file(folder, "logs", block, "6_report.log"))
+
+    # Judge the block
+    faults = []
+    for corner in CORNERS:
+        for check in CHECKS:
+            worst, _, failing = slack[(corner, check)]
+            if worst < 0 or failing:
+                faults.append(f"{check} at {corner}")
+    if counts["unrouted_nets"]:
+        faults.append("unrouted nets")
+    if violations:
+        faults.append("DRC")
+
+    parts = [f"{block:<16}"]
+    for corner in CORNERS:
+        worst_setup, total_setup, _ = slack[(corner, "setup")]
+        worst_hold, total_hold, _ = slack[(corner, "hold")]
+        parts.append(f"{corner} setup {worst_setup:+8.1f} ({total_setup:.1f}) "
+                     f"hold {worst_hold:+7.1f} ({total_hold:.1f})")
+    parts.append(f"unrouted {counts['unrouted_nets']}")
+    parts.append(f"DRC {violations}")
+    parts.append(f"cells {counts['cells']}")
+    parts.append(f"macros {counts['macros']}")
+    parts.append(f"area {design_area:.0f} um2 ({utilization:.0f}%)")
+    parts.append(f"core {areas['core_area']:.0f} um2")
+    parts.append(f"RTL {record['rtl_commit'][:7]}")
+    verdict = "FAIL " + ", ".join(faults) if faults else "PASS"
+    print(" | ".join(parts) + " | " + verdict, flush=True)
+    return not faults
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("folders", nargs="+", help="build folder of each block")
+    args = parser.parse_args()
+
+    print(f"pnr report: {len(args.folders)} blocks, slack in ps (total negative in brackets)",
+          flush=True)
+    passed = 0
+    for folder in args.folders:
+        try:
+            if report_block(folder):
+                passed += 1
+        except ReportError as error:
+            name = os.path.basename(os.path.normpath(folder))
+            print(f"{name:<16} | FAIL {error}", flush=True)
+    failed = len(args.folders) - passed
+    print(f"{passed} passed, {failed} failed", flush=True)
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
