@@ -600,9 +600,15 @@ encoded at one frame every 128 cycles.
 
 Backpressure on ``m_axis_enc`` stops the encoder without losing or repeating
 a beat, and ``m_axis_enc`` keeps its data, user and last bits stable while
-``tvalid`` is high and ``tready`` low. ``s_axis_enc_tready`` is then low
-while the encoder has no room for another beat. Outside a datapath reset it
-is low for no other reason than these and the framing cases below.
+``tvalid`` is high and ``tready`` low. The encoder holds a beat accepted in
+a cycle in which ``m_axis_enc_tvalid`` is high and ``m_axis_enc_tready`` is
+low, and ``s_axis_enc_tready`` is then low from the next cycle up to and
+including the next cycle in which ``m_axis_enc_tready`` is high. Outside a
+datapath reset it is low for no other reason than these and the framing
+cases below. With ``m_axis_enc_tready`` high, ``s_axis_enc_tready`` is low
+for ``127 - k`` cycles after a beat ``k`` that ends a frame's information is
+accepted, and for ``129 - b`` cycles after a start of frame that cuts a frame
+at beat ``b`` (``256 - b`` cycles if it also carries ``tlast``).
 
 Encoder framing
 ~~~~~~~~~~~~~~~
