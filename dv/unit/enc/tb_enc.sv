@@ -208,34 +208,44 @@ module tb_enc;
     end
   end
 
-  // Record accepted information beats for the latency check
+  // Check the ready pattern with the output ready
+  bit check_ready = 0;
+  integer ready_low_left = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && check_ready) begin
+      if (ready_low_left > 0) begin
+        if (s_tready) begin
+          $error("s_axis_enc_tready high with %0d cycles of its low time left", ready_low_left);
+          errors++;
+        end
+        ready_low_left <= ready_low_left - 1;
+      end else if (!s_tready) begin
+        $error("s_axis_enc_tready low in cycle %0d", cycle);
+        errors++;
+      end
+    end
+  end
+
+  // Expect the low time that follows a beat
+  function automatic integer low_cycles(input bit sof, input bit last);
+    if (sof && ref_in_frame) return 129 - ref_beat + (last ? 127 : 0);
+    if (sof && last) return 127;
+    if (!sof && ref_in_frame && (last || ref_beat == BEATS_IN - 1)) return 127 - ref_beat;
+    return 0;
+  endfunction
+
+  // Take accepted beats into the reference and the timing checks
   bit check_timing = 0;
   integer info_cycle[$];
 
   always @(posedge clk) begin
     if (rst_n && accept) begin
       if (check_timing && (s_tuser || ref_in_frame)) info_cycle.push_back(cycle);
-      ref_accept(s_tdata, s_tuser, s_tlast);
-    end
-  end
-
-  // Check the ready pattern of clean frames with the output ready
-  integer ready_low_left = 0;
-
-  always @(posedge clk) begin
-    if (rst_n && check_timing) begin
-      if (ready_low_left > 0) begin
-        if (s_tready) begin
-          $error("s_axis_enc_tready high %0d cycles after beat 119",
-                 PARITY_BEATS + 1 - ready_low_left);
-          errors++;
-        end
-        ready_low_left <= ready_low_left - 1;
-      end else if (!s_tready) begin
-        $error("s_axis_enc_tready low outside the parity beats in cycle %0d", cycle);
-        errors++;
+      if (check_ready && low_cycles(s_tuser, s_tlast) > 0) begin
+        ready_low_left <= low_cycles(s_tuser, s_tlast);
       end
-      if (accept && s_tlast) ready_low_left <= PARITY_BEATS;
+      ref_accept(s_tdata, s_tuser, s_tlast);
     end
   end
 
@@ -346,6 +356,7 @@ module tb_enc;
 
     // Clean frames with gaps and the output ready
     check_timing = 1;
+    check_ready  = 1;
     gap_percent  = 30;
     repeat (4) queue_frame(BEATS_IN, 1);
     drain("clean frames with input gaps");
@@ -358,6 +369,7 @@ module tb_enc;
     drain("back-to-back frames");
     check_rate   = 0;
     check_timing = 0;
+    check_ready  = 0;
     if (rate_frames < 4) begin
       $error("only %0d back-to-back frame starts measured", rate_frames);
       errors++;
@@ -390,16 +402,26 @@ module tb_enc;
     queue_frame(BEATS_IN, 1);
     drain("framing errors");
 
-    // Cuts on the first and last information beats with the output ready
+    // Framing errors with the output ready, cuts on the first and last information beats
     ready_mode  = 0;
     gap_percent = 0;
+    repeat (8) @(posedge clk);
+    check_ready = 1;
     queue_frame(1, 0);
     queue_frame(BEATS_IN - 1, 0);
     queue_frame(BEATS_IN, 1);
-    drain("cuts at beats 1 and 119");
+    queue_frame($urandom_range(BEATS_IN - 1, 2), 1);
+    queue_frame(1, 1);
+    queue_frame($urandom_range(BEATS_IN - 1, 2), 0);
+    queue_frame(1, 1);
+    queue_frame(BEATS_IN, 0);
+    repeat (2) queue_beat(0, 0);
+    queue_frame(BEATS_IN, 1);
+    drain("framing errors with the output ready");
+    check_ready = 0;
 
     // Reset in mid-frame, then a start of frame in the first cycle after release
-    ready_mode = 1;
+    ready_mode  = 1;
     queue_frame(BEATS_IN, 1);
     queue_frame(BEATS_IN, 1);
     while (expected.size() != 1 || out_beat <= 20) @(posedge clk);
