@@ -106,8 +106,9 @@ module mgw_egress #(
 
   // Choose the frame to launch
   // Pass a pushed record straight through an empty queue, because a frame can reach egress in
-  // the very cycle it falls due. Every due flag here is registered, and the launch feeds the
-  // registered RAM controls of the frame store, which read stripe 0 in the next cycle.
+  // the very cycle it falls due. The due flags of the queue and of a pushed record are both
+  // registered, so the launch waits on no stamp compare. It feeds the registered RAM controls
+  // of the frame store, which read stripe 0 in the next cycle.
   wire bypass = !queue_valid;
   wire launch = !busy_reg && (queue_valid ? queue_due : (done_valid && done_due));
   wire [`MGW_SET_W-1:0] launch_set = bypass ? done_set : queue_set;
