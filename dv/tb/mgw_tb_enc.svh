@@ -192,6 +192,9 @@ class mgw_enc_env;
   longint           last_release = -1;
   longint           tlast_cycles[$];
   longint           ready_low_cycles[$];
+  longint           closed_from[$];
+  longint           closed_to[$];
+  bit               hold_pending = 0;
   bit               rst_n_prev = 0;
 
   // Track the output stream
@@ -263,18 +266,29 @@ class mgw_enc_env;
     last_sof = cyc;
   endfunction
 
+  // Note the cycles of closed input that the framing rules give with the output ready
+  function void close_input(int cycles);
+    closed_from.push_back(cyc + 1);
+    closed_to.push_back(cyc + cycles);
+  endfunction
+
   function void input_step();
     if (!(vif.enc_in_tvalid && vif.enc_in_tready)) return;
     last_in_beat = cyc;
     if ($isunknown({vif.enc_in_tuser, vif.enc_in_tlast, vif.enc_in_tdata}))
       $fatal(1, "enc: unknown bits on an accepted input beat");
 
+    // Expect the input held while the output is stalled
+    if (vif.enc_out_tvalid && !vif.enc_out_tready) hold_pending = 1;
+
     // Take a start of frame, cutting any frame in progress
     if (vif.enc_in_tuser[0]) begin
       if (in_frame) begin
-        framing_error(ENC_ERR_CUT, $sformatf("start of frame on beat %0d", current.beats_in));
+        int cut_beat = current.beats_in;
+        framing_error(ENC_ERR_CUT, $sformatf("start of frame on beat %0d", cut_beat));
         finish_input();
-      end
+        close_input(vif.enc_in_tlast ? 256 - cut_beat : 129 - cut_beat);
+      end else if (vif.enc_in_tlast) close_input(127);
       start_frame();
       store_beat();
       if (vif.enc_in_tlast) begin
@@ -291,6 +305,7 @@ class mgw_enc_env;
     end
 
     store_beat();
+    if (current.beats_in == ENC_BEATS_IN || vif.enc_in_tlast) close_input(128 - current.beats_in);
     if (current.beats_in == ENC_BEATS_IN) begin
       if (!vif.enc_in_tlast) framing_error(ENC_ERR_NO_TLAST, "no tlast on beat 119");
       else tlast_cycles.push_back(cyc);
@@ -426,6 +441,7 @@ class mgw_enc_env;
     in_frame   = 0;
     out_beat   = 0;
     beat_valid = 0;
+    hold_pending = 0;
     prev_accept = -1000;
   endfunction
 
@@ -437,6 +453,11 @@ class mgw_enc_env;
       else begin
         if (!rst_n_prev) last_release = cyc;
         if (!vif.enc_in_tready) ready_low_cycles.push_back(cyc);
+        if (hold_pending) begin
+          if (vif.enc_in_tready)
+            $fatal(1, "enc: s_axis_enc_tready high before the stalled output was taken");
+          if (vif.enc_out_tready) hold_pending = 0;
+        end
         input_step();
         output_step();
       end
@@ -446,6 +467,8 @@ class mgw_enc_env;
 
   // Wait for both encoder streams to go quiet
   task drain(int quiet = 40);
+    // Let the monitor see the edge on which the last beat was taken
+    @(posedge vif.clk);
     while (cyc - last_in_beat < quiet || cyc - last_out_beat < quiet || expect_q.size() != 0 ||
            out_beat != 0)
       @(posedge vif.clk);
@@ -469,6 +492,8 @@ class mgw_enc_env;
     seen.delete();
     tlast_cycles.delete();
     ready_low_cycles.delete();
+    closed_from.delete();
+    closed_to.delete();
     framing_errors = 0;
     frames_out     = 0;
     frames_flushed = 0;
@@ -490,6 +515,23 @@ class mgw_enc_env;
       $fatal(1, "%s: ENC_FRAMING_ERR rose by %0d, expected %0d", what, errors - base_errors,
              framing_errors);
   endtask
+
+  // Compare the cycles with s_axis_enc_tready low since the baseline with the framing rules
+  function void check_closed(string what);
+    longint expected[$];
+    foreach (closed_from[i])
+      for (longint c = closed_from[i]; c <= closed_to[i]; c++)
+        if (expected.size() == 0 || c > expected[$]) expected.push_back(c);
+    for (int i = 0; i < expected.size() || i < ready_low_cycles.size(); i++) begin
+      if (i >= ready_low_cycles.size() || (i < expected.size() && expected[i] < ready_low_cycles[i]))
+        $fatal(1, "%s: s_axis_enc_tready high in cycle %0d, expected low", what, expected[i]);
+      if (i >= expected.size() || ready_low_cycles[i] < expected[i])
+        $fatal(1, "%s: s_axis_enc_tready low in cycle %0d, expected high", what,
+               ready_low_cycles[i]);
+    end
+    $display("%s: s_axis_enc_tready low in %0d cycles as the framing rules give", what,
+             expected.size());
+  endfunction
 
   function void report();
     $display("enc: %0d frames out, %0d beats on exact latency, latency max %0d, %0d flushed, %0d cut by reset",

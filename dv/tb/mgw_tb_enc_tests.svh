@@ -104,7 +104,6 @@ class mgw_enc_tests;
 
   // Send 64 frames back to back into a ready output
   task test_throughput();
-    longint expected_low[$];
     longint span;
     env.watchdog  = 20000;
     enc.sink.mode = SINK_READY;
@@ -116,16 +115,10 @@ class mgw_enc_tests;
       $fatal(1, "enc throughput: %0d frames out, %0d framing errors", enc.frames_out,
              enc.framing_errors);
 
-    // Compare the cycles with s_axis_enc_tready low with the eight after every beat 119
-    foreach (enc.tlast_cycles[i])
-      for (int k = 1; k <= 8; k++) expected_low.push_back(enc.tlast_cycles[i] + k);
-    if (enc.ready_low_cycles.size() != expected_low.size())
-      $fatal(1, "enc throughput: s_axis_enc_tready low %0d cycles, expected %0d",
-             enc.ready_low_cycles.size(), expected_low.size());
-    foreach (expected_low[i])
-      if (enc.ready_low_cycles[i] != expected_low[i])
-        $fatal(1, "enc throughput: s_axis_enc_tready low in cycle %0d, expected in cycle %0d",
-               enc.ready_low_cycles[i], expected_low[i]);
+    // Require s_axis_enc_tready low for exactly the eight cycles after every beat 119
+    enc.check_closed("enc throughput");
+    if (enc.ready_low_cycles.size() != 64 * 8)
+      $fatal(1, "enc throughput: s_axis_enc_tready low %0d cycles", enc.ready_low_cycles.size());
 
     // Time the frames on both ports
     for (int i = 1; i < 64; i++)
@@ -189,6 +182,7 @@ class mgw_enc_tests;
     if (enc.framing_errors != errors || enc.frames_out != outputs)
       $fatal(1, "enc framing: %s gave %0d errors and %0d frames, expected %0d and %0d", section,
              enc.framing_errors, enc.frames_out, errors, outputs);
+    if (enc.sink.mode == SINK_READY) enc.check_closed({"enc framing: ", section});
     top.read_reg(12'h030, status);
     if (status[4] !== (errors != 0))
       $fatal(1, "enc framing: %s left IRQ_STATUS at 0x%08h", section, status);
@@ -217,10 +211,19 @@ class mgw_enc_tests;
   endfunction
 
   task test_framing();
+    env.watchdog = 150000;
+    $display("enc framing: output ready");
+    enc.sink.mode = SINK_READY;
+    framing_cases();
+    $display("enc framing: output in bursts of stalls");
+    set_sink(int'(SINK_BURSTS));
+    framing_cases();
+    enc.sink.mode = SINK_READY;
+  endtask
+
+  task framing_cases();
     int cut_beats[3] = '{1, 64, 119};
     int early_beats[4] = '{0, 1, 64, 118};
-    env.watchdog = 80000;
-    set_sink(int'(SINK_BURSTS));
 
     // Cut information short with tlast
     foreach (early_beats[i])
@@ -258,7 +261,6 @@ class mgw_enc_tests;
     framing_section("stray beats after a complete frame", '{clean_frame("complete"),
                                                             stray_beats(4, 0), clean_frame("next")},
                     0, 2);
-    enc.sink.mode = SINK_READY;
   endtask
 
   // Pulse rst_n for cycles cycles and present a start of frame as it ends
