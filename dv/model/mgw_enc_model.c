@@ -150,6 +150,7 @@ void mgw_enc_model_awgn(const char *code, int snr_cdb, int seed, char *llr)
     double ebn0 = pow(10.0, snr_cdb / 1000.0);
     double noise_var = 1.0 / (2.0 * rate * ebn0);
 
+    /* Offset the seed so that the noise differs from the channel generator's for the same seed */
     mgw_rng_seed(&rng, (uint64_t)(uint32_t)seed ^ 0x656E63ull);
     for (int i = 0; i < MGW_FRAME; i++) {
         double y = (code[i] & 1 ? -1.0 : 1.0) + sqrt(noise_var) * mgw_rng_normal(&rng);
