@@ -132,9 +132,10 @@ top-macros:
 # Equivalence of a block's netlist and its RTL
 # make equiv-<block> synthesizes the block and proves that netlist. make equiv-routed-<block>
 # proves the routed netlist that EQUIV_ROUTED/<block>/block.txt lists, against the RTL it names.
-EQUIV_BLOCKS  := mgw_regs mgw_mon mgw_sched mgw_egress mgw_ingress mgw_engine mgw_fbuf mgw_enc
+EQUIV_BLOCKS  := mgw_regs mgw_mon mgw_sched mgw_egress mgw_ingress mgw_engine mgw_fbuf mgw_enc \
+                 mgw_lane mgw_sabm mgw_bdd
 EQUIV_ROUTED  ?= build/pnr
-EQUIV_COMMIT  ?= $(shell git rev-parse --short HEAD 2>/dev/null)
+EQUIV_COMMIT  ?= $(shell git rev-parse --short HEAD 2>/dev/null)$(if $(shell git status --porcelain rtl 2>/dev/null),+work-tree)
 EQUIV_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLER_ASAP7_75t_R FILLERxp5_ASAP7_75t_R \
   $(foreach n,1 2 4 6 10,DECAPx$(n)_ASAP7_75t_R)
 
@@ -144,8 +145,11 @@ EQUIV_PARAMS_mgw_egress  := HARD=0
 EQUIV_PARAMS_mgw_ingress := HARD=0
 EQUIV_PARAMS_mgw_engine  := HARD=0 LANES=4
 EQUIV_PARAMS_mgw_fbuf    := HARD=0
+EQUIV_PARAMS_mgw_lane    := HARD=0
+EQUIV_PARAMS_mgw_sabm    := HARD=0
+EQUIV_PARAMS_mgw_bdd     := HARD=0
 
-.PHONY: equiv $(addprefix equiv-,$(EQUIV_BLOCKS)) $(addprefix equiv-routed-,$(EQUIV_BLOCKS))
+.PHONY: equiv equiv-results $(addprefix equiv-,$(EQUIV_BLOCKS))
 
 equiv: $(addprefix equiv-,$(EQUIV_BLOCKS))
 
@@ -153,9 +157,13 @@ $(addprefix equiv-,$(EQUIV_BLOCKS)): equiv-%:
 	@$(call equiv_cmd,$(BUILD_DIR)/equiv-$*,$(or $(EQUIV_LIST),rtl/soft.f),$*,$(EQUIV_PARAMS_$*),\
 	  MGW_SYNTH_MACROS,,synthesized,,$(EQUIV_COMMIT))
 
+# Print every result so far: block, netlist, cells, verdict, seconds, RTL commit
+equiv-results:
+	@cat $(wildcard $(BUILD_DIR)/equiv-*/result.tsv) /dev/null
+
 equiv_field = $(shell sed -n 's/^$(2) //p' $(EQUIV_ROUTED)/$(1)/block.txt)
 
-$(addprefix equiv-routed-,$(EQUIV_BLOCKS)): equiv-routed-%:
+equiv-routed-%:
 	@test -f $(EQUIV_ROUTED)/$*/block.txt || { echo "FAIL equiv-routed-$* (no $(EQUIV_ROUTED)/$*/block.txt)"; exit 1; }
 	@test -f "$(call equiv_field,$*,netlist)" || { echo "FAIL equiv-routed-$* (no routed netlist)"; exit 1; }
 	@$(call equiv_cmd,$(BUILD_DIR)/equiv-routed-$*,$(call equiv_field,$*,file_list),$(call equiv_field,$*,top),\
