@@ -82,10 +82,10 @@
 #define MGW_COUNTER_MAX       0xFFFFFFFFFFFFull
 
 /* Reset values */
-#define MGW_RST_CTRL          0x00000124u
-#define MGW_RST_SCALE         0x00000010u
-#define MGW_RST_WEIGHTS       0x0C080604u
-#define MGW_RST_THRESH        0x0C0A0806u
+#define MGW_RST_CTRL          0x00000144u
+#define MGW_RST_SCALE         0x00000007u
+#define MGW_RST_WEIGHTS       0x08060505u
+#define MGW_RST_THRESH        0x0D0B0706u
 #define MGW_RST_IRQ_ENABLE    0x00000000u
 
 #endif
