@@ -91,6 +91,7 @@ module tb_reset;
   int cycle = 0;
   int errors = 0;
   int first_known = -1;
+  int known_from[CONTROLS];
   logic rst_n_sampled = 1'bx;
   logic presetn_sampled = 1'bx;
 
@@ -114,6 +115,13 @@ module tb_reset;
       first_known = -1;
     end else if (first_known < 0) begin
       first_known = cycle;
+    end
+    for (int i = 0; i < CONTROLS; i++) begin
+      if ($isunknown(controls[CONTROLS-1-i])) begin
+        known_from[i] = -1;
+      end else if (known_from[i] < 0) begin
+        known_from[i] = cycle;
+      end
     end
 
     if (cycle >= KNOWN_FROM) begin
@@ -148,6 +156,7 @@ module tb_reset;
 
   // Hold both resets, release them and idle
   initial begin
+    foreach (known_from[i]) known_from[i] = -1;
     $display("tb_reset: %s build, resets low for %0d cycles, outputs known from cycle %0d",
              HARD ? "hard" : "soft", RESET_CYCLES, KNOWN_FROM);
 
@@ -161,7 +170,12 @@ module tb_reset;
     @(negedge clk);
     #1;
 
-    $display("tb_reset: control outputs known from cycle %0d", first_known);
+    for (int i = 0; i < CONTROLS; i++) begin
+      if (known_from[i] < 0) $display("tb_reset: %-18s unknown at the end", names[i]);
+      else $display("tb_reset: %-18s known from cycle %0d", names[i], known_from[i]);
+    end
+    if (first_known < 0) $display("tb_reset: control outputs not all known at the end");
+    else $display("tb_reset: control outputs all known from cycle %0d", first_known);
     if (errors == 0) begin
       $display("PASS tb_reset (%0d cycles, %0d control outputs)", cycle, CONTROLS);
     end else begin
