@@ -511,7 +511,7 @@ iteration count.
 Decode start
 ~~~~~~~~~~~~
 
-The last row stripe of a frame is written to the frame store at most 3
+The last row stripe of a frame is written to the frame store at most 4
 cycles after beat 127 is accepted. The frame then considers the first two
 slot starts strictly after that write. It starts at the first of them whose
 channel is free and whose frame set was no longer being read by egress in

@@ -98,12 +98,12 @@
 `define MGW_FB_CH_WR_LAT   1
 `define MGW_EG_RD_LAT      3
 `define MGW_IDLE_MAX       16
-`define MGW_FILL_LAT       3
+`define MGW_FILL_LAT       4
 `define MGW_WAIT_MAX       32
 `define MGW_DECODE_CYCLES  256
-`define MGW_LAUNCH         434
+`define MGW_LAUNCH         435
 `define MGW_EG_OUT_LAT     6
-`define MGW_LATENCY        440
+`define MGW_LATENCY        441
 `define MGW_ENC_LAT        3
 
 // Monitor counters

@@ -57,6 +57,7 @@ module mgw_in_scale #(
     if (HARD) begin : g_hard
 
       reg [LLRS-1:0] bit_reg;
+      reg [LLRS-1:0] bit_delay_reg;
 
       // Leave the scale unused, because the hard build stores the input bit.
       /* verilator lint_off UNUSEDSIGNAL */
@@ -70,7 +71,12 @@ module mgw_in_scale #(
         end
       end
 
-      assign out_ch = bit_reg;
+      // Delay them to the soft build's two stages
+      always @(posedge clk) begin
+        bit_delay_reg <= bit_reg;
+      end
+
+      assign out_ch = bit_delay_reg;
 
     end else begin : g_soft
 
@@ -99,6 +105,9 @@ module mgw_in_scale #(
 
         reg sign_reg;
         reg [ABS_W-1:0] abs_reg;
+        reg sum_sign_reg;
+        reg sum_over_reg;
+        reg [MAG_W-1:0] sum_mag_reg;
         wire [PRODUCT_W-1:0] sum;
         wire [MAG_W-1:0] magnitude;
 
@@ -119,10 +128,17 @@ module mgw_in_scale #(
             abs_reg, third_reg
         ) + ROUND;
 
-        // Saturate to the largest magnitude
-        assign magnitude = (sum >= LIMIT) ? MAG_MAX : sum[FRACTION+:MAG_W];
+        // Register the rounded sum and its overflow
+        always @(posedge clk) begin
+          sum_sign_reg <= sign_reg;
+          sum_over_reg <= (sum >= LIMIT);
+          sum_mag_reg  <= sum[FRACTION+:MAG_W];
+        end
 
-        assign out_ch[n*CH_W+:CH_W] = {sign_reg, magnitude};
+        // Saturate to the largest magnitude
+        assign magnitude = sum_over_reg ? MAG_MAX : sum_mag_reg;
+
+        assign out_ch[n*CH_W+:CH_W] = {sum_sign_reg, magnitude};
 
       end
 

@@ -38,6 +38,7 @@ module mgw_ingress #(
   localparam integer STAGE_W = `MGW_STRIPES * `MGW_N * CH_W;
   localparam integer INDEX_W = 7;
   localparam integer PAIR_W = 3;
+  localparam integer PAIRS = 1 << PAIR_W;
   localparam integer STRIPE_W = 4;
   localparam integer AGE_W = 8;
   localparam integer LAST_BEAT_N = `MGW_BEATS_IN - 1;
@@ -63,9 +64,13 @@ module mgw_ingress #(
   reg [`MGW_CFG_W-1:0] frame_cfg_reg;
 
   // Stage the scaled beats
+  reg scale_valid_reg;
+  reg [INDEX_W-1:0] scale_beat_reg;
+  reg [`MGW_SET_W-1:0] scale_set_reg;
   reg stage_valid_reg;
   reg [INDEX_W-1:0] stage_beat_reg;
   reg [`MGW_SET_W-1:0] stage_set_reg;
+  reg [PAIRS-1:0] stage_slot_reg;
   reg [STAGE_W-1:0] staging_reg;
   reg ch_wr_valid_reg;
   reg [`MGW_SET_W-1:0] ch_wr_set_reg;
@@ -173,38 +178,62 @@ module mgw_ingress #(
       .out_ch    (scaled)
   );
 
+  // Drop the beats of an aborted frame still in the scaler, because its set can already belong
+  // to the next frame. The second stage compares the set, because it can still hold the last
+  // beat of a complete frame when the next frame aborts.
+  wire drop_scale = abort;
+  wire drop_stage = abort && (stage_set_reg == frame_set_reg);
+  wire stripe_end = stage_valid_reg && (stage_beat_reg[PAIR_W-1:0] == LAST_PAIR);
+
+  // Decode the staging slot a cycle ahead of its write
+  wire [PAIRS-1:0] scale_slot = {{(PAIRS - 1) {1'b0}}, 1'b1} << scale_beat_reg[PAIR_W-1:0];
+
   // Track the beat through the scaler
   always @(posedge clk) begin
     if (!rst_n) begin
+      scale_valid_reg <= 1'b0;
       stage_valid_reg <= 1'b0;
+      stage_slot_reg  <= {PAIRS{1'b0}};
     end else begin
-      stage_valid_reg <= accept;
+      scale_valid_reg <= accept;
+      stage_valid_reg <= scale_valid_reg && !drop_scale;
+      stage_slot_reg  <= {PAIRS{scale_valid_reg}} & scale_slot;
     end
   end
 
   always @(posedge clk) begin
     if (accept) begin
-      stage_beat_reg <= sof_open ? {INDEX_W{1'b0}} : beat_reg;
-      stage_set_reg  <= sof_open ? start_set : frame_set_reg;
+      scale_beat_reg <= sof_open ? {INDEX_W{1'b0}} : beat_reg;
+      scale_set_reg  <= sof_open ? start_set : frame_set_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (scale_valid_reg) begin
+      stage_beat_reg <= scale_beat_reg;
+      stage_set_reg  <= scale_set_reg;
     end
   end
 
   // Stage two rows a beat
-  always @(posedge clk) begin
-    if (stage_valid_reg) begin
-      staging_reg[stage_beat_reg[PAIR_W-1:0]*BEAT_W+:BEAT_W] <= scaled;
+  genvar pair;
+  generate
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
+      always @(posedge clk) begin
+        if (stage_slot_reg[pair]) begin
+          staging_reg[pair*BEAT_W+:BEAT_W] <= scaled;
+        end
+      end
     end
-  end
+  endgenerate
 
   // Write a stripe after its eighth beat
-  // Drop the stripe write of a frame that aborts while its last beat is in the scaler, because
-  // the aborted set can already belong to the next frame.
   always @(posedge clk) begin
     if (!rst_n) begin
       ch_wr_valid_reg <= 1'b0;
       fill_done_reg   <= 1'b0;
     end else begin
-      ch_wr_valid_reg <= stage_valid_reg && (stage_beat_reg[PAIR_W-1:0] == LAST_PAIR) && !abort;
+      ch_wr_valid_reg <= stripe_end && !drop_stage;
       fill_done_reg   <= ch_wr_valid_reg && (ch_wr_stripe_reg == LAST_STRIPE);
     end
   end

@@ -592,6 +592,36 @@ module tb_ingress;
       errors = errors + 1;
     end
 
+    // Abort a frame one and two cycles after the last beat of a stripe
+    for (k = 1; k <= 2; k = k + 1) begin
+      $display("[%0d] abort in cycle %0d after a stripe", cycle, k);
+      d0 = n_done;
+      e0 = n_err;
+      for (t0 = 0; t0 < 16; t0 = t0 + 1) put_beat(random_beat(), t0 == 0, 1'b0);
+      gap(k - 1);
+      put_beat(random_beat(), 1'b0, 1'b1);
+      expect_counts("abort after a stripe", d0, 1, e0 + 1);
+    end
+
+    // Abort the next frame while the last stripe of a complete one is in the scaler
+    $display("[%0d] abort behind a complete frame", cycle);
+    release_all();
+    d0 = n_done;
+    e0 = n_err;
+    send_frame(BEATS, BEATS - 1, 0);
+    send_frame(2, 1, 0);
+    expect_counts("early tlast behind a complete frame", d0 + 1, 1, e0 + 1);
+    release_all();
+    send_frame(BEATS, BEATS - 1, 0);
+    send_frame(1, -1, 0);
+    send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("start of frame behind a complete frame", d0 + 3, 1, e0 + 2);
+    if (done_set_log[$] != (done_set_log[$-1] + 1) % 4) begin
+      $error("cut frame's set not reused: sets %0d then %0d", done_set_log[$-1], done_set_log[$]);
+      errors = errors + 1;
+    end
+    release_all();
+
     if (errors != 0) $fatal(1, "tb_ingress: %0d errors", errors);
     $display("PASS tb_ingress");
     $finish;
