@@ -10,6 +10,9 @@ dv/checkers/mgw_clock_gate_chk.sv
 dv/checkers/mgw_egress_chk.sv
 dv/checkers/mgw_regs_chk.sv
 dv/checkers/mgw_mon_chk.sv
+dv/checkers/mgw_eg_queue_chk.sv
+dv/checkers/mgw_sched_chan_chk.sv
+dv/checkers/mgw_set_use_chk.sv
 dv/checkers/mgw_enc_chk.sv
 dv/tb/mgw_tb_if.sv
 dv/tb/mgw_tb_pkg.sv

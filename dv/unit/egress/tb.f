@@ -4,4 +4,5 @@ rtl/mgw_eg_check.v
 rtl/mgw_eg_queue.v
 rtl/mgw_egress.v
 dv/checkers/mgw_egress_chk.sv
+dv/checkers/mgw_eg_queue_chk.sv
 dv/unit/egress/tb_egress.sv

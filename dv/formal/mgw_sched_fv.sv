@@ -1,0 +1,223 @@
+// Scheduler start, channel and set-use proof harness
+
+`include "mgw_defs.vh"
+
+module mgw_sched_fv (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    fill_done,
+    input logic [  `MGW_SET_W-1:0] fill_rec_set,
+    input logic [  `MGW_SEQ_W-1:0] fill_rec_seq,
+    input logic [`MGW_STAMP_W-1:0] fill_rec_stamp,
+    input logic [  `MGW_CFG_W-1:0] fill_rec_cfg,
+    input logic                    res_valid,
+    input logic [  `MGW_TAG_W-1:0] res_tag,
+    input logic [             3:0] res_ok,
+    input logic [             3:0] res_changed,
+    input logic [             3:0] res_vetoed,
+    input logic [4*`MGW_CNT_W-1:0] res_ones,
+    input logic [4*`MGW_CNT_W-1:0] res_zeros,
+    input logic                    eg_launch,
+    input logic [  `MGW_SET_W-1:0] eg_launch_set,
+    input logic                    eg_drain,
+    input logic [  `MGW_SET_W-1:0] eg_drain_set
+);
+
+  localparam int LANES = 4;
+  localparam int SETS = `MGW_SETS;
+  localparam int SET_W = `MGW_SET_W;
+  localparam int STAMP_W = `MGW_STAMP_W;
+  localparam int AGE_W = 9;
+  localparam int WAIT_W = 6;
+  localparam int WRITE_LAT = `MGW_FB_RD_LAT + `MGW_LANE_LAT + `MGW_FB_WR_LAT;
+  localparam logic [AGE_W-1:0] DECODE = AGE_W'(`MGW_DECODE_CYCLES);
+  localparam logic [WAIT_W-1:0] WAIT_MAX = WAIT_W'(`MGW_WAIT_MAX);
+
+  logic started = 1'b0;
+
+  logic [STAMP_W-1:0] time_now;
+  logic [SETS-1:0] st_busy;
+  logic dec_start;
+  logic [SET_W-1:0] dec_start_set;
+  logic dec_drop;
+  logic [SET_W-1:0] dec_drop_set;
+  logic rd_valid;
+  logic [`MGW_TAG_W-1:0] rd_tag;
+  logic done_valid;
+  logic [SET_W-1:0] done_set;
+
+  // Fill side of the allocator, unused here
+  logic [SET_W-1:0] fill_set;
+  logic fill_free;
+
+  mgw_sched #(
+      .HARD (0),
+      .LANES(LANES)
+  ) u_sched (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_now      (time_now),
+      .fill_done     (fill_done),
+      .fill_rec_set  (fill_rec_set),
+      .fill_rec_seq  (fill_rec_seq),
+      .fill_rec_stamp(fill_rec_stamp),
+      .fill_rec_cfg  (fill_rec_cfg),
+      .st_busy       (st_busy),
+      .dec_start     (dec_start),
+      .dec_start_set (dec_start_set),
+      .dec_drop      (dec_drop),
+      .dec_drop_set  (dec_drop_set),
+      .rd_valid      (rd_valid),
+      .rd_tag        (rd_tag),
+      .res_valid     (res_valid),
+      .res_tag       (res_tag),
+      .res_ok        (res_ok),
+      .res_changed   (res_changed),
+      .res_vetoed    (res_vetoed),
+      .res_ones      (res_ones),
+      .res_zeros     (res_zeros),
+      .done_valid    (done_valid),
+      .done_set      (done_set)
+  );
+
+  mgw_alloc u_alloc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .fill_start   (1'b0),
+      .fill_abort   (1'b0),
+      .fill_set     (fill_set),
+      .fill_free    (fill_free),
+      .dec_start    (dec_start),
+      .dec_start_set(dec_start_set),
+      .dec_drop     (dec_drop),
+      .dec_drop_set (dec_drop_set),
+      .eg_launch    (eg_launch),
+      .eg_launch_set(eg_launch_set),
+      .eg_drain     (eg_drain),
+      .eg_drain_set (eg_drain_set),
+      .st_busy      (st_busy)
+  );
+
+  // Start in reset
+  always_ff @(posedge clk) started <= 1'b1;
+
+  // Follow the pending frame, each channel, the sets held and the sets egress reads
+  logic pend_reg;
+  logic [SET_W-1:0] pend_set_reg;
+  logic [WAIT_W-1:0] wait_reg;
+  logic [1:0] live_reg;
+  logic [AGE_W-1:0] age_reg[2];
+  logic [SET_W-1:0] chan_set_reg[2];
+  logic [SETS-1:0] held_reg;
+  logic [SETS-1:0] decoded_reg;
+  logic [SETS-1:0] reading_reg;
+  logic [WRITE_LAT-1:0] write_pipe_reg;
+  logic [SET_W-1:0] write_set_reg[WRITE_LAT];
+
+  logic chan_now;
+  logic slot_start;
+  logic [1:0] ending;
+  logic [SETS-1:0] reading_now;
+  logic write_valid;
+  logic [SET_W-1:0] write_set;
+  logic read_chan;
+
+  always_comb begin
+    chan_now = time_now[4];
+    slot_start = (time_now[3:0] == 4'd0);
+    for (int chan = 0; chan < 2; chan++) begin
+      ending[chan] = live_reg[chan] && (age_reg[chan] == DECODE);
+    end
+    reading_now = reading_reg;
+    if (eg_launch) reading_now[eg_launch_set] = 1'b1;
+    write_valid = write_pipe_reg[WRITE_LAT-1];
+    write_set = write_set_reg[WRITE_LAT-1];
+    read_chan = rd_tag[`MGW_TAG_CHAN];
+  end
+
+  // Keep the inputs to what ingress, the register file and egress can do
+  always_comb begin
+    if (!started) assume (!rst_n);
+    if (started && rst_n) begin
+      assume (!fill_done || !pend_reg || dec_start || dec_drop);
+      assume (!fill_done || !held_reg[fill_rec_set]);
+      assume (!fill_done || (fill_rec_cfg[`MGW_CFG_ITERS] >= 3'd1 &&
+                             fill_rec_cfg[`MGW_CFG_ITERS] <= 3'd4));
+      assume (!fill_done || fill_rec_cfg[`MGW_CFG_WINDOW] <= 3'd4);
+      assume (!eg_launch || (decoded_reg[eg_launch_set] && reading_reg == '0));
+      assume (!eg_drain || reading_reg[eg_drain_set]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_reg <= 1'b0;
+      wait_reg <= '0;
+      live_reg <= 2'b00;
+      held_reg <= '0;
+      decoded_reg <= '0;
+      reading_reg <= '0;
+      write_pipe_reg <= '0;
+    end else begin
+
+      // Wait for the start or drop
+      if (fill_done) begin
+        pend_reg <= 1'b1;
+        pend_set_reg <= fill_rec_set;
+        wait_reg <= WAIT_W'(1);
+      end else if (dec_start || dec_drop) begin
+        pend_reg <= 1'b0;
+      end else if (pend_reg && wait_reg != '1) begin
+        wait_reg <= wait_reg + 1'b1;
+      end
+
+      // Age the channel frames
+      for (int chan = 0; chan < 2; chan++) begin
+        if (dec_start && chan_now == chan) begin
+          live_reg[chan] <= 1'b1;
+          age_reg[chan] <= AGE_W'(1);
+          chan_set_reg[chan] <= dec_start_set;
+        end else if (ending[chan]) begin
+          live_reg[chan] <= 1'b0;
+        end else if (live_reg[chan]) begin
+          age_reg[chan] <= age_reg[chan] + 1'b1;
+        end
+      end
+
+      // Hold sets from fill to drop or launch
+      if (fill_done) held_reg[fill_rec_set] <= 1'b1;
+      if (dec_drop) held_reg[dec_drop_set] <= 1'b0;
+      if (eg_launch) held_reg[eg_launch_set] <= 1'b0;
+      if (done_valid) decoded_reg[done_set] <= 1'b1;
+      if (eg_launch) decoded_reg[eg_launch_set] <= 1'b0;
+      if (eg_launch) reading_reg[eg_launch_set] <= 1'b1;
+      if (eg_drain) reading_reg[eg_drain_set] <= 1'b0;
+
+      // Delay each read to its write-back
+      write_pipe_reg <= {write_pipe_reg[WRITE_LAT-2:0], rd_valid};
+    end
+    write_set_reg[0] <= rd_tag[`MGW_TAG_SET];
+    for (int stage = 1; stage < WRITE_LAT; stage++) begin
+      write_set_reg[stage] <= write_set_reg[stage-1];
+    end
+  end
+
+  // Start or drop the pending frame in time, one frame a channel, and no write under egress
+  always_ff @(posedge clk) begin
+    if (started && rst_n) begin
+      assert (!(dec_start && dec_drop));
+      assert (!dec_start || (pend_reg && dec_start_set == pend_set_reg));
+      assert (!dec_drop || (pend_reg && dec_drop_set == pend_set_reg));
+      assert (!(pend_reg && wait_reg >= WAIT_MAX) || dec_start || dec_drop);
+      assert (!dec_start || slot_start);
+      assert (!dec_start || !live_reg[chan_now] || ending[chan_now]);
+      assert (!done_valid || (ending[chan_now] && done_set == chan_set_reg[chan_now]));
+      assert (!ending[0] || (done_valid && !chan_now));
+      assert (!ending[1] || (done_valid && chan_now));
+      assert (!rd_valid || (live_reg[read_chan] && rd_tag[`MGW_TAG_SET] == chan_set_reg[read_chan]) ||
+              (dec_start && chan_now == read_chan && rd_tag[`MGW_TAG_SET] == dec_start_set));
+      assert (!write_valid || !reading_now[write_set]);
+    end
+  end
+
+endmodule
