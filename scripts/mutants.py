@@ -14,6 +14,7 @@ REPO = pathlib.Path(__file__).resolve().parents[1]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 UNITS_FILE = REPO / "dv" / "mutants" / "units.txt"
 WORK = REPO / "build" / "mutants"
+ID_PATTERN = re.compile(r"^m(\d+)$")
 SEED = 20261220
 PER_CLASS = 15
 BUILD_LIMIT = 300
@@ -233,48 +234,151 @@ def builds(root, test):
     return make(build_args(test), root, BUILD_LIMIT).returncode == 0
 
 
-def draw(_args):
+def table_rows():
+    """Rows of the table as lists of fields, in table order."""
+    if not TABLE.exists():
+        return []
+    rows = []
+    for line in TABLE.read_text().splitlines():
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if fields[0] != "id":
+            rows.append(fields)
+    return rows
+
+
+def next_number(rows):
+    numbers = [int(match.group(1)) for match in (ID_PATTERN.match(row[0]) for row in rows)
+               if match]
+    return max(numbers, default=0) + 1
+
+
+def unit_files(name, units):
+    """RTL files of a unit, or every RTL file when no unit is named."""
+    if name is None:
+        return None
+    if name not in units:
+        raise SystemExit(f"FAIL mutants-draw (no unit testbench dv/unit/{name}/tb.f)")
+    return units[name]
+
+
+def draw(args):
     units = unit_lists()
     top_test = first_top_test()
-    rng = random.Random(SEED)
+    rng = random.Random(f"{SEED}:{args.unit or ''}")
     WORK.mkdir(parents=True, exist_ok=True)
     source = WORK / "random-source"
-    source.write_bytes(random.Random(SEED).randbytes(1 << 16))
+    source.write_bytes(random.Random(f"{SEED}:{args.unit or ''}").randbytes(1 << 16))
 
+    # Keep every row already drawn, and never draw a line twice
+    existing = table_rows()
+    taken_lines = {(row[1], row[2]) for row in existing}
+    taken_text = {(row[1], row[3]) for row in existing}
+    number = next_number(existing)
+    wanted = args.count if args.count else 2 * PER_CLASS
+    quotas = {"control": (wanted + 1) // 2, "datapath": wanted // 2}
+
+    allowed = unit_files(args.unit, units)
     control, datapath = candidates()
-    say(f"draw: {len(control)} control and {len(datapath)} datapath lines")
+    if allowed is not None:
+        control = [entry for entry in control if entry.rsplit(":", 1)[0] in allowed]
+        datapath = [entry for entry in datapath if entry.rsplit(":", 1)[0] in allowed]
+    say(f"draw: {len(existing)} rows kept, {len(control)} control and "
+        f"{len(datapath)} datapath lines to draw from")
+
     rows = []
     for label, entries in (("control", control), ("datapath", datapath)):
         taken = 0
         for entry in shuffled(entries, source):
-            if taken == PER_CLASS:
+            if taken == quotas[label]:
                 break
-            rel_path, number = entry.rsplit(":", 1)
-            number = int(number)
-            text = (REPO / rel_path).read_text().splitlines()[number - 1].strip()
+            rel_path, line = entry.rsplit(":", 1)
+            line = int(line)
+            text = (REPO / rel_path).read_text().splitlines()[line - 1].strip()
+            if (rel_path, str(line)) in taken_lines or (rel_path, text) in taken_text:
+                continue
             choice = mutate(text, rng)
             if choice is None:
                 continue
             unit, test = owner(rel_path, units, top_test)
+            if args.test:
+                test = args.test
             if test is None:
                 continue
-            mutant_id = f"m{len(rows) + 1:02d}"
-            root = prepare(mutant_id, rel_path, number, text, choice[1])
+            mutant_id = f"m{number:02d}"
+            root = prepare(mutant_id, rel_path, line, text, choice[1])
             if not builds(root, test):
-                say(f"draw: {rel_path}:{number} ({choice[0]}) does not build, drawn again")
+                say(f"draw: {rel_path}:{line} ({choice[0]}) does not build, drawn again")
                 continue
-            rows.append([mutant_id, rel_path, str(number), text, choice[1], unit, test])
-            say(f"draw: {mutant_id} {label} {rel_path}:{number} {choice[0]} -> {test}")
+            rows.append([mutant_id, rel_path, str(line), text, choice[1], args.unit or unit, test])
+            taken_lines.add((rel_path, str(line)))
+            taken_text.add((rel_path, text))
+            say(f"draw: {mutant_id} {label} {rel_path}:{line} {choice[0]} -> {test}")
+            number += 1
             taken += 1
 
+    # Add the new rows after the existing ones
     TABLE.parent.mkdir(parents=True, exist_ok=True)
-    with TABLE.open("w") as table:
-        table.write(HEADER)
-        table.write("\t".join(COLUMNS) + "\n")
+    fresh = not TABLE.exists()
+    with TABLE.open("a") as table:
+        if fresh:
+            table.write(HEADER)
+            table.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             table.write("\t".join(row) + "\n")
-    say(f"draw: {len(rows)} mutants written to {TABLE.relative_to(REPO)}")
+    say(f"draw: {len(rows)} mutants added to {TABLE.relative_to(REPO)}")
     return 0
+
+
+def locate(row):
+    """Return the current line of a row's text and how it was found."""
+    path = REPO / row["file"]
+    if not path.exists():
+        return None, "file gone"
+    lines = path.read_text().splitlines()
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+        return number, "in place"
+    matches = [index + 1 for index, line in enumerate(lines) if line.strip() == row["old"]]
+    if not matches:
+        return None, "line gone"
+    if len(matches) == 1:
+        return matches[0], "moved"
+    # Take the copy nearest the old place when the text stands more than once
+    nearest = min(matches, key=lambda match: abs(match - number))
+    return nearest, f"moved, nearest of {len(matches)} copies"
+
+
+def reline(args):
+    """Point moved rows at their line again, and report rows whose line is gone."""
+    if not TABLE.exists():
+        say(f"FAIL mutants-reline (no table in {TABLE.relative_to(REPO)})")
+        return 1
+    moved = gone = 0
+    output = []
+    for line in TABLE.read_text().splitlines(keepends=True):
+        fields = line.rstrip("\n").split("\t")
+        if line.startswith("#") or fields[0] == "id" or len(fields) != len(COLUMNS):
+            output.append(line)
+            continue
+        row = dict(zip(COLUMNS, fields))
+        number, how = locate(row)
+        if number is None:
+            gone += 1
+            say(f"gone: {row['id']} {row['file']}:{row['line']} ({how}) '{row['old']}'")
+            if not args.drop_gone:
+                output.append(line)
+            continue
+        if number != int(row["line"]):
+            moved += 1
+            say(f"moved: {row['id']} {row['file']}:{row['line']} -> {number} ({how})")
+            fields[COLUMNS.index("line")] = str(number)
+        output.append("\t".join(fields) + "\n")
+    TABLE.write_text("".join(output))
+    action = "dropped" if args.drop_gone else "kept"
+    say(f"reline: {moved} rows moved, {gone} rows gone ({action})")
+    return 1 if gone and not args.drop_gone else 0
 
 
 def read_table():
@@ -377,13 +481,25 @@ def run(args):
 
 
 def main():
+    global WORK
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--work", type=pathlib.Path, default=WORK,
+                        help="folder for the mutant copies and their builds")
     commands = parser.add_subparsers(dest="command", required=True)
-    commands.add_parser("draw", help="pick the mutants once and write the table")
+    draw_parser = commands.add_parser("draw", help="add drawn rows to the table")
+    draw_parser.add_argument("--unit", help="draw from the RTL files of this unit testbench")
+    draw_parser.add_argument("--count", type=int, default=0,
+                             help="rows to add, half of them in control logic")
+    draw_parser.add_argument("--test", help="test that must catch the new rows")
+    reline_parser = commands.add_parser("reline", help="follow rows whose line moved")
+    reline_parser.add_argument("--drop-gone", action="store_true",
+                               help="take rows whose line is gone out of the table")
     run_parser = commands.add_parser("run", help="run the rows of the listed units")
     run_parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    WORK = args.work.resolve()
+    handlers = {"draw": draw, "reline": reline, "run": run}
+    return handlers[args.command](args)
 
 
 if __name__ == "__main__":
