@@ -21,7 +21,7 @@ MODEL_C   := $(filter-out %/ber.c,$(wildcard dv/model/*.c))
 LINT_VLT  := lint/verilator.vlt
 BUILD_DIR := $(abspath $(BUILD))
 
-.PHONY: all lint test elab formal mutants mutants-draw ber clean top model-check
+.PHONY: all lint test elab formal mutants mutants-draw mutants-reline ber clean top model-check
 .PHONY: $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 .PHONY: synth $(addprefix synth-,$(VARIANTS))
 
@@ -275,10 +275,15 @@ top-build:
 
 # Planted faults that the unit tests must catch
 mutants:
-	python3 scripts/mutants.py run --jobs $(JOBS)
+	python3 scripts/mutants.py --work $(BUILD_DIR)/mutants run --jobs $(JOBS)
 
+# Add rows to the table, for example DRAW_ARGS="--unit enc --count 6"
 mutants-draw:
-	python3 scripts/mutants.py draw
+	python3 scripts/mutants.py --work $(BUILD_DIR)/mutants draw $(DRAW_ARGS)
+
+# Point rows at lines that moved, after an RTL edit
+mutants-reline:
+	python3 scripts/mutants.py reline
 
 # Bit-error-rate curves from the reference model
 ber:
