@@ -173,7 +173,12 @@ equiv-routed-%:
 # Layout of each unit, soft build unless named
 # make pnr runs them all, two at a time, and then the report. make pnr-<block> runs one.
 # The 4-lane engine is past 40,000 cells, so its lane is laid out as mgw_sabm and mgw_bdd.
-PNR_BLOCKS  := mgw_regs mgw_mon mgw_sched mgw_sabm mgw_bdd mgw_ingress mgw_egress mgw_fbuf mgw_enc
+# The frame store is laid out as its RAM banks and allocator, because its read and write
+# networks are each far past that size. Ingress and egress are past it too, but have no
+# reduced size and no sub-units that cover them, so they are laid out whole.
+# The largest block comes first, so that it runs beside all the others.
+PNR_BLOCKS  := mgw_ingress mgw_regs mgw_mon mgw_sched mgw_sabm mgw_bdd mgw_egress mgw_enc \
+               mgw_alloc mgw_fbuf_bank
 PNR_JOBS    ?= 2
 PNR_CORES   ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) )))
 PNR_PERIOD  ?= 1876
@@ -182,16 +187,21 @@ PNR_CONFIG  := $(abspath syn/pnr/config.mk)
 PNR_SDC     := $(abspath syn/pnr/constraints.sdc)
 PNR_TARGETS := $(addprefix pnr-,$(PNR_BLOCKS))
 
-PNR_PARAMS_mgw_regs    := HARD=0
-PNR_PARAMS_mgw_mon     :=
-PNR_PARAMS_mgw_sched   := HARD=0
-PNR_PARAMS_mgw_sabm    := HARD=0
-PNR_PARAMS_mgw_bdd     := HARD=0
-PNR_PARAMS_mgw_ingress := HARD=0
-PNR_PARAMS_mgw_egress  := HARD=0
-PNR_PARAMS_mgw_fbuf    := HARD=0
-PNR_PARAMS_mgw_enc     :=
-PNR_MACROS_mgw_fbuf    := $(SYNTH_MACROS)
+PNR_PARAMS_mgw_regs      := HARD=0
+PNR_PARAMS_mgw_mon       :=
+PNR_PARAMS_mgw_sched     := HARD=0
+PNR_PARAMS_mgw_sabm      := HARD=0
+PNR_PARAMS_mgw_bdd       := HARD=0
+PNR_PARAMS_mgw_ingress   := HARD=0
+PNR_PARAMS_mgw_egress    := HARD=0
+PNR_PARAMS_mgw_fbuf_bank := HARD=0
+PNR_PARAMS_mgw_alloc     :=
+PNR_PARAMS_mgw_enc       :=
+PNR_MACROS_mgw_fbuf_bank := $(SYNTH_MACROS)
+
+# Give the blocks with the most ports two more pin layers
+PNR_FLOOR_mgw_ingress    := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
+PNR_FLOOR_mgw_fbuf_bank  := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
 
 # Top and file list of a block, by default the block's own name and the soft build
 pnr_top  = $(or $(PNR_TOP_$(1)),$(1))
