@@ -58,6 +58,8 @@ module mgw_sabm #(
   localparam integer BUNDLE_VETO = 2 * N + 1;
   localparam integer BUNDLE_W = (HARD != 0) ? 2 * N : 2 * N + 2;
   localparam integer MARK_STAGE = 2;
+  localparam integer CHANGE_GROUPS = 16;
+  localparam integer CHANGE_GROUP_W = N / CHANGE_GROUPS;
 
   // Stage valids, free clock
   reg [LAST_PASS_STAGE-1:1] stage_valid_reg;
@@ -103,8 +105,9 @@ module mgw_sabm #(
       wire [      N*MAG_W-1:0] mag_next;
       wire [            N-1:0] diff_next;
       reg  [      N*MAG_W-1:0] mag_reg;
+      wire [CHANGE_GROUPS-1:0] changed_group_next;
       reg  [`MGW_THRESH_W-1:0] thresh_reg;
-      reg                      input_changed_reg;
+      reg  [CHANGE_GROUPS-1:0] changed_group_reg;
       reg                      veto_reg;
 
       // Scale the reliability of every position
@@ -138,14 +141,21 @@ module mgw_sabm #(
         assign diff_next[pos] = y_next[pos] ^ reference_h;
       end
 
+      // Reduce the change flags by groups in stage 1 and finish the OR on the way to stage 2,
+      // because the weight reaches stage 1 late through its fan-out to every lane.
+      genvar group;
+      for (group = 0; group < CHANGE_GROUPS; group = group + 1) begin : g_changed
+        assign changed_group_next[group] = |diff_next[group*CHANGE_GROUP_W+:CHANGE_GROUP_W];
+      end
+
       always @(posedge first_clk) begin
         mag_reg           <= mag_next;
         thresh_reg        <= in_thresh;
-        input_changed_reg <= |diff_next;
+        changed_group_reg <= changed_group_next;
         veto_reg          <= in_veto_en;
       end
 
-      assign bundle_pipe[1] = {veto_reg, input_changed_reg, y_reg, sign_reg};
+      assign bundle_pipe[1] = {veto_reg, |changed_group_reg, y_reg, sign_reg};
 
       // Mark the highly reliable positions
       genvar mark;
@@ -256,6 +266,10 @@ module mgw_sabm #(
   wire [N-1:0] last_y = last_bundle[BUNDLE_Y+:N];
   wire [N-1:0] last_sign = last_bundle[BUNDLE_SIGN+:N];
   wire [N-1:0] net_a = flip_mask(a_flip0_en, a_flip0_pos) ^ flip_mask(a_flip1_en, a_flip1_pos);
+
+  // Tell from the positions whether an attempt flips any bit, because the flips themselves
+  // come too late behind the veto for an OR over all of them.
+  wire a_moves = (a_flip0_en ^ a_flip1_en) || (a_flip0_en && (a_flip0_pos != a_flip1_pos));
   wire [N-1:0] flips;
   wire ok_next;
   wire vetoed_next;
@@ -269,6 +283,9 @@ module mgw_sabm #(
       wire [N-1:0] b_mask0 = flip_mask(b_flip0_en, b_flip0_pos);
       wire [N-1:0] b_mask1 = flip_mask(b_flip1_en, b_flip1_pos);
       wire [N-1:0] net_b = lr_mask ^ b_mask0 ^ b_mask1;
+      wire lr_cancelled_0 = b_flip0_en && !b_flip1_en && (b_flip0_pos == lr_pipe[LAST_PASS_STAGE]);
+      wire lr_cancelled_1 = b_flip1_en && !b_flip0_en && (b_flip1_pos == lr_pipe[LAST_PASS_STAGE]);
+      wire b_moves = !lr_cancelled_0 && !lr_cancelled_1;
 
       // Reject an attempt that flips a marked bit
       wire veto_a = veto_en && |(net_a & last_hr);
@@ -281,12 +298,12 @@ module mgw_sabm #(
       assign flips = (use_a ? net_a : {N{1'b0}}) | (use_b ? net_b : {N{1'b0}});
       assign ok_next = use_a || use_b;
       assign vetoed_next = a_ok ? veto_a : (b_ok && veto_b);
-      assign changed_next = last_bundle[BUNDLE_CHANGED] || |flips;
+      assign changed_next = last_bundle[BUNDLE_CHANGED] || (use_a && a_moves) || (use_b && b_moves);
     end else begin : g_hard_choice
       assign flips = a_ok ? net_a : {N{1'b0}};
       assign ok_next = a_ok;
       assign vetoed_next = 1'b0;
-      assign changed_next = |flips;
+      assign changed_next = a_ok && a_moves;
     end
   endgenerate
 
