@@ -96,7 +96,7 @@
 `define MGW_BDD_LAT        7
 `define MGW_BDD_LR_OFS     2
 `define MGW_FB_CH_WR_LAT   1
-`define MGW_EG_RD_LAT      3
+`define MGW_EG_RD_LAT      4
 `define MGW_IDLE_MAX       16
 `define MGW_FILL_LAT       4
 `define MGW_WAIT_MAX       32

@@ -11,6 +11,11 @@ module mgw_fbuf #(
     input  [                         `MGW_SET_W-1:0] ch_wr_set,
     input  [                                    3:0] ch_wr_stripe,
     input  [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_wr_data,
+    input                                            rd_next_valid,
+    // Only the set, column and stripe fields address the banks.
+    // verilator lint_off UNUSEDSIGNAL
+    input  [                         `MGW_TAG_W-1:0] rd_next_tag,
+    // verilator lint_on UNUSEDSIGNAL
     input                                            rd_valid,
     input  [                         `MGW_TAG_W-1:0] rd_tag,
     output                                           eng_in_valid,
@@ -52,23 +57,14 @@ module mgw_fbuf #(
   localparam RAMS = `MGW_SETS * `MGW_BANKS;
 
   // Stripe networks
-  wire ch_write_valid;
-  wire [`MGW_SET_W-1:0] ch_write_set;
-  wire [STRIPE_W-1:0] ch_write_stripe;
   wire [CH_STRIPE_W-1:0] ch_write_data;
-  wire st_write_valid;
-  wire [`MGW_SET_W-1:0] st_write_set;
-  wire st_write_column;
-  wire [STRIPE_W-1:0] st_write_stripe;
+  wire st_next_valid;
+  wire [`MGW_SET_W-1:0] st_next_set;
+  wire st_next_column;
+  wire [STRIPE_W-1:0] st_next_stripe;
   wire [ST_STRIPE_W-1:0] st_write_data;
 
   // RAM ports
-  wire [`MGW_BANKS*STRIPE_W-1:0] rd_addr;
-  wire [`MGW_BANKS*STRIPE_W-1:0] st_write_addr;
-  wire [`MGW_SETS-1:0] ch_write_sel;
-  wire [`MGW_SETS-1:0] rd_sel;
-  wire [`MGW_SETS-1:0] st_write_sel;
-  wire [`MGW_SETS-1:0] eg_sel;
   wire [RAMS-1:0] ch_ram_en;
   wire [RAMS-1:0] ch_ram_we;
   wire [RAMS*STRIPE_W-1:0] ch_ram_addr;
@@ -101,70 +97,101 @@ module mgw_fbuf #(
   mgw_fbuf_wr #(
       .HARD(HARD)
   ) u_wr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ch_wr_valid    (ch_wr_valid),
-      .ch_wr_set      (ch_wr_set),
-      .ch_wr_stripe   (ch_wr_stripe),
-      .ch_wr_data     (ch_wr_data),
-      .eng_out_valid  (eng_out_valid),
-      .eng_out_set    (eng_out_tag[`MGW_TAG_SET]),
-      .eng_out_column (eng_out_tag[`MGW_TAG_COL]),
-      .eng_out_stripe (eng_out_tag[`MGW_TAG_STRIPE]),
-      .eng_out_st     (eng_out_st),
-      .ch_write_valid (ch_write_valid),
-      .ch_write_set   (ch_write_set),
-      .ch_write_stripe(ch_write_stripe),
-      .ch_write_data  (ch_write_data),
-      .st_write_valid (st_write_valid),
-      .st_write_set   (st_write_set),
-      .st_write_column(st_write_column),
-      .st_write_stripe(st_write_stripe),
-      .st_write_data  (st_write_data)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ch_wr_valid   (ch_wr_valid),
+      .ch_wr_stripe  (ch_wr_stripe),
+      .ch_wr_data    (ch_wr_data),
+      .eng_out_valid (eng_out_valid),
+      .eng_out_set   (eng_out_tag[`MGW_TAG_SET]),
+      .eng_out_column(eng_out_tag[`MGW_TAG_COL]),
+      .eng_out_stripe(eng_out_tag[`MGW_TAG_STRIPE]),
+      .eng_out_st    (eng_out_st),
+      .ch_write_data (ch_write_data),
+      .st_next_valid (st_next_valid),
+      .st_next_set   (st_next_set),
+      .st_next_column(st_next_column),
+      .st_next_stripe(st_next_stripe),
+      .st_write_data (st_write_data)
   );
 
-  // Bank addresses of engine accesses
-  mgw_fbuf_addr u_rd_addr (
-      .stripe(rd_tag[`MGW_TAG_STRIPE]),
-      .column(rd_tag[`MGW_TAG_COL]),
-      .addr  (rd_addr)
+  wire [`MGW_BANKS*STRIPE_W-1:0] engine_addr;
+  wire [`MGW_BANKS*STRIPE_W-1:0] st_write_addr;
+
+  // Decode the set of each user
+  wire [`MGW_SETS-1:0] ch_write_hit;
+  wire [`MGW_SETS-1:0] st_write_hit;
+  wire [`MGW_SETS-1:0] engine_hit;
+  wire [`MGW_SETS-1:0] egress_hit;
+
+  // Skew the bank addresses
+  mgw_fbuf_addr u_engine_addr (
+      .stripe(rd_next_tag[`MGW_TAG_STRIPE]),
+      .column(rd_next_tag[`MGW_TAG_COL]),
+      .addr  (engine_addr)
   );
 
   mgw_fbuf_addr u_st_write_addr (
-      .stripe(st_write_stripe),
-      .column(st_write_column),
+      .stripe(st_next_stripe),
+      .column(st_next_column),
       .addr  (st_write_addr)
   );
 
-  // Steer each RAM port to its user
-  // Protocol gives every store one user a cycle, so the request's set alone picks the port's
-  // owner and no arbitration is needed.
+  // Register the controls of every bank
+  // Protocol gives every store one user a cycle, so the set alone picks the owner of a port.
   genvar s;
   genvar b;
   generate
     for (s = 0; s < `MGW_SETS; s = s + 1) begin : g_set
       localparam [`MGW_SET_W-1:0] SET = s;
 
-      assign ch_write_sel[s] = ch_write_valid && (ch_write_set == SET);
-      assign rd_sel[s]       = rd_valid && (rd_tag[`MGW_TAG_SET] == SET);
-      assign st_write_sel[s] = st_write_valid && (st_write_set == SET);
-      assign eg_sel[s]       = eg_rd_valid && (eg_rd_set == SET);
+      assign ch_write_hit[s] = ch_wr_valid && (ch_wr_set == SET);
+      assign st_write_hit[s] = st_next_valid && (st_next_set == SET);
+      assign engine_hit[s]   = rd_next_valid && (rd_next_tag[`MGW_TAG_SET] == SET);
+      assign egress_hit[s]   = eg_rd_valid && (eg_rd_set == SET);
 
       for (b = 0; b < `MGW_BANKS; b = b + 1) begin : g_bank
         localparam RAM = s * `MGW_BANKS + b;
 
-        assign ch_ram_en[RAM] = ch_write_sel[s] || rd_sel[s];
-        assign ch_ram_we[RAM] = ch_write_sel[s];
-        assign ch_ram_addr[RAM*STRIPE_W+:STRIPE_W] = ch_write_sel[s] ?
-            ch_write_stripe : rd_addr[b*STRIPE_W+:STRIPE_W];
+        // Keep a copy of the controls in every bank
+        // Synthesis must not merge the copies, because a merged copy puts one select net back
+        // across the macros of all 16 banks.
+        (* keep *) reg ch_en_reg;
+        (* keep *) reg ch_we_reg;
+        (* keep *) reg [STRIPE_W-1:0] ch_addr_reg;
+        (* keep *) reg st_en_reg;
+        (* keep *) reg st_we_reg;
+        (* keep *) reg [STRIPE_W-1:0] st_addr_reg;
 
-        assign st_ram_en[RAM] = st_write_sel[s] || rd_sel[s] || eg_sel[s];
-        assign st_ram_we[RAM] = st_write_sel[s];
-        assign st_ram_addr[RAM*STRIPE_W+:STRIPE_W] =
-            st_write_sel[s] ? st_write_addr[b*STRIPE_W+:STRIPE_W] :
-            eg_sel[s] ? eg_rd_stripe : rd_addr[b*STRIPE_W+:STRIPE_W];
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            ch_en_reg <= 1'b0;
+            ch_we_reg <= 1'b0;
+            st_en_reg <= 1'b0;
+            st_we_reg <= 1'b0;
+          end else begin
+            ch_en_reg <= ch_write_hit[s] || engine_hit[s];
+            ch_we_reg <= ch_write_hit[s];
+            st_en_reg <= st_write_hit[s] || engine_hit[s] || egress_hit[s];
+            st_we_reg <= st_write_hit[s];
+          end
+        end
+
+        always @(posedge clk) begin
+          ch_addr_reg <= ch_write_hit[s] ? ch_wr_stripe : engine_addr[b*STRIPE_W+:STRIPE_W];
+          st_addr_reg <= st_write_hit[s] ? st_write_addr[b*STRIPE_W+:STRIPE_W] :
+              egress_hit[s] ? eg_rd_stripe : engine_addr[b*STRIPE_W+:STRIPE_W];
+        end
+
+        assign ch_ram_en[RAM] = ch_en_reg;
+        assign ch_ram_we[RAM] = ch_we_reg;
+        assign ch_ram_addr[RAM*STRIPE_W+:STRIPE_W] = ch_addr_reg;
+        assign st_ram_en[RAM] = st_en_reg;
+        assign st_ram_we[RAM] = st_we_reg;
+        assign st_ram_addr[RAM*STRIPE_W+:STRIPE_W] = st_addr_reg;
       end
 
+      // Connect the stores of the set
       mgw_fbuf_bank #(
           .HARD(HARD)
       ) u_bank (

@@ -55,6 +55,9 @@ module mgw_fbuf_rd #(
   wire [ST_STRIPE_W-1:0] st_lanes;
 
   // Egress pipeline
+  reg eg_access_valid_reg;
+  reg [`MGW_SET_W-1:0] eg_access_set_reg;
+  reg [STRIPE_W-1:0] eg_access_stripe_reg;
   reg eg_ram_valid_reg;
   reg [`MGW_SET_W-1:0] eg_ram_set_reg;
   reg [STRIPE_W-1:0] eg_ram_stripe_reg;
@@ -158,8 +161,12 @@ module mgw_fbuf_rd #(
   assign eng_in_st    = out_st_reg;
 
   // Track the egress request
+  // A request reaches the RAM one cycle after it is made, because the RAM controls are registered.
   always @(posedge clk) begin
     if (!rst_n) begin
+      eg_access_valid_reg  <= 1'b0;
+      eg_access_set_reg    <= {`MGW_SET_W{1'b0}};
+      eg_access_stripe_reg <= {STRIPE_W{1'b0}};
       eg_ram_valid_reg     <= 1'b0;
       eg_ram_set_reg       <= {`MGW_SET_W{1'b0}};
       eg_ram_stripe_reg    <= {STRIPE_W{1'b0}};
@@ -167,9 +174,12 @@ module mgw_fbuf_rd #(
       eg_select_stripe_reg <= {STRIPE_W{1'b0}};
       eg_out_valid_reg     <= 1'b0;
     end else begin
-      eg_ram_valid_reg     <= eg_rd_valid;
-      eg_ram_set_reg       <= eg_rd_set;
-      eg_ram_stripe_reg    <= eg_rd_stripe;
+      eg_access_valid_reg  <= eg_rd_valid;
+      eg_access_set_reg    <= eg_rd_set;
+      eg_access_stripe_reg <= eg_rd_stripe;
+      eg_ram_valid_reg     <= eg_access_valid_reg;
+      eg_ram_set_reg       <= eg_access_set_reg;
+      eg_ram_stripe_reg    <= eg_access_stripe_reg;
       eg_select_valid_reg  <= eg_ram_valid_reg;
       eg_select_stripe_reg <= eg_ram_stripe_reg;
       eg_out_valid_reg     <= eg_select_valid_reg;

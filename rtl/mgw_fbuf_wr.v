@@ -8,7 +8,6 @@ module mgw_fbuf_wr #(
     input                                            clk,
     input                                            rst_n,
     input                                            ch_wr_valid,
-    input  [                         `MGW_SET_W-1:0] ch_wr_set,
     input  [               $clog2(`MGW_STRIPES)-1:0] ch_wr_stripe,
     input  [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_wr_data,
     input                                            eng_out_valid,
@@ -16,14 +15,11 @@ module mgw_fbuf_wr #(
     input                                            eng_out_column,
     input  [               $clog2(`MGW_STRIPES)-1:0] eng_out_stripe,
     input  [`MGW_STRIPES*`MGW_N*`MGW_ST_W(HARD)-1:0] eng_out_st,
-    output                                           ch_write_valid,
-    output [                         `MGW_SET_W-1:0] ch_write_set,
-    output [               $clog2(`MGW_STRIPES)-1:0] ch_write_stripe,
     output [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_write_data,
-    output                                           st_write_valid,
-    output [                         `MGW_SET_W-1:0] st_write_set,
-    output                                           st_write_column,
-    output [               $clog2(`MGW_STRIPES)-1:0] st_write_stripe,
+    output                                           st_next_valid,
+    output [                         `MGW_SET_W-1:0] st_next_set,
+    output                                           st_next_column,
+    output [               $clog2(`MGW_STRIPES)-1:0] st_next_stripe,
     output [`MGW_STRIPES*`MGW_N*`MGW_ST_W(HARD)-1:0] st_write_data
 );
 
@@ -38,9 +34,6 @@ module mgw_fbuf_wr #(
   wire [ST_STRIPE_W-1:0] st_tiles;
   wire [ST_STRIPE_W-1:0] st_banks;
 
-  reg ch_valid_reg;
-  reg [`MGW_SET_W-1:0] ch_set_reg;
-  reg [STRIPE_W-1:0] ch_stripe_reg;
   reg [CH_STRIPE_W-1:0] ch_data_reg;
 
   reg tile_valid_reg;
@@ -49,10 +42,6 @@ module mgw_fbuf_wr #(
   reg [STRIPE_W-1:0] tile_stripe_reg;
   reg [ST_STRIPE_W-1:0] tile_data_reg;
 
-  reg st_valid_reg;
-  reg [`MGW_SET_W-1:0] st_set_reg;
-  reg st_column_reg;
-  reg [STRIPE_W-1:0] st_stripe_reg;
   reg [ST_STRIPE_W-1:0] st_data_reg;
 
   // Skew the ingress stripe
@@ -75,18 +64,6 @@ module mgw_fbuf_wr #(
   );
 
   // Register the ingress write
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ch_valid_reg  <= 1'b0;
-      ch_set_reg    <= {`MGW_SET_W{1'b0}};
-      ch_stripe_reg <= {STRIPE_W{1'b0}};
-    end else begin
-      ch_valid_reg  <= ch_wr_valid;
-      ch_set_reg    <= ch_wr_set;
-      ch_stripe_reg <= ch_wr_stripe;
-    end
-  end
-
   always @(posedge clk) begin
     if (ch_wr_valid) begin
       ch_data_reg <= ch_banks;
@@ -134,33 +111,17 @@ module mgw_fbuf_wr #(
   );
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      st_valid_reg  <= 1'b0;
-      st_set_reg    <= {`MGW_SET_W{1'b0}};
-      st_column_reg <= 1'b0;
-      st_stripe_reg <= {STRIPE_W{1'b0}};
-    end else begin
-      st_valid_reg  <= tile_valid_reg;
-      st_set_reg    <= tile_set_reg;
-      st_column_reg <= tile_column_reg;
-      st_stripe_reg <= tile_stripe_reg;
-    end
-  end
-
-  always @(posedge clk) begin
     if (tile_valid_reg) begin
       st_data_reg <= st_banks;
     end
   end
 
-  assign ch_write_valid  = ch_valid_reg;
-  assign ch_write_set    = ch_set_reg;
-  assign ch_write_stripe = ch_stripe_reg;
-  assign ch_write_data   = ch_data_reg;
-  assign st_write_valid  = st_valid_reg;
-  assign st_write_set    = st_set_reg;
-  assign st_write_column = st_column_reg;
-  assign st_write_stripe = st_stripe_reg;
-  assign st_write_data   = st_data_reg;
+  // Hand the write-back to the RAM controls a cycle ahead of its data
+  assign ch_write_data  = ch_data_reg;
+  assign st_next_valid  = tile_valid_reg;
+  assign st_next_set    = tile_set_reg;
+  assign st_next_column = tile_column_reg;
+  assign st_next_stripe = tile_stripe_reg;
+  assign st_write_data  = st_data_reg;
 
 endmodule

@@ -82,6 +82,8 @@ module mgw_top #(
   wire [        `MGW_SET_W-1:0] dec_start_set;
   wire                          dec_drop;
   wire [        `MGW_SET_W-1:0] dec_drop_set;
+  wire                          rd_next_valid;
+  wire [        `MGW_TAG_W-1:0] rd_next_tag;
   wire                          rd_valid;
   wire [        `MGW_TAG_W-1:0] rd_tag;
 
@@ -104,6 +106,7 @@ module mgw_top #(
   wire [        `MGW_SET_W-1:0] done_set;
   wire [        `MGW_SEQ_W-1:0] done_seq;
   wire [      `MGW_STAMP_W-1:0] done_stamp;
+  wire                          done_due;
   wire [                   3:0] done_halves;
   wire                          done_early;
   wire [        `MGW_CNT_W-1:0] done_fails;
@@ -179,6 +182,8 @@ module mgw_top #(
       .ch_wr_set       (ch_wr_set),
       .ch_wr_stripe    (ch_wr_stripe),
       .ch_wr_data      (ch_wr_data),
+      .rd_next_valid   (rd_next_valid),
+      .rd_next_tag     (rd_next_tag),
       .rd_valid        (rd_valid),
       .rd_tag          (rd_tag),
       .eng_in_valid    (eng_in_valid),
@@ -225,6 +230,8 @@ module mgw_top #(
       .dec_start_set (dec_start_set),
       .dec_drop      (dec_drop),
       .dec_drop_set  (dec_drop_set),
+      .rd_next_valid (rd_next_valid),
+      .rd_next_tag   (rd_next_tag),
       .rd_valid      (rd_valid),
       .rd_tag        (rd_tag),
       .res_valid     (eng_out_valid),
@@ -238,6 +245,7 @@ module mgw_top #(
       .done_set      (done_set),
       .done_seq      (done_seq),
       .done_stamp    (done_stamp),
+      .done_due      (done_due),
       .done_halves   (done_halves),
       .done_early    (done_early),
       .done_fails    (done_fails),
@@ -281,6 +289,7 @@ module mgw_top #(
       .done_set          (done_set),
       .done_seq          (done_seq),
       .done_stamp        (done_stamp),
+      .done_due          (done_due),
       .done_halves       (done_halves),
       .done_early        (done_early),
       .done_fails        (done_fails),

@@ -8,6 +8,8 @@ module mgw_fbuf_chk (
     input logic                              ch_wr_valid,
     input logic [            `MGW_SET_W-1:0] ch_wr_set,
     input logic [                       3:0] ch_wr_stripe,
+    input logic                              rd_next_valid,
+    input logic [            `MGW_TAG_W-1:0] rd_next_tag,
     input logic                              rd_valid,
     input logic [            `MGW_TAG_W-1:0] rd_tag,
     input logic                              eng_out_valid,
@@ -47,25 +49,34 @@ module mgw_fbuf_chk (
   logic [`MGW_TAG_W-1:0] tile_tag;
   logic                  st_write_valid;
   logic [`MGW_TAG_W-1:0] st_write_tag;
+  logic                  eg_access_valid;
+  logic [`MGW_SET_W-1:0] eg_access_set;
+  logic [    ADDR_W-1:0] eg_access_stripe;
 
-  // Follow writes to their RAM cycle
+  // Follow writes and egress reads to their RAM cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ch_write_valid  <= 1'b0;
-      ch_write_set    <= '0;
-      ch_write_stripe <= '0;
-      tile_valid      <= 1'b0;
-      tile_tag        <= '0;
-      st_write_valid  <= 1'b0;
-      st_write_tag    <= '0;
+      ch_write_valid   <= 1'b0;
+      ch_write_set     <= '0;
+      ch_write_stripe  <= '0;
+      tile_valid       <= 1'b0;
+      tile_tag         <= '0;
+      st_write_valid   <= 1'b0;
+      st_write_tag     <= '0;
+      eg_access_valid  <= 1'b0;
+      eg_access_set    <= '0;
+      eg_access_stripe <= '0;
     end else begin
-      ch_write_valid  <= ch_wr_valid;
-      ch_write_set    <= ch_wr_set;
-      ch_write_stripe <= ch_wr_stripe;
-      tile_valid      <= eng_out_valid;
-      tile_tag        <= eng_out_tag;
-      st_write_valid  <= tile_valid;
-      st_write_tag    <= tile_tag;
+      ch_write_valid   <= ch_wr_valid;
+      ch_write_set     <= ch_wr_set;
+      ch_write_stripe  <= ch_wr_stripe;
+      tile_valid       <= eng_out_valid;
+      tile_tag         <= eng_out_tag;
+      st_write_valid   <= tile_valid;
+      st_write_tag     <= tile_tag;
+      eg_access_valid  <= eg_rd_valid;
+      eg_access_set    <= eg_rd_set;
+      eg_access_stripe <= eg_rd_stripe;
     end
   end
 
@@ -106,7 +117,7 @@ module mgw_fbuf_chk (
     wire ingress_write = ch_write_valid && (ch_write_set == s);
     wire engine_read = rd_valid && (rd_tag[`MGW_TAG_SET] == s);
     wire engine_write = st_write_valid && (st_write_tag[`MGW_TAG_SET] == s);
-    wire egress_read = eg_rd_valid && (eg_rd_set == s);
+    wire egress_read = eg_access_valid && (eg_access_set == s);
 
     // One user a store
     a_ch_one_user :
@@ -160,7 +171,7 @@ module mgw_fbuf_chk (
     assert property (@(posedge clk) disable iff (!rst_n)
         egress_read && !engine_write && !engine_read |-> (st_we == '0) &&
         stripe_ok(
-        st_en, st_addr, 1'b0, eg_rd_stripe
+        st_en, st_addr, 1'b0, eg_access_stripe
     ))
     else $error("egress read of set %0d misses the bank skew", s);
 
@@ -169,6 +180,15 @@ module mgw_fbuf_chk (
         !engine_read && !engine_write && !egress_read |-> (st_en == '0))
     else $error("state store of set %0d enabled with no user", s);
   end
+
+  // Check that the engine read was announced a cycle ahead
+  a_read_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid == $past(
+      rd_next_valid
+  ) && (!rd_valid || rd_tag == $past(
+      rd_next_tag
+  )))
+  else $error("engine read differs from the request of the cycle before");
 
   // Allocator events
   a_fill_start_free :
@@ -232,6 +252,8 @@ bind mgw_fbuf mgw_fbuf_chk u_fbuf_chk (
     .ch_wr_valid  (ch_wr_valid),
     .ch_wr_set    (ch_wr_set),
     .ch_wr_stripe (ch_wr_stripe),
+    .rd_next_valid(rd_next_valid),
+    .rd_next_tag  (rd_next_tag),
     .rd_valid     (rd_valid),
     .rd_tag       (rd_tag),
     .eng_out_valid(eng_out_valid),

@@ -62,6 +62,8 @@ module tb_fbuf;
   logic [`MGW_SET_W-1:0] ch_wr_set;
   logic [3:0] ch_wr_stripe;
   ch_stripe_t ch_wr_data;
+  logic rd_next_valid;
+  tag_t rd_next_tag;
   logic rd_valid;
   tag_t rd_tag;
   logic eng_in_valid;
@@ -100,6 +102,8 @@ module tb_fbuf;
   bit [SETS-1:0] alloc_occupied;
   bit [SETS-1:0] alloc_busy;
 
+  engine_read_t engine_next[$];
+  egress_read_t egress_next[$];
   engine_read_t engine_queue[$];
   egress_read_t egress_queue[$];
   ch_write_t ch_pending[$];
@@ -114,6 +118,17 @@ module tb_fbuf;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Register the engine read as the scheduler does
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid <= 1'b0;
+      rd_tag   <= '0;
+    end else begin
+      rd_valid <= rd_next_valid;
+      rd_tag   <= rd_next_tag;
+    end
+  end
+
   mgw_fbuf #(
       .HARD(HARD)
   ) u_dut (
@@ -123,6 +138,8 @@ module tb_fbuf;
       .ch_wr_set       (ch_wr_set),
       .ch_wr_stripe    (ch_wr_stripe),
       .ch_wr_data      (ch_wr_data),
+      .rd_next_valid   (rd_next_valid),
+      .rd_next_tag     (rd_next_tag),
       .rd_valid        (rd_valid),
       .rd_tag          (rd_tag),
       .eng_in_valid    (eng_in_valid),
@@ -186,8 +203,8 @@ module tb_fbuf;
     ch_wr_set = '0;
     ch_wr_stripe = '0;
     ch_wr_data = '0;
-    rd_valid = 1'b0;
-    rd_tag = '0;
+    rd_next_valid = 1'b0;
+    rd_next_tag = '0;
     eng_out_valid = 1'b0;
     eng_out_tag = '0;
     eng_out_st = '0;
@@ -233,12 +250,46 @@ module tb_fbuf;
     end
   endtask
 
+  // Take the expected data of reads that reach the RAM in this cycle
+  // Requests are made a cycle ahead of their RAM cycle, so the reference is read once the writes
+  // of the cycle before have landed.
+  task automatic resolve_reads();
+    while (engine_next.size() > 0) begin
+      engine_read_t e = engine_next.pop_front();
+      int row;
+      int col;
+      int set = e.tag[`MGW_TAG_SET];
+      bit column = e.tag[`MGW_TAG_COL];
+      int stripe = e.tag[`MGW_TAG_STRIPE];
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int pos = 0; pos < N; pos++) begin
+          cell_of(column, stripe, lane, pos, row, col);
+          e.ch[(lane*N+pos)*CH_W+:CH_W] = ch_model[set][row][col];
+          e.st[(lane*N+pos)*ST_W+:ST_W] = st_model[set][row][col];
+          e.st_mask[(lane*N+pos)*ST_W+:ST_W] = {ST_W{st_known[set][row][col]}};
+        end
+      end
+      engine_queue.push_back(e);
+    end
+    while (egress_next.size() > 0) begin
+      egress_read_t e = egress_next.pop_front();
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int col = 0; col < N; col++) begin
+          e.h[lane*N+col] = st_model[e.set][e.stripe*LANES+lane][col][`MGW_ST_H];
+          e.mask[lane*N+col] = st_known[e.set][e.stripe*LANES+lane][col];
+        end
+      end
+      egress_queue.push_back(e);
+    end
+  endtask
+
   // Advance one cycle
   task automatic tick();
     @(posedge clk);
     #1;
     idle_inputs();
     land_writes();
+    resolve_reads();
   endtask
 
   // Present one ingress stripe
@@ -264,24 +315,14 @@ module tb_fbuf;
     return tag;
   endfunction
 
-  // Present one engine read
+  // Request one engine read for the next cycle
   task automatic engine_read(input int set, input bit column, input int stripe);
     engine_read_t e;
-    int row;
-    int col;
-    e.due = cycle + `MGW_FB_RD_LAT;
+    e.due = cycle + 1 + `MGW_FB_RD_LAT;
     e.tag = make_tag(set, column, stripe);
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int pos = 0; pos < N; pos++) begin
-        cell_of(column, stripe, lane, pos, row, col);
-        e.ch[(lane*N+pos)*CH_W+:CH_W] = ch_model[set][row][col];
-        e.st[(lane*N+pos)*ST_W+:ST_W] = st_model[set][row][col];
-        e.st_mask[(lane*N+pos)*ST_W+:ST_W] = {ST_W{st_known[set][row][col]}};
-      end
-    end
-    rd_valid = 1'b1;
-    rd_tag   = e.tag;
-    engine_queue.push_back(e);
+    rd_next_valid = 1'b1;
+    rd_next_tag = e.tag;
+    engine_next.push_back(e);
   endtask
 
   // Present one engine write-back
@@ -298,22 +339,16 @@ module tb_fbuf;
     st_pending.push_back(w);
   endtask
 
-  // Present one egress read
+  // Present one egress read, which reaches the RAM in the next cycle
   task automatic egress_read(input int set, input int stripe);
     egress_read_t e;
     e.due = cycle + `MGW_EG_RD_LAT;
     e.set = set;
     e.stripe = stripe;
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int col = 0; col < N; col++) begin
-        e.h[lane*N+col] = st_model[set][stripe*LANES+lane][col][`MGW_ST_H];
-        e.mask[lane*N+col] = st_known[set][stripe*LANES+lane][col];
-      end
-    end
     eg_rd_valid = 1'b1;
     eg_rd_set = set[`MGW_SET_W-1:0];
     eg_rd_stripe = stripe[3:0];
-    egress_queue.push_back(e);
+    egress_next.push_back(e);
   endtask
 
   // Check the read ports
@@ -412,6 +447,7 @@ module tb_fbuf;
 
   task automatic drain_reads();
     while (engine_queue.size() > 0 || egress_queue.size() > 0 ||
+           engine_next.size() > 0 || egress_next.size() > 0 ||
            ch_pending.size() > 0 || st_pending.size() > 0) begin
       tick();
     end
@@ -481,6 +517,7 @@ module tb_fbuf;
   // Pin each write to its RAM cycle
   // A read of the same store one cycle before the write lands must see the old word, and one
   // cycle after it the new word. A read in the landing cycle itself would be a second user.
+  // Reads are requested a cycle ahead of their RAM cycle.
   task automatic test_latency();
     $display("[%0d] latency: ingress write at +%0d, write-back at +%0d", cycle, `MGW_FB_CH_WR_LAT,
              `MGW_FB_WR_LAT);
@@ -490,15 +527,14 @@ module tb_fbuf;
       bit column = round[0];
 
       engine_read(set, 1'b0, stripe);
-      ingress_write(set, stripe);
       tick();
+      ingress_write(set, stripe);
       tick();
       engine_read(set, 1'b0, stripe);
       tick();
       drain_reads();
 
       engine_write(set, column, stripe);
-      tick();
       engine_read(set, column, stripe);
       tick();
       tick();
@@ -507,7 +543,6 @@ module tb_fbuf;
       drain_reads();
 
       engine_write(set, 1'b0, stripe);
-      tick();
       egress_read(set, stripe);
       tick();
       tick();
@@ -575,7 +610,7 @@ module tb_fbuf;
         if (offset >= 0 && offset < 32 * halves[n] && offset % 32 < STRIPES) begin
           engine_read(set, offset / 32 % 2 == 1, offset % 32);
         end
-        offset = offset - `MGW_FB_RD_LAT - `MGW_LANE_LAT;
+        offset = offset - 1 - `MGW_FB_RD_LAT - `MGW_LANE_LAT;
         if (offset >= 0 && offset < 32 * halves[n] && offset % 32 < STRIPES) begin
           engine_write(set, offset / 32 % 2 == 1, offset % 32);
         end
