@@ -212,12 +212,17 @@ module mgw_sched_chan #(
   end
 
   // Build the read tag for the next cycle
+  // The column bit skips the start decision, because it sets the addresses of every bank. A
+  // channel that may start at this edge reads a row stripe next, whether it starts or not.
+  wire read_column = slot_edge ? (live_reg && (half_reg != FINAL_HALF) && !half_reg[0]) :
+      half_reg[0];
+
   assign read_valid = live_next && go_next;
 
   always @* begin
     read_tag                 = {TAG_W{1'b0}};
     read_tag[`MGW_TAG_SET]   = set_next;
-    read_tag[`MGW_TAG_COL]   = half_next[0];
+    read_tag[`MGW_TAG_COL]   = read_column;
     read_tag[`MGW_TAG_CHAN]  = CHAN[0];
     read_tag[`MGW_TAG_HALF]  = half_next;
     read_tag[`MGW_TAG_FIRST] = (half_next == {HALF_W{1'b0}});
