@@ -18,9 +18,12 @@ module mgw_ram_sp #(
   localparam MACRO_ADDR_W = 6;
   localparam MACRO_W = 256;
 
+  // Put every array of 4,096 bits or more in macros
+  // The hard build's frame-store arrays are exactly 4,096 bits, and as macros they need less
+  // area and far fewer registers than as flops on a free-running clock.
 `ifdef MGW_SYNTH_MACROS
-  localparam FLOP_MAX_BITS = 4096;
-  localparam USE_MACROS = (DEPTH * WIDTH > FLOP_MAX_BITS);
+  localparam MACRO_MIN_BITS = 4096;
+  localparam USE_MACROS = (DEPTH * WIDTH >= MACRO_MIN_BITS);
 `else
   localparam USE_MACROS = 0;
 `endif
@@ -35,12 +38,12 @@ module mgw_ram_sp #(
       // DEPTH must not exceed the 64 macro words and WIDTH must be a multiple of MACRO_W.
       for (m = 0; m < MACROS; m = m + 1) begin : g_slice
         fakeram7_64x256 u_macro (
-            .clk      (clk),
-            .ce_in    (en),
-            .we_in    (we),
-            .addr_in  (macro_addr),
-            .wd_in    (wdata[m*MACRO_W+:MACRO_W]),
-            .rd_out   (rdata[m*MACRO_W+:MACRO_W])
+            .clk    (clk),
+            .ce_in  (en),
+            .we_in  (we),
+            .addr_in(macro_addr),
+            .wd_in  (wdata[m*MACRO_W+:MACRO_W]),
+            .rd_out (rdata[m*MACRO_W+:MACRO_W])
         );
       end
     end else begin : g_model
