@@ -214,6 +214,57 @@ build has 10 gates a lane and no twins. Note that the gated clock
 drives up to 277 flip-flops from the AND gate, so the clock tree must be
 built behind it.
 
+Hard-build frame store
+----------------------
+
+The hard build holds its frame store in 128 arrays of 16 words of 256 bits
+(4,096 bits each, 524,288 bits in all). The RAM wrapper places every array of
+4,096 bits or more in ``fakeram7_64x256`` macros, so each hard-build array
+takes one macro and uses 16 of its 64 words. The soft build is not affected,
+because all of its arrays are larger.
+
+Three ways of building these arrays were synthesized with ``make synth-hard``.
+The flop and gated-flop versions were run with ``SYNTH_LIST`` naming a copy
+of the file list with another RAM wrapper. The gated version gives each
+stored word, and the read register, an ``mgw_clock_gate`` enabled by its
+write or read, which is 17 gates an array. Registers clocked every cycle are
+the flip-flops whose clock pin is on ``clk`` in the netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure (``make synth-hard``)
+     - Flip-flops
+     - Gated flip-flops
+     - Macros
+   * - Area (um²)
+     - 374,680
+     - 288,150
+     - 277,435
+   * - Registers
+     - 707,013
+     - 709,189
+     - 149,957
+   * - Registers clocked every cycle
+     - 628,677
+     - 71,621
+     - 71,621
+   * - Cells
+     - 2,478,357
+     - 1,447,183
+     - 544,858
+   * - Macros
+     - 0
+     - 0
+     - 128
+
+The macros were chosen. They give the smallest area and a fifth of the
+registers, and leave as few registers on the free-running clock as the gated
+flops do, without 2,176 more clock gates and the clock trees behind them. You
+should note that the macros are characterized at the typical corner only, and
+that the hard build now has 128 macros to place.
+
 Checks
 ------
 
