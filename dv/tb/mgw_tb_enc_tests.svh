@@ -28,6 +28,7 @@ class mgw_enc_tests;
       "enc_codeword": test_codeword();
       "enc_framing": test_framing();
       "enc_reset": test_reset();
+      "enc_reset_held": test_reset_held();
       "enc_loopback", "enc_loopback_hard": test_loopback();
       default: $fatal(1, "tb: unknown encoder test %s", name);
     endcase
@@ -341,6 +342,228 @@ class mgw_enc_tests;
     env.expect_all_out(2);
     expect_all_out("enc reset", started_before);
     env.apb.write(12'h034, 32'h0);
+  endtask
+
+  // Reset with a beat held or a frame in flight
+  longint section_start;
+  longint reset_cycle;
+  int     cut_before;
+  bit     watching = 0;
+
+  task begin_section(string what);
+    $display("%s", what);
+    env.apb.write(12'h030, 32'h10);
+    enc.baseline();
+    cut_before    = enc.frames_cut;
+    section_start = enc.cyc;
+  endtask
+
+  task wait_out_beat(int beat);
+    do @(negedge vif.clk); while (enc.out_beat < beat);
+  endtask
+
+  // Drive rst_n low and note the last cycle the monitor saw before it
+  task assert_reset();
+    @(posedge vif.clk);
+    vif.rst_n <= 1'b0;
+    enc.src.stop = 1;
+    @(negedge vif.clk);
+    reset_cycle = enc.cyc;
+    $display("enc reset held: rst_n sampled low after cycle %0d at output beat %0d, %0d frames in flight",
+             reset_cycle, enc.out_beat, enc.expect_q.size());
+  endtask
+
+  // Compare s_axis_enc_tready over a span with the closures that begin in it
+  function void check_ready(string what, longint first, longint last);
+    int low = 0;
+    for (longint c = first; c <= last; c++) begin
+      bit expect_low = 0;
+      bit seen_low = 0;
+      foreach (enc.closed_from[i])
+        if (enc.closed_from[i] >= first && c >= enc.closed_from[i] && c <= enc.closed_to[i])
+          expect_low = 1;
+      foreach (enc.ready_low_cycles[i]) if (enc.ready_low_cycles[i] == c) seen_low = 1;
+      if (seen_low != expect_low)
+        $fatal(1, "%s: s_axis_enc_tready %s in cycle %0d, expected %s", what,
+               seen_low ? "low" : "high", c, expect_low ? "low" : "high");
+      low += seen_low;
+    end
+    $display("%s: s_axis_enc_tready low in %0d of cycles %0d to %0d as the framing rules give",
+             what, low, first, last);
+  endfunction
+
+  // Fail on any row of the abandoned frames seen on m_axis_enc
+  task watch_rows(string what, mgw_enc_frame frames[$]);
+    bit [238:0] rows[$];
+    foreach (frames[f])
+      for (int r = 0; r < 2 * frames[f].beats && r < 239; r++) begin
+        bit [238:0] row;
+        for (int c = 0; c < 239; c++) row[c] = frames[f].info[r*239+c][0];
+        rows.push_back(row);
+      end
+    while (watching) begin
+      @(posedge vif.clk);
+      if (vif.rst_n && vif.enc_out_tvalid)
+        for (int half = 0; half < 2; half++) begin
+          bit [238:0] row = vif.enc_out_tdata[256*half+:239];
+          foreach (rows[i])
+            if (row == rows[i])
+              $fatal(1, "%s: m_axis_enc carries abandoned row %0d in cycle %0d after release (tuser %b, monitor beat %0d)",
+                     what, i, enc.cyc, vif.enc_out_tuser[0], enc.out_beat);
+        end
+    end
+  endtask
+
+  // Hold rst_n, release it under a new start of frame and check the section
+  task restart(string what, mgw_enc_frame abandoned[$], int errors, int outputs, int flushed);
+    mgw_enc_frame after = clean_frame("first after release");
+    int           cycles = $urandom_range(6, 2);
+    int           exact_before;
+    int           index;
+    bit [31:0]    status;
+
+    // Check both encoder flags in the cycles after rst_n was sampled low
+    for (int i = 0; i < cycles; i++) begin
+      @(posedge vif.clk);
+      if (i > 0 && (vif.enc_in_tready !== 1'b0 || vif.enc_out_tvalid !== 1'b0))
+        $fatal(1, "%s: s_axis_enc_tready %b, m_axis_enc_tvalid %b in reset cycle %0d", what,
+               vif.enc_in_tready, vif.enc_out_tvalid, i);
+    end
+
+    // Release with a start of frame waiting
+    watching = 1;
+    fork
+      watch_rows(what, abandoned);
+    join_none
+    exact_before = enc.exact_beats;
+    enc.src.stop = 0;
+    vif.rst_n <= 1'b1;
+    index = enc.started;
+    enc.src.send(after);
+    if (enc.started != index + 1 || enc.last_sof != enc.last_release + 1)
+      $fatal(1, "%s: start of frame taken in cycle %0d, reset released in cycle %0d", what,
+             enc.last_sof, enc.last_release);
+    enc.drain();
+    watching = 0;
+
+    // Check the frames that came out
+    if (enc.framing_errors != errors || enc.frames_out != outputs)
+      $fatal(1, "%s: %0d framing errors and %0d frames out, expected %0d and %0d", what,
+             enc.framing_errors, enc.frames_out, errors, outputs);
+    if (enc.frames_cut - cut_before != 1 || enc.frames_flushed != flushed)
+      $fatal(1, "%s: reset cut %0d output frames and abandoned %0d frames, expected 1 and %0d",
+             what, enc.frames_cut - cut_before, enc.frames_flushed, flushed);
+    if (enc.seen[$].expected.index != index || enc.seen[$].t_first <= enc.last_release)
+      $fatal(1, "%s: last frame out is frame %0d from cycle %0d, expected frame %0d after cycle %0d",
+             what, enc.seen[$].expected.index, enc.seen[$].t_first, index, enc.last_release);
+    if (enc.exact_beats - exact_before != ENC_BEATS_IN)
+      $fatal(1, "%s: %0d beats of the frame after release on exact latency, expected %0d", what,
+             enc.exact_beats - exact_before, ENC_BEATS_IN);
+    check_ready(what, enc.last_release + 1, enc.cyc);
+
+    // Check the counters and interrupt, which presetn alone clears
+    enc.check_counters(what);
+    top.read_reg(12'h030, status);
+    if (status[4] !== (errors != 0))
+      $fatal(1, "%s: IRQ_STATUS 0x%08h after the reset with %0d framing errors", what, status,
+             errors);
+  endtask
+
+  task test_reset_held();
+    mgw_enc_frame cut;
+    mgw_enc_frame held;
+    int           target;
+    string        what;
+    env.watchdog  = 40000;
+    enc.sink.mode = SINK_READY;
+
+    // Reset while a cutting start of frame is held behind the zero rows
+    what = "enc reset held: held start of frame";
+    begin_section(what);
+    cut  = clean_frame("cut at beat 50");
+    held = clean_frame("held start of frame");
+    cut.cut(50, -1);
+    fork
+      begin
+        enc.src.send(cut);
+        enc.src.send(held);
+      end
+    join_none
+    target = $urandom_range(117, 52);
+    wait_out_beat(target);
+    assert_reset();
+    if (enc.expect_q.size() != 2 || !enc.in_frame || enc.current.beats_in != 1 ||
+        enc.out_beat < 50 || enc.out_beat > 119 || enc.frames_out != 0)
+      $fatal(1, "%s: reset at output beat %0d with %0d frames queued and %0d beats held", what,
+             enc.out_beat, enc.expect_q.size(), enc.in_frame ? enc.current.beats_in : 0);
+    check_ready(what, section_start, reset_cycle);
+    restart(what, '{cut, held}, 1, 1, 2);
+
+    // Reset during the parity beats
+    what = "enc reset held: parity beats";
+    begin_section(what);
+    cut = clean_frame("cut in parity");
+    fork
+      enc.src.send(cut);
+    join_none
+    target = $urandom_range(126, 119);
+    wait_out_beat(target);
+    assert_reset();
+    if (enc.out_beat < ENC_BEATS_IN || enc.expect_q.size() != 1 || enc.frames_out != 0)
+      $fatal(1, "%s: reset at output beat %0d with %0d frames queued", what, enc.out_beat,
+             enc.expect_q.size());
+    check_ready(what, section_start, reset_cycle);
+    restart(what, '{cut}, 0, 1, 1);
+
+    // Reset while m_axis_enc is stalled with an input beat held
+    what = "enc reset held: stalled output";
+    begin_section(what);
+    cut = clean_frame("stalled");
+    fork
+      enc.src.send(cut);
+    join_none
+    target = $urandom_range(100, 4);
+    wait_out_beat(target);
+    enc.sink.hold = 1;
+    for (int i = 0; i < 8 && !enc.hold_pending; i++) @(negedge vif.clk);
+    if (!enc.hold_pending)
+      $fatal(1, "%s: no input beat taken in the first cycle of the stall", what);
+    repeat ($urandom_range(6, 0)) @(negedge vif.clk);
+    assert_reset();
+    if (!enc.hold_pending || !enc.beat_valid || enc.expect_q.size() != 1)
+      $fatal(1, "%s: reset with hold %b, output beat valid %b, %0d frames queued", what,
+             enc.hold_pending, enc.beat_valid, enc.expect_q.size());
+    enc.sink.hold = 0;
+    restart(what, '{cut}, 0, 1, 1);
+
+    // Reset before a one-beat frame from a cutting start of frame with tlast has gone out
+    for (int phase = 0; phase < 2; phase++) begin
+      what = phase == 0 ? "enc reset held: start of frame with tlast, held" :
+                          "enc reset held: start of frame with tlast, going out";
+      begin_section(what);
+      cut  = clean_frame("cut at beat 50");
+      held = clean_frame("start of frame with tlast");
+      cut.cut(50, -1);
+      held.cut(1, 0);
+      fork
+        begin
+          enc.src.send(cut);
+          enc.src.send(held);
+        end
+      join_none
+      if (phase == 0) wait_out_beat($urandom_range(117, 52));
+      else begin
+        target = $urandom_range(126, 1);
+        do @(negedge vif.clk); while (enc.frames_out == 0 || enc.out_beat < target);
+      end
+      assert_reset();
+      if (enc.framing_errors != 2 || enc.expect_q.size() != 2 - phase || enc.frames_out != phase ||
+          enc.out_beat == 0)
+        $fatal(1, "%s: reset at output beat %0d with %0d framing errors, %0d frames queued, %0d out",
+               what, enc.out_beat, enc.framing_errors, enc.expect_q.size(), enc.frames_out);
+      check_ready(what, section_start, reset_cycle);
+      restart(what, '{cut, held}, 2, 1 + phase, 2 - phase);
+    end
   endtask
 
   // Build a decoder frame from a coded frame seen on m_axis_enc

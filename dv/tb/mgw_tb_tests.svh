@@ -157,7 +157,7 @@ class mgw_tests;
       "seq_wrap": test_seq_wrap();
       "regs_strobes": test_regs_strobes();
       "enc_random", "enc_random_hard", "enc_throughput", "enc_codeword", "enc_framing",
-      "enc_reset", "enc_loopback", "enc_loopback_hard": begin
+      "enc_reset", "enc_reset_held", "enc_loopback", "enc_loopback_hard": begin
         mgw_enc_tests encoder = new(this);
         encoder.run(name);
       end
