@@ -4,11 +4,17 @@
 set clk_period $::env(CLOCK_PERIOD)
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Port clock
-# Port delays are given against a virtual copy of the core clock, which the layout gives the
-# latency of this block's own clock tree. A neighbour is taken to sit on a tree like this one,
-# so an input need not be held for the whole insertion delay of the tree.
-create_clock -name clk_ports -period $clk_period
+# Port clock reference
+# Port delays are measured from the clock at one register of this block, so a neighbour is
+# taken to sit on a clock tree like this one at each corner, and an input need not be held for
+# the whole insertion delay. The register is one that the clock reaches without a clock gate.
+set reference_option {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {[get_full_name [get_nets -of_objects $pin]] eq "clk"} {
+    set reference_option [list -reference_pin $pin]
+    break
+  }
+}
 
 # Port budgets
 # The logic outside the block gets 30% of the period on every port, as in synthesis. The minimum
@@ -17,10 +23,10 @@ set io_max [expr {0.3 * $clk_period}]
 set io_min 0
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max -clock clk_ports $data_inputs
-set_input_delay -min $io_min -clock clk_ports $data_inputs
-set_output_delay -max $io_max -clock clk_ports [all_outputs]
-set_output_delay -min $io_min -clock clk_ports [all_outputs]
+set_input_delay -max $io_max -clock clk {*}$reference_option $data_inputs
+set_input_delay -min $io_min -clock clk {*}$reference_option $data_inputs
+set_output_delay -max $io_max -clock clk {*}$reference_option [all_outputs]
+set_output_delay -min $io_min -clock clk {*}$reference_option [all_outputs]
 
 # Reset paths before placement
 # Each reset drives every control register of the block on one net that is not buffered until
