@@ -514,9 +514,8 @@ Decode start
 The last row stripe of a frame is written to the frame store at most 4
 cycles after beat 127 is accepted. The frame then considers the first two
 slot starts strictly after that write. It starts at the first of them whose
-channel is free and whose frame set was no longer being read by egress in
-the cycle before that slot start. If
-neither qualifies, the frame is dropped at the second and counted
+channel is free and whose frame set egress has finished reading before that
+slot start. If neither qualifies, the frame is dropped at the second and counted
 (DROP_DECODE). The wait from the last write to the start is therefore at most
 32 cycles. With egress ready this drop never happens.
 
