@@ -45,9 +45,16 @@ synchronous and active low.
 ``s_axis_llr_tready`` is a registered flag. It is low in every cycle in which
 ``rst_n`` was sampled low at the previous edge, and high from the first cycle
 after ``rst_n`` is sampled high. A start of frame presented in that first
-cycle is accepted. ``pready`` follows ``presetn`` in the same way, so an APB
-transfer started during the reset or in the cycle it ends completes in the
-first cycle in which ``pready`` is high.
+cycle is accepted. The stream flags of the other datapath ports follow the
+same timing, so "while ``rst_n`` is low" means the cycles after an edge at
+which it was sampled low. ``pready`` follows ``presetn`` in the same way, so
+an APB transfer started during the reset or in the cycle it ends completes in
+the first cycle in which ``pready`` is high.
+
+At the edge at which ``rst_n`` is first sampled low, the flags still show the
+state before the reset. An output beat taken at that edge has been delivered,
+and a frame whose last beat it is counts in FRAMES_OUT or ENC_FRAMES. An input
+beat taken at that edge is discarded without a count.
 
 Ports
 -----
@@ -649,11 +656,12 @@ IRQ_STATUS bit 4. ENC_FRAMES counts the frames whose beat 127 was accepted
 on ``m_axis_enc``.
 
 While ``rst_n`` is low, ``s_axis_enc_tready`` and ``m_axis_enc_tvalid`` are
-low and the frame in flight is abandoned. ``s_axis_enc_tready`` is high from
-the first cycle after ``rst_n`` is sampled high, and a start of frame in
-that cycle is accepted. A receiver of ``m_axis_enc`` sees a coded frame cut
-by the reset as fewer than 128 beats without ``tlast``, followed by a beat
-with ``tuser[0]`` high, and must discard the unfinished frame.
+low, and the frame in flight, its pipeline and any held beat are abandoned.
+``s_axis_enc_tready`` is high from the first cycle after ``rst_n`` is sampled
+high, and a start of frame in that cycle is accepted. A receiver of
+``m_axis_enc`` sees a coded frame cut by the reset as fewer than 128 beats
+without ``tlast``, followed by a beat with ``tuser[0]`` high, and must
+discard the unfinished frame.
 
 Configuration
 -------------

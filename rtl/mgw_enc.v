@@ -73,7 +73,8 @@ module mgw_enc (
   wire advance = !out_valid_reg || m_axis_enc_tready;
 
   // Classify the accepted beat
-  wire accept = s_axis_enc_tvalid && ready_reg;
+  // Discard a beat on the edge that samples the reset, so it counts no framing error
+  wire accept = s_axis_enc_tvalid && ready_reg && rst_n;
   wire sof_beat = accept && s_axis_enc_tuser[0];
   wire cut_beat = sof_beat && in_frame_reg;
   wire data_beat = accept && !s_axis_enc_tuser[0] && in_frame_reg;

@@ -86,7 +86,8 @@ module mgw_ingress #(
   wire [BEAT_W-1:0] scaled;
 
   // Classify the beat
-  wire handshake = s_axis_llr_tvalid && tready_reg;
+  // Discard a beat on the edge that samples the reset, so it takes no commit and counts nothing
+  wire handshake = s_axis_llr_tvalid && tready_reg && rst_n;
   wire sof_beat = handshake && s_axis_llr_tuser[0];
   wire data_beat = handshake && !s_axis_llr_tuser[0] && in_frame_reg;
   wire at_last_beat = (beat_reg == LAST_BEAT);

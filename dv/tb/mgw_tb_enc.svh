@@ -449,8 +449,11 @@ class mgw_enc_env;
     forever begin
       @(posedge vif.clk);
       cyc++;
-      if (!vif.rst_n) datapath_reset();
-      else begin
+      // Take an output beat on the edge that samples the reset, then drop the rest
+      if (!vif.rst_n) begin
+        if (rst_n_prev) output_step();
+        datapath_reset();
+      end else begin
         if (!rst_n_prev) last_release = cyc;
         if (!vif.enc_in_tready) ready_low_cycles.push_back(cyc);
         if (hold_pending) begin

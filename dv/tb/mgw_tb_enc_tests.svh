@@ -415,7 +415,8 @@ class mgw_enc_tests;
   endtask
 
   // Hold rst_n, release it under a new start of frame and check the section
-  task restart(string what, mgw_enc_frame abandoned[$], int errors, int outputs, int flushed);
+  task restart(string what, mgw_enc_frame abandoned[$], int errors, int outputs, int flushed,
+               int cut_frames = 1);
     mgw_enc_frame after = clean_frame("first after release");
     int           cycles = $urandom_range(6, 2);
     int           exact_before;
@@ -450,9 +451,9 @@ class mgw_enc_tests;
     if (enc.framing_errors != errors || enc.frames_out != outputs)
       $fatal(1, "%s: %0d framing errors and %0d frames out, expected %0d and %0d", what,
              enc.framing_errors, enc.frames_out, errors, outputs);
-    if (enc.frames_cut - cut_before != 1 || enc.frames_flushed != flushed)
-      $fatal(1, "%s: reset cut %0d output frames and abandoned %0d frames, expected 1 and %0d",
-             what, enc.frames_cut - cut_before, enc.frames_flushed, flushed);
+    if (enc.frames_cut - cut_before != cut_frames || enc.frames_flushed != flushed)
+      $fatal(1, "%s: reset cut %0d output frames and abandoned %0d frames, expected %0d and %0d",
+             what, enc.frames_cut - cut_before, enc.frames_flushed, cut_frames, flushed);
     if (enc.seen[$].expected.index != index || enc.seen[$].t_first <= enc.last_release)
       $fatal(1, "%s: last frame out is frame %0d from cycle %0d, expected frame %0d after cycle %0d",
              what, enc.seen[$].expected.index, enc.seen[$].t_first, index, enc.last_release);
@@ -513,7 +514,14 @@ class mgw_enc_tests;
       $fatal(1, "%s: reset at output beat %0d with %0d frames queued", what, enc.out_beat,
              enc.expect_q.size());
     check_ready(what, section_start, reset_cycle);
-    restart(what, '{cut}, 0, 1, 1);
+
+    // Count the frame as sent when beat 127 is taken on the edge that samples the reset
+    if (enc.out_beat == ENC_BEATS_OUT - 1 && vif.enc_out_tready) begin
+      mgw_enc_frame none[$];
+      restart(what, none, 0, 2, 0, 0);
+    end else begin
+      restart(what, '{cut}, 0, 1, 1);
+    end
 
     // Reset while m_axis_enc is stalled with an input beat held
     what = "enc reset held: stalled output";

@@ -390,8 +390,11 @@ class mgw_env;
       if (!vif.presetn) regs_reset();
 
       // Take the configuration before this edge's register write lands
-      if (!vif.rst_n) datapath_reset();
-      else begin
+      // Take an output beat on the edge that samples the reset, then drop the rest
+      if (!vif.rst_n) begin
+        if (rst_n_prev) egress_step();
+        datapath_reset();
+      end else begin
         if (rst_n_prev && !vif.llr_tready) ingress_ready_low = 1;
         ingress_step();
         egress_step();
