@@ -390,30 +390,27 @@ module mgw_sched #(
   always @(posedge clk) begin
     if (!rst_n) begin
       done_valid_reg    <= 1'b0;
-      done_set_reg      <= {SET_W{1'b0}};
-      done_seq_reg      <= {SEQ_W{1'b0}};
-      done_stamp_reg    <= {STAMP_W{1'b0}};
-      done_due_reg      <= 1'b0;
-      done_halves_reg   <= {HALVES_W{1'b0}};
-      done_early_reg    <= 1'b0;
-      done_fails_reg    <= {CNT_W{1'b0}};
       ev_corr_valid_reg <= 1'b0;
-      ev_corr_ones_reg  <= {CORR_W{1'b0}};
-      ev_corr_zeros_reg <= {CORR_W{1'b0}};
     end else begin
       done_valid_reg    <= |chan_finish;
       ev_corr_valid_reg <= |chan_finish;
-      if (|chan_finish) begin
-        done_set_reg      <= chan_done_set[finish_chan*SET_W+:SET_W];
-        done_seq_reg      <= chan_done_seq[finish_chan*SEQ_W+:SEQ_W];
-        done_stamp_reg    <= finish_stamp;
-        done_due_reg      <= (time_next - finish_stamp >= LAUNCH);
-        done_halves_reg   <= chan_done_halves[finish_chan*HALVES_W+:HALVES_W];
-        done_early_reg    <= chan_done_early[finish_chan];
-        done_fails_reg    <= chan_done_fails[finish_chan*CNT_W+:CNT_W];
-        ev_corr_ones_reg  <= chan_corr_ones[finish_chan*CORR_W+:CORR_W];
-        ev_corr_zeros_reg <= chan_corr_zeros[finish_chan*CORR_W+:CORR_W];
-      end
+    end
+  end
+
+  // Hold the record without a reset
+  // The record is read only with its valid flag, and a reset here would put the rst_n input on
+  // the enable of every record bit.
+  always @(posedge clk) begin
+    if (|chan_finish) begin
+      done_set_reg      <= chan_done_set[finish_chan*SET_W+:SET_W];
+      done_seq_reg      <= chan_done_seq[finish_chan*SEQ_W+:SEQ_W];
+      done_stamp_reg    <= finish_stamp;
+      done_due_reg      <= (time_next - finish_stamp >= LAUNCH);
+      done_halves_reg   <= chan_done_halves[finish_chan*HALVES_W+:HALVES_W];
+      done_early_reg    <= chan_done_early[finish_chan];
+      done_fails_reg    <= chan_done_fails[finish_chan*CNT_W+:CNT_W];
+      ev_corr_ones_reg  <= chan_corr_ones[finish_chan*CORR_W+:CORR_W];
+      ev_corr_zeros_reg <= chan_corr_zeros[finish_chan*CORR_W+:CORR_W];
     end
   end
 
