@@ -239,8 +239,9 @@ $(PNR_TARGETS): pnr-%:
 	  || { echo "FAIL pnr-$* (log in $(BUILD_DIR)/$*/flow.log)"; exit 1; }
 	@python3 scripts/pnr_report.py $(BUILD_DIR)/$*
 
-# Proofs of the bank skew, allocator order, egress queue and launch, and scheduler starts
-FORMAL_JOBS := fbuf_skew alloc_order eg_queue sched
+# Proofs of the bank skew, allocator order, egress queue and launch, scheduler starts and
+# encoder column state
+FORMAL_JOBS := fbuf_skew alloc_order eg_queue sched enc_col
 
 formal:
 	@for job in $(FORMAL_JOBS); do \

@@ -14,6 +14,7 @@ dv/checkers/mgw_eg_queue_chk.sv
 dv/checkers/mgw_sched_chan_chk.sv
 dv/checkers/mgw_set_use_chk.sv
 dv/checkers/mgw_enc_chk.sv
+dv/checkers/mgw_enc_frame_chk.sv
 dv/tb/mgw_tb_if.sv
 dv/tb/mgw_tb_pkg.sv
 dv/tb/tb.sv
