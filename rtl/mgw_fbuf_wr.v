@@ -34,15 +34,17 @@ module mgw_fbuf_wr #(
   wire [ST_STRIPE_W-1:0] st_tiles;
   wire [ST_STRIPE_W-1:0] st_banks;
 
-  reg [CH_STRIPE_W-1:0] ch_data_reg;
-
   reg tile_valid_reg;
   reg [`MGW_SET_W-1:0] tile_set_reg;
   reg tile_column_reg;
   reg [STRIPE_W-1:0] tile_stripe_reg;
   reg [ST_STRIPE_W-1:0] tile_data_reg;
 
-  reg [ST_STRIPE_W-1:0] st_data_reg;
+  // Keep equal data bits apart
+  // Write-back bits that the engine always makes equal would otherwise share one register,
+  // whose net then reaches the macros of all 16 banks.
+  (* keep *) reg [CH_STRIPE_W-1:0] ch_data_reg;
+  (* keep *) reg [ST_STRIPE_W-1:0] st_data_reg;
 
   // Skew the ingress stripe
   mgw_fbuf_xpose #(
