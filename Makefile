@@ -176,9 +176,10 @@ equiv-routed-%:
 # The frame store is laid out as its RAM banks and allocator, because its read and write
 # networks are each far past that size. Ingress and egress are past it too, but have no
 # reduced size and no sub-units that cover them, so they are laid out whole.
+# The hard build adds the blocks that differ from the soft build: ingress and the lane.
 # The largest block comes first, so that it runs beside all the others.
 PNR_BLOCKS  := mgw_ingress mgw_regs mgw_mon mgw_sched mgw_sabm mgw_bdd mgw_egress mgw_enc \
-               mgw_alloc mgw_fbuf_bank
+               mgw_alloc mgw_fbuf_bank mgw_ingress_hard mgw_sabm_hard mgw_bdd_hard
 PNR_JOBS    ?= 2
 PNR_CORES   ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) )))
 PNR_PERIOD  ?= 1876
@@ -199,9 +200,17 @@ PNR_PARAMS_mgw_alloc     :=
 PNR_PARAMS_mgw_enc       :=
 PNR_MACROS_mgw_fbuf_bank := $(SYNTH_MACROS)
 
+$(foreach unit,mgw_ingress mgw_sabm mgw_bdd,$(eval PNR_TOP_$(unit)_hard := $(unit)))
+$(foreach unit,mgw_ingress mgw_sabm mgw_bdd,$(eval PNR_LIST_$(unit)_hard := hard.f))
+$(foreach unit,mgw_ingress mgw_sabm mgw_bdd,$(eval PNR_PARAMS_$(unit)_hard := HARD=1))
+
 # Give the blocks with the most ports two more pin layers
-PNR_FLOOR_mgw_ingress    := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
-PNR_FLOOR_mgw_fbuf_bank  := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
+PNR_FLOW_mgw_ingress      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
+PNR_FLOW_mgw_fbuf_bank    := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
+
+# Repair egress hold to 10 ps, because its 4,096 read-data inputs ended up to 2 ps short at the
+# fast corner once the routed wires were extracted.
+PNR_FLOW_mgw_egress       := HOLD_SLACK_MARGIN=10
 
 # Top and file list of a block, by default the block's own name and the soft build
 pnr_top  = $(or $(PNR_TOP_$(1)),$(1))
@@ -235,7 +244,7 @@ $(PNR_TARGETS): pnr-%:
 	@echo "pnr $*: layout (log in $(BUILD_DIR)/$*/flow.log)"
 	@$(call pnr_cmd,$(PNR_CONFIG),$(BUILD_DIR)/$*,$*,$(BUILD_DIR)/$*/synth/$(call pnr_top,$*).v,$(PNR_SDC),$(PNR_CORES),\
 	  PNR_BLOCK=$* PNR_TOP=$(call pnr_top,$*) PNR_NETLIST=$(BUILD_DIR)/$*/synth/$(call pnr_top,$*).v \
-	  PNR_CLOCK_PERIOD=$(PNR_PERIOD) PNR_MACROS='$(PNR_MACROS_$*)' $(PNR_FLOOR_$*)) \
+	  PNR_CLOCK_PERIOD=$(PNR_PERIOD) PNR_MACROS='$(PNR_MACROS_$*)' $(PNR_FLOW_$*)) \
 	  || { echo "FAIL pnr-$* (log in $(BUILD_DIR)/$*/flow.log)"; exit 1; }
 	@python3 scripts/pnr_report.py $(BUILD_DIR)/$*
 
