@@ -16,7 +16,7 @@ class mgw_coverage;
     cp_iters: coverpoint iters {bins n[] = {[1 : 4]};}
     cp_window: coverpoint window {bins l[] = {[0 : 4]};}
     cp_early: coverpoint early {bins on_off[] = {0, 1};}
-    cp_halves: coverpoint halves {bins h[] = {[1 : 8]};}
+    cp_halves: coverpoint halves {bins h[] = {[2 : 8]};}
     cp_stopped: coverpoint stopped;
     cp_uncorrectable: coverpoint uncorrectable;
     cp_exact: coverpoint exact;
@@ -29,7 +29,13 @@ class mgw_coverage;
   endgroup
 
   covergroup framing_cg;
-    cp_kind: coverpoint framing_kind {bins kind[] = {[0 : 4]};}
+    cp_kind: coverpoint framing_kind {
+      bins sof_inside_frame = {0};
+      bins one_beat_frame = {1};
+      bins early_tlast = {2};
+      bins missing_tlast = {3};
+      bins idle_exceeded = {4};
+    }
   endgroup
 
   function new();

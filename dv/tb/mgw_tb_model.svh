@@ -13,10 +13,10 @@ import "DPI-C" function void mgw_model_lane(
   output int  flags  [8]
 );
 
-import "DPI-C" function void mgw_model_decode(
+import "DPI-C" mgw_model_decode_dpi = function void mgw_model_decode(
   input  int  cfg  [16],
-  input  byte in   [65536],
-  output byte info [57121],
+  input  byte in   [],
+  output byte info [],
   output int  res  [16]
 );
 
@@ -25,15 +25,15 @@ import "DPI-C" function int mgw_model_status(
   input int seq
 );
 
-import "DPI-C" function void mgw_model_encode(
-  input  byte info [57121],
-  output byte code [65536]
+import "DPI-C" mgw_model_encode_dpi = function void mgw_model_encode(
+  input  byte info [],
+  output byte code []
 );
 
-import "DPI-C" function void mgw_model_channel(
+import "DPI-C" mgw_model_channel_dpi = function void mgw_model_channel(
   input  int  kind,
   input  int  snr_cdb,
   input  int  seed,
-  output byte code [65536],
-  output byte llr  [65536]
+  output byte code [],
+  output byte llr  []
 );

@@ -19,12 +19,12 @@ module tb_lane;
     output byte st_out[256],
     output int flags[8]
   );
-  import "DPI-C" function void mgw_model_channel(
+  import "DPI-C" mgw_model_channel_dpi = function void mgw_model_channel(
     input int kind,
     input int snr_cdb,
     input int seed,
-    output byte code[65536],
-    output byte llr[65536]
+    output byte code[],
+    output byte llr[]
   );
   import "DPI-C" function int mgw_model_store_llr(
     input int x,

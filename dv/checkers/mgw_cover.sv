@@ -1,0 +1,345 @@
+// Test plan cover points
+
+`include "mgw_defs.vh"
+
+// Top level: stalls, drops, early stop and reset edges
+module mgw_top_cover (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [`MGW_SETS-1:0] st_busy,
+    input logic                 info_tvalid,
+    input logic                 info_tready,
+    input logic                 ev_drop_decode,
+    input logic                 done_valid,
+    input logic                 done_early,
+    input logic [          3:0] done_halves,
+    input logic                 llr_sof,
+    input logic                 enc_sof,
+    input logic [          1:0] ev_enc_framing_err
+);
+
+  logic rst_n_last = 1'b0;
+  always_ff @(posedge clk) rst_n_last <= rst_n;
+
+  logic stopped;
+  assign stopped = rst_n && done_valid && done_early;
+
+  sets_full_stall :
+  cover property (@(posedge clk) rst_n && &st_busy && info_tvalid && !info_tready);
+
+  drop_decode :
+  cover property (@(posedge clk) rst_n && ev_drop_decode);
+
+  // Stop after half h leaves h + 1 halves run
+  early_stop_half_1 :
+  cover property (@(posedge clk) stopped && done_halves == 4'd2);
+  early_stop_half_2 :
+  cover property (@(posedge clk) stopped && done_halves == 4'd3);
+  early_stop_half_3 :
+  cover property (@(posedge clk) stopped && done_halves == 4'd4);
+  early_stop_half_4 :
+  cover property (@(posedge clk) stopped && done_halves == 4'd5);
+  early_stop_half_5 :
+  cover property (@(posedge clk) stopped && done_halves == 4'd6);
+  early_stop_half_6 :
+  cover property (@(posedge clk) stopped && done_halves == 4'd7);
+
+  sof_first_cycle_after_reset :
+  cover property (@(posedge clk) rst_n && !rst_n_last && llr_sof);
+
+  enc_sof_first_cycle_after_reset :
+  cover property (@(posedge clk) rst_n && !rst_n_last && enc_sof);
+
+  enc_double_framing_error :
+  cover property (@(posedge clk) rst_n && ev_enc_framing_err == 2'd2);
+
+endmodule
+
+// Ingress: framing rules and drops
+module mgw_ingress_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic sof_drop,
+    input logic sof_cut,
+    input logic sof_single,
+    input logic data_bad,
+    input logic at_last_beat,
+    input logic timeout,
+    input logic timeout_beat
+);
+
+  drop_sof :
+  cover property (@(posedge clk) rst_n && sof_drop);
+
+  framing_sof_inside_frame :
+  cover property (@(posedge clk) rst_n && sof_cut);
+
+  framing_one_beat_frame :
+  cover property (@(posedge clk) rst_n && sof_single);
+
+  framing_one_beat_cuts_frame :
+  cover property (@(posedge clk) rst_n && sof_cut && sof_single);
+
+  framing_early_tlast :
+  cover property (@(posedge clk) rst_n && data_bad && !at_last_beat);
+
+  framing_missing_tlast :
+  cover property (@(posedge clk) rst_n && data_bad && at_last_beat);
+
+  framing_idle_exceeded :
+  cover property (@(posedge clk) rst_n && timeout);
+
+  framing_idle_exceeded_on_beat :
+  cover property (@(posedge clk) rst_n && timeout_beat);
+
+endmodule
+
+// Register file: collisions of one cycle
+module mgw_regs_cover (
+    input logic        clk,
+    input logic        presetn,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [11:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [ 3:0] pstrb,
+    input logic        cfg_take,
+    input logic        pending,
+    input logic        ev_drop,
+    input logic        ev_framing,
+    input logic        ev_uncorr,
+    input logic        ev_sat,
+    input logic        ev_enc_framing
+);
+
+  logic write;
+  logic commit;
+  logic shadow_write;
+  logic [4:0] irq_clear;
+  logic [4:0] irq_event;
+
+  assign write = presetn && psel && penable && pwrite;
+  assign commit = write && paddr == 12'h018 && pstrb[0] && pwdata[0];
+  assign shadow_write = write && paddr >= 12'h008 && paddr <= 12'h014 && paddr[1:0] == 2'd0 &&
+      |pstrb;
+  assign irq_clear = (write && paddr == 12'h030 && pstrb[0]) ? pwdata[4:0] : 5'd0;
+  assign irq_event = {ev_enc_framing, ev_sat, ev_uncorr, ev_framing, ev_drop};
+
+  commit_with_sof :
+  cover property (@(posedge clk) commit && cfg_take);
+
+  shadow_write_with_commit_sof :
+  cover property (@(posedge clk) shadow_write && cfg_take && pending);
+
+  irq_clear_with_drop :
+  cover property (@(posedge clk) irq_clear[0] && irq_event[0]);
+
+  irq_clear_with_framing :
+  cover property (@(posedge clk) irq_clear[1] && irq_event[1]);
+
+  irq_clear_with_uncorrectable :
+  cover property (@(posedge clk) irq_clear[2] && irq_event[2]);
+
+  irq_clear_with_saturation :
+  cover property (@(posedge clk) irq_clear[3] && irq_event[3]);
+
+  irq_clear_with_enc_framing :
+  cover property (@(posedge clk) irq_clear[4] && irq_event[4]);
+
+endmodule
+
+// Monitor: snapshot and saturation
+module mgw_mon_cover #(
+    parameter int COUNTERS = `MGW_COUNTERS,
+    parameter int AMOUNT_W = `MGW_CORR_W
+) (
+    input logic                         clk,
+    input logic                         presetn,
+    input logic                         snapshot,
+    input logic [COUNTERS*AMOUNT_W-1:0] amount_next,
+    input logic [COUNTERS*AMOUNT_W-1:0] amount,
+    input logic [        COUNTERS-1:0] first_sat,
+    input logic [        COUNTERS-1:0] saturated
+);
+
+  logic [COUNTERS-1:0] counting;
+
+  always_comb begin
+    for (int i = 0; i < COUNTERS; i++) counting[i] = |amount[i*AMOUNT_W+:AMOUNT_W];
+  end
+
+  snapshot_with_event :
+  cover property (@(posedge clk) presetn && snapshot && |amount_next);
+
+  counter_saturated :
+  cover property (@(posedge clk) presetn && |first_sat);
+
+  event_on_saturated_counter :
+  cover property (@(posedge clk) presetn && |(counting & saturated));
+
+endmodule
+
+// Lane choice: veto window and second attempt
+module mgw_sabm_cover #(
+    parameter int HARD = 0,
+    parameter int N = `MGW_N,
+    parameter int BUNDLE_W = 2 * N + 2,
+    parameter int BUNDLE_VETO = 2 * N + 1
+) (
+    input logic                clk,
+    input logic                bdd_valid,
+    input logic                a_ok,
+    input logic [       N-1:0] net_a,
+    input logic [       N-1:0] last_hr,
+    input logic [BUNDLE_W-1:0] last_bundle,
+    input logic                choice_valid,
+    input logic                ok
+);
+
+  generate
+    if (HARD == 0) begin : g_soft
+      logic veto_en;
+      logic a_marked;
+      logic a_ok_last = 1'b0;
+
+      assign veto_en  = last_bundle[BUNDLE_VETO];
+      assign a_marked = |(net_a & last_hr);
+
+      always_ff @(posedge clk) if (bdd_valid) a_ok_last <= a_ok;
+
+      veto_in_window :
+      cover property (@(posedge clk) bdd_valid && a_ok && a_marked && veto_en);
+
+      veto_out_of_window :
+      cover property (@(posedge clk) bdd_valid && a_ok && a_marked && !veto_en);
+
+      attempt_b_chosen :
+      cover property (@(posedge clk) choice_valid && ok && !a_ok_last);
+    end
+  endgenerate
+
+endmodule
+
+// Least-reliable search: equal smallest magnitudes
+module mgw_lr_cover #(
+    parameter int N = `MGW_N,
+    parameter int MAG_W = 6
+) (
+    input logic               clk,
+    input logic               in_valid,
+    input logic [N*MAG_W-1:0] in_mag
+);
+
+  logic [MAG_W-1:0] smallest;
+  int               count;
+
+  always_comb begin
+    smallest = '1;
+    for (int pos = 0; pos < N; pos++)
+      if (in_mag[pos*MAG_W+:MAG_W] < smallest) smallest = in_mag[pos*MAG_W+:MAG_W];
+    count = 0;
+    for (int pos = 0; pos < N; pos++) count += int'(in_mag[pos*MAG_W+:MAG_W] == smallest);
+  end
+
+  least_reliable_tie :
+  cover property (@(posedge clk) in_valid && count >= 2);
+
+endmodule
+
+bind mgw_top mgw_top_cover u_top_cover (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .st_busy           (st_busy),
+    .info_tvalid       (m_axis_info_tvalid),
+    .info_tready       (m_axis_info_tready),
+    .ev_drop_decode    (ev_drop_decode),
+    .done_valid        (done_valid),
+    .done_early        (done_early),
+    .done_halves       (done_halves),
+    .llr_sof           (s_axis_llr_tvalid && s_axis_llr_tready && s_axis_llr_tuser[0]),
+    .enc_sof           (s_axis_enc_tvalid && s_axis_enc_tready && s_axis_enc_tuser[0]),
+    .ev_enc_framing_err(ev_enc_framing_err)
+);
+
+bind mgw_ingress mgw_ingress_cover u_ingress_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .sof_drop    (sof_drop),
+    .sof_cut     (sof_cut),
+    .sof_single  (sof_single),
+    .data_bad    (data_bad),
+    .at_last_beat(at_last_beat),
+    .timeout     (timeout),
+    .timeout_beat(timeout_beat)
+);
+
+bind mgw_regs mgw_regs_cover u_regs_cover (
+    .clk           (clk),
+    .presetn       (presetn),
+    .psel          (psel),
+    .penable       (penable),
+    .pwrite        (pwrite),
+    .paddr         (paddr),
+    .pwdata        (pwdata),
+    .pstrb         (pstrb),
+    .cfg_take      (cfg_take),
+    .pending       (pending_reg),
+    .ev_drop       (ev_drop),
+    .ev_framing    (ev_framing),
+    .ev_uncorr     (ev_uncorr),
+    .ev_sat        (ev_sat),
+    .ev_enc_framing(ev_enc_framing)
+);
+
+bind mgw_mon mgw_mon_cover u_mon_cover (
+    .clk        (clk),
+    .presetn    (presetn),
+    .snapshot   (snapshot),
+    .amount_next(amount_next),
+    .amount     (amount_reg),
+    .first_sat  (first_sat),
+    .saturated  ({
+      g_counter[17].sat_reg,
+      g_counter[16].sat_reg,
+      g_counter[15].sat_reg,
+      g_counter[14].sat_reg,
+      g_counter[13].sat_reg,
+      g_counter[12].sat_reg,
+      g_counter[11].sat_reg,
+      g_counter[10].sat_reg,
+      g_counter[9].sat_reg,
+      g_counter[8].sat_reg,
+      g_counter[7].sat_reg,
+      g_counter[6].sat_reg,
+      g_counter[5].sat_reg,
+      g_counter[4].sat_reg,
+      g_counter[3].sat_reg,
+      g_counter[2].sat_reg,
+      g_counter[1].sat_reg,
+      g_counter[0].sat_reg
+    })
+);
+
+bind mgw_sabm mgw_sabm_cover #(
+    .HARD       (HARD),
+    .BUNDLE_W   (BUNDLE_W),
+    .BUNDLE_VETO(BUNDLE_VETO)
+) u_sabm_cover (
+    .clk         (clk),
+    .bdd_valid   (bdd_valid),
+    .a_ok        (a_ok),
+    .net_a       (net_a),
+    .last_hr     (hr_pipe[LAST_PASS_STAGE]),
+    .last_bundle (last_bundle),
+    .choice_valid(choice_valid_reg),
+    .ok          (ok_reg)
+);
+
+bind mgw_lr_search mgw_lr_cover #(
+    .MAG_W(MAG_W)
+) u_lr_cover (
+    .clk     (clk),
+    .in_valid(in_valid),
+    .in_mag  (in_mag)
+);
