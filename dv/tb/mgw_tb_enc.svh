@@ -1,15 +1,15 @@
 // Encoder testbench parts
 
-import "DPI-C" function void mgw_enc_model_frame(
-  input  byte info [57121],
-  output byte code [65536]
+import "DPI-C" mgw_enc_model_frame_dpi = function void mgw_enc_model_frame(
+  input  byte info [],
+  output byte code []
 );
 
-import "DPI-C" function void mgw_enc_model_awgn(
-  input  byte code    [65536],
+import "DPI-C" mgw_enc_model_awgn_dpi = function void mgw_enc_model_awgn(
+  input  byte code    [],
   input  int  snr_cdb,
   input  int  seed,
-  output byte llr     [65536]
+  output byte llr     []
 );
 
 localparam int ENC_BEATS_IN = `MGW_ENC_BEATS_IN;
