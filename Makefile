@@ -293,6 +293,17 @@ top:
 top-build:
 	@cd $(ROOT) && $(call sim_build_cmd,dv/tb/tb.f,tb,$(TOP_ARGS))
 
+# Line, branch and cover-point coverage of rtl/ in Verilator, both builds merged
+# Every listed test and unit test runs; COVERAGE_SELECT limits the runs to a pattern.
+COVERAGE_JOBS   ?= $(JOBS)
+COVERAGE_SELECT ?=
+
+.PHONY: coverage
+
+coverage:
+	python3 scripts/coverage.py --build $(BUILD_DIR)/coverage --jobs $(COVERAGE_JOBS) \
+	  $(if $(COVERAGE_SELECT),--select '$(COVERAGE_SELECT)')
+
 # Planted faults that the unit tests must catch
 mutants:
 	python3 scripts/mutants.py --work $(BUILD_DIR)/mutants run --jobs $(JOBS)
