@@ -11,6 +11,7 @@ equiv_space := $(equiv_empty) $(equiv_empty)
 equiv_comma := ,
 equiv_yaml_list = $(subst $(equiv_space),$(equiv_comma) ,$(strip $(foreach x,$(1),'$(x)')))
 equiv_lib_names = $(foreach l,$(SYNTH_LIBS),in/lib/$(notdir $(l:.gz=)))
+equiv_label = $(patsubst equiv-%,%,$(patsubst equiv-routed-%,%,$(notdir $(1))))
 equiv_design_options = $(foreach p,$(1),-G $(p)) $(foreach d,$(2),-D $(d))
 
 # Synthesize a block with the inner stages that guide the check
@@ -36,11 +37,11 @@ equiv_cmd = set -e; folder=$$(realpath -m $(1)); rm -rf $$folder; mkdir -p $$fol
   for lib in $(SYNTH_LIBS); do name=$$(basename $$lib .gz); zcat -f $$lib > $$folder/in/lib/$$name; done; \
   echo "equiv $(3): synthesizing with stages"; \
   $(call equiv_synth_cmd,$(2),$(3),$(4),$(5),$$folder/in/synth.v,$$folder/in/stages,$$folder/synth.log) \
-    || { echo "FAIL equiv-$(3) (synthesis, log in $$folder/synth.log)"; exit 1; }; \
+    || { echo "FAIL $(notdir $(1)) (synthesis, log in $$folder/synth.log)"; exit 1; }; \
   if [ -n "$(6)" ]; then cp $(6) $$folder/in/net.v; else cp $$folder/in/synth.v $$folder/in/net.v; fi; \
   echo "equiv $(3): writing the reference"; \
   $(call equiv_ref_cmd,$(2),$(3),$(4),$(5),$$folder/in/ref.v,$$folder/findings.txt,$$folder/ref.log) \
-    || { echo "FAIL equiv-$(3) (reference, log in $$folder/ref.log)"; exit 1; }; \
+    || { echo "FAIL $(notdir $(1)) (reference, log in $$folder/ref.log)"; exit 1; }; \
   sed -e "s|@TOP@|$(3)|" -e "s|@LIBS@|$(call equiv_yaml_list,$(equiv_lib_names))|" \
     -e "s|@IGNORED@|$(call equiv_yaml_list,$(8))|" -e "s|@HINTS@|'in/stages'|" \
     -e "s|@WALL@|$(EQUIV_WALL)|" -e "s|@THREADS@|$(EQUIV_THREADS)|" $(EQUIV_JOB) > $$folder/job.yaml; \
@@ -50,8 +51,8 @@ equiv_cmd = set -e; folder=$$(realpath -m $(1)); rm -rf $$folder; mkdir -p $$fol
   case $$status in 0) verdict=equivalent ;; 1) verdict="not equivalent" ;; 2) verdict="no answer" ;; \
     3|4) verdict=refused ;; *) verdict="could not run" ;; esac; \
   seconds=$$(( $$(date +%s) - start )); \
-  printf '%s\t%s\t%s\t%s\t%s\t%s\n' $(3) $(7) $$cells "$$verdict" $$seconds \
-    '$(9)' > $$folder/result.tsv; \
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' $(call equiv_label,$(1)) $(7) '$(strip $(4))' $$cells \
+    "$$verdict" $$seconds '$(9)' > $$folder/result.tsv; \
   grep -m 1 'Verdict' $$folder/run.log | sed 's/^.*Verdict: /    /' || true; \
-  if [ $$status -eq 0 ]; then echo "PASS equiv-$(3) ($(7), $$cells cells, $$seconds s)"; \
-  else echo "FAIL equiv-$(3) ($(7), $$verdict, exit status $$status, log in $$folder/run.log)"; exit 1; fi
+  if [ $$status -eq 0 ]; then echo "PASS $(notdir $(1)) ($(7), $$cells cells, $$seconds s)"; \
+  else echo "FAIL $(notdir $(1)) ($(7), $$verdict, exit status $$status, log in $$folder/run.log)"; exit 1; fi
