@@ -157,7 +157,7 @@ $(addprefix equiv-,$(EQUIV_BLOCKS)): equiv-%:
 	@$(call equiv_cmd,$(BUILD_DIR)/equiv-$*,$(or $(EQUIV_LIST),rtl/soft.f),$*,$(EQUIV_PARAMS_$*),\
 	  MGW_SYNTH_MACROS,,synthesized,,$(EQUIV_COMMIT))
 
-# Print every result so far: block, netlist, cells, verdict, seconds, RTL commit
+# Print every result so far: block, netlist, parameters, cells, verdict, seconds, RTL commit
 equiv-results:
 	@cat $(wildcard $(BUILD_DIR)/equiv-*/result.tsv) /dev/null
 
