@@ -248,9 +248,9 @@ $(PNR_TARGETS): pnr-%:
 	  || { echo "FAIL pnr-$* (log in $(BUILD_DIR)/$*/flow.log)"; exit 1; }
 	@python3 scripts/pnr_report.py $(BUILD_DIR)/$*
 
-# Proofs of the bank skew, allocator order, egress queue and launch, scheduler starts and
-# encoder column state
-FORMAL_JOBS := fbuf_skew alloc_order eg_queue sched enc_col
+# Proofs of the bank skew, allocator order, egress queue and launch, scheduler starts, and
+# encoder column state and framing
+FORMAL_JOBS := fbuf_skew alloc_order eg_queue sched enc_col enc_frame
 
 formal:
 	@for job in $(FORMAL_JOBS); do \

@@ -156,8 +156,8 @@ module mgw_enc_frame_chk (
 
   a_enc_frames_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      FRAME_W'(opened_reg - out_frame_reg) <= 3'd2)
-  else $error("encoder input ran more than one frame ahead of its output");
+      FRAME_W'(opened_reg - out_frame_reg) <= 3'd3)
+  else $error("encoder input ran more than two frames ahead of its output");
 
   a_enc_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n)

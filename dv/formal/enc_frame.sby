@@ -1,0 +1,24 @@
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang mgw_enc_row.v mgw_enc_col.v mgw_enc.v mgw_enc_frame_fv.sv --top mgw_enc_frame_fv
+prep -top mgw_enc_frame_fv
+# Cut the column state, which has its own proof, and split the row registers, so that only
+# the tagged bits of the information rows stay in the model
+cutpoint mgw_enc/u_col
+flatten
+splitcells
+splitnets -driver
+opt_clean
+
+[files]
+../../rtl/mgw_defs.vh
+../../rtl/mgw_enc_row.v
+../../rtl/mgw_enc_col.v
+../../rtl/mgw_enc.v
+mgw_enc_frame_fv.sv
