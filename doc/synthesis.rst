@@ -3,10 +3,10 @@ Synthesis
 
 The decoder is synthesized to the ASAP7 standard cells of the OpenROAD flow
 platform and timed at the slow corner (SS, 0.63 V, 100 C) against the 533 MHz
-clock, a period of 1876 ps. The soft build maps every frame-store array of
-more than 4,096 bits to ``fakeram7_64x256`` macros, and the hard build keeps
-all of its arrays in flip-flops. The netlist is flat, and every register keeps
-the polarity of its RTL source, so that an equivalence check can pair them.
+clock, a period of 1876 ps. Every frame-store array of 4,096 bits or more is
+mapped to ``fakeram7_64x256`` macros, so the frame stores of both builds are
+in macros. The netlist is flat, and every register keeps the polarity of its
+RTL source, so that an equivalence check can pair them.
 
 Running synthesis
 -----------------
@@ -38,7 +38,7 @@ run prints its progress and leaves its results in ``build/synth-soft/`` or
    * - ``wns.txt``, ``tns.txt``
      - Worst and total negative slack of the netlist
    * - ``paths.txt``
-     - The ten worst paths in full
+     - The worst path to each of the worst endpoints, in full
    * - ``violators.txt``
      - Every failing endpoint with its slack and startpoint
    * - ``estimate.txt``
@@ -68,6 +68,9 @@ The following variables change a run.
    * - ``SYNTH_THREADS``
      - 6
      - Threads of the run
+   * - ``SYNTH_PATHS``
+     - 10
+     - Endpoints written to ``paths.txt``
    * - ``SYNTH_MEMORY_MAX_BITS``
      - 4096
      - Largest array that may be built from flip-flops
@@ -100,117 +103,169 @@ written, with an ideal clock, wire loads by fan-out and no buffers on nets of
 moderate fan-out. The slew and capacitance violations are on the same
 unbuffered nets, and the layout's repair step is expected to remove them.
 
+The figures below are from commit 4632b37.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Figure (``make synth``, ``make synth-hard``)
-     - Soft build
-     - Hard build
+   * - Figure
+     - Soft build (``make synth``)
+     - Hard build (``make synth-hard``)
    * - Cells
-     - 1,407,254
-     - 2,439,476
+     - 1,439,563
+     - 549,662
    * - Registers
-     - 278,335
-     - 699,143
+     - 296,268
+     - 149,957
    * - Macros
      - 384
-     - 0
+     - 128
    * - Area (um²)
-     - 782,089
-     - 370,922
+     - 788,697
+     - 277,623
    * - Worst slack, estimate (ps)
-     - +0.9
-     - +7.2
+     - +11.2
+     - +12.0
    * - Worst slack, netlist (ps)
-     - -1104.0
-     - +148.6
+     - +52.6
+     - +100.0
    * - Total negative slack, netlist (ps)
-     - -608,836
+     - 0
      - 0
    * - Failing endpoints, netlist
-     - 896
+     - 0
      - 0
    * - Nets over the slew limit, netlist
-     - 21,292
-     - 6,394
+     - 25,343
+     - 8,392
    * - Nets over the capacitance limit, netlist
-     - 313
-     - 0
+     - 35
+     - 12
    * - Run time on 6 threads
-     - 2 min 7 s
-     - 3 min 3 s
+     - 11 min 36 s
+     - 2 min 35 s
    * - Peak memory
-     - 4.8 GB
-     - 6.3 GB
+     - 4.3 GB
+     - 1.8 GB
 
-The registers of the soft build are mostly in the lanes and the frame-store
-read and write networks. In the hard build every frame-store array is exactly
-4,096 bits, so all 128 of them stay in flip-flops, and most of its area is
-sequential.
+The registers of both builds are mostly in the lanes and in the frame-store
+read and write networks. The run times were taken on a shared machine and
+vary with its load.
+
+Synthesis builds a path only as fast as the clock needs and spends the rest
+on area, for example on ripple-carry adders where they fit. The worst slack of
+the estimate therefore stays a few tens of picoseconds above zero whatever the
+depth of the logic, and a path near the top of ``estimate.txt`` is not
+necessarily deep. The netlist slack of the same path, with an ideal clock and
+no added buffers, is usually far larger.
 
 Critical paths
 --------------
 
-The table lists the worst paths by unit. Slack is that of the estimate unless
-the netlist is named.
+The table lists the worst path of each unit. The netlist slack is that of the
+unit's worst endpoint in ``paths.txt``, with ``SYNTH_PATHS`` set to 5000 for
+the soft build and 3000 for the hard build so that every unit appears. The
+estimate slack is given where ``estimate.txt`` names the path.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 30 10 46
+   :widths: 13 27 15 15 30
 
    * - Unit
      - Start and end
-     - Slack (ps)
+     - Soft (ps), ``make synth``
+     - Hard (ps), ``make synth-hard``
      - Logic
-   * - Ingress
-     - ``u_scale`` ``first_reg`` to ``staging_reg``
-     - +0.9
-     - Scale shift select fanned out to 512 LLRs, three-term sum with
-       rounding and saturation, and the staging write select
-       (``mgw_in_scale.v``, ``mgw_ingress.v``)
    * - Egress
      - ``check_buffer_reg`` to ``stripe_flags_reg``
-     - +7.2 hard
+     - +11.2 estimate, +542.1 netlist
+     - +12.0 estimate, +413.9 netlist
      - Selects one of the two stripe buffers and computes S1, S3 and parity
        of 16 rows (``mgw_egress.v``, ``mgw_eg_check.v``, ``mgw_syndrome.v``)
+   * - Ingress
+     - ``u_scale`` ``first_reg``, ``second_reg`` and ``third_reg`` to
+       ``sum_over_reg``
+     - +13.0 estimate, +161.9 netlist
+     - Not present
+     - Scale shift select fanned out to 512 LLRs, three-term sum with
+       rounding, and the saturation compare (``mgw_in_scale.v``)
+   * - Monitor
+     - ``presetn`` to the counters' ``low_reg``
+     - +31.5 estimate
+     - +106.5 estimate
+     - Reset input fanned out to the 48-bit counters (``mgw_mon.v``)
+   * - Scheduler
+     - ``count_first_reg`` to the channel's ``ones_reg``
+     - +52.6 netlist
+     - +121.9 netlist (``time_reg`` to ``done_due_reg``)
+     - Corrected-ones sum of a half-iteration (``mgw_sched.v``,
+       ``mgw_sched_chan.v``)
    * - Registers
      - ``paddr`` to ``prdata``
-     - +64.0
+     - +70.0 estimate, +82.8 netlist
+     - +86.2 estimate, +138.7 netlist
      - Address decode and read select, input to output (``mgw_regs.v``)
+   * - Ingress to frame store
+     - ``u_ingress.fill_done_reg`` to the frame store's ``st_en_reg``
+     - +416.9 netlist
+     - +100.0 netlist
+     - Decode start and the state-store enables of every set and bank
+       (``mgw_sched.v``, ``mgw_fbuf.v``)
+   * - Egress
+     - ``m_axis_info_tready`` to ``out_data_reg``
+     - +186.7 netlist
+     - Not present
+     - Output backpressure to the output register enables
+       (``mgw_egress.v``)
    * - Frame store
-     - ``u_wr.ch_set_reg`` to the channel macros' ``ce_in``, ``we_in`` and
-       ``addr_in``
-     - -1104.0 netlist
-     - Set decode and bank enables, one gate driving 64 macro pins
-       (``mgw_fbuf.v``, ``mgw_fbuf_wr.v``)
-   * - Frame store
-     - ``u_wr.st_valid_reg`` and ``st_set_reg`` to the state macros
-     - about -950 netlist
-     - Write select and address select of 32 macros a set (``mgw_fbuf.v``)
-   * - Egress and scheduler
-     - ``u_sched.done_stamp_reg`` to the state macros' ``ce_in``
-     - about -820 netlist
-     - Frame age, due compare, launch, read set select and macro enables
-       (``mgw_egress.v``, ``mgw_fbuf.v``)
+     - ``u_sched.time_reg`` to the frame store's ``st_en_reg``
+     - Not present
+     - +179.8 netlist
+     - Next read of the scheduler to the bank enables (``mgw_sched.v``,
+       ``mgw_fbuf.v``)
+   * - Encoder
+     - ``m_axis_enc_tready`` to the encoder's output and column registers
+     - +256.3 netlist
+     - +226.9 netlist
+     - Output backpressure to the register enables (``mgw_enc.v``,
+       ``mgw_enc_col.v``)
+   * - Lane
+     - ``h_reg`` to ``out_ones_reg`` and ``out_zeros_reg``
+     - +318.3 netlist
+     - +330.0 netlist
+     - Population counts of corrected ones and zeros (``mgw_sabm.v``,
+       ``mgw_popcount.v``)
 
-Every failing endpoint of the soft netlist is a macro control pin. These
-paths fail on nets of 32 to 77 loads that are left unbuffered until layout,
-and the estimate, which buffers them, finds them met. They are still the
-riskiest paths in layout, because the 384 macros spread each net across the
-die. Registering a one-hot set decode and per-set enables one cycle earlier,
-and the egress due flag one cycle ahead of the launch, would take them off
-the critical path without changing any latency.
+The ingress scaler takes two stages. The first selects the three shifted
+copies of ``|x|``, adds them with the rounding constant and registers the
+three magnitude bits, the overflow and the sign of every LLR. The second
+saturates the magnitude and writes it to the staging register, whose slot is
+decoded a stage earlier. The fill latency is 4 cycles because of the extra
+stage.
+
+Two lane paths are shortened without a change of the lane latency. The flag
+that an input bit differs from its stored decision is reduced to 16 groups in
+stage 1 and finished on the way to stage 2, because the weight from the frame
+store's ``out_tag_reg`` reaches every position of the 16 lanes through a large
+buffer tree. The changed report of the choice stage is taken from the flip
+positions instead of an OR over the 256 flips, which came late behind the
+veto.
+
+No endpoint of either netlist fails. The estimate also times the lane on its
+own, with port times that synthesis derives from the design around it. There
+the path from ``out_ok_reg`` to the 256 success flags of ``out_st`` misses by
+36.7 ps in the soft build. The same path is not among the 5,000 worst
+endpoints of the soft netlist, and the estimate of the whole design does not
+name it.
 
 Clock gates
 -----------
 
 Each ``mgw_clock_gate`` becomes a low-transparent latch (``DLLx1``) and an
 ``AND2x2`` on the clock, because the integrated clock gates are on the
-don't-use list. The soft build instantiates 12 gates a lane, and 32 of its
-192 gates merge with a twin, because the two gates in ``mgw_lr_search`` have
-the same enables as the second and third pass gates of ``mgw_sabm``. The hard
-build has 10 gates a lane and no twins. Note that the gated clock
+don't-use list. The soft build has 12 gates a lane (192 latches) and the hard
+build 10 a lane (160 latches). Note that the gated clock
 drives up to 277 flip-flops from the AND gate, so the clock tree must be
 built behind it.
 
@@ -269,7 +324,7 @@ Checks
 ------
 
 Synthesis reports the clock-gate latch of ``mgw_clock_gate.v`` as the only
-latch, and no combinational loop, undriven net or open input. Ten register
+latch, and no combinational loop, undriven net or open input. Twelve register
 bits of the soft build and 22 of the hard build are constants (for example,
 bit 31 of the status word in ``u_egress.out_user_reg``).
 
