@@ -300,8 +300,16 @@ module mgw_egress #(
     if (load) begin
       out_data_reg <= {upper_row, lower_row};
       out_user_reg <= beat_user;
-      out_last_reg <= last_beat;
       out_uncorrectable_reg <= last_beat && uncorrectable;
+    end
+  end
+
+  // Reset the last-beat flag, so that tlast is known from the first cycle of a reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_last_reg <= 1'b0;
+    end else if (load) begin
+      out_last_reg <= last_beat;
     end
   end
 

@@ -2,26 +2,26 @@
 `include "mgw_defs.vh"
 
 module mgw_mon (
-    input                    clk,
-    input                    presetn,
-    input                    ev_frame_in,
-    input                    ev_drop_sof,
-    input                    ev_drop_decode,
-    input  [            1:0] ev_framing_err,
-    input                    ev_frame_out,
-    input                    ev_uncorrectable,
-    input                    ev_half_valid,
-    input  [            1:0] ev_half_iter,
-    input  [ `MGW_CNT_W-1:0] ev_half_fails,
-    input  [ `MGW_CNT_W-1:0] ev_half_vetoes,
-    input                    ev_corr_valid,
-    input  [`MGW_CORR_W-1:0] ev_corr_ones,
-    input  [`MGW_CORR_W-1:0] ev_corr_zeros,
-    input                    ev_enc_frame,
-    input  [            1:0] ev_enc_framing_err,
-    input                    snapshot,
+    input                                     clk,
+    input                                     presetn,
+    input                                     ev_frame_in,
+    input                                     ev_drop_sof,
+    input                                     ev_drop_decode,
+    input  [                             1:0] ev_framing_err,
+    input                                     ev_frame_out,
+    input                                     ev_uncorrectable,
+    input                                     ev_half_valid,
+    input  [                             1:0] ev_half_iter,
+    input  [                  `MGW_CNT_W-1:0] ev_half_fails,
+    input  [                  `MGW_CNT_W-1:0] ev_half_vetoes,
+    input                                     ev_corr_valid,
+    input  [                 `MGW_CORR_W-1:0] ev_corr_ones,
+    input  [                 `MGW_CORR_W-1:0] ev_corr_zeros,
+    input                                     ev_enc_frame,
+    input  [                             1:0] ev_enc_framing_err,
+    input                                     snapshot,
     output [`MGW_COUNTERS*`MGW_COUNTER_W-1:0] snap_counters,
-    output                   sat_event
+    output                                    sat_event
 );
 
   localparam COUNTERS = `MGW_COUNTERS;

@@ -4,28 +4,28 @@
 module mgw_regs #(
     parameter HARD = 0
 ) (
-    input                       clk,
-    input                       presetn,
-    input                       psel,
-    input                       penable,
-    input                       pwrite,
-    input      [          11:0] paddr,
-    input      [          31:0] pwdata,
-    input      [           3:0] pstrb,
-    input      [           2:0] pprot,
-    output reg [          31:0] prdata,
-    output                      pready,
-    output                      pslverr,
-    output     [`MGW_CFG_W-1:0] cfg_next,
-    input                       cfg_take,
-    output                      snapshot,
+    input                                         clk,
+    input                                         presetn,
+    input                                         psel,
+    input                                         penable,
+    input                                         pwrite,
+    input      [                            11:0] paddr,
+    input      [                            31:0] pwdata,
+    input      [                             3:0] pstrb,
+    input      [                             2:0] pprot,
+    output reg [                            31:0] prdata,
+    output                                        pready,
+    output                                        pslverr,
+    output     [                  `MGW_CFG_W-1:0] cfg_next,
+    input                                         cfg_take,
+    output                                        snapshot,
     input      [`MGW_COUNTERS*`MGW_COUNTER_W-1:0] snap_counters,
-    input                       ev_drop,
-    input                       ev_framing,
-    input                       ev_uncorr,
-    input                       ev_sat,
-    input                       ev_enc_framing,
-    output                      irq
+    input                                         ev_drop,
+    input                                         ev_framing,
+    input                                         ev_uncorr,
+    input                                         ev_sat,
+    input                                         ev_enc_framing,
+    output                                        irq
 );
 
   // Register addresses
@@ -70,30 +70,35 @@ module mgw_regs #(
   localparam IRQ_ENC_FRAMING = 4;
 
   // Shadow and active configuration
-  reg  [`MGW_CFG_W-1:0] shadow_reg;
-  reg  [`MGW_CFG_W-1:0] shadow_next;
-  reg  [`MGW_CFG_W-1:0] active_reg;
-  reg  [`MGW_CFG_W-1:0] active_next;
-  reg                   pending_reg;
-  reg                   pending_next;
-  reg  [     IRQ_W-1:0] irq_status_reg;
-  reg  [     IRQ_W-1:0] irq_status_next;
-  reg  [     IRQ_W-1:0] irq_enable_reg;
-  reg  [     IRQ_W-1:0] irq_enable_next;
+  reg [`MGW_CFG_W-1:0] shadow_reg;
+  reg [`MGW_CFG_W-1:0] shadow_next;
+  reg [`MGW_CFG_W-1:0] active_reg;
+  reg [`MGW_CFG_W-1:0] active_next;
+  reg pending_reg;
+  reg pending_next;
+  reg [IRQ_W-1:0] irq_status_reg;
+  reg [IRQ_W-1:0] irq_status_next;
+  reg [IRQ_W-1:0] irq_enable_reg;
+  reg [IRQ_W-1:0] irq_enable_next;
 
   wire [`MGW_CFG_W-1:0] reset_cfg;
-  wire                  access;
-  reg                   ready_reg;
-  wire                  write_access;
-  wire [          11:0] counter_offset;
-  wire                  counter_hit;
-  wire [   INDEX_W-1:0] counter_index;
-  wire [   COUNT_W-1:0] counter_value;
-  reg  [          31:0] read_data;
-  reg                   mapped;
-  reg                   commit_write;
-  reg                   irq_clear_write;
-  reg  [     IRQ_W-1:0] irq_events;
+  wire access;
+  reg ready_reg;
+  wire write_access;
+  wire [11:0] counter_offset;
+  wire counter_hit;
+  wire [INDEX_W-1:0] counter_index;
+  wire [COUNT_W-1:0] counter_value;
+
+  // Pad the counters to every index the address can form, so no read runs past the end
+  wire [(1<<INDEX_W)*COUNT_W-1:0] counter_words = {
+    {((1 << INDEX_W) - COUNTERS) * COUNT_W{1'b0}}, snap_counters
+  };
+  reg [31:0] read_data;
+  reg mapped;
+  reg commit_write;
+  reg irq_clear_write;
+  reg [IRQ_W-1:0] irq_events;
 
   // Keep the three most significant one bits of a scale
   function [`MGW_SCALE_W-1:0] keep_scale_ones;
@@ -170,7 +175,7 @@ module mgw_regs #(
   assign counter_offset = paddr - ADDR_COUNTER_BASE;
   assign counter_hit = (counter_offset < COUNTERS * 8) && (counter_offset[1:0] == 2'd0);
   assign counter_index = counter_offset[INDEX_W+2:3];
-  assign counter_value = snap_counters[counter_index*COUNT_W+:COUNT_W];
+  assign counter_value = counter_words[counter_index*COUNT_W+:COUNT_W];
 
   // Select the read word
   always @(*) begin
