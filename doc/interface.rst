@@ -529,9 +529,9 @@ slot start. If neither qualifies, the frame is dropped at the second and counted
 Latency
 ~~~~~~~
 
-Egress launches a frame 434 cycles after its start-of-frame beat was accepted
+Egress launches a frame 435 cycles after its start-of-frame beat was accepted
 and presents the frame's first beat 6 cycles later. The latency from the
-start-of-frame handshake to the first output beat is therefore 440 cycles for
+start-of-frame handshake to the first output beat is therefore 441 cycles for
 every frame when egress is ready. It does not depend on gaps inside or
 between frames, on the wait for a slot, on the iteration count or on early
 stop.
@@ -539,7 +539,7 @@ stop.
 Egress sends frames in the order they started decoding, each at its launch
 time or, when the previous frame is still being sent because of
 backpressure, as soon as the previous frame's last beat has been accepted.
-Latency returns to 440 once egress has caught up.
+Latency returns to 441 once egress has caught up.
 
 Throughput
 ~~~~~~~~~~
