@@ -83,10 +83,15 @@ def build_lane(variant, out, jobs, log):
     # Rename the library's wrapper to the lane it stands for
     wrapper = (folder / f"{name}.sv").read_text()
     header = f"module {name} ("
-    if header not in wrapper:
+    final = f"final {name}_protectlib_final(handle__V);"
+    if header not in wrapper or final not in wrapper:
         return None
-    (folder / "mgw_lane.sv").write_text(
-        wrapper.replace(header, "module mgw_lane #(\n    parameter HARD = 0\n) (", 1))
+    wrapper = wrapper.replace(header, "module mgw_lane #(\n    parameter HARD = 0\n) (", 1)
+
+    # Keep every lane model to the end. Its final call deletes the model, and the coverage
+    # file, written after the final blocks, would then read freed counters.
+    wrapper = wrapper.replace(final, "", 1)
+    (folder / "mgw_lane.sv").write_text(wrapper)
     return folder / "mgw_lane.sv", folder / f"lib{name}.a"
 
 
