@@ -252,14 +252,18 @@ $(PNR_TARGETS): pnr-%:
 # encoder column state and framing
 FORMAL_JOBS := fbuf_skew alloc_order eg_queue sched enc_col enc_frame
 
-formal:
-	@for job in $(FORMAL_JOBS); do \
-	  echo "formal $$job"; \
-	  ( cd dv/formal && sby -f -d $(BUILD_DIR)/formal/$$job $$job.sby > $(BUILD_DIR)/formal-$$job.log 2>&1 ) \
-	    && grep -q "DONE (PASS" $(BUILD_DIR)/formal-$$job.log \
-	    || { echo "FAIL formal-$$job (log in $(BUILD_DIR)/formal-$$job.log)"; exit 1; }; \
-	  echo "PASS formal-$$job"; \
-	done
+.PHONY: $(addprefix formal-,$(FORMAL_JOBS))
+
+formal: $(addprefix formal-,$(FORMAL_JOBS))
+
+# One proof; make -j runs them side by side
+$(addprefix formal-,$(FORMAL_JOBS)): formal-%:
+	@mkdir -p $(BUILD_DIR)/formal
+	@echo "formal $*"
+	@( cd dv/formal && sby -f -d $(BUILD_DIR)/formal/$* $*.sby > $(BUILD_DIR)/formal-$*.log 2>&1 ) \
+	  && grep -q "DONE (PASS" $(BUILD_DIR)/formal-$*.log \
+	  || { echo "FAIL formal-$* (log in $(BUILD_DIR)/formal-$*.log)"; exit 1; }
+	@echo "PASS formal-$*"
 
 # Every unit test and every listed top-level test
 test:
