@@ -296,19 +296,19 @@ the flip-flops whose clock pin is on ``clk`` in the netlist.
    * - Area (um²)
      - 374,680
      - 288,150
-     - 277,435
+     - 277,682
    * - Registers
      - 707,013
      - 709,189
-     - 149,957
+     - 149,958
    * - Registers clocked every cycle
      - 628,677
      - 71,621
-     - 71,621
+     - 71,622
    * - Cells
      - 2,478,357
      - 1,447,183
-     - 544,858
+     - 550,366
    * - Macros
      - 0
      - 0
