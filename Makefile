@@ -267,7 +267,7 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 
 # Every unit test and every listed top-level test
 test:
-	@scripts/run_tests.sh "$(MAKE)"
+	@TEST_RESULTS=$(BUILD_DIR)/test-results scripts/run_tests.sh "$(MAKE)"
 
 # The model against galois
 model-check:

@@ -5,7 +5,7 @@ set -u
 
 make_cmd=${1:-make}
 jobs=${2:-$(nproc)}
-results=build/test-results
+results=${TEST_RESULTS:-build/test-results}
 rm -rf "$results"
 mkdir -p "$results"
 
