@@ -174,12 +174,15 @@ equiv-routed-%:
 # make pnr runs them all, two at a time, and then the report. make pnr-<block> runs one.
 # The 4-lane engine is past 40,000 cells, so its lane is laid out as mgw_sabm and mgw_bdd.
 # The frame store is laid out as its RAM banks and allocator, because its read and write
-# networks are each far past that size. Ingress and egress are past it too, but have no
-# reduced size and no sub-units that cover them, so they are laid out whole.
+# networks are each far past that size. The banks are also laid out as one channel bank and
+# one state bank of the RAM wrapper, because the whole bank set stalls in global placement.
+# Ingress and egress are past it too, but have no reduced size and no sub-units that cover
+# them, so they are laid out whole.
 # The hard build adds the blocks that differ from the soft build: ingress and the lane.
 # The largest block comes first, so that it runs beside all the others.
 PNR_BLOCKS  := mgw_ingress mgw_regs mgw_mon mgw_sched mgw_sabm mgw_bdd mgw_egress mgw_enc \
-               mgw_alloc mgw_fbuf_bank mgw_ingress_hard mgw_sabm_hard mgw_bdd_hard
+               mgw_alloc mgw_fbuf_bank mgw_ram_ch mgw_ram_st mgw_ingress_hard mgw_sabm_hard \
+               mgw_bdd_hard
 PNR_JOBS    ?= 2
 PNR_CORES   ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) )))
 PNR_PERIOD  ?= 1876
@@ -200,6 +203,14 @@ PNR_PARAMS_mgw_alloc     :=
 PNR_PARAMS_mgw_enc       :=
 PNR_MACROS_mgw_fbuf_bank := $(SYNTH_MACROS)
 
+# Channel and state banks of the frame store
+PNR_TOP_mgw_ram_ch       := mgw_ram_sp
+PNR_PARAMS_mgw_ram_ch    := DEPTH=16 WIDTH=1024
+PNR_MACROS_mgw_ram_ch    := $(SYNTH_MACROS)
+PNR_TOP_mgw_ram_st       := mgw_ram_sp
+PNR_PARAMS_mgw_ram_st    := DEPTH=16 WIDTH=512
+PNR_MACROS_mgw_ram_st    := $(SYNTH_MACROS)
+
 $(foreach unit,mgw_ingress mgw_sabm mgw_bdd,$(eval PNR_TOP_$(unit)_hard := $(unit)))
 $(foreach unit,mgw_ingress mgw_sabm mgw_bdd,$(eval PNR_LIST_$(unit)_hard := hard.f))
 $(foreach unit,mgw_ingress mgw_sabm mgw_bdd,$(eval PNR_PARAMS_$(unit)_hard := HARD=1))
@@ -207,6 +218,8 @@ $(foreach unit,mgw_ingress mgw_sabm mgw_bdd,$(eval PNR_PARAMS_$(unit)_hard := HA
 # Give the blocks with the most ports two more pin layers
 PNR_FLOW_mgw_ingress      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
 PNR_FLOW_mgw_fbuf_bank    := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
+PNR_FLOW_mgw_ram_ch       := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
+PNR_FLOW_mgw_ram_st       := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
 
 # Repair egress hold to 10 ps, because its 4,096 read-data inputs ended up to 2 ps short at the
 # fast corner once the routed wires were extracted.
