@@ -218,8 +218,16 @@ $(foreach unit,mgw_ingress mgw_sabm mgw_bdd,$(eval PNR_PARAMS_$(unit)_hard := HA
 # Give the blocks with the most ports two more pin layers
 PNR_FLOW_mgw_ingress      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
 PNR_FLOW_mgw_fbuf_bank    := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
-PNR_FLOW_mgw_ram_ch       := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
-PNR_FLOW_mgw_ram_st       := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
+
+# Place the bank macros back to back in the middle of the core, because the macro placer put
+# them against the die edge with their pins facing it, and the data nets ran out of tracks there.
+# Let hold repair buffer every macro input, because the macro's 50 ps hold time needs more
+# buffers than the repair adds by default.
+PNR_FLOW_mgw_ram          := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' \
+                             MACRO_PLACEMENT_TCL=$(abspath syn/pnr/place_macros.tcl) \
+                             POST_CTS_TCL=$(abspath syn/pnr/repair_hold.tcl)
+PNR_FLOW_mgw_ram_ch       := $(PNR_FLOW_mgw_ram)
+PNR_FLOW_mgw_ram_st       := $(PNR_FLOW_mgw_ram)
 
 # Repair egress hold to 10 ps, because its 4,096 read-data inputs ended up to 2 ps short at the
 # fast corner once the routed wires were extracted.
