@@ -190,7 +190,7 @@ def run_one(name, binary, arguments, marker, out, timeout):
     if not reason:
         if status != 0:
             reason = f"exit status {status}"
-        elif marker not in text.splitlines():
+        elif not re.search(rf"^{re.escape(marker)}\b", text, re.MULTILINE):
             reason = f"no '{marker}' line"
         elif "%Error" in text:
             reason = "error reported"

@@ -19,7 +19,16 @@ module mgw_top_cover (
 );
 
   logic rst_n_last = 1'b0;
-  always_ff @(posedge clk) rst_n_last <= rst_n;
+  logic rst_n_before = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_n_last   <= rst_n;
+    rst_n_before <= rst_n_last;
+  end
+
+  // Mark the first cycle in which the streams are open again
+  logic first_open;
+  assign first_open = rst_n && rst_n_last && !rst_n_before;
 
   logic stopped;
   assign stopped = rst_n && done_valid && done_early;
@@ -45,10 +54,10 @@ module mgw_top_cover (
   cover property (@(posedge clk) stopped && done_halves == 4'd7);
 
   sof_first_cycle_after_reset :
-  cover property (@(posedge clk) rst_n && !rst_n_last && llr_sof);
+  cover property (@(posedge clk) first_open && llr_sof);
 
   enc_sof_first_cycle_after_reset :
-  cover property (@(posedge clk) rst_n && !rst_n_last && enc_sof);
+  cover property (@(posedge clk) first_open && enc_sof);
 
   enc_double_framing_error :
   cover property (@(posedge clk) rst_n && ev_enc_framing_err == 2'd2);
