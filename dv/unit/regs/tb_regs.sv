@@ -1071,6 +1071,21 @@ module tb_regs;
     idle(3);
     check_all();
 
+    // Clear the saturation bit around the cycle a counter saturates
+    $display("tb_regs: saturation beside an IRQ_STATUS clear");
+    for (int gap = 0; gap < 6; gap++) begin
+      apply_reset(2);
+      idle(2);
+      write_reg(ADDR_IRQ_ENABLE, 32'h8);
+      deposit(0, COUNT_MAX - 48'd1, 1'b0);
+      hook_at_access(1'b0, EVENT_KINDS'(1 << EV_FRAME_IN));
+      write_reg(ADDR_THRESH, $urandom);
+      idle(gap);
+      write_reg(ADDR_IRQ_STATUS, 32'h8);
+      idle(4);
+      check_all();
+    end
+
     // Access phase in the first cycle after release
     @(posedge clk);
     #2;
