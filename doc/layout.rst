@@ -1,0 +1,402 @@
+Layout
+======
+
+Each unit is synthesized on its own and then placed and routed by the stock OpenROAD flow
+scripts on the ASAP7 platform, at 533 MHz (1876 ps). Every block is timed at the slow corner
+(WC: SS, 0.63 V, 100 C) and the fast corner (BC: FF, 0.77 V, 25 C), after extraction of the
+routed wires. A block passes when every net is routed, the router reports no DRC violation,
+and neither corner has a negative setup or hold slack.
+
+Running the layout
+------------------
+
+You run every block, two at a time, and then the report:
+
+.. code-block:: sh
+
+    make pnr BUILD=build/pnr
+
+You can run one block with ``make pnr-<block>``, for example ``make pnr-mgw_sabm``. The flow
+needs ``FLOW_HOME`` to point at OpenROAD-flow-scripts. Each run takes the RTL of the commit in
+``PNR_COMMIT`` (default ``HEAD``) with ``git archive``, so changes that are not committed are never
+laid out, and the commit is recorded with the block. Each block is run from scratch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``PNR_JOBS``
+     - 2
+     - Blocks laid out at once
+   * - ``PNR_CORES``
+     - cores / ``PNR_JOBS``
+     - Threads of each layout (``NUM_CORES`` of the flow)
+   * - ``PNR_PERIOD``
+     - 1876
+     - Clock period in ps
+   * - ``PNR_COMMIT``
+     - ``HEAD``
+     - Commit whose RTL is laid out
+
+A block's folder, ``$(BUILD)/<block>/``, contains the following files.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``block.txt``
+     - Block, top, parameters, RTL commit, file list and netlist paths
+   * - ``rtl.f``, ``src/``
+     - File list and RTL sources of the commit
+   * - ``synth/``
+     - Synthesized netlist and synthesis reports
+   * - ``results/asap7/<block>/base/6_final.v``
+     - Routed netlist, without fill and tap cells
+   * - ``results/asap7/<block>/base/6_final.gds``
+     - Merged layout
+   * - ``reports/asap7/<block>/base/6_figures.rpt``
+     - Slack per corner, unrouted nets, cells and area
+   * - ``logs/asap7/<block>/base/``
+     - Log of every step
+   * - ``flow.log``
+     - Output of the whole flow
+
+``scripts/pnr_report.py`` prints one line per block with its slacks, unrouted nets, DRC count,
+cells and area, and fails on a missing report, section or figure.
+
+Settings
+--------
+
+All blocks share ``syn/pnr/config.mk`` and ``syn/pnr/constraints.sdc``. The core is sized for
+40% utilization with a placement density of 0.60, and pins may take every routing track
+because most units have far more ports than their area would carry. The ingress and the
+frame-store banks also place pins on M6 and M7. The RAM banks read the ``fakeram7_64x256``
+LEF and Liberty files, with a macro halo of 2 um. Note that the platform characterizes the
+macro at the typical corner only, so both corners use the same macro timing.
+
+The clock ``clk`` has a period of 1876 ps. Every input and output has a maximum delay of 30%
+of the period (562.8 ps) and a minimum delay of 0. The delays are measured from the clock at
+one register of the block that the clock reaches without a clock gate (``-reference_pin``), so
+a neighbour is taken to sit on a clock tree like this one at each corner, and an input need
+not be held for the whole insertion delay of the tree.
+
+The resets (``rst_n``, ``presetn``) are synchronous, but until placement each one is a single
+unbuffered net to every control register. Their paths are therefore false paths during
+synthesis, floorplan and placement, and are timed in full from clock tree synthesis on
+(``syn/pnr/time_resets.tcl``). There are no other timing exceptions. The egress is repaired
+with a hold margin of 10 ps, as the results below explain.
+
+Blocks and sizes
+----------------
+
+A unit is laid out whole where it synthesizes to at most 40,000 cells. Larger units are laid
+out as their sub-units or, where neither is possible, whole at full size.
+
+The table lists what ``make pnr`` lays out. Cells are those of synthesis, before layout adds
+port, hold and repair buffers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Top and parameters
+     - Synthesized cells
+     - Size laid out
+   * - ``mgw_regs``
+     - ``mgw_regs``, HARD=0
+     - 1,167
+     - Whole unit
+   * - ``mgw_mon``
+     - ``mgw_mon``
+     - 7,618
+     - Whole unit
+   * - ``mgw_sched``
+     - ``mgw_sched``, HARD=0
+     - 2,739
+     - Whole unit
+   * - ``mgw_sabm``
+     - ``mgw_sabm``, HARD=0
+     - 39,201
+     - Engine sub-unit
+   * - ``mgw_bdd``
+     - ``mgw_bdd``, HARD=0
+     - 3,683
+     - Engine sub-unit
+   * - ``mgw_ingress``
+     - ``mgw_ingress``, HARD=0
+     - 127,742
+     - Whole unit, past 40,000 cells
+   * - ``mgw_egress``
+     - ``mgw_egress``, HARD=0
+     - 47,182
+     - Whole unit, past 40,000 cells
+   * - ``mgw_enc``
+     - ``mgw_enc``
+     - 29,238
+     - Whole unit
+   * - ``mgw_alloc``
+     - ``mgw_alloc``
+     - 71
+     - Frame-store sub-unit
+   * - ``mgw_fbuf_bank``
+     - ``mgw_fbuf_bank``, HARD=0
+     - 97 and 96 RAM macros
+     - Frame-store sub-unit, one frame set (does not finish)
+   * - ``mgw_ram_ch``
+     - ``mgw_ram_sp``, DEPTH=16, WIDTH=1024
+     - 4 RAM macros
+     - One channel bank of a frame set, reduced size
+   * - ``mgw_ram_st``
+     - ``mgw_ram_sp``, DEPTH=16, WIDTH=512
+     - 2 RAM macros
+     - One state bank of a frame set, reduced size
+   * - ``mgw_ingress_hard``
+     - ``mgw_ingress``, HARD=1
+     - 15,712
+     - Whole unit, hard build
+   * - ``mgw_sabm_hard``
+     - ``mgw_sabm``, HARD=1
+     - 12,309
+     - Engine sub-unit, hard build
+   * - ``mgw_bdd_hard``
+     - ``mgw_bdd``, HARD=1
+     - 2,032
+     - Engine sub-unit, hard build
+
+The 4-lane engine (``mgw_engine`` with LANES=4) synthesizes to 176,498 cells and one lane
+(``mgw_lane``) to 43,070, so the lane is laid out as its two sub-units. The frame store
+(``mgw_fbuf``) synthesizes to 565,051 cells, and its read and write networks alone to 382,206
+(``mgw_fbuf_rd``) and 182,174 (``mgw_fbuf_wr``), so only its RAM banks and its allocator are laid
+out. The banks contain 96 ``fakeram7_64x256`` macros and have 49,152 ports.
+The ingress and egress have no reduced size, because the beat width is a fixed definition in
+``mgw_defs.vh``, and their sub-units do not cover them, so both are laid out whole. Note that
+``mgw_in_scale`` alone is 77,727 cells.
+
+The hard build differs from the soft build in the ingress and the lane. Its frame store holds
+its arrays in 128 RAM macros and was not laid out.
+
+Results
+-------
+
+The table gives the routed figures of every block at 533 MHz, as ``make pnr-<block>`` measured
+them and ``scripts/pnr_report.py`` read them. Slack is in ps after extraction of the routed
+wires, with the total negative slack in brackets. Cells count every placed cell but fill and
+tap cells, and area is the area of those cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Unrouted nets
+     - DRC
+     - Cells
+     - Area (um²)
+     - Utilization
+     - RTL commit
+     - Make target
+   * - ``mgw_regs``
+     - +186.0
+     - +17.0
+     - +475.4
+     - +4.3
+     - 0
+     - 0
+     - 2,194
+     - 235
+     - 63%
+     - c068e18
+     - ``make pnr-mgw_regs``
+   * - ``mgw_mon``
+     - +681.2
+     - +31.7
+     - +1052.0
+     - +10.0
+     - 0
+     - 0
+     - 8,771
+     - 1,183
+     - 45%
+     - c068e18
+     - ``make pnr-mgw_mon``
+   * - ``mgw_sched``
+     - +184.2
+     - +24.1
+     - +474.7
+     - +7.0
+     - 0
+     - 0
+     - 3,403
+     - 459
+     - 47%
+     - 1a3a9f0
+     - ``make pnr-mgw_sched``
+   * - ``mgw_sabm``
+     - +334.5
+     - +12.0
+     - +348.8
+     - +2.7
+     - 0
+     - 0
+     - 44,018
+     - 5,848
+     - 44%
+     - 6a56563
+     - ``make pnr-mgw_sabm``
+   * - ``mgw_bdd``
+     - +646.0
+     - +21.6
+     - +990.4
+     - +8.4
+     - 0
+     - 0
+     - 4,049
+     - 485
+     - 44%
+     - 6a56563
+     - ``make pnr-mgw_bdd``
+   * - ``mgw_ingress``
+     - +343.1
+     - +5.0
+     - +546.9
+     - +1.2
+     - 0
+     - 0
+     - 157,904
+     - 20,688
+     - 45%
+     - cfee8ee
+     - ``make pnr-mgw_ingress``
+   * - ``mgw_egress``
+     - +531.2
+     - +11.3
+     - +640.8
+     - +5.4
+     - 0
+     - 0
+     - 59,997
+     - 8,365
+     - 46%
+     - c068e18
+     - ``make pnr-mgw_egress``
+   * - ``mgw_enc``
+     - +387.3
+     - +9.7
+     - +567.4
+     - +2.3
+     - 0
+     - 0
+     - 32,313
+     - 4,611
+     - 43%
+     - b139bb8
+     - ``make pnr-mgw_enc``
+   * - ``mgw_alloc``
+     - +945.9
+     - +37.1
+     - +1137.4
+     - +16.8
+     - 0
+     - 0
+     - 94
+     - 11
+     - 56%
+     - 4632b37
+     - ``make pnr-mgw_alloc``
+   * - ``mgw_ingress_hard``
+     - +367.2
+     - +24.7
+     - +558.5
+     - +5.5
+     - 0
+     - 0
+     - 21,718
+     - 2,909
+     - 49%
+     - 4632b37
+     - ``make pnr-mgw_ingress_hard``
+   * - ``mgw_sabm_hard``
+     - +315.5
+     - +23.1
+     - +343.8
+     - +7.5
+     - 0
+     - 0
+     - 14,774
+     - 2,215
+     - 45%
+     - 8c0c5fc
+     - ``make pnr-mgw_sabm_hard``
+   * - ``mgw_bdd_hard``
+     - +646.7
+     - +21.6
+     - +990.4
+     - +7.0
+     - 0
+     - 0
+     - 2,355
+     - 299
+     - 45%
+     - b139bb8
+     - ``make pnr-mgw_bdd_hard``
+   * - ``mgw_ram_ch``
+     - +1058.5
+     - +60.4
+     - +1074.9
+     - +6.0
+     - 0
+     - 0
+     - 5,159
+     - 6,719
+     - 43%
+     - 9e0adfc
+     - ``make pnr-mgw_ram_ch``
+   * - ``mgw_ram_st``
+     - +1066.4
+     - +53.8
+     - +1080.3
+     - +4.1
+     - 0
+     - 0
+     - 2,591
+     - 3,368
+     - 43%
+     - 9e0adfc
+     - ``make pnr-mgw_ram_st``
+
+Every block in the table routes with no unrouted net and no DRC violation, and meets setup
+and hold at both corners, so the total negative slack is 0 in each. The fast-corner hold
+slack is the closest figure in every block, because each input port has a minimum delay of 0. The egress is repaired with a hold margin of 10 ps
+(``HOLD_SLACK_MARGIN``), because without it 15 of its stripe-buffer inputs missed hold at the
+fast corner by up to 2.0 ps once the routed wires were extracted.
+
+The two RAM banks place their macros in two columns back to back with the pins facing outward
+(``syn/pnr/place_macros.tcl``), because the flow's macro placer put them against the die edge
+and left a channel of 4 to 5 um that could not carry the 1,029 (state) and 2,023 (channel) nets
+that cross it. Their hold is repaired after clock tree synthesis with a larger buffer allowance
+(``syn/pnr/repair_hold.tcl``), because a macro input must be held for 50 ps after the clock
+and a port with a minimum delay of 0 gives about 17 ps.
+
+Not laid out
+------------
+
+The following blocks have not been laid out, so their figures are not known:
+
+* The frame-store banks of a whole frame set (``mgw_fbuf_bank``). Their run was stopped in
+  global placement after 28 minutes, because all 49,152 RAM data nets of the block end at ports
+  on the die edge and cross the macro array. ``make pnr`` fails on this block. One channel bank
+  and one state bank, the units that a frame set repeats 16 times, pass at reduced size
+  (``mgw_ram_ch``, ``mgw_ram_st``).
+* The frame-store read and write networks (``mgw_fbuf_rd``, ``mgw_fbuf_wr``) and the frame
+  store as a whole, in both builds.
+* The 4-lane engine and one lane as a whole (only their sub-units are laid out).
+* The full-size top level.
+
+The routed netlists are proved equal to their RTL by ``make equiv-routed-<block>``, and
+doc/verification.rst (Gate level and equivalence) gives the results.
