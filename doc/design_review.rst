@@ -6,7 +6,9 @@ concrete cases through it: operations that meet on the same state, full
 queues, errors and resets in mid-operation, and the cycle and memory budgets.
 Each row below is a fault they could show, with the change made and the test
 or run that covers it. A second reading of the plan against the requirements
-added rows 9 to 13.
+added rows 9 to 13, and working the encoder's interface and framing
+through in the same way, as its specification and RTL were written, added
+rows 14 to 16.
 
 .. list-table::
    :header-rows: 1
@@ -68,7 +70,7 @@ added rows 9 to 13.
      - medium
      - The encoder input carries a start of frame and discards beats until
        the next one after a reset or framing error.
-     - Not built yet (encoder)
+     - ``enc_reset``, ``unit-enc``
    * - 8
      - A miscorrection in the last column half-iteration left every column
        successful and some rows wrong, and the uncorrectable flag missed it.
@@ -106,5 +108,28 @@ added rows 9 to 13.
        a new frame.
      - medium
      - The beat aborts the frame in progress and is beat 0 of a new frame,
-       in ingress now and in the encoder when it is built.
-     - ``early_sof``
+       in ingress and in the encoder. The encoder completes the cut frame
+       with zero rows first and holds the beat meanwhile.
+     - ``early_sof``, ``enc_framing``
+   * - 14
+     - An encoder start of frame that also carries ``tlast`` and cuts a frame
+       could count one or two framing errors, and ingress already counts two.
+     - low
+     - Two errors, counted in the cycle the beat is accepted, as in ingress.
+     - ``enc_framing``, ``unit-enc``
+   * - 15
+     - An encoder input beat accepted in the cycle the output stalls has no
+       pipeline stage to go to, so with a ready that only looks at the
+       output it is lost or the ready path runs combinationally from
+       ``m_axis_enc_tready`` through the block.
+     - medium
+     - A one-beat hold register takes that beat, and the registered input
+       ready stays low until the output moves again. The specification gives
+       the exact rule.
+     - ``enc_random``, ``enc_framing``, encoder checker
+   * - 16
+     - A datapath reset while the encoder holds a cutting start of frame
+       left it open whether the held beat survives the reset.
+     - low
+     - The reset abandons the frame, its pipeline and the held beat.
+     - ``enc_reset_held``
