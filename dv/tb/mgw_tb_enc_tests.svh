@@ -99,6 +99,15 @@ class mgw_enc_tests;
       enc.src.send(random_frame());
     end
     enc.sink.mode = SINK_READY;
+
+    // Close a frame that the last draw left open
+    // A frame cut short without tlast waits for the next start of frame, so the drain
+    // would never end. Wait one edge so that the monitor has seen the last beat.
+    @(posedge vif.clk);
+    if (enc.in_frame) begin
+      $display("enc random: closing frame %0d with a start of frame", enc.current.index);
+      enc.src.send(clean_frame("close"));
+    end
     expect_all_out("enc random", started_before);
     if (enc.exact_beats == 0) $fatal(1, "enc random: no beat was timed exactly");
   endtask
