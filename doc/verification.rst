@@ -49,6 +49,22 @@ The testbench is built from plain classes, without a methodology library.
      - Concurrent assertions check AXI4-Stream stability on
        ``m_axis_info`` under backpressure, the ready and valid levels around
        ``rst_n``, ``pready`` and known APB read data.
+   * - Encoder source and sink
+     - Send 120-beat information frames on ``s_axis_enc`` with random gaps
+       and the malformed frames of every encoder framing case, and drive
+       ``m_axis_enc_tready`` high, randomly, in bursts of stalls or low.
+   * - Encoder reference monitor
+     - Applies the encoder framing rules to the accepted input beats,
+       completes cut frames with zero rows and calls
+       ``mgw_enc_model_frame`` for every frame that starts.
+   * - Encoder scoreboard
+     - Compares every coded bit, ``tuser[0]`` and ``tlast`` of every output
+       beat with the model, in input order. With syndrome checking on, every
+       row and column must also be a codeword by the testbench's own
+       GF(2^8) arithmetic. An information beat must appear exactly 3 cycles
+       after its input handshake when the output was ready throughout, and
+       with the output ready the cycles with ``s_axis_enc_tready`` low must
+       equal those the framing rules give.
    * - Watchdog
      - Ends the test with ``$fatal`` when it runs past the test's cycle
        bound.
@@ -95,21 +111,11 @@ The testbench takes the test name from ``+TEST`` and reseeds its random
 numbers from ``+SEED`` when given. A test prints its progress and ends with
 ``PASS <name>``, or stops at the first failure with ``$fatal``.
 
-The same testbench builds with Verilator for line and branch coverage, with
-the model's C file on the command line:
-
-.. code-block:: sh
-
-   verilator --binary --timing --assert -Wno-fatal -f dv/tb/tb.f \
-     dv/model/mgw_model.c -LDFLAGS -lm --top-module tb
-   obj_dir/Vtb +TEST=smoke +SEED=1
-
-Verilator takes every construct of the testbench. Built against a small
-stand-in for the design, the build takes about five minutes, because it
-unrolls the DPI-C copies of the 65,536-entry frame arrays. For the same
-reason, whole information arrays are compared in loops rather than with one
-equality. Built against the full design, the build had not finished after
-an hour on two jobs, so no test has yet run in Verilator on the design.
+The same testbench and the unit testbenches also run in Verilator, which
+measures line and branch coverage (see Coverage below). The C model takes
+whole frames as open arrays (dv/model/mgw_model_dpi.c), because a
+fixed-size DPI-C argument of 65,536 elements is copied element by element in
+Verilator's generated code and made its build take hours.
 
 Add ``+VERBOSE`` to print every frame as the monitor completes, matches or
 aborts it.
@@ -319,6 +325,49 @@ Test plan
        snapshot, and SNAPSHOT, COMMIT and IRQ_STATUS writes without
        ``pstrb[0]``.
      - Strobes and alignment
+   * - ``enc_random``, ``enc_random_hard``
+     - 40 encoder frames of random information (2, 50 and 98 percent ones)
+       with random gaps, random, bursty and ready output, and about one
+       malformed frame in five, in each build. Every coded bit, the latency
+       rule, ENC_FRAMES and ENC_FRAMING_ERR.
+     - Each encoder framing case, stalls at every beat
+   * - ``enc_throughput``
+     - 64 back-to-back encoder frames into a ready output.
+       ``s_axis_enc_tready`` is low in exactly the 8 cycles after every beat
+       119 and the frames take 8,192 cycles.
+     - Back-to-back frames
+   * - ``enc_codeword``
+     - All-zero, all-one, diagonal, sparse, dense, random and cut frames.
+       Every row and column of every output frame is a codeword by the
+       testbench's syndromes, and every bit equals the model.
+     - Zero-filled rows, weight extremes
+   * - ``enc_framing``
+     - Early ``tlast`` on beats 0, 1, 64 and 118, start of frame on beats 1,
+       64 and 119, a start of frame with ``tlast`` that cuts a frame, beat
+       119 without ``tlast``, and stray beats before any frame and after a
+       complete frame, once with the output ready and once with stalls.
+       Each section checks its outputs, ENC_FRAMING_ERR, ENC_FRAMES and
+       IRQ_STATUS bit 4 with the ``irq`` level.
+     - Every encoder framing rule
+   * - ``enc_reset``
+     - ``rst_n`` at encoder input beat 40 while the decoder carries traffic,
+       an encoder start of frame and an APB access in the first cycle after
+       release, then a reset at encoder output beat 60 (review case 7).
+     - Reset during encoder input and output
+   * - ``enc_reset_held``
+     - ``rst_n`` while a cutting start of frame is held, during the parity
+       beats (beat 127 taken on the reset edge counts as sent), while the
+       output is stalled with a beat held, and before a one-beat frame from
+       a cutting start of frame with ``tlast`` has gone out. No row of an
+       abandoned frame appears after release, and the counters keep the
+       framing errors counted before the reset (review case 16).
+     - Reset with a held beat
+   * - ``enc_loopback``, ``enc_loopback_hard``
+     - Encoder output into ``s_axis_llr`` without noise and on BI-AWGN at
+       4.60 dB (soft) and 5.40 dB (hard). The decoded information equals the
+       encoder input where the model decodes the frame, and the model's
+       result otherwise.
+     - Encoder and decoder together
 
 Targets
 -------
@@ -343,34 +392,485 @@ Targets
      - ``make ber``, on the model alone
      - BER curves of the bit-exact and floating-point decoders
 
+Coverage
+--------
+
+Line and branch coverage of the design is measured in Verilator over the
+whole suite, with both builds merged. You run it with:
+
+.. code-block:: sh
+
+   make coverage BUILD=build/cov
+
+The target builds the top-level testbench twice (soft and hard) and every
+unit testbench, with assertions on, then runs every test in
+``dv/tests/tests.txt`` on its build and every unit test with seed 1, several
+at a time (``COVERAGE_JOBS``, by default ``JOBS``). It merges the coverage
+data of all runs, keeps the points of ``rtl/`` and prints the line and branch
+figures, then every cover point by name with its count. A source point counts
+as covered when any instance in either build reached it.
+
+The target fails when the line or branch figure is below 90%, when a build or
+run fails, when a run leaves no coverage data, or when an exclusion matches
+nothing. A missed cover point is listed as ``MISS`` but does not fail the
+target. ``COVERAGE_SELECT`` limits the runs to a regular expression of run
+names (for example ``top-smoke``), which is useful for debugging only,
+because the figures then cover part of the suite.
+
+The results are left in ``build/cov/coverage``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``merged.dat``
+     - Coverage data of all runs
+   * - ``rtl.dat``
+     - Points of ``rtl/`` after the exclusions
+   * - ``annotated/``
+     - Sources annotated with counts (``verilator_coverage --annotate``)
+   * - ``uncovered.txt``
+     - Each file of ``rtl/`` with the lines of its uncovered points
+   * - ``logs/``
+     - Build and run logs
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt`` with a file
+pattern, the lines (a number, a range, a regular expression or ``*``) and the
+reason. Only the generated constant tables (``rtl/mgw_bdd_*_rom.v``) and
+defaults that a checker asserts are never taken may be excluded. A figure
+below 90% is raised with new tests, never with new exclusions.
+
+The lane is built once per build as a Verilator library and its wrapper
+replaces ``rtl/mgw_lane.v`` in the top-level build, so that its code is
+compiled once instead of sixteen times. The lane checkers and cover points
+run inside the library. The C++ is compiled with ``-O1``.
+
+Cover points
+~~~~~~~~~~~~
+
+The covergroups of the testbench (``dv/tb/mgw_tb_cov.svh``) sample the
+configuration cross, halves run, early and uncorrectable flags, exact
+latency, idle cycles, slot phase and framing kinds. The test plan's remaining
+cover points are cover properties on internal signals, bound into the units
+by ``dv/checkers/mgw_cover.sv``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Unit
+     - Event
+   * - ``sets_full_stall``
+     - Top
+     - All four frame sets busy while egress is stalled
+   * - ``drop_sof``, ``drop_decode``
+     - Ingress, top
+     - A frame dropped at start of frame, at decode start
+   * - ``early_stop_half_1`` to ``early_stop_half_6``
+     - Top
+     - A frame stopped early after half 1 to 6
+   * - ``framing_sof_inside_frame``, ``framing_one_beat_frame``,
+       ``framing_one_beat_cuts_frame``, ``framing_early_tlast``,
+       ``framing_missing_tlast``, ``framing_idle_exceeded``,
+       ``framing_idle_exceeded_on_beat``
+     - Ingress
+     - Each framing error, and the double error of a one-beat frame that
+       cuts a frame
+   * - ``commit_with_sof``, ``shadow_write_with_commit_sof``,
+       ``snapshot_with_event``, ``irq_clear_with_drop``,
+       ``irq_clear_with_framing``, ``irq_clear_with_uncorrectable``,
+       ``irq_clear_with_saturation``, ``irq_clear_with_enc_framing``,
+       ``event_on_saturated_counter``, ``sof_first_cycle_after_reset``,
+       ``enc_sof_first_cycle_after_reset``, ``enc_double_framing_error``
+     - Registers, monitor, top
+     - The collisions of one cycle in the specification
+   * - ``counter_saturated``
+     - Monitor
+     - A counter reaches 2^48 - 1
+   * - ``veto_in_window``, ``veto_out_of_window``
+     - Lane
+     - Attempt A flips a marked bit with the veto enabled, and disabled
+   * - ``attempt_b_chosen``
+     - Lane
+     - Attempt B is taken because attempt A failed
+   * - ``least_reliable_tie``
+     - Lane
+     - Two or more positions share the smallest magnitude
+
+What Verilator leaves unchecked
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Verilator simulates two states, so every ``$isunknown`` check and every
+  ``===`` or ``!==`` comparison against unknown bits passes. Unknown values
+  are checked by the simulator of ``make test`` only.
+* It ignores ``or``, ``within`` and ``[->N]`` in concurrent assertions and
+  ``binsof`` in covergroups. None of the current assertions and covergroups
+  use them, so nothing is lost today, but a new property that does is not
+  checked by the coverage run.
+* ``get_coverage()`` and ``get_inst_coverage()`` return 0, so the testbench
+  prints no covergroup figures there. The coverage script reads the counts of
+  every bin from the coverage data instead.
+
+The last full run (``make coverage``, whole suite and every unit test, both
+builds merged) measured the figures below. The only exclusions are the three
+generated constant tables.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - Line coverage of ``rtl/``
+     - at least 90%
+     - 97.4% (228 of 234 points)
+   * - Branch coverage of ``rtl/``
+     - at least 90%
+     - 99.3% (413 of 416 points)
+   * - Cover points
+     - every point hit
+     - 132 of 135 hit in that run; the three missed points now have tests
+
+Formal proofs
+-------------
+
+The proofs run with SymbiYosys on Yosys's SystemVerilog reader. Each job is a
+harness in ``dv/formal`` that wraps one unit, drives its inputs within the limits
+that its neighbours keep, and follows the frames with its own model. The
+properties are immediate assertions. Each one is also a concurrent assertion in a
+bound checker, so it runs in every top-level test as well.
+
+You run every job with ``make formal``. A job passes only when SymbiYosys ends
+with ``DONE (PASS``, and a failed or undecided job stops the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 22 18
+
+   * - Job
+     - Properties
+     - Mode
+     - Checker
+   * - ``fbuf_skew``
+     - Every stripe address and rotation of the skewed banks places and returns
+       each tile once.
+     - Induction, depth 2
+     - ``mgw_fbuf_chk``
+   * - ``alloc_order``
+     - Frame sets are handed out in ring order, a held set is never offered,
+       and the busy flags follow decode start and egress drain.
+     - Unbounded (PDR)
+     - ``mgw_fbuf_chk``
+   * - ``eg_queue``
+     - Egress launches only the oldest waiting frame, with its own set, never
+       before its launch time and never while the previous frame is leaving. A
+       frame that is due is launched in that cycle when egress is free. The
+       last beat of each frame carries the sequence number of the frame
+       launched, so no frame is lost or sent twice. At most four frames wait.
+     - Induction, depth 4
+     - ``mgw_eg_queue_chk``
+   * - ``sched``
+     - A completed fill starts or is dropped within 32 cycles, only at a slot
+       start and with its own set. A channel holds one frame at a time, for
+       exactly 256 cycles, and reports it done once at its end. No decode
+       write-back (read plus 16 cycles) lands in a set that egress is reading,
+       from its launch to the read of its stripe 15.
+     - Unbounded (PDR)
+     - ``mgw_sched_chan_chk``, ``mgw_set_use_chk``
+   * - ``enc_col``
+     - A column of the encoder leaves its information rows unchanged, then rows
+       239 to 254 equal the remainder of the column times x^16 divided by the
+       generator (formed in the harness from the minimal polynomials of a and
+       a^3), and row 255 is the parity of all rows before it.
+     - Induction, depth 2
+     - ``mgw_enc_frame_chk``
+   * - ``enc_frame``
+     - Every frame that starts leaves as exactly 128 beats, with the start flag
+       on beat 0 and the last flag on beat 127 only, so its parity beats leave
+       once. Each information row that the framing rules keep leaves once, in
+       order and in its own beat, and the rows that a cut frame lacks leave as
+       zero rows. Input ready is low only while a beat is held, while zero or
+       parity rows are sent, or in the cycle after reset. At most three frames
+       are in flight.
+     - Induction, depth 3
+     - ``mgw_enc_frame_chk``
+
+Sizes are reduced where this does not change the property. The scheduler runs
+with 4 lanes (``LANES=4``) and free lane results, so the early stop can take any
+path. The egress harness cuts the row check (``mgw_eg_check``), whose flags reach
+only the uncorrectable bit, so that the stripe buffers drop out of the model. The
+column proof follows column 0 of the 256, which are all alike.
+
+The egress and encoder proofs close by induction with extra assertions that tie
+the unit's internal registers to the harness model (the queue entries, their
+launch targets and due flags, the frame record, the column remainder, and the
+encoder's hold, fill and pipeline stages). A rewrite of those units must update
+these assertions.
+
+The scheduler proof takes the longest, 12 to 26 minutes depending on the load
+of the machine (17 minutes in the last run). The egress proof takes 2 to 6
+minutes, the encoder framing proof about a minute, and the other jobs take
+seconds.
+
+Bound checkers
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - Checker
+     - Bound to
+     - Checks
+   * - ``mgw_eg_queue_chk``
+     - ``mgw_egress``
+     - Launch order, set, launch time, one frame at a time, queue room, and the
+       sequence number on every last beat
+   * - ``mgw_sched_chan_chk``
+     - ``mgw_sched``
+     - Start or drop within the wait bound, start at a slot start, one frame a
+       channel, done at 256 cycles, reads of the channel's own set
+   * - ``mgw_set_use_chk``
+     - ``mgw_top``
+     - No decode write-back into a set while egress reads it, and no launch of
+       a set in the cycle decode writes it
+   * - ``mgw_enc_frame_chk``
+     - ``mgw_enc``
+     - 128 beats a frame with the start and last flags on beats 0 and 127,
+       every kept information row once and in order, zero rows after a cut,
+       and every column a codeword with even parity
+
+Planted faults
+--------------
+
+The table ``dv/mutants/mutants.tsv`` lists deliberate test bugs. Each row names
+one line of the RTL, the fault planted there and the test that must fail on it,
+or ``eqy TOP PARAMS`` when the fault is proved equivalent to the original
+module. The rows were drawn with ``shuf`` from a fixed random source, half of
+them in control logic, and the table was committed before any run. You run them
+with ``make mutants``, which plants each fault in a copy of the RTL under the
+build folder, builds and runs its test, and fails on any survivor, time-out or
+row that does not build. Only rows of units listed in ``dv/mutants/units.txt``
+run.
+
+Rows already in the table are never drawn again. ``make mutants-draw DRAW_ARGS="--unit enc
+--count 6"`` adds rows for one unit after the existing ones, with the next free
+ids, and never draws a line that the table already holds. After an RTL edit,
+``make mutants-reline`` points each row at the line that now holds its text (the
+nearest copy when the text stands more than once), and reports rows whose line
+is gone. Such a row leaves the table (``reline --drop-gone``).
+
+A module without registers is proved equivalent at its ports alone, because eqy
+would otherwise prove each named net of a wide tree as a partition of its own
+(the 256-input popcount took more than 15 minutes that way, and 47 seconds at
+its ports).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Killed
+     - Proved equivalent
+     - Survived
+     - Timed out
+     - Did not build
+   * - 35
+     - 32
+     - 3 (m22, m25, m27)
+     - 0
+     - 0
+     - 0
+
+The encoder rows m31 to m36 (three in control logic, three in the datapath)
+are each killed by ``unit-enc``. Row m21 (the saturation compare of the ingress
+scaler) left the table because its line is gone: the scaler now registers the
+overflow compare and saturates in the next stage.
+
+Gate level and equivalence
+--------------------------
+
+The platform's ``fakeram7_64x256`` macro has no simulation model, so one is
+written from its Liberty and LEF in ``dv/models/fakeram7_64x256.v``. Every
+input is sampled at the rising clock edge and a read returns its word in the
+cycle after the edge that took the address. The Liberty leaves ``rd_out``
+open during a write and while the macro is not enabled, and the model gives
+x in both cases. The frame store takes read data only in the cycle after a
+read, so the design never sees those x values. You run a top-level test on
+the RTL with its macros in place of the behavioural arrays with
+``make top-macros TEST=name SEED=n [VARIANT=hard]``.
+
+``make gate`` and ``make gate-hard`` take the full-size flat netlist of
+``make synth`` or ``make synth-hard`` and simulate it with the platform's
+RVT cell models, without delays, and the macro model. Each runs two tests.
+
+* Reset from x (``dv/gate/reset_tb.sv``). Nothing is initialized, so every
+  register is x at time 0. Both resets are held low for 16 cycles and the
+  block then idles for 64 cycles. Every control output
+  (``s_axis_llr_tready``, ``m_axis_info_tvalid``, ``m_axis_info_tlast``,
+  ``s_axis_enc_tready``, ``m_axis_enc_tvalid``, ``m_axis_enc_tlast``,
+  ``pready``, ``pslverr``, ``irq``) must be 0 or 1 from the first rising
+  edge on, and the reset levels of the specification must hold.
+* The build's smoke test (``smoke`` or ``hard_smoke``) on the netlist, with
+  the model and scoreboard as in RTL. The bound checkers are left out,
+  because they name RTL modules that the flat netlist lacks.
+
+``make equiv-<block>`` synthesizes one block and proves that netlist equal to
+its RTL. ``make equiv-routed-<block>`` proves the routed netlist of a layout
+(``make pnr``) against the RTL of the commit it was laid out from. The RAM
+macros are compared at their pins, and an x of the RTL may take any value.
+Only a proof passes: a netlist that is not equivalent, no answer, a refused
+input and a failed run are all failures. ``make equiv-results`` lists every
+result. The check fails as it should on a planted fault (one NAND2 of the
+``mgw_regs`` netlist changed to an AND2 was reported on ``prdata[0]``).
+
+The gate-level runs below took the netlists of ``make synth`` and
+``make synth-hard`` from the RTL of commit 6879c0b, which is also the RTL of
+this release.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Make target
+     - RTL commit
+     - Result
+   * - Reset from x, soft build
+     - ``make gate-reset-soft``
+     - 6879c0b
+     - pass
+   * - ``smoke`` on the soft netlist (1,439,563 cells, 384 macros)
+     - ``make gate-smoke-soft``
+     - 6879c0b
+     - pass, latency 441
+   * - Reset from x, hard build
+     - ``make gate-reset-hard``
+     - 6879c0b
+     - pass
+   * - ``hard_smoke`` on the hard netlist (128 macros)
+     - ``make gate-smoke-hard``
+     - 6879c0b
+     - pass
+
+Every routed netlist of ``make pnr`` (doc/layout.rst) was proved equal to
+the RTL of the commit it was laid out from. No RTL file of these blocks
+changed after those commits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Routed cells
+     - RTL commit
+     - Result (``make equiv-routed-<block>``)
+   * - ``mgw_regs``
+     - 2,194
+     - c068e18
+     - equivalent
+   * - ``mgw_mon``
+     - 8,771
+     - c068e18
+     - equivalent
+   * - ``mgw_sched``
+     - 3,403
+     - 1a3a9f0
+     - equivalent
+   * - ``mgw_sabm``
+     - 44,018
+     - 6a56563
+     - equivalent
+   * - ``mgw_bdd``
+     - 4,049
+     - 6a56563
+     - equivalent
+   * - ``mgw_ingress``
+     - 157,904
+     - cfee8ee
+     - equivalent
+   * - ``mgw_egress``
+     - 59,997
+     - c068e18
+     - equivalent
+   * - ``mgw_enc``
+     - 32,313
+     - b139bb8
+     - equivalent
+   * - ``mgw_alloc``
+     - 94
+     - 4632b37
+     - equivalent
+   * - ``mgw_ingress_hard``
+     - 21,718
+     - 4632b37
+     - equivalent
+   * - ``mgw_sabm_hard``
+     - 14,774
+     - 8c0c5fc
+     - equivalent
+   * - ``mgw_bdd_hard``
+     - 2,355
+     - b139bb8
+     - equivalent
+   * - ``mgw_ram_ch``
+     - 5,159
+     - 9e0adfc
+     - equivalent
+   * - ``mgw_ram_st``
+     - 2,591
+     - 9e0adfc
+     - equivalent
+
 Known issues
 ------------
 
-* Review case 7 (encoder reset in mid-frame) has no test, because the
-  encoder is not built and ``mgw_top`` has no encoder ports yet.
+Each item is a check that is not met or not run, or a weakness found while
+testing, with its reason.
+
+* The frame-store banks (``mgw_fbuf_bank``, one frame set with 96 RAM
+  macros and 49,152 ports) did not finish layout: global placement stalled
+  for 28 minutes because every RAM data net ends at a port and crosses the
+  macro array. On a second attempt the banks were laid out at reduced size,
+  one channel bank and one state bank (``mgw_ram_ch``, ``mgw_ram_st``), and
+  both pass. The frame-store read and write networks, the
+  whole lane and 4-lane engine, the hard build's frame store and the full
+  top level have not been laid out (see doc/layout.rst).
+* The ingress and egress are laid out whole, past 40,000 cells, because the
+  beat width is a fixed definition in ``mgw_defs.vh`` and they have no
+  reduced size.
+* Hold slack at the fast corner is thin in some blocks (ingress +1.2 ps,
+  encoder +2.3 ps, ``mgw_sabm`` +2.7 ps after layout), because every input
+  port has a minimum delay of 0.
+* The platform characterizes the RAM macro at the typical corner only, so
+  both layout corners and synthesis use the same macro timing.
+* The synthesis estimate stays near zero slack on every deep path, because
+  synthesis spends spare slack on area (for example ripple-carry adders), so
+  its figure says little about the real margin of a path. Timed as a kept
+  module, the lane shows ``out_ok_reg`` to ``out_st`` at -36.7 ps in its
+  estimate, which the flat netlist and the whole-design estimate do not show.
+* In egress, the stripe-0 data and the last beat's row-check flag arrive
+  with no cycle to spare since the frame store's egress read takes four
+  cycles. The egress unit test and checker time both.
+* The gate-level runs have no delays and cover one frame per build, so hold
+  and setup at the macro pins and the timing of the clock-gate latches are
+  left to static timing. Synthesis lint still warns that the clock-gated
+  stage registers of the lane and the frame store read path are enabled by
+  registers of the same edge. Both simulators and the gate-level netlists
+  give the model's results.
 * The counter-saturated interrupt and the saturation of the 48-bit counters
   are not tested at the top level, because reaching 2^48 events takes far
   too long in simulation. The register testbench (``tb_regs``) tests them by
   placing counter values directly into the monitor.
-* The encoder's framing rules (an early start of frame opens the next frame)
-  are specified but have no test, because the encoder is not built.
-* Line and branch coverage is not measured yet. The top-level testbench has
-  been built with Verilator only against a stand-in for the design, and the
-  Verilator builds of the lane and frame store testbenches take more than
-  seven minutes, which is too slow for the suite as it stands.
-* Synthesis lint warns that the clock-gated stage registers of the lane and
-  the frame store read path are enabled by registers of the same edge and
-  may race in simulation. Both simulators give the same results as the
-  model, and the clock-gate checker finds the enable latch stable while the
-  clock is high, but no gate-level simulation has been run.
-* The whole design has not been laid out, and no equivalence check of a
-  netlist has been run. Synthesis meets the clock only by its estimate of the
-  layout (``make synth``, worst slack +0.9 ps soft and +7.2 ps hard). As
-  written, before buffering, the soft netlist misses by 1104 ps on the
-  high-fan-out enables of the 384 RAM macros (see doc/synthesis.rst).
-* The behaviour of the RAM macro's read port while it is not enabled (the
-  wrapper assumes it holds its last data) is taken from no model, because the
-  PDK's macros come without one.
+* The encoder's input-ready rule is checked cycle by cycle only while the
+  output is ready. Under backpressure the tests check the hold rule and the
+  data, and the specification gives no timing for the zero rows of a cut
+  frame.
+* The scheduler proof takes 12 to 26 minutes and dominates ``make formal``.
+  The harnesses of ``eg_queue``, ``enc_col`` and ``enc_frame`` name internal
+  registers of their units for the induction, so a rewrite of those units
+  must update them.
+* The text of planted-fault rows m09 and m11 stands more than once in
+  ``mgw_ingress.v``, so ``make mutants-reline`` follows them to the nearest
+  copy. Both were checked by their surrounding lines.
 * With the default weights the early stop rarely fires near the decoding
   threshold (7.98 to 8 halves on average at 4.3 to 4.55 dB Eb/N0), because a
   stored channel value above the weight flips its bit back in every half.

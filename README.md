@@ -5,7 +5,9 @@ decodes a 256 x 256 array of extended BCH(256,239) codewords (rate 0.87) with
 a soft-aided bit-marking decoder with scaled reliabilities (SABM-SR), one to
 four iterations on 16 component-decoder lanes, at one frame every 128 cycles
 of a 533 MHz clock. A hard-decision build runs iterative bounded-distance
-decoding on the same lanes. The RTL is Verilog-2005.
+decoding on the same lanes. A streaming product encoder turns 239-bit
+information rows into coded frames at the same rate. The RTL is
+Verilog-2005.
 
 ```
  s_axis_llr ──► mgw_ingress ──► mgw_fbuf: 4 frame sets x 16 skewed banks ──► mgw_egress ──► m_axis_info
@@ -14,7 +16,11 @@ decoding on the same lanes. The RTL is Verilog-2005.
                                 mgw_engine: 16 x mgw_lane (mgw_sabm + mgw_bdd)
                                      ▲
                                 mgw_sched: 16-cycle slots, two frames, early stop, launch
- APB ◄──► mgw_regs (configuration, commit, interrupt) ◄── mgw_mon (48-bit counters)
+
+ s_axis_enc ──► mgw_enc: row parity, 256 column states, zero and parity rows ──► m_axis_enc
+ (2 x 239 bits)                                                                 (2 x 256 bits)
+
+ APB ◄──► mgw_regs (configuration, commit, interrupt) ◄── mgw_mon (18 counters of 48 bits)
 ```
 
 ## Features
@@ -28,20 +34,30 @@ decoding on the same lanes. The RTL is Verilog-2005.
 - Ingress scaling by shifts and adds (at most three one bits in the scale and
   weights), four-bit stored LLRs, framing checks with an idle allowance of 16
   cycles, drop-and-count when no frame set is free.
-- Two frames decoded in alternating 16-cycle slots, fixed latency of 440
+- Two frames decoded in alternating 16-cycle slots, fixed latency of 441
   cycles from start of frame to the first information row, early stop that
   changes neither output nor latency.
 - Egress with backpressure, start-of-frame flag and a status word that checks
   every row of the output.
+- Streaming encoder: two information rows a beat in, two coded rows a beat
+  out, row parity by constant XOR matrices, column parity in 256 states of
+  17 bits, one frame every 128 cycles, a fixed latency of 3 cycles, and
+  cut frames completed with zero rows so that every output frame is a
+  codeword.
 - APB register file with shadow configuration committed at a frame boundary,
-  16 saturating 48-bit counters with snapshot, and a level interrupt.
+  18 saturating 48-bit counters with snapshot (encoder frames and framing
+  errors among them), and a level interrupt.
 - Soft build (512 six-bit LLRs a beat) and hard build (512 bits a beat) from
-  one parameter, `HARD`.
+  one parameter, `HARD`. The frame store is held in 384 (soft) or 128 (hard)
+  RAM macros of the platform.
 
 The specification is [doc/interface.rst](doc/interface.rst). The review of the
 architecture is in [doc/design_review.rst](doc/design_review.rst), the test
-plan and known issues in [doc/verification.rst](doc/verification.rst), and
-the choice of default weights and thresholds in [doc/ber.rst](doc/ber.rst).
+plan, proofs, coverage and known issues in
+[doc/verification.rst](doc/verification.rst), synthesis in
+[doc/synthesis.rst](doc/synthesis.rst), layout in
+[doc/layout.rst](doc/layout.rst), and the choice of default weights and
+thresholds in [doc/ber.rst](doc/ber.rst).
 Software uses [include/mgw_regs.h](include/mgw_regs.h).
 
 ## Layout
@@ -51,38 +67,54 @@ Software uses [include/mgw_regs.h](include/mgw_regs.h).
 | `rtl/` | Design sources, `soft.f` and `hard.f` file lists, `mgw_defs.vh` shared definitions |
 | `dv/model/` | C reference model (DPI-C), channel generators and the BER program |
 | `dv/tb/`, `dv/tests/` | Top-level testbench and test list |
-| `dv/unit/` | Unit testbenches for the decoder, lane, frame store, scheduler, ingress, egress and registers |
-| `dv/checkers/` | Bound SystemVerilog assertion checkers |
-| `dv/formal/` | SymbiYosys proofs of the bank skew and the allocator (`make formal`) |
-| `syn/` | Timing constraints |
-| `dv/mutants/` | Planted-fault table |
+| `dv/unit/` | Unit testbenches for the decoder, lane, frame store, scheduler, ingress, egress, encoder and registers |
+| `dv/checkers/` | Bound SystemVerilog assertion checkers and cover properties |
+| `dv/formal/` | SymbiYosys proofs of the bank skew, allocator, egress queue, scheduler and encoder (`make formal`) |
+| `dv/coverage/` | Coverage exclusions, each with its reason |
+| `dv/models/`, `dv/gate/` | Simulation model of the RAM macro, gate-level reset test |
+| `syn/` | Synthesis constraints, and the layout's `config.mk` and SDC in `syn/pnr/` |
+| `dv/mutants/` | Planted-fault table (deliberate test bugs) |
 | `tools/` | Tool-specific make include and the tools used for each step |
 
 ## Running
 
 ```
-make lint test elab formal mutants
+make lint test elab coverage formal mutants
 ```
 
 This is the test command that continuous integration runs. `make test` runs
 every unit test and every top-level test in `dv/tests/tests.txt` side by side
 and ends with a line `N passed, N failed`. Single runs are `make unit-lane`
 or `make top TEST=smoke SEED=1` (add `VARIANT=hard` for the hard build).
-`make ber` measures the decoder against floating-point SABM-SR. The tools
+`make coverage` runs the whole suite again in Verilator for line, branch and
+cover-point coverage. `make ber` measures the decoder against floating-point
+SABM-SR. Outside continuous integration, `make synth` and `make synth-hard`
+synthesize the full-size design, `make pnr` lays out each block,
+`make equiv-routed-<block>` proves a routed netlist equal to its RTL, and
+`make gate` and `make gate-hard` run the synthesized netlists. The tools
 behind each step are listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, start of frame to first information row | constant, at most 448 cycles | 440 cycles for every frame | `make top TEST=target_latency` |
-| `s_axis_llr_tready` over 64 back-to-back frames, four iterations | never low, no drop | never low, no drop, 128 cycles a frame | `make top TEST=target_throughput` |
+| Latency, start of frame to first information row | constant, at most 448 cycles | 441 cycles for every frame | `make top TEST=target_latency SEED=202` |
+| `s_axis_llr_tready` over 64 back-to-back frames, four iterations | never low, no drop | never low, no drop, 128 cycles a frame | `make top TEST=target_throughput SEED=201` |
 | Loss of the bit-exact decoder against floating-point SABM-SR at post-FEC BER 1e-4, BI-AWGN, 500 frames a point | at most 0.2 dB | 0.027 dB (4.430 against 4.403 dB Eb/N0) | `make ber` |
+| Encoder, 64 back-to-back frames, output ready | one frame every 128 cycles | 8,192 cycles, input not ready 8 cycles a frame, latency 3 cycles for every beat | `make top TEST=enc_throughput SEED=503` |
+| Slack at 533 MHz, slow corner, full-size design | at least 0 | estimate of the layout +11.2 ps soft, +12.0 ps hard; netlist as written +52.6 ps soft, +100.0 ps hard | `make synth`, `make synth-hard` |
+| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in the 14 blocks laid out (the closest figure is +1.2 ps of hold at the fast corner); the frame-store banks of a whole frame set do not finish placement | `make pnr` |
+| Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 97.4% of lines, 99.3% of branches | `make coverage` |
 
-| Slack at 533 MHz, slow corner, synthesis estimate of the layout | at least 0 | +0.9 ps soft, +7.2 ps hard | `make synth`, `make synth-hard` |
-
-Synthesis results and the paths closest to failing are in
-[doc/synthesis.rst](doc/synthesis.rst). Layout, hold timing and equivalence
-checking have not been run, and the netlist as written still misses the clock
-on unbuffered RAM-macro enables. The encoder is not built yet. See the known
-issues in [doc/verification.rst](doc/verification.rst).
+The synthesis figures and the worst path of each unit are in
+[doc/synthesis.rst](doc/synthesis.rst), and every laid-out block with its
+size, slacks and area in [doc/layout.rst](doc/layout.rst). The layout covers the units of the soft build and the hard build's ingress
+and lane, with the engine laid out as its lane's two halves, the frame-store
+banks as one channel and one state bank, and the ingress and egress whole.
+The frame-store read and write networks and the full top level have not
+been laid out. The
+synthesized netlists of both builds pass their smoke test and leave reset
+from unknown values with every control output known (`make gate`,
+`make gate-hard`), and every routed netlist is proved equal to its RTL
+(`make equiv-routed-<block>`). The known issues are listed in
+[doc/verification.rst](doc/verification.rst).
