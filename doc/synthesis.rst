@@ -103,7 +103,12 @@ written, with an ideal clock, wire loads by fan-out and no buffers on nets of
 moderate fan-out. The slew and capacitance violations are on the same
 unbuffered nets, and the layout's repair step is expected to remove them.
 
-The figures below are from commit 4632b37.
+The figures below are from commit 4632b37. A synthesis of the released RTL
+(commit 6879c0b, which adds a reset to the egress last-beat flag and pads the
+counter words of the register file) gave 1,453,392 cells, +14.8 ps in the
+estimate and +96.1 ps in the netlist for the soft build, and 550,366 cells,
++27.0 ps and +155.9 ps for the hard build, with no failing endpoint in
+either. The worst paths of each unit below are from commit 4632b37.
 
 .. list-table::
    :header-rows: 1

@@ -102,19 +102,19 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | `s_axis_llr_tready` over 64 back-to-back frames, four iterations | never low, no drop | never low, no drop, 128 cycles a frame | `make top TEST=target_throughput SEED=201` |
 | Loss of the bit-exact decoder against floating-point SABM-SR at post-FEC BER 1e-4, BI-AWGN, 500 frames a point | at most 0.2 dB | 0.027 dB (4.430 against 4.403 dB Eb/N0) | `make ber` |
 | Encoder, 64 back-to-back frames, output ready | one frame every 128 cycles | 8,192 cycles, input not ready 8 cycles a frame, latency 3 cycles for every beat | `make top TEST=enc_throughput SEED=503` |
-| Slack at 533 MHz, slow corner, full-size design | at least 0 | estimate of the layout +11.2 ps soft, +12.0 ps hard; netlist as written +52.6 ps soft, +100.0 ps hard | `make synth`, `make synth-hard` |
+| Slack at 533 MHz, slow corner, full-size design | at least 0 | estimate of the layout +14.8 ps soft, +27.0 ps hard; netlist as written +96.1 ps soft, +155.9 ps hard | `make synth`, `make synth-hard` |
 | Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in the 14 blocks laid out (the closest figure is +1.2 ps of hold at the fast corner); the frame-store banks of a whole frame set do not finish placement | `make pnr` |
 | Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 97.4% of lines, 99.3% of branches | `make coverage` |
 
 The synthesis figures and the worst path of each unit are in
 [doc/synthesis.rst](doc/synthesis.rst), and every laid-out block with its
-size, slacks and area in [doc/layout.rst](doc/layout.rst). The layout covers the units of the soft build and the hard build's ingress
-and lane, with the engine laid out as its lane's two halves, the frame-store
-banks as one channel and one state bank, and the ingress and egress whole.
-The frame-store read and write networks and the full top level have not
-been laid out. The
-synthesized netlists of both builds pass their smoke test and leave reset
-from unknown values with every control output known (`make gate`,
-`make gate-hard`), and every routed netlist is proved equal to its RTL
-(`make equiv-routed-<block>`). The known issues are listed in
+size, slacks and area in [doc/layout.rst](doc/layout.rst). The layout covers
+the units of the soft build and the hard build's ingress and lane, with the
+engine laid out as its lane's two halves, the frame-store banks as one
+channel and one state bank, and the ingress and egress whole. The
+frame-store read and write networks and the full top level have not been
+laid out. The synthesized netlists of both builds pass their smoke test and
+leave reset from unknown values with every control output known
+(`make gate`, `make gate-hard`), and every routed netlist is proved equal to
+its RTL (`make equiv-routed-<block>`). The known issues are listed in
 [doc/verification.rst](doc/verification.rst).
