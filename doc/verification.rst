@@ -43,7 +43,7 @@ The testbench is built from plain classes, without a methodology library.
    * - Latency monitor
      - Measures the cycles from the start-of-frame handshake to the first
        cycle in which the frame's first beat is valid. The figure must be
-       exactly 440 whenever egress had finished the previous frame by the
+       exactly 441 whenever egress had finished the previous frame by the
        time the frame fell due, and never less otherwise.
    * - Assertions
      - Concurrent assertions check AXI4-Stream stability on
@@ -183,7 +183,7 @@ Test plan
    * - ``sets_full_stall``
      - Egress stalls of 50 to 1200 cycles at full input rate. Frames leave in
        order and once, drops are counted, and after recovery six frames
-       leave at 440 cycles (review case 6).
+       leave at 441 cycles (review case 6).
      - Both drop kinds, recovery
    * - ``inv_codeword_success``
      - Model lane results on rows of a product codeword with up to four
