@@ -512,9 +512,10 @@ What Verilator leaves unchecked
   prints no covergroup figures there. The coverage script reads the counts of
   every bin from the coverage data instead.
 
-The last full run (``make coverage``, whole suite and every unit test, both
-builds merged) measured the figures below. The only exclusions are the three
-generated constant tables.
+The figures below are from ``make coverage`` on the released RTL (whole
+suite and every unit test, both builds merged, 687 s on eight cores). A
+point is a Verilator coverage point counted once over all instances, not a
+source line. The only exclusions are the three generated constant tables.
 
 .. list-table::
    :header-rows: 1
@@ -524,13 +525,13 @@ generated constant tables.
      - Measured
    * - Line coverage of ``rtl/``
      - at least 90%
-     - 97.4% (228 of 234 points)
+     - 96.9% (185 of 191 points)
    * - Branch coverage of ``rtl/``
      - at least 90%
-     - 99.3% (413 of 416 points)
+     - 99.2% (379 of 382 points)
    * - Cover points
      - every point hit
-     - 132 of 135 hit in that run; the three missed points now have tests
+     - 135 of 135 hit
 
 Formal proofs
 -------------

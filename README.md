@@ -104,7 +104,7 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Encoder, 64 back-to-back frames, output ready | one frame every 128 cycles | 8,192 cycles, input not ready 8 cycles a frame, latency 3 cycles for every beat | `make top TEST=enc_throughput SEED=503` |
 | Slack at 533 MHz, slow corner, full-size design | at least 0 | estimate of the layout +14.8 ps soft, +27.0 ps hard; netlist as written +96.1 ps soft, +155.9 ps hard | `make synth`, `make synth-hard` |
 | Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in the 14 blocks laid out (the closest figure is +1.2 ps of hold at the fast corner); the frame-store banks of a whole frame set do not finish placement | `make pnr` |
-| Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 97.4% of lines, 99.3% of branches | `make coverage` |
+| Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 96.9% of lines, 99.2% of branches, 135 of 135 cover points hit | `make coverage` |
 
 The synthesis figures and the worst path of each unit are in
 [doc/synthesis.rst](doc/synthesis.rst), and every laid-out block with its
