@@ -82,7 +82,9 @@ Software uses [include/mgw_regs.h](include/mgw_regs.h).
 make lint test elab coverage formal mutants
 ```
 
-This is the test command that continuous integration runs. `make test` runs
+This is the test command that continuous integration runs. On a clean clone
+with eight cores, `.ci/run` took 33 minutes, most of it in `make coverage`
+(11 minutes) and `make formal` (10 minutes, the scheduler proof). `make test` runs
 every unit test and every top-level test in `dv/tests/tests.txt` side by side
 and ends with a line `N passed, N failed`. Single runs are `make unit-lane`
 or `make top TEST=smoke SEED=1` (add `VARIANT=hard` for the hard build).
