@@ -64,14 +64,21 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # Refuse a flop array that the RAM wrapper should have put in macros
 SYNTH_MEMORY_MAX_BITS ?= 4096
 
+# Clock period of make synth in ps, 533 MHz by default
+SYNTH_PERIOD ?= 1876
+
 # Synthesize and time a build: make synth (soft) or make synth-hard
 # SYNTH_LIST replaces the build's file list, for example to time one unit on its own.
+# SYNTH_PERIOD reaches the constraints as CLOCK_PERIOD, as PNR_PERIOD does for the layout.
 synth: synth-soft
 
+$(addprefix synth-,$(VARIANTS)): export CLOCK_PERIOD := $(SYNTH_PERIOD)
 $(addprefix synth-,$(VARIANTS)): synth-%:
 	@test -d "$(PLATFORM_DIR)" || { echo "FAIL synth-$* (no platform at PLATFORM_DIR)"; exit 1; }
+	@case '$(SYNTH_PERIOD)' in ''|*[!0-9.]*|*.*.*|.*|*.) \
+	  echo "FAIL synth-$* (SYNTH_PERIOD '$(SYNTH_PERIOD)' is not a period in ps)"; exit 1 ;; esac
 	@mkdir -p $(BUILD_DIR)/synth-$*
-	@echo "synth $* build"
+	@echo "synth $* build at $(SYNTH_PERIOD) ps"
 	@$(call synth_cmd,$(or $(SYNTH_LIST),rtl/$*.f),$(or $(SYNTH_TOP),$(TOP)),$(PARAMS_$*),MGW_SYNTH_MACROS,$(BUILD_DIR)/synth-$*)
 	@echo "PASS synth-$*"
 

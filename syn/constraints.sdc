@@ -1,7 +1,12 @@
 # Mangawhai-FEC timing constraints
 
-# Core clock, 533 MHz
-set clk_period 1876
+# Core clock, 533 MHz unless the environment gives another period in ps
+# Take 1876 when CLOCK_PERIOD is not set, so that a run without make keeps a clock.
+if {[info exists ::env(CLOCK_PERIOD)]} {
+  set clk_period $::env(CLOCK_PERIOD)
+} else {
+  set clk_period 1876
+}
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # Port budgets
