@@ -21,7 +21,7 @@ MODEL_C   := $(filter-out %/ber.c,$(wildcard dv/model/*.c))
 LINT_VLT  := lint/verilator.vlt
 BUILD_DIR := $(abspath $(BUILD))
 
-.PHONY: all lint test elab formal mutants mutants-draw mutants-reline ber clean top model-check
+.PHONY: all lint test elab formal mutants mutants-aim mutants-draw mutants-reline ber clean top model-check
 .PHONY: $(addprefix lint-,$(VARIANTS)) $(addprefix elab-,$(VARIANTS))
 .PHONY: synth $(addprefix synth-,$(VARIANTS))
 
@@ -336,9 +336,14 @@ coverage:
 	python3 scripts/coverage.py --build $(BUILD_DIR)/coverage --jobs $(COVERAGE_JOBS) \
 	  $(if $(COVERAGE_SELECT),--select '$(COVERAGE_SELECT)')
 
-# Planted faults that the unit tests must catch
+# Planted faults that the tests must catch; MUTANTS_ARGS="--ids m40,m41" runs a few
 mutants:
-	python3 scripts/mutants.py --work $(BUILD_DIR)/mutants run --jobs $(JOBS)
+	python3 scripts/mutants.py --work $(BUILD_DIR)/mutants run --jobs $(JOBS) $(MUTANTS_ARGS)
+
+# Add one row at a chosen line, for example
+# AIM_ARGS="--at rtl/mgw_bdd.v:40 --operator 'xor to xnor' --unit bdd --test unit-bdd"
+mutants-aim:
+	python3 scripts/mutants.py --work $(BUILD_DIR)/mutants aim $(AIM_ARGS)
 
 # Add rows to the table, for example DRAW_ARGS="--unit enc --count 6"
 mutants-draw:

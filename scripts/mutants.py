@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
-"""Draw and run planted RTL faults that the unit tests must catch."""
+"""Draw, aim and run planted RTL faults that the tests must catch."""
 
 import argparse
 import concurrent.futures
+import contextlib
+import fcntl
 import pathlib
 import random
 import re
@@ -85,10 +87,23 @@ def invert_condition(text):
 
 
 def replace_first(pattern, replacement):
-    def apply(text):
-        new = re.sub(pattern, replacement, text, count=1)
+    """Replace the nth match of a pattern, the first by default."""
+    def apply(text, nth=1):
+        matches = list(re.finditer(pattern, text))
+        if len(matches) < nth:
+            return None
+        match = matches[nth - 1]
+        new = text[:match.start()] + match.expand(replacement) + text[match.end():]
         return new if new != text else None
     return apply
+
+
+def cross_connection(text, signal):
+    """Connect a named port to another signal."""
+    match = re.match(r"^(\.\w+\s*\()(.*)(\)\s*,?)$", text)
+    if not match or not signal or match.group(2).strip() == signal:
+        return None
+    return f"{match.group(1)}{signal}{match.group(3)}"
 
 
 # Fault operators, in a fixed order
@@ -107,11 +122,52 @@ OPERATORS = [
     ("swapped mux arms", swap_mux_arms),
     ("constant off by one", const_off_by_one),
     ("inverted condition", invert_condition),
+    ("shift left to right", replace_first(r"<<", ">>")),
+    ("shift right to left", replace_first(r">>(?!>)", "<<")),
+    ("gt to ge", replace_first(r" > ", " >= ")),
+    ("plus to minus", replace_first(r" \+ ", " - ")),
+    ("minus to plus", replace_first(r" - ", " + ")),
+    ("dropped not", replace_first(r"!(?!=)", "")),
+    ("dropped invert", replace_first(r"~(?![&|^])", "")),
 ]
+
+# Faults that only an aimed row may plant, because each needs a choice the draw cannot make
+AIMED_OPERATORS = {
+    "crossed connection": cross_connection,
+}
 
 
 def say(message):
     print(message, flush=True)
+
+
+def end_line():
+    """End the table's last row, so that an appended row starts a line of its own."""
+    if TABLE.exists():
+        text = TABLE.read_text()
+        if text and not text.endswith("\n"):
+            TABLE.write_text(text + "\n")
+
+
+@contextlib.contextmanager
+def table_lock():
+    """Hold the table against other writers while it is read and written."""
+    lock_path = REPO / "build" / "mutants.lock"
+    lock_path.parent.mkdir(parents=True, exist_ok=True)
+    with open(lock_path, "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        end_line()
+        yield
+
+
+def split_tests(field):
+    """The tests a row names, separated by semicolons."""
+    return [test.strip() for test in field.split(";") if test.strip()]
+
+
+def top_only(field):
+    tests = split_tests(field)
+    return bool(tests) and all(test.startswith("top ") for test in tests)
 
 
 def generated(path):
@@ -321,13 +377,81 @@ def draw(args):
     # Add the new rows after the existing ones
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     fresh = not TABLE.exists()
-    with TABLE.open("a") as table:
+    with table_lock(), TABLE.open("a") as table:
         if fresh:
             table.write(HEADER)
             table.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             table.write("\t".join(row) + "\n")
     say(f"draw: {len(rows)} mutants added to {TABLE.relative_to(REPO)}")
+    return 0
+
+
+def aim(args):
+    """Add one row at a chosen line, with a fault from the fixed operator list."""
+    rel_path, _, line = args.at.rpartition(":")
+    path = REPO / rel_path
+    if not path.is_file() or not line.isdigit():
+        raise SystemExit(f"FAIL mutants-aim (no line {args.at})")
+    if generated(path):
+        raise SystemExit(f"FAIL mutants-aim ({rel_path} is generated)")
+    line = int(line)
+    lines = path.read_text().splitlines()
+    if line > len(lines):
+        raise SystemExit(f"FAIL mutants-aim ({rel_path} has {len(lines)} lines)")
+    text = lines[line - 1].strip()
+
+    # Apply the named operator
+    operators = dict(OPERATORS)
+    if args.operator in AIMED_OPERATORS:
+        new = AIMED_OPERATORS[args.operator](text, args.signal)
+    elif args.operator in operators:
+        operator = operators[args.operator]
+        new = operator(text, args.nth) if args.nth > 1 else operator(text)
+    else:
+        names = ", ".join([name for name, _ in OPERATORS] + list(AIMED_OPERATORS))
+        raise SystemExit(f"FAIL mutants-aim (operator '{args.operator}' is not one of: {names})")
+    if new is None or new == text:
+        raise SystemExit(f"FAIL mutants-aim ('{args.operator}' does not apply to '{text}')")
+    tests = split_tests(args.test)
+    if not tests:
+        raise SystemExit("FAIL mutants-aim (name at least one test)")
+
+    # Check that the fault builds before the row is kept
+    with table_lock():
+        existing = table_rows()
+        if any(row[1] == rel_path and row[3] == text and row[4] == new for row in existing):
+            raise SystemExit(f"FAIL mutants-aim (the table has this fault at {args.at})")
+        mutant_id = f"m{next_number(existing):02d}"
+        root = prepare(mutant_id, rel_path, line, text, new)
+        if not builds(root, tests[0]):
+            raise SystemExit(f"FAIL mutants-aim ({args.at} with '{args.operator}' does not build)")
+        row = [mutant_id, rel_path, str(line), text, new, args.unit, "; ".join(tests)]
+        with TABLE.open("a") as table:
+            table.write("\t".join(row) + "\n")
+    say(f"aim: {mutant_id} {rel_path}:{line} {args.operator} -> {'; '.join(tests)}")
+    return 0
+
+
+def retest(args):
+    """Name other tests for a row, after a test was added or strengthened."""
+    tests = split_tests(args.test)
+    if not tests:
+        raise SystemExit("FAIL mutants-retest (name at least one test)")
+    with table_lock():
+        output = []
+        found = False
+        for line in TABLE.read_text().splitlines(keepends=True):
+            fields = line.rstrip("\n").split("\t")
+            if not line.startswith("#") and fields[0] == args.id and len(fields) == len(COLUMNS):
+                fields[COLUMNS.index("test")] = "; ".join(tests)
+                line = "\t".join(fields) + "\n"
+                found = True
+            output.append(line)
+        if not found:
+            raise SystemExit(f"FAIL mutants-retest (no row {args.id})")
+        TABLE.write_text("".join(output))
+    say(f"retest: {args.id} -> {'; '.join(tests)}")
     return 0
 
 
@@ -355,6 +479,11 @@ def reline(args):
     if not TABLE.exists():
         say(f"FAIL mutants-reline (no table in {TABLE.relative_to(REPO)})")
         return 1
+    with table_lock():
+        return reline_locked(args)
+
+
+def reline_locked(args):
     moved = gone = 0
     output = []
     for line in TABLE.read_text().splitlines(keepends=True):
@@ -443,13 +572,19 @@ def run_one(row):
         if equivalent(row, root):
             return "equivalent", "proved equal to the original"
         return "survived", "equivalence not proved"
-    if not builds(root, row["test"]):
+    tests = split_tests(row["test"])
+    if not tests:
+        return "no build", "the row names no test"
+    if not builds(root, tests[0]):
         return "no build", "the mutant does not compile"
-    result = make(row["test"].split(), root, TEST_LIMIT)
-    if result.returncode == 124 or "timed out" in (result.stdout or ""):
-        return "timed out", "a wall-clock time-out is no kill"
-    if result.returncode != 0:
-        return "killed", ""
+
+    # Run the named tests in turn until one fails
+    for test in tests:
+        result = make(test.split(), root, TEST_LIMIT)
+        if result.returncode == 124 or "timed out" in (result.stdout or ""):
+            return "timed out", f"{test}: a wall-clock time-out is no kill"
+        if result.returncode != 0:
+            return "killed", f"by {test}"
     return "survived", ""
 
 
@@ -459,19 +594,27 @@ def run(args):
         return 1
     units = read_units()
     rows = [row for row in read_table() if row["unit"] in units]
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
+    if args.unit:
+        rows = [row for row in rows if row["unit"] == args.unit]
     if not rows:
-        say("FAIL mutants (no row belongs to a unit listed in dv/mutants/units.txt)")
+        say("FAIL mutants (no row selected, or none belongs to a unit in dv/mutants/units.txt)")
         return 1
     say(f"mutants: running {len(rows)} of the table's rows")
 
     counts = {"killed": 0, "equivalent": 0, "survived": 0, "no build": 0, "timed out": 0}
     survivors = []
+    killed_top = set()
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, row): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, note = future.result()
             counts[outcome] += 1
+            if outcome == "killed" and top_only(row["test"]):
+                killed_top.add(row["id"])
             where = f"{row['file']}:{row['line']}"
             say(f"{outcome.upper():9} {row['id']} {where} ({row['test']}) {note}".rstrip())
             if outcome == "survived":
@@ -479,6 +622,8 @@ def run(args):
 
     for survivor in sorted(survivors):
         say(f"survivor: {survivor}")
+    top_killed = sum(1 for row in rows if row["id"] in killed_top)
+    say(f"mutants: {top_killed} of {len(rows)} rows killed by top-level tests alone")
     say(f"mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
         f"{counts['survived']} survived, "
         f"{counts['timed out']} timed out, {counts['no build']} did not build")
@@ -496,14 +641,28 @@ def main():
     draw_parser.add_argument("--count", type=int, default=0,
                              help="rows to add, half of them in control logic")
     draw_parser.add_argument("--test", help="test that must catch the new rows")
+    aim_parser = commands.add_parser("aim", help="add one row at a chosen line")
+    aim_parser.add_argument("--at", required=True, help="FILE:LINE of the fault")
+    aim_parser.add_argument("--operator", required=True, help="name of a fault operator")
+    aim_parser.add_argument("--nth", type=int, default=1, help="which match the operator takes")
+    aim_parser.add_argument("--signal", help="the other signal of a crossed connection")
+    aim_parser.add_argument("--unit", required=True, help="unit the row belongs to")
+    aim_parser.add_argument("--test", required=True,
+                            help="tests that must catch it, separated by semicolons")
+    retest_parser = commands.add_parser("retest", help="name other tests for a row")
+    retest_parser.add_argument("--id", required=True)
+    retest_parser.add_argument("--test", required=True,
+                               help="tests that must catch it, separated by semicolons")
     reline_parser = commands.add_parser("reline", help="follow rows whose line moved")
     reline_parser.add_argument("--drop-gone", action="store_true",
                                help="take rows whose line is gone out of the table")
     run_parser = commands.add_parser("run", help="run the rows of the listed units")
     run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--ids", help="run only these rows, separated by commas")
+    run_parser.add_argument("--unit", help="run only the rows of this unit")
     args = parser.parse_args()
     WORK = args.work.resolve()
-    handlers = {"draw": draw, "reline": reline, "run": run}
+    handlers = {"draw": draw, "aim": aim, "retest": retest, "reline": reline, "run": run}
     return handlers[args.command](args)
 
 
