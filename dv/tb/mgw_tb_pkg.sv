@@ -17,4 +17,8 @@ package mgw_tb_pkg;
   `include "mgw_tb_enc.svh"
   `include "mgw_tb_tests.svh"
   `include "mgw_tb_enc_tests.svh"
+  `include "mgw_tb_datapath_tests.svh"
+  `include "mgw_tb_store_tests.svh"
+  `include "mgw_tb_control_tests.svh"
+  `include "mgw_tb_spec_tests.svh"
 endpackage

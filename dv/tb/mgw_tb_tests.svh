@@ -1,5 +1,10 @@
 // Top-level tests
 
+typedef class mgw_datapath_tests;
+typedef class mgw_store_tests;
+typedef class mgw_control_tests;
+typedef class mgw_spec_tests;
+
 class mgw_tests;
   virtual mgw_tb_if vif;
   bit               hard;
@@ -161,9 +166,23 @@ class mgw_tests;
         mgw_enc_tests encoder = new(this);
         encoder.run(name);
       end
-      default: $fatal(1, "tb: unknown test %s", name);
+      default: run_more(name);
     endcase
     pass();
+  endtask
+
+  // Hand a test to the class that holds it
+  task run_more(string test_name);
+    mgw_datapath_tests datapath = new(this);
+    mgw_store_tests    store = new(this);
+    mgw_control_tests  control = new(this);
+    mgw_spec_tests     spec = new(this);
+
+    if (datapath.holds(test_name)) datapath.run(test_name);
+    else if (store.holds(test_name)) store.run(test_name);
+    else if (control.holds(test_name)) control.run(test_name);
+    else if (spec.holds(test_name)) spec.run(test_name);
+    else $fatal(1, "tb: unknown test %s", test_name);
   endtask
 
   // Send one low-noise frame
