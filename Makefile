@@ -179,17 +179,19 @@ equiv-routed-%:
 
 # Layout of each unit, soft build unless named
 # make pnr runs them all, two at a time, and then the report. make pnr-<block> runs one.
-# The 4-lane engine is past 40,000 cells, so its lane is laid out as mgw_sabm and mgw_bdd.
+# The 4-lane engine is the engine's reduced size and is laid out whole, and so is one lane.
+# The lane's halves, mgw_sabm and mgw_bdd, are also laid out on their own.
 # The frame store is laid out as its RAM banks and allocator, because its read and write
 # networks are each far past that size. The banks are also laid out as one channel bank and
 # one state bank of the RAM wrapper, because the whole bank set stalls in global placement.
 # Ingress and egress are past it too, but have no reduced size and no sub-units that cover
 # them, so they are laid out whole.
-# The hard build adds the blocks that differ from the soft build: ingress and the lane.
+# The hard build adds the blocks that differ from the soft build: ingress, engine and lane.
 # The largest block comes first, so that it runs beside all the others.
-PNR_BLOCKS  := mgw_ingress mgw_regs mgw_mon mgw_sched mgw_sabm mgw_bdd mgw_egress mgw_enc \
-               mgw_alloc mgw_fbuf_bank mgw_ram_ch mgw_ram_st mgw_ingress_hard mgw_sabm_hard \
-               mgw_bdd_hard
+PNR_BLOCKS  := mgw_engine mgw_ingress mgw_regs mgw_mon mgw_sched mgw_sabm mgw_bdd mgw_egress mgw_enc \
+               mgw_alloc mgw_fbuf_bank mgw_ram_ch mgw_ram_st mgw_fbuf_hard mgw_fbuf_wr mgw_fbuf_rd \
+               mgw_ingress_hard mgw_sabm_hard \
+               mgw_bdd_hard mgw_engine_hard mgw_lane mgw_lane_hard
 PNR_JOBS    ?= 2
 PNR_CORES   ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) )))
 PNR_PERIOD  ?= 1876
@@ -209,6 +211,16 @@ PNR_PARAMS_mgw_fbuf_bank := HARD=0
 PNR_PARAMS_mgw_alloc     :=
 PNR_PARAMS_mgw_enc       :=
 PNR_MACROS_mgw_fbuf_bank := $(SYNTH_MACROS)
+
+# 4-lane engine and one lane
+PNR_PARAMS_mgw_engine      := HARD=0 LANES=4
+PNR_PARAMS_mgw_lane        := HARD=0
+PNR_TOP_mgw_engine_hard    := mgw_engine
+PNR_PARAMS_mgw_engine_hard := HARD=1 LANES=4
+PNR_LIST_mgw_engine_hard   := hard.f
+PNR_TOP_mgw_lane_hard      := mgw_lane
+PNR_PARAMS_mgw_lane_hard   := HARD=1
+PNR_LIST_mgw_lane_hard     := hard.f
 
 # Channel and state banks of the frame store
 PNR_TOP_mgw_ram_ch       := mgw_ram_sp
@@ -235,6 +247,20 @@ PNR_FLOW_mgw_ram          := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' \
                              POST_CTS_TCL=$(abspath syn/pnr/repair_hold.tcl)
 PNR_FLOW_mgw_ram_ch       := $(PNR_FLOW_mgw_ram)
 PNR_FLOW_mgw_ram_st       := $(PNR_FLOW_mgw_ram)
+
+# Hard-build frame store, and the soft build's write and read networks
+PNR_TOP_mgw_fbuf_hard     := mgw_fbuf
+PNR_PARAMS_mgw_fbuf_hard  := HARD=1
+PNR_LIST_mgw_fbuf_hard    := hard.f
+PNR_MACROS_mgw_fbuf_hard  := $(SYNTH_MACROS)
+PNR_PARAMS_mgw_fbuf_wr    := HARD=0
+PNR_PARAMS_mgw_fbuf_rd    := HARD=0
+
+# Place the 128 macros of the hard frame store in bank columns with channels between them,
+# because the networks need room beside every macro edge with pins.
+PNR_FLOW_mgw_fbuf_hard    := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' \
+                             MACRO_PLACEMENT_TCL=$(abspath syn/pnr/place_fbuf_macros.tcl) \
+                             POST_CTS_TCL=$(abspath syn/pnr/repair_hold.tcl)
 
 # Repair egress hold to 10 ps, because its 4,096 read-data inputs ended up to 2 ps short at the
 # fast corner once the routed wires were extracted.
