@@ -153,6 +153,10 @@ port, hold and repair buffers.
      - ``mgw_ram_sp``, DEPTH=16, WIDTH=512
      - 2 RAM macros
      - One state bank of a frame set, reduced size
+   * - ``mgw_fbuf_hard``
+     - ``mgw_fbuf``, HARD=1
+     - 222,803 and 128 RAM macros
+     - Whole unit, hard build, the soft frame store's reduced size
    * - ``mgw_ingress_hard``
      - ``mgw_ingress``, HARD=1
      - 15,712
@@ -175,8 +179,12 @@ The ingress and egress have no reduced size, because the beat width is a fixed d
 ``mgw_defs.vh``, and their sub-units do not cover them, so both are laid out whole. Note that
 ``mgw_in_scale`` alone is 77,727 cells.
 
-The hard build differs from the soft build in the ingress and the lane. Its frame store holds
-its arrays in 128 RAM macros and was not laid out.
+The hard build differs from the soft build in the ingress, the lane and the frame store. Its
+frame store (``mgw_fbuf_hard``) is laid out whole, as the reduced size of the soft frame store.
+Its rotators and transposes are those of the soft build, at the full count of 16 banks and four
+frame sets, but with one bit plane for the channel and one for the state where the soft build
+has four and two. A bank therefore holds one channel macro and one state macro (128 macros in
+all, against 384), and the networks span the whole macro array as in the soft build.
 
 Results
 -------
