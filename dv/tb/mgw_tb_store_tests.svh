@@ -15,12 +15,84 @@ class mgw_store_tests;
 
   // Tests of this class
   function bit holds(string name);
-    return 0;
+    case (name)
+      "store_row_check_pairs": return 1;
+      default: return 0;
+    endcase
   endfunction
 
   task run(string name);
     case (name)
+      "store_row_check_pairs": test_row_check_pairs();
       default: $fatal(1, "tb: unknown test %s", name);
     endcase
+  endtask
+
+  // Leave the rows of a last-half miscorrection with two errors
+  // The two columns lie 85 or 170 positions apart, so their locators differ by a cube root of
+  // unity. Each damaged row then has s3 = 0 and even parity, and only s1 marks it.
+  task test_row_check_pairs();
+    env.watchdog = 40000;
+    if (hard) $fatal(1, "row check pairs: soft build only");
+    for (int spacing = 85; spacing <= 170; spacing += 85) begin
+      int         positions[5];
+      int         rows[6];
+      int         first;
+      int         second;
+      int         s1;
+      int         s3;
+      bit         parity;
+      bit [255:0] pair = 0;
+      mgw_frame   frame = new();
+      mgw_cfg     cfg = new();
+      mgw_result  result;
+
+      // Draw the codeword and the column pair
+      top.weight_six_in_info(positions);
+      first  = $urandom_range(238 - spacing, 0);
+      second = first + spacing;
+      pair[first]  = 1'b1;
+      pair[second] = 1'b1;
+      mgw_gf::syndromes(pair, s1, s3, parity);
+      if (s1 == 0 || s3 != 0 || parity)
+        $fatal(1, "row check pairs: columns %0d and %0d give s1 %0d, s3 %0d, parity %0d", first,
+               second, s1, s3, parity);
+      foreach (positions[i]) rows[i] = positions[i];
+      rows[5] = 255;
+      $display("row check pairs: columns %0d and %0d, rows %0d %0d %0d %0d %0d 255", first,
+               second, rows[0], rows[1], rows[2], rows[3], rows[4]);
+
+      // Let rows veto the strong errors that both columns then miscorrect
+      frame.label = "row check pairs";
+      foreach (frame.code[i]) frame.code[i] = 0;
+      foreach (frame.llr[i]) frame.llr[i] = 7;
+      foreach (pair[column]) begin
+        if (!pair[column]) continue;
+        for (int i = 0; i < 4; i++) frame.set_llr(positions[i], column, -7);
+        frame.set_llr(positions[4], column, 1);
+        frame.set_llr(255, column, 1);
+      end
+      cfg.scale  = 'h10;
+      cfg.iters  = 1;
+      cfg.window = 1;
+      cfg.early  = 0;
+      cfg.w      = '{4, 4, 4, 4};
+      cfg.t      = '{6, 6, 6, 6};
+      top.set_cfg(cfg);
+      env.baseline();
+      env.src.send(frame);
+      env.expect_all_out(1);
+
+      // Check that the model left both errors in every information row
+      result = env.results[0];
+      if (result.expected.res[RES_FAILS] != 0 || !result.expected.res[RES_UNCORR])
+        $fatal(1, "row check pairs: model gives %0d fails, uncorrectable %0d",
+               result.expected.res[RES_FAILS], result.expected.res[RES_UNCORR]);
+      for (int i = 0; i < 5; i++)
+        if (!result.expected.info[rows[i]*239+first] || !result.expected.info[rows[i]*239+second])
+          $fatal(1, "row check pairs: model corrected row %0d", rows[i]);
+      $display("row check pairs: spacing %0d, status 0x%08h, uncorrectable with no failed column",
+               spacing, result.status);
+    end
   endtask
 endclass
