@@ -76,14 +76,23 @@ module mgw_sched #(
   localparam [STAMP_W-1:0] LAUNCH = `MGW_LAUNCH;
 
   // Cycle counter
+  // The slot edge and the channel of the next cycle come from registers of their own, because
+  // they select the read enables of every frame-store bank.
   reg  [STAMP_W-1:0] time_reg;
+  reg                slot_edge_reg;
+  reg                next_chan_reg;
   wire [STAMP_W-1:0] time_next = time_reg + 1'b1;
+  wire [ CHAN_BIT:0] phase_after_next = time_next[CHAN_BIT:0] + 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      time_reg <= {STAMP_W{1'b0}};
+      time_reg      <= {STAMP_W{1'b0}};
+      slot_edge_reg <= 1'b0;
+      next_chan_reg <= 1'b0;
     end else begin
-      time_reg <= time_next;
+      time_reg      <= time_next;
+      slot_edge_reg <= (time_next[PHASE_W-1:0] == LAST_PHASE);
+      next_chan_reg <= phase_after_next[CHAN_BIT];
     end
   end
 
@@ -91,8 +100,8 @@ module mgw_sched #(
 
   // The start decision is taken in the last cycle of the previous slot, so that the first read
   // leaves a register. st_busy is therefore sampled one cycle before the slot start.
-  wire slot_edge = (time_reg[PHASE_W-1:0] == LAST_PHASE);
-  wire next_chan = time_next[CHAN_BIT];
+  wire slot_edge = slot_edge_reg;
+  wire next_chan = next_chan_reg;
 
   // Hold the pending frame
   reg pend_valid_reg;
