@@ -93,7 +93,8 @@ Blocks and sizes
 ----------------
 
 A unit is laid out whole where it synthesizes to at most 40,000 cells. Larger units are laid
-out as their sub-units or, where neither is possible, whole at full size.
+out at a reduced size where they have one, as their sub-units or, where neither is possible,
+whole at full size.
 
 The table lists what ``make pnr`` lays out. Cells are those of synthesis, before layout adds
 port, hold and repair buffers.
@@ -120,11 +121,19 @@ port, hold and repair buffers.
    * - ``mgw_sabm``
      - ``mgw_sabm``, HARD=0
      - 39,201
-     - Engine sub-unit
+     - Lane sub-unit
    * - ``mgw_bdd``
      - ``mgw_bdd``, HARD=0
      - 3,683
-     - Engine sub-unit
+     - Lane sub-unit
+   * - ``mgw_lane``
+     - ``mgw_lane``, HARD=0
+     - 43,040
+     - Whole unit, past 40,000 cells
+   * - ``mgw_engine``
+     - ``mgw_engine``, HARD=0, LANES=4
+     - 177,078
+     - Whole engine at reduced size (4 of 16 lanes)
    * - ``mgw_ingress``
      - ``mgw_ingress``, HARD=0
      - 127,742
@@ -164,14 +173,23 @@ port, hold and repair buffers.
    * - ``mgw_sabm_hard``
      - ``mgw_sabm``, HARD=1
      - 12,309
-     - Engine sub-unit, hard build
+     - Lane sub-unit, hard build
    * - ``mgw_bdd_hard``
      - ``mgw_bdd``, HARD=1
      - 2,032
-     - Engine sub-unit, hard build
+     - Lane sub-unit, hard build
+   * - ``mgw_lane_hard``
+     - ``mgw_lane``, HARD=1
+     - 14,270
+     - Whole unit, hard build
+   * - ``mgw_engine_hard``
+     - ``mgw_engine``, HARD=1, LANES=4
+     - 57,660
+     - Whole engine at reduced size (4 of 16 lanes), hard build
 
-The 4-lane engine (``mgw_engine`` with LANES=4) synthesizes to 176,498 cells and one lane
-(``mgw_lane``) to 43,070, so the lane is laid out as its two sub-units. The frame store
+The engine is laid out at its reduced size of four lanes (``mgw_engine`` with LANES=4), which
+synthesizes to 177,078 cells. One lane (``mgw_lane``) is also laid out whole, and its two
+halves on their own. The frame store
 (``mgw_fbuf``) synthesizes to 565,051 cells, and its read and write networks alone to 382,206
 (``mgw_fbuf_rd``) and 182,174 (``mgw_fbuf_wr``), so only its RAM banks and its allocator are laid
 out. The banks contain 96 ``fakeram7_64x256`` macros and have 49,152 ports.
@@ -269,6 +287,30 @@ tap cells, and area is the area of those cells.
      - 44%
      - 6a56563
      - ``make pnr-mgw_bdd``
+   * - ``mgw_lane``
+     - +311.4
+     - +25.3
+     - +342.3
+     - +10.4
+     - 0
+     - 0
+     - 47,429
+     - 6,233
+     - 43%
+     - 35cd165
+     - ``make pnr-mgw_lane``
+   * - ``mgw_engine``
+     - +301.5
+     - +2.7
+     - +330.4
+     - +4.4
+     - 0
+     - 0
+     - 195,139
+     - 25,507
+     - 43%
+     - ddeb518
+     - ``make pnr-mgw_engine``
    * - ``mgw_ingress``
      - +343.1
      - +5.0
@@ -353,6 +395,30 @@ tap cells, and area is the area of those cells.
      - 45%
      - b139bb8
      - ``make pnr-mgw_bdd_hard``
+   * - ``mgw_lane_hard``
+     - +307.5
+     - +24.8
+     - +335.2
+     - +9.8
+     - 0
+     - 0
+     - 16,504
+     - 2,453
+     - 44%
+     - f619dfe
+     - ``make pnr-mgw_lane_hard``
+   * - ``mgw_engine_hard``
+     - +284.9
+     - +22.0
+     - +324.6
+     - +8.7
+     - 0
+     - 0
+     - 66,943
+     - 9,908
+     - 44%
+     - 88f94d6
+     - ``make pnr-mgw_engine_hard``
    * - ``mgw_ram_ch``
      - +1058.5
      - +60.4
@@ -380,9 +446,15 @@ tap cells, and area is the area of those cells.
 
 Every block in the table routes with no unrouted net and no DRC violation, and meets setup
 and hold at both corners, so the total negative slack is 0 in each. The fast-corner hold
-slack is the closest figure in every block, because each input port has a minimum delay of 0. The egress is repaired with a hold margin of 10 ps
+slack is the closest figure in every block but the 4-lane engine, because each input port has a
+minimum delay of 0. In the engine the closest figure is the slow-corner hold of +2.7 ps, from
+``in_valid`` to the enable latch of a lane's first clock gate. The egress is repaired with a hold margin of 10 ps
 (``HOLD_SLACK_MARGIN``), because without it 15 of its stripe-buffer inputs missed hold at the
 fast corner by up to 2.0 ps once the routed wires were extracted.
+
+The synthesis estimate of the lane as a kept module gives the path from ``out_ok_reg`` to the
+success flags of ``out_st`` at -36.7 ps. The routed lane and 4-lane engine meet setup on every
+path at both corners, so the RTL is laid out unchanged.
 
 The two RAM banks place their macros in two columns back to back with the pins facing outward
 (``syn/pnr/place_macros.tcl``), because the flow's macro placer put them against the die edge
@@ -403,7 +475,6 @@ The following blocks have not been laid out, so their figures are not known:
   (``mgw_ram_ch``, ``mgw_ram_st``).
 * The frame-store read and write networks (``mgw_fbuf_rd``, ``mgw_fbuf_wr``) and the frame
   store as a whole, in both builds.
-* The 4-lane engine and one lane as a whole (only their sub-units are laid out).
 * The full-size top level.
 
 The routed netlists are proved equal to their RTL by ``make equiv-routed-<block>``, and
