@@ -89,6 +89,16 @@ synthesis, floorplan and placement, and are timed in full from clock tree synthe
 (``syn/pnr/time_resets.tcl``). There are no other timing exceptions. The egress is repaired
 with a hold margin of 10 ps, as the results below explain.
 
+The hard frame store places its 128 macros with ``syn/pnr/place_fbuf_macros.tcl``. Each of the
+16 banks gets a column of eight macros, with the channel macros of the four frame sets in the
+lower half and the state macros in the upper half, so that the macros that share a bank's write
+data sit one above the other. The columns are placed in pairs, back to back with the pins facing
+outward, and the eight pairs and eight rows are spread evenly over the core. On the core of
+761 um that 40% utilization gives, this leaves a channel of about 28 um beside every edge with
+pins and about 48 um between rows. The script stops with an error if it cannot read the set,
+bank and store from a macro's name, or if two macros would take the same place. Hold is
+repaired after clock tree synthesis as in the RAM banks.
+
 Blocks and sizes
 ----------------
 
