@@ -16,7 +16,7 @@ class mgw_control_tests;
   // Tests of this class
   function bit holds(string name);
     case (name)
-      "irq_sources", "scale_saturation": return 1;
+      "irq_sources", "scale_saturation", "scale_rounding": return 1;
       default: return 0;
     endcase
   endfunction
@@ -25,6 +25,7 @@ class mgw_control_tests;
     case (name)
       "irq_sources": test_irq_sources();
       "scale_saturation": test_scale_saturation();
+      "scale_rounding": test_scale_rounding();
       default: $fatal(1, "tb: unknown test %s", name);
     endcase
   endtask
@@ -146,53 +147,73 @@ class mgw_control_tests;
     expect_status(5'b10000, "after clearing the ingress framing bit");
   endtask
 
-  // Store a strong LLR whose scaled magnitude lands exactly on the saturation limit
+  // Decode one frame whose strong positions a miscorrection must flip, and compare the veto count
+  // with the model. All positions but four hold the LLR under test, so its stored magnitude
+  // decides against the threshold whether the row decoder's flips are vetoed. The weights are
+  // zero, so that the column half compares the stored magnitude alone as well.
+  task veto_probe(int scale, int magnitude, int threshold, bit expect_veto, string what);
+    int              positions[5];
+    int              row = $urandom_range(238, 0);
+    int              wrong_magnitude = 1;
+    mgw_frame        frame = new();
+    mgw_cfg          cfg = new();
+    longint unsigned delta[16];
+    int              stored = mgw_model_store_llr(magnitude, scale) & 7;
+
+    // Pick the weakest wrong sign that still stores a magnitude of one
+    while ((mgw_model_store_llr(-wrong_magnitude, scale) & 7) < 1) wrong_magnitude++;
+    top.weight_six_in_info(positions);
+    frame.label = what;
+    foreach (frame.code[i]) frame.code[i] = 0;
+    foreach (frame.llr[i]) frame.llr[i] = byte'(magnitude);
+    for (int i = 0; i < 4; i++) frame.set_llr(row, positions[i], -wrong_magnitude);
+
+    cfg.scale = scale;
+    cfg.window = 1;
+    cfg.iters = 1;
+    cfg.early = 0;
+    cfg.t = '{threshold, threshold, threshold, threshold};
+    cfg.w = '{0, 0, 0, 0};
+    cfg.normalise();
+    if (cfg.scale != scale) $fatal(1, "%s: scale 0x%02h was reduced", what, scale);
+    top.set_cfg(cfg);
+    env.baseline();
+    env.src.send(frame);
+    env.drain();
+    env.check_accounting(delta);
+    $display("%s: scale 0x%02h, LLR %0d stored as %0d, T=%0d, row %0d, VETO_ITER1 rose by %0d, model %0d",
+             what, scale, magnitude, stored, threshold, row, delta[CNT_VETO_ITER],
+             env.results.size() > 0 ? env.results[0].expected.res[RES_VETO_ITER] : -1);
+    if (env.results.size() != 1 || env.frames_missing != 0)
+      $fatal(1, "%s: %0d frames out, %0d missing", what, env.results.size(), env.frames_missing);
+    if ((env.results[0].expected.res[RES_VETO_ITER] != 0) != expect_veto)
+      $fatal(1, "%s: the model gives %0d vetoes at scale 0x%02h, LLR %0d, T=%0d; construction did not hold",
+             what, env.results[0].expected.res[RES_VETO_ITER], scale, magnitude, threshold);
+  endtask
+
+  // Store LLRs whose scaled magnitude lands exactly on the saturation limit
   task test_scale_saturation();
-    // Each scale times its magnitude is 120, so the rounded sum is exactly 8.0
+    // Each scale times its LLR is 120, so the rounded sum is exactly 8.0
     int scales[4] = '{8'h08, 8'h0C, 8'h14, 8'h28};
     int magnitudes[4] = '{15, 10, 6, 3};
     env.watchdog = 60000;
     if (hard) $fatal(1, "scale saturation: the test needs the soft build");
-
     foreach (scales[s]) begin
-      int              positions[5];
-      int              row = $urandom_range(238, 0);
-      mgw_frame        frame = new();
-      mgw_cfg          cfg = new();
-      longint unsigned delta[16];
-      int              stored = mgw_model_store_llr(magnitudes[s], scales[s]);
-
-      if (stored != 7)
-        $fatal(1, "scale saturation: model stores %0d at scale 0x%02h as %0d, expected 7",
-               magnitudes[s], scales[s], stored);
-      top.weight_six_in_info(positions);
-
-      // Weaken four positions of a weight-6 codeword, so that the row decoder must flip two strong ones
-      frame.label = "saturation limit";
-      foreach (frame.code[i]) frame.code[i] = 0;
-      foreach (frame.llr[i]) frame.llr[i] = byte'(magnitudes[s]);
-      for (int i = 0; i < 4; i++) frame.set_llr(row, positions[i], -1);
-
-      cfg.scale = scales[s];
-      cfg.window = 1;
-      cfg.iters = 1;
-      cfg.early = 0;
-      cfg.t = '{6, 6, 6, 6};
-      cfg.normalise();
-      if (cfg.scale != scales[s]) $fatal(1, "scale saturation: scale 0x%02h was reduced", scales[s]);
-      top.set_cfg(cfg);
-      env.baseline();
-      env.src.send(frame);
-      env.drain();
-      env.check_accounting(delta);
-      $display("scale saturation: scale 0x%02h, LLR %0d, row %0d, VETO_ITER1 rose by %0d, model %0d",
-               scales[s], magnitudes[s], row, delta[CNT_VETO_ITER],
-               env.results[0].expected.res[RES_VETO_ITER]);
-      if (env.results.size() != 1 || env.frames_missing != 0)
-        $fatal(1, "scale saturation: %0d frames out, %0d missing", env.results.size(),
-               env.frames_missing);
-      if (env.results[0].expected.res[RES_VETO_ITER] == 0)
-        $fatal(1, "scale saturation: the model vetoed nothing at scale 0x%02h", scales[s]);
+      if ((mgw_model_store_llr(magnitudes[s], scales[s]) & 7) != 7)
+        $fatal(1, "scale saturation: model does not saturate %0d at scale 0x%02h", magnitudes[s],
+               scales[s]);
+      veto_probe(scales[s], magnitudes[s], 6, 1, "scale saturation");
     end
+  endtask
+
+  // Put stored magnitudes just either side of a threshold through the scaler's rounding
+  task test_scale_rounding();
+    int scales[5] = '{8'h08, 8'h08, 8'h0C, 8'h07, 8'h07};
+    int magnitudes[5] = '{2, 3, 4, 7, 9};
+    int thresholds[5] = '{2, 2, 4, 4, 4};
+    bit vetoes[5] = '{0, 1, 0, 0, 1};
+    env.watchdog = 60000;
+    if (hard) $fatal(1, "scale rounding: the test needs the soft build");
+    foreach (scales[s]) veto_probe(scales[s], magnitudes[s], thresholds[s], vetoes[s], "scale rounding");
   endtask
 endclass
