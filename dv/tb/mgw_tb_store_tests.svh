@@ -16,7 +16,7 @@ class mgw_store_tests;
   // Tests of this class
   function bit holds(string name);
     case (name)
-      "store_row_check_pairs": return 1;
+      "store_row_check_pairs", "store_queue_status": return 1;
       default: return 0;
     endcase
   endfunction
@@ -24,6 +24,7 @@ class mgw_store_tests;
   task run(string name);
     case (name)
       "store_row_check_pairs": test_row_check_pairs();
+      "store_queue_status": test_queue_status();
       default: $fatal(1, "tb: unknown test %s", name);
     endcase
   endtask
@@ -94,5 +95,53 @@ class mgw_store_tests;
       $display("row check pairs: spacing %0d, status 0x%08h, uncorrectable with no failed column",
                spacing, result.status);
     end
+  endtask
+
+  // Queue frames of different lengths behind a stalled output
+  // Consecutive frames take 2, 4, 6 and 8 halves, so a record taken from anything but the
+  // queue head shows in the status word.
+  task test_queue_status();
+    int              frames = 16;
+    bit              running = 1;
+    longint unsigned delta[16];
+    env.watchdog = 60000;
+    fork
+      begin
+        repeat (700) @(posedge vif.clk);
+        for (int stall = 0; stall < 4 && running; stall++) begin
+          int cycles = $urandom_range(300, 200);
+          $display("queue status: output held for %0d cycles at cycle %0d", cycles, env.cyc);
+          env.sink.hold = 1;
+          repeat (cycles) @(posedge vif.clk);
+          env.sink.hold = 0;
+          repeat ($urandom_range(600, 400)) @(posedge vif.clk);
+        end
+      end
+      begin
+        for (int i = 0; i < frames; i++) begin
+          mgw_cfg   cfg = top.random_cfg();
+          mgw_frame frame = top.channel_frame(0, $urandom_range(700, 560));
+          cfg.iters = (i + 1) % 4 + 1;
+          cfg.early = 0;
+          fork
+            env.src.send(frame);
+            top.set_cfg(cfg);
+          join
+          $display("queue status: frame %0d sent, next frame takes %s", i, cfg.text());
+        end
+        env.drain();
+        running = 0;
+      end
+    join
+
+    // Check the drops against the counters and that frames waited behind the stalls
+    // Stalls this long fill every set, so some frames are dropped at start of frame or decode.
+    env.check_accounting(delta);
+    $display("queue status: %0d frames out, %0d at the fixed latency, %0d behind a stall",
+             env.results.size(), env.latency_exact_count, env.latency_delayed_count);
+    if (env.results.size() < frames / 2)
+      $fatal(1, "queue status: only %0d of %0d frames out", env.results.size(), frames);
+    if (env.latency_delayed_count < 2)
+      $fatal(1, "queue status: only %0d frames waited behind a stall", env.latency_delayed_count);
   endtask
 endclass
