@@ -16,7 +16,7 @@ class mgw_store_tests;
   // Tests of this class
   function bit holds(string name);
     case (name)
-      "store_row_check_pairs", "store_queue_status": return 1;
+      "store_row_check_pairs", "store_queue_status", "store_late_decode": return 1;
       default: return 0;
     endcase
   endfunction
@@ -25,6 +25,7 @@ class mgw_store_tests;
     case (name)
       "store_row_check_pairs": test_row_check_pairs();
       "store_queue_status": test_queue_status();
+      "store_late_decode": test_late_decode();
       default: $fatal(1, "tb: unknown test %s", name);
     endcase
   endtask
@@ -143,5 +144,35 @@ class mgw_store_tests;
       $fatal(1, "queue status: only %0d of %0d frames out", env.results.size(), frames);
     if (env.latency_delayed_count < 2)
       $fatal(1, "queue status: only %0d frames waited behind a stall", env.latency_delayed_count);
+  endtask
+
+  // Finish decodes at the launch deadline while the output is slow
+  // Each frame uses the whole idle allowance and four iterations, and the start-of-frame phase
+  // walks through the slot, so some decodes start on their second slot edge and reach egress in
+  // the cycle they fall due, with earlier frames still queued or leaving.
+  task test_late_decode();
+    int              frames = 32;
+    mgw_cfg          cfg = new();
+    longint unsigned delta[16];
+    env.watchdog = 80000;
+    cfg.iters = 4;
+    cfg.early = 0;
+    top.set_cfg(cfg);
+    env.sink.mode = SINK_RANDOM;
+    env.sink.ready_percent = 60;
+    for (int i = 0; i < frames; i++) begin
+      mgw_frame frame = top.channel_frame(0, $urandom_range(700, 600));
+      frame.gap_before = i % `MGW_SLOT;
+      frame.scatter_idle(`MGW_IDLE_MAX);
+      env.src.send(frame);
+      if (i % 8 == 7) $display("late decode: %0d frames sent, %0d out", i + 1, env.results.size());
+    end
+    env.drain();
+    env.sink.mode = SINK_READY;
+    env.check_accounting(delta);
+    $display("late decode: %0d frames out, %0d dropped at start of frame, %0d at decode start",
+             env.results.size(), delta[CNT_DROP_SOF], delta[CNT_DROP_DECODE]);
+    if (env.results.size() < frames / 2)
+      $fatal(1, "late decode: only %0d of %0d frames out", env.results.size(), frames);
   endtask
 endclass
