@@ -51,15 +51,33 @@ module mgw_enc_chk (
   end
 
   // Count output beats
-  reg [6:0] out_beat_reg;
+  wire [6:0] out_beat;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      out_beat_reg <= 7'd0;
-    end else if (m_tvalid && m_tready) begin
-      out_beat_reg <= out_beat_reg + 7'd1;
-    end
-  end
+  mgw_enc_track u_track (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axis_enc_tvalid(s_tvalid),
+      .s_axis_enc_tready(s_tready),
+      .s_axis_enc_tuser (s_tuser),
+      .s_axis_enc_tlast (s_tlast),
+      .m_axis_enc_tvalid(m_tvalid),
+      .m_axis_enc_tready(m_tready),
+      .accept           (),
+      .sof              (),
+      .kept             (),
+      .index            (),
+      .frame            (),
+      .ends             (),
+      .in_frame         (),
+      .in_beat          (),
+      .opened           (),
+      .closed           (),
+      .kept_beats       (),
+      .handshake        (),
+      .out_frame        (),
+      .out_beat         (out_beat),
+      .out_limit        ()
+  );
 
   // Check the reset
   a_ready_in_reset :
@@ -105,11 +123,11 @@ module mgw_enc_chk (
 
   // Check the output frame
   a_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid |-> m_tuser == (out_beat_reg == 7'd0))
+  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid |-> m_tuser == (out_beat == 7'd0))
   else $error("m_axis_enc tuser[0] not on exactly beat 0");
 
   a_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid |-> m_tlast == (out_beat_reg == LAST_BEAT))
+  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid |-> m_tlast == (out_beat == LAST_BEAT))
   else $error("m_axis_enc tlast not on exactly beat 127");
 
   a_frame_event :

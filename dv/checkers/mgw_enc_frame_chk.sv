@@ -26,74 +26,65 @@ module mgw_enc_frame_chk (
   localparam logic [BEAT_W-1:0] LAST_INFO = BEAT_W'(BEATS_IN - 1);
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(`MGW_ENC_BEATS_OUT - 1);
 
-  // Follow the input framing rules and keep the rows of each frame
-  logic in_frame_reg;
-  logic [BEAT_W-1:0] in_beat_reg;
-  logic [FRAME_W-1:0] opened_reg;
-  logic [FRAME_W-1:0] closed_reg;
-  logic [BEAT_W:0] kept_reg[RECORDS];
-  logic [`MGW_ENC_IN_W-1:0] rows_reg[RECORDS][BEATS_IN];
-
+  // Follow the input framing rules and count the output beats
   logic accept;
-  logic sof;
   logic kept;
   logic [BEAT_W-1:0] index;
   logic [FRAME_W-1:0] frame;
-  logic ends;
+  logic [FRAME_W-1:0] opened;
+  logic handshake;
+  logic [FRAME_W-1:0] out_frame;
+  logic [BEAT_W-1:0] out_beat;
+  logic [BEAT_W:0] out_limit;
 
-  always_comb begin
-    accept = s_axis_enc_tvalid && s_axis_enc_tready;
-    sof = s_axis_enc_tuser;
-    kept = sof || in_frame_reg;
-    index = sof ? '0 : in_beat_reg;
-    frame = (sof || !in_frame_reg) ? opened_reg : opened_reg - 1'b1;
-    ends = kept && (s_axis_enc_tlast || index == LAST_INFO);
-  end
+  mgw_enc_track #(
+      .BEAT_W (BEAT_W),
+      .FRAME_W(FRAME_W),
+      .RECORDS(RECORDS)
+  ) u_track (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axis_enc_tvalid(s_axis_enc_tvalid),
+      .s_axis_enc_tready(s_axis_enc_tready),
+      .s_axis_enc_tuser (s_axis_enc_tuser),
+      .s_axis_enc_tlast (s_axis_enc_tlast),
+      .m_axis_enc_tvalid(m_axis_enc_tvalid),
+      .m_axis_enc_tready(m_axis_enc_tready),
+      .accept           (accept),
+      .sof              (),
+      .kept             (kept),
+      .index            (index),
+      .frame            (frame),
+      .ends             (),
+      .in_frame         (),
+      .in_beat          (),
+      .opened           (opened),
+      .closed           (),
+      .kept_beats       (),
+      .handshake        (handshake),
+      .out_frame        (out_frame),
+      .out_beat         (out_beat),
+      .out_limit        (out_limit)
+  );
+
+  // Keep the rows of each frame
+  logic [`MGW_ENC_IN_W-1:0] rows_reg[RECORDS][BEATS_IN];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_frame_reg <= 1'b0;
-      in_beat_reg <= '0;
-      opened_reg <= '0;
-      closed_reg <= '0;
-    end else if (accept && kept) begin
-      if (sof && in_frame_reg) kept_reg[(opened_reg-1'b1)%RECORDS] <= {1'b0, in_beat_reg};
-      if (sof) opened_reg <= opened_reg + 1'b1;
-      closed_reg <= closed_reg + FRAME_W'(sof && in_frame_reg) + FRAME_W'(ends);
-      if (ends) kept_reg[frame%RECORDS] <= index + 1'b1;
-      rows_reg[frame%RECORDS][index] <= s_axis_enc_tdata;
-      in_frame_reg <= !ends;
-      in_beat_reg <= index + 1'b1;
-    end
+    if (rst_n && accept && kept) rows_reg[frame%RECORDS][index] <= s_axis_enc_tdata;
   end
 
-  // Count the output beats and name the rows each should carry
-  logic [FRAME_W-1:0] out_frame_reg;
-  logic [BEAT_W-1:0] out_beat_reg;
-  logic handshake;
+  // Name the rows each output beat should carry
   logic from_input;
   logic [K-1:0] lower_expected;
   logic [K-1:0] upper_expected;
 
   always_comb begin
-    logic [BEAT_W:0] limit;
     logic [`MGW_ENC_IN_W-1:0] row_pair;
-    handshake = m_axis_enc_tvalid && m_axis_enc_tready;
-    limit = (closed_reg != out_frame_reg) ? kept_reg[out_frame_reg%RECORDS] : 8'd255;
-    from_input = ({1'b0, out_beat_reg} < limit) && (out_beat_reg <= LAST_INFO);
-    row_pair = from_input ? rows_reg[out_frame_reg%RECORDS][out_beat_reg] : '0;
+    from_input = ({1'b0, out_beat} < out_limit) && (out_beat <= LAST_INFO);
+    row_pair = from_input ? rows_reg[out_frame%RECORDS][out_beat] : '0;
     lower_expected = row_pair[K-1:0];
     upper_expected = row_pair[2*K-1:K];
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_frame_reg <= '0;
-      out_beat_reg <= '0;
-    end else if (handshake) begin
-      out_beat_reg <= (out_beat_reg == LAST_BEAT) ? '0 : out_beat_reg + 1'b1;
-      if (out_beat_reg == LAST_BEAT) out_frame_reg <= out_frame_reg + 1'b1;
-    end
   end
 
   // Multiply by a and a^3 in GF(2^8)
@@ -122,18 +113,18 @@ module mgw_enc_frame_chk (
       logic odd;
       even = m_axis_enc_tdata[column];
       odd = m_axis_enc_tdata[N+column];
-      s1 = times_alpha((out_beat_reg == '0) ? 8'h00 : s1_reg[column]) ^ {7'd0, even};
-      s3 = times_alpha3((out_beat_reg == '0) ? 8'h00 : s3_reg[column]) ^ {7'd0, even};
+      s1 = times_alpha((out_beat == '0) ? 8'h00 : s1_reg[column]) ^ {7'd0, even};
+      s3 = times_alpha3((out_beat == '0) ? 8'h00 : s3_reg[column]) ^ {7'd0, even};
       s1 = times_alpha(s1) ^ {7'd0, odd};
       s3 = times_alpha3(s3) ^ {7'd0, odd};
-      if (out_beat_reg != LAST_BEAT) begin
+      if (out_beat != LAST_BEAT) begin
         s1_reg_next[column] = s1;
         s3_reg_next[column] = s3;
       end else begin
         s1_reg_next[column] = times_alpha(s1_reg[column]) ^ {7'd0, even};
         s3_reg_next[column] = times_alpha3(s3_reg[column]) ^ {7'd0, even};
       end
-      parity_next[column] = ((out_beat_reg == '0) ? 1'b0 : parity_reg[column]) ^ even ^ odd;
+      parity_next[column] = ((out_beat == '0) ? 1'b0 : parity_reg[column]) ^ even ^ odd;
       column_bad[column] = (s1_reg_next[column] != 8'h00) || (s3_reg_next[column] != 8'h00) ||
           parity_next[column];
     end
@@ -151,38 +142,38 @@ module mgw_enc_frame_chk (
 
   // Send every started frame as 128 beats, with its parity beats once
   a_enc_frame_started :
-  assert property (@(posedge clk) disable iff (!rst_n) handshake |-> opened_reg != out_frame_reg)
+  assert property (@(posedge clk) disable iff (!rst_n) handshake |-> opened != out_frame)
   else $error("encoder output beat of a frame that never started");
 
   a_enc_frames_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      FRAME_W'(opened_reg - out_frame_reg) <= 3'd3)
+      FRAME_W'(opened - out_frame) <= 3'd3)
   else $error("encoder input ran more than two frames ahead of its output");
 
   a_enc_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      handshake |-> m_axis_enc_tuser == (out_beat_reg == '0))
+      handshake |-> m_axis_enc_tuser == (out_beat == '0))
   else $error("encoder start of frame not on beat 0");
 
   a_enc_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      handshake |-> m_axis_enc_tlast == (out_beat_reg == LAST_BEAT))
+      handshake |-> m_axis_enc_tlast == (out_beat == LAST_BEAT))
   else $error("encoder last beat not on beat 127");
 
   a_enc_columns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      handshake && out_beat_reg == LAST_BEAT |-> column_bad == '0)
+      handshake && out_beat == LAST_BEAT |-> column_bad == '0)
   else $error("encoder column is not a codeword with even parity");
 
   // Carry every kept input row once and in order, and zero rows after a cut
   a_enc_lower_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      handshake && out_beat_reg <= LAST_INFO |-> m_axis_enc_tdata[K-1:0] == lower_expected)
+      handshake && out_beat <= LAST_INFO |-> m_axis_enc_tdata[K-1:0] == lower_expected)
   else $error("encoder information row lost, repeated or out of order");
 
   a_enc_upper_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      handshake && out_beat_reg < LAST_INFO |-> m_axis_enc_tdata[N+:K] == upper_expected)
+      handshake && out_beat < LAST_INFO |-> m_axis_enc_tdata[N+:K] == upper_expected)
   else $error("encoder information row lost, repeated or out of order");
 
 endmodule

@@ -31,31 +31,51 @@ module mgw_sched_chk (
   localparam int RETURN_LAT = `MGW_FB_RD_LAT + `MGW_LANE_LAT;
   localparam int WRITE_LAT = RETURN_LAT + `MGW_FB_WR_LAT;
   localparam int HALF_CYCLES = 2 * `MGW_SLOT;
+  localparam int AGE_W = 9;
 
-  // Decode the cycle
+  // Follow the pending frame and each channel
   logic slot_start;
   logic chan_now;
-  assign slot_start = (time_now[3:0] == 4'd0);
-  assign chan_now   = time_now[4];
+  logic pend;
+  logic [SET_W-1:0] pend_set;
+  logic [1:0] live;
+  logic [1:0][AGE_W-1:0] age;
+  logic [1:0][SET_W-1:0] chan_set;
+  logic [1:0] ending;
 
-  // Track the pending frame
-  logic pend_reg;
+  mgw_sched_track #(
+      .AGE_W(AGE_W)
+  ) u_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .time_now     (time_now),
+      .fill_done    (fill_done),
+      .fill_rec_set (fill_rec_set),
+      .dec_start    (dec_start),
+      .dec_start_set(dec_start_set),
+      .dec_drop     (dec_drop),
+      .chan_now     (chan_now),
+      .slot_start   (slot_start),
+      .pend         (pend),
+      .pend_set     (pend_set),
+      .wait_count   (),
+      .live         (live),
+      .age          (age),
+      .chan_set     (chan_set),
+      .ending       (ending)
+  );
+
+  // Count the candidate slots of the pending frame
   logic [1:0] cands_reg;
-  logic [SET_W-1:0] pend_set_reg;
   logic [1:0] cands_now;
   assign cands_now = cands_reg + {1'b0, slot_start};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pend_reg  <= 1'b0;
       cands_reg <= 2'd0;
     end else if (fill_done) begin
-      pend_reg     <= 1'b1;
-      cands_reg    <= 2'd0;
-      pend_set_reg <= fill_rec_set;
-    end else if (dec_start || dec_drop) begin
-      pend_reg <= 1'b0;
-    end else if (pend_reg && cands_now != 2'd3) begin
+      cands_reg <= 2'd0;
+    end else if (pend && !dec_start && !dec_drop && cands_now != 2'd3) begin
       cands_reg <= cands_now;
     end
   end
@@ -67,48 +87,34 @@ module mgw_sched_chk (
     st_busy_last_reg <= st_busy;
   end
 
-  // Track each channel frame
-  logic [1:0] active_reg;
-  logic [STAMP_W-1:0] start_reg[2];
-  logic [SET_W-1:0] set_reg[2];
+  // Take the channel frames as they stand in this cycle and follow their reads
+  logic [1:0] active_now;
+  logic [STAMP_W-1:0] age_now[2];
+  logic [SET_W-1:0] set_now[2];
   logic [1:0] read_seen_reg;
   logic [2:0] read_half_reg[2];
   logic [STAMP_W-1:0] read_time_reg[2];
 
-  logic [1:0] active_now;
-  logic [STAMP_W-1:0] age_run[2];
-  logic [STAMP_W-1:0] age_now[2];
-  logic [SET_W-1:0] set_now[2];
-
   always_comb begin
     for (int chan = 0; chan < 2; chan++) begin
-      age_run[chan] = time_now - start_reg[chan];
       if (dec_start && chan_now == chan) begin
         active_now[chan] = 1'b1;
         age_now[chan]    = '0;
         set_now[chan]    = dec_start_set;
       end else begin
-        active_now[chan] = active_reg[chan];
-        age_now[chan]    = age_run[chan];
-        set_now[chan]    = set_reg[chan];
+        active_now[chan] = live[chan];
+        age_now[chan]    = STAMP_W'(age[chan]);
+        set_now[chan]    = chan_set[chan];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_reg    <= 2'b00;
       read_seen_reg <= 2'b00;
     end else begin
       for (int chan = 0; chan < 2; chan++) begin
-        if (dec_start && chan_now == chan) begin
-          active_reg[chan]    <= 1'b1;
-          start_reg[chan]     <= time_now;
-          set_reg[chan]       <= dec_start_set;
-          read_seen_reg[chan] <= 1'b0;
-        end else if (active_reg[chan] && age_run[chan] == STAMP_W'(`MGW_DECODE_CYCLES)) begin
-          active_reg[chan] <= 1'b0;
-        end
+        if (dec_start && chan_now == chan) read_seen_reg[chan] <= 1'b0;
       end
       if (rd_valid) begin
         read_seen_reg[rd_tag[`MGW_TAG_CHAN]] <= 1'b1;
@@ -165,7 +171,7 @@ module mgw_sched_chk (
   // Start and drop
   a_one_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fill_done |-> !pend_reg || dec_start || dec_drop)
+    fill_done |-> !pend || dec_start || dec_drop)
   else $error("second frame while one is pending");
 
   a_config :
@@ -176,19 +182,18 @@ module mgw_sched_chk (
 
   a_start_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dec_start |-> pend_reg && slot_start && cands_now inside {2'd1, 2'd2} &&
-      dec_start_set == pend_set_reg)
+    dec_start |-> pend && slot_start && cands_now inside {2'd1, 2'd2} &&
+      dec_start_set == pend_set)
   else $error("start outside a candidate slot");
 
   a_start_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dec_start |-> (!active_reg[chan_now] ||
-      age_run[chan_now] == STAMP_W'(`MGW_DECODE_CYCLES)) && !st_busy_last_reg[dec_start_set])
+    dec_start |-> (!live[chan_now] || ending[chan_now]) && !st_busy_last_reg[dec_start_set])
   else $error("start on a busy channel or set");
 
   a_drop_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dec_drop |-> pend_reg && slot_start && cands_now == 2'd2 && dec_drop_set == pend_set_reg)
+    dec_drop |-> pend && slot_start && cands_now == 2'd2 && dec_drop_set == pend_set)
   else $error("drop outside the second candidate slot");
 
   a_exclusive :
@@ -203,8 +208,7 @@ module mgw_sched_chk (
   // Decode end
   a_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-    done_valid |-> active_reg[chan_now] &&
-      age_run[chan_now] == STAMP_W'(`MGW_DECODE_CYCLES) && done_set == set_reg[chan_now])
+    done_valid |-> ending[chan_now] && done_set == chan_set[chan_now])
   else $error("done without a frame at its decode end");
 
   a_done_flag :
@@ -214,7 +218,7 @@ module mgw_sched_chk (
 
   a_done_due :
   assert property (@(posedge clk) disable iff (!rst_n)
-    active_reg[chan_now] && age_run[chan_now] == STAMP_W'(`MGW_DECODE_CYCLES) |-> done_valid)
+    ending[chan_now] |-> done_valid)
   else $error("frame reached its decode end without done");
 
 endmodule

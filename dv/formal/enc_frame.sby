@@ -6,7 +6,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang mgw_enc_row.v mgw_enc_col.v mgw_enc.v mgw_enc_frame_fv.sv --top mgw_enc_frame_fv
+read_slang mgw_enc_row.v mgw_enc_col.v mgw_enc.v mgw_enc_track.sv mgw_enc_frame_fv.sv --top mgw_enc_frame_fv
 prep -top mgw_enc_frame_fv
 # Cut the column state, which has its own proof, and split the row registers, so that only
 # the tagged bits of the information rows stay in the model
@@ -21,4 +21,5 @@ opt_clean
 ../../rtl/mgw_enc_row.v
 ../../rtl/mgw_enc_col.v
 ../../rtl/mgw_enc.v
+../checkers/mgw_enc_track.sv
 mgw_enc_frame_fv.sv

@@ -22,31 +22,59 @@ module mgw_enc_frame_fv (
 
   logic started = 1'b0;
 
-  // Follow the input framing rules
-  logic in_frame_reg;
-  logic [BEAT_W-1:0] in_beat_reg;
-  logic [FRAME_W-1:0] opened_reg;
-  logic [FRAME_W-1:0] closed_reg;
-  logic [BEAT_W:0] kept_reg[RECORDS];
-
+  // Follow the input framing rules and count the output beats
   logic s_axis_enc_tready;
+  logic m_axis_enc_tvalid;
   logic accept;
   logic sof;
   logic kept;
   logic [BEAT_W-1:0] index;
   logic [FRAME_W-1:0] frame;
   logic ends;
+  logic in_frame;
+  logic [BEAT_W-1:0] in_beat;
+  logic [FRAME_W-1:0] opened;
+  logic [FRAME_W-1:0] closed;
+  logic [RECORDS-1:0][BEAT_W:0] kept_beats;
+  logic handshake;
+  logic [FRAME_W-1:0] out_frame;
+  logic [BEAT_W-1:0] out_beat;
+  logic [BEAT_W:0] out_limit;
+
+  mgw_enc_track #(
+      .BEAT_W (BEAT_W),
+      .FRAME_W(FRAME_W),
+      .RECORDS(RECORDS)
+  ) u_track (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .s_axis_enc_tvalid(s_axis_enc_tvalid),
+      .s_axis_enc_tready(s_axis_enc_tready),
+      .s_axis_enc_tuser (s_axis_enc_tuser),
+      .s_axis_enc_tlast (s_axis_enc_tlast),
+      .m_axis_enc_tvalid(m_axis_enc_tvalid),
+      .m_axis_enc_tready(m_axis_enc_tready),
+      .accept           (accept),
+      .sof              (sof),
+      .kept             (kept),
+      .index            (index),
+      .frame            (frame),
+      .ends             (ends),
+      .in_frame         (in_frame),
+      .in_beat          (in_beat),
+      .opened           (opened),
+      .closed           (closed),
+      .kept_beats       (kept_beats),
+      .handshake        (handshake),
+      .out_frame        (out_frame),
+      .out_beat         (out_beat),
+      .out_limit        (out_limit)
+  );
+
+  // Tag each beat with its frame and index
   logic [TAG_W-1:0] tag;
 
-  always_comb begin
-    accept = s_axis_enc_tvalid && s_axis_enc_tready;
-    sof = s_axis_enc_tuser;
-    kept = sof || in_frame_reg;
-    index = sof ? '0 : in_beat_reg;
-    frame = (sof || !in_frame_reg) ? opened_reg : opened_reg - 1'b1;
-    ends = kept && (s_axis_enc_tlast || index == LAST_INFO);
-    tag = {frame[0], index + 1'b1};
-  end
+  always_comb tag = {frame[0], index + 1'b1};
 
   // Mark both rows of a beat with its frame and index
   logic [`MGW_ENC_IN_W-1:0] s_axis_enc_tdata;
@@ -57,7 +85,6 @@ module mgw_enc_frame_fv (
     s_axis_enc_tdata[K+:TAG_W] = tag;
   end
 
-  logic m_axis_enc_tvalid;
   logic [`MGW_ENC_OUT_W-1:0] m_axis_enc_tdata;
   logic m_axis_enc_tuser;
   logic m_axis_enc_tlast;
@@ -92,65 +119,30 @@ module mgw_enc_frame_fv (
     if (!started) assume (!rst_n);
   end
 
-  // Record how many information beats each frame kept
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_frame_reg <= 1'b0;
-      in_beat_reg <= '0;
-      opened_reg <= '0;
-      closed_reg <= '0;
-    end else if (accept && kept) begin
-      if (sof && in_frame_reg) begin
-        kept_reg[FRAME_W'(opened_reg-1'b1)%RECORDS] <= {1'b0, in_beat_reg};
-      end
-      if (sof) opened_reg <= opened_reg + 1'b1;
-      closed_reg <= closed_reg + FRAME_W'(sof && in_frame_reg) + FRAME_W'(ends);
-      if (ends) kept_reg[frame%RECORDS] <= index + 1'b1;
-      in_frame_reg <= !ends;
-      in_beat_reg <= index + 1'b1;
-    end
-  end
-
-  // Count the output beats
-  logic [FRAME_W-1:0] out_frame_reg;
-  logic [BEAT_W-1:0] out_beat_reg;
-  logic handshake;
+  // Name the rows the output beat should carry
   logic info_beat;
-  logic [BEAT_W:0] out_kept;
   logic [TAG_W-1:0] out_tag;
   logic [TAG_W-1:0] lower_tag;
   logic [TAG_W-1:0] upper_tag;
 
   always_comb begin
-    handshake = m_axis_enc_tvalid && m_axis_enc_tready;
-    info_beat = (out_beat_reg <= LAST_INFO);
-    out_kept = (closed_reg != out_frame_reg) ? kept_reg[out_frame_reg%RECORDS] : 8'd255;
-    out_tag = ({1'b0, out_beat_reg} < out_kept) ? {out_frame_reg[0], out_beat_reg + 1'b1} : '0;
+    info_beat = (out_beat <= LAST_INFO);
+    out_tag = ({1'b0, out_beat} < out_limit) ? {out_frame[0], out_beat + 1'b1} : '0;
     lower_tag = m_axis_enc_tdata[TAG_W-1:0];
     upper_tag = m_axis_enc_tdata[N+:TAG_W];
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_frame_reg <= '0;
-      out_beat_reg <= '0;
-    end else if (handshake) begin
-      out_beat_reg <= (out_beat_reg == LAST_BEAT) ? '0 : out_beat_reg + 1'b1;
-      if (out_beat_reg == LAST_BEAT) out_frame_reg <= out_frame_reg + 1'b1;
-    end
   end
 
   // Send each started frame as 128 beats, its information beats in order and once
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
-      assert (FRAME_W'(opened_reg - out_frame_reg) <= 3'd3);
-      assert (FRAME_W'(closed_reg - out_frame_reg) <= FRAME_W'(opened_reg - out_frame_reg));
+      assert (FRAME_W'(opened - out_frame) <= 3'd3);
+      assert (FRAME_W'(closed - out_frame) <= FRAME_W'(opened - out_frame));
       if (handshake) begin
-        assert (opened_reg != out_frame_reg);
-        assert (m_axis_enc_tuser == (out_beat_reg == '0));
-        assert (m_axis_enc_tlast == (out_beat_reg == LAST_BEAT));
+        assert (opened != out_frame);
+        assert (m_axis_enc_tuser == (out_beat == '0));
+        assert (m_axis_enc_tlast == (out_beat == LAST_BEAT));
         if (info_beat) assert (lower_tag == out_tag);
-        if (out_beat_reg < LAST_INFO) assert (upper_tag == out_tag);
+        if (out_beat < LAST_INFO) assert (upper_tag == out_tag);
       end
     end
   end
@@ -158,14 +150,14 @@ module mgw_enc_frame_fv (
   // Tie the encoder state to the frames followed here, which holds the induction to a few steps
   // These name internal registers, so a rewrite of the encoder must bring them along.
   function automatic logic [FRAME_W-1:0] frame_of(input logic [BEAT_W-1:0] beat);
-    return (beat < out_beat_reg) ? out_frame_reg + 1'b1 : out_frame_reg;
+    return (beat < out_beat) ? out_frame + 1'b1 : out_frame;
   endfunction
 
   function automatic logic [TAG_W-1:0] expected(input logic [FRAME_W-1:0] of_frame,
                                                 input logic [BEAT_W-1:0] beat);
-    logic closed;
-    closed = FRAME_W'(closed_reg - out_frame_reg) > FRAME_W'(of_frame - out_frame_reg);
-    if (closed && {1'b0, beat} >= kept_reg[of_frame%RECORDS]) return '0;
+    logic frame_closed;
+    frame_closed = FRAME_W'(closed - out_frame) > FRAME_W'(of_frame - out_frame);
+    if (frame_closed && {1'b0, beat} >= kept_beats[of_frame%RECORDS]) return '0;
     return {of_frame[0], beat + 1'b1};
   endfunction
 
@@ -176,32 +168,32 @@ module mgw_enc_frame_fv (
   logic next_closed;
 
   always_comb begin
-    after_out = u_enc.out_valid_reg ? out_beat_reg + 1'b1 : out_beat_reg;
+    after_out = u_enc.out_valid_reg ? out_beat + 1'b1 : out_beat;
     after_code = u_enc.code_valid_reg ? u_enc.code_beat_reg + 1'b1 : after_out;
     next_beat = u_enc.load_valid_reg ? u_enc.load_beat_reg + 1'b1 : after_code;
     next_frame = frame_of(next_beat);
-    next_closed = FRAME_W'(closed_reg - out_frame_reg) > FRAME_W'(next_frame - out_frame_reg);
+    next_closed = FRAME_W'(closed - out_frame) > FRAME_W'(next_frame - out_frame);
   end
 
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
-      assert (closed_reg == opened_reg - FRAME_W'(in_frame_reg));
-      assert (u_enc.in_frame_reg == in_frame_reg);
-      assert (u_enc.beat_reg == in_beat_reg);
-      assert (!in_frame_reg || (in_beat_reg != '0 && in_beat_reg <= LAST_INFO));
+      assert (closed == opened - FRAME_W'(in_frame));
+      assert (u_enc.in_frame_reg == in_frame);
+      assert (u_enc.beat_reg == in_beat);
+      assert (!in_frame || (in_beat != '0 && in_beat <= LAST_INFO));
       assert (u_enc.ready_reg == (!u_enc.hold_valid_reg && !u_enc.fill_valid_reg && !fresh_reg));
 
       // Stages hold consecutive beats
       assert (!u_enc.code_valid_reg || u_enc.code_beat_reg == after_out);
       assert (!u_enc.load_valid_reg || u_enc.load_beat_reg == after_code);
-      assert (!u_enc.out_valid_reg || (m_axis_enc_tuser == (out_beat_reg == '0) &&
-                                       m_axis_enc_tlast == (out_beat_reg == LAST_BEAT)));
+      assert (!u_enc.out_valid_reg || (m_axis_enc_tuser == (out_beat == '0) &&
+                                       m_axis_enc_tlast == (out_beat == LAST_BEAT)));
 
       // Stages carry the rows of their beats
-      if (u_enc.out_valid_reg && out_beat_reg <= LAST_INFO)
-        assert (lower_tag == expected(out_frame_reg, out_beat_reg));
-      if (u_enc.out_valid_reg && out_beat_reg < LAST_INFO)
-        assert (upper_tag == expected(out_frame_reg, out_beat_reg));
+      if (u_enc.out_valid_reg && out_beat <= LAST_INFO)
+        assert (lower_tag == expected(out_frame, out_beat));
+      if (u_enc.out_valid_reg && out_beat < LAST_INFO)
+        assert (upper_tag == expected(out_frame, out_beat));
       if (u_enc.code_valid_reg && u_enc.code_beat_reg <= LAST_INFO)
         assert (u_enc.code_data_reg[TAG_W-1:0] ==
                 expected(frame_of(u_enc.code_beat_reg), u_enc.code_beat_reg));
@@ -219,33 +211,33 @@ module mgw_enc_frame_fv (
       if (u_enc.fill_valid_reg) begin
         assert (u_enc.fill_beat_reg == next_beat);
         assert (next_closed);
-        assert (next_beat > LAST_INFO || {1'b0, next_beat} >= kept_reg[next_frame%RECORDS]);
-        assert (opened_reg == next_frame + 1'b1 + FRAME_W'(u_enc.hold_valid_reg && u_enc.hold_keep_reg));
-        assert (in_frame_reg == (u_enc.hold_valid_reg && u_enc.hold_keep_reg && !u_enc.hold_end_reg));
+        assert (next_beat > LAST_INFO || {1'b0, next_beat} >= kept_beats[next_frame%RECORDS]);
+        assert (opened == next_frame + 1'b1 + FRAME_W'(u_enc.hold_valid_reg && u_enc.hold_keep_reg));
+        assert (in_frame == (u_enc.hold_valid_reg && u_enc.hold_keep_reg && !u_enc.hold_end_reg));
         assert (!(u_enc.hold_valid_reg && u_enc.hold_keep_reg) || u_enc.hold_beat_reg == '0);
       end else if (u_enc.hold_valid_reg && u_enc.hold_keep_reg) begin
         assert (u_enc.hold_beat_reg == next_beat);
-        assert (next_frame == opened_reg - 1'b1);
-        assert (u_enc.hold_end_reg == !in_frame_reg);
-      end else if (in_frame_reg) begin
-        assert (in_beat_reg == next_beat);
-        assert (next_frame == opened_reg - 1'b1);
+        assert (next_frame == opened - 1'b1);
+        assert (u_enc.hold_end_reg == !in_frame);
+      end else if (in_frame) begin
+        assert (in_beat == next_beat);
+        assert (next_frame == opened - 1'b1);
       end else begin
         assert (next_beat == '0);
-        assert (next_frame == opened_reg);
+        assert (next_frame == opened);
       end
       if (u_enc.hold_valid_reg && u_enc.hold_keep_reg) begin
-        assert (in_beat_reg == u_enc.hold_beat_reg + 1'b1);
+        assert (in_beat == u_enc.hold_beat_reg + 1'b1);
         assert (u_enc.hold_beat_reg <= LAST_INFO);
         assert (!u_enc.hold_end_reg ||
-                kept_reg[(opened_reg-1'b1)%RECORDS] == {1'b0, u_enc.hold_beat_reg} + 1'b1);
-        assert (in_frame_reg == !u_enc.hold_end_reg);
+                kept_beats[(opened-1'b1)%RECORDS] == {1'b0, u_enc.hold_beat_reg} + 1'b1);
+        assert (in_frame == !u_enc.hold_end_reg);
         if (u_enc.hold_beat_reg <= LAST_INFO)
           assert (u_enc.hold_data_reg[TAG_W-1:0] ==
-                  expected(opened_reg - 1'b1, u_enc.hold_beat_reg));
+                  expected(opened - 1'b1, u_enc.hold_beat_reg));
         if (u_enc.hold_beat_reg < LAST_INFO)
           assert (u_enc.hold_data_reg[K+:TAG_W] ==
-                  expected(opened_reg - 1'b1, u_enc.hold_beat_reg));
+                  expected(opened - 1'b1, u_enc.hold_beat_reg));
       end
     end
   end

@@ -30,7 +30,6 @@ module mgw_sched_fv (
   localparam int AGE_W = 9;
   localparam int WAIT_W = 6;
   localparam int WRITE_LAT = `MGW_FB_RD_LAT + `MGW_LANE_LAT + `MGW_FB_WR_LAT;
-  localparam logic [AGE_W-1:0] DECODE = AGE_W'(`MGW_DECODE_CYCLES);
   localparam logic [WAIT_W-1:0] WAIT_MAX = WAIT_W'(`MGW_WAIT_MAX);
 
   logic started = 1'b0;
@@ -101,33 +100,52 @@ module mgw_sched_fv (
   // Start in reset
   always_ff @(posedge clk) started <= 1'b1;
 
-  // Follow the pending frame, each channel, the sets held and the sets egress reads
-  logic pend_reg;
-  logic [SET_W-1:0] pend_set_reg;
-  logic [WAIT_W-1:0] wait_reg;
-  logic [1:0] live_reg;
-  logic [AGE_W-1:0] age_reg[2];
-  logic [SET_W-1:0] chan_set_reg[2];
+  // Follow the pending frame and each channel
+  logic chan_now;
+  logic slot_start;
+  logic pend;
+  logic [SET_W-1:0] pend_set;
+  logic [WAIT_W-1:0] wait_count;
+  logic [1:0] live;
+  logic [1:0][SET_W-1:0] chan_set;
+  logic [1:0] ending;
+
+  mgw_sched_track #(
+      .AGE_W (AGE_W),
+      .WAIT_W(WAIT_W)
+  ) u_track (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .time_now     (time_now),
+      .fill_done    (fill_done),
+      .fill_rec_set (fill_rec_set),
+      .dec_start    (dec_start),
+      .dec_start_set(dec_start_set),
+      .dec_drop     (dec_drop),
+      .chan_now     (chan_now),
+      .slot_start   (slot_start),
+      .pend         (pend),
+      .pend_set     (pend_set),
+      .wait_count   (wait_count),
+      .live         (live),
+      .age          (),
+      .chan_set     (chan_set),
+      .ending       (ending)
+  );
+
+  // Follow the sets held and the sets egress reads
   logic [SETS-1:0] held_reg;
   logic [SETS-1:0] decoded_reg;
   logic [SETS-1:0] reading_reg;
   logic [WRITE_LAT-1:0] write_pipe_reg;
   logic [SET_W-1:0] write_set_reg[WRITE_LAT];
 
-  logic chan_now;
-  logic slot_start;
-  logic [1:0] ending;
   logic [SETS-1:0] reading_now;
   logic write_valid;
   logic [SET_W-1:0] write_set;
   logic read_chan;
 
   always_comb begin
-    chan_now = time_now[4];
-    slot_start = (time_now[3:0] == 4'd0);
-    for (int chan = 0; chan < 2; chan++) begin
-      ending[chan] = live_reg[chan] && (age_reg[chan] == DECODE);
-    end
     reading_now = reading_reg;
     if (eg_launch) reading_now[eg_launch_set] = 1'b1;
     write_valid = write_pipe_reg[WRITE_LAT-1];
@@ -139,7 +157,7 @@ module mgw_sched_fv (
   always_comb begin
     if (!started) assume (!rst_n);
     if (started && rst_n) begin
-      assume (!fill_done || !pend_reg || dec_start || dec_drop);
+      assume (!fill_done || !pend || dec_start || dec_drop);
       assume (!fill_done || !held_reg[fill_rec_set]);
       assume (!fill_done || (fill_rec_cfg[`MGW_CFG_ITERS] >= 3'd1 &&
                              fill_rec_cfg[`MGW_CFG_ITERS] <= 3'd4));
@@ -151,38 +169,11 @@ module mgw_sched_fv (
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pend_reg <= 1'b0;
-      wait_reg <= '0;
-      live_reg <= 2'b00;
       held_reg <= '0;
       decoded_reg <= '0;
       reading_reg <= '0;
       write_pipe_reg <= '0;
     end else begin
-
-      // Wait for the start or drop
-      if (fill_done) begin
-        pend_reg <= 1'b1;
-        pend_set_reg <= fill_rec_set;
-        wait_reg <= WAIT_W'(1);
-      end else if (dec_start || dec_drop) begin
-        pend_reg <= 1'b0;
-      end else if (pend_reg && wait_reg != '1) begin
-        wait_reg <= wait_reg + 1'b1;
-      end
-
-      // Age the channel frames
-      for (int chan = 0; chan < 2; chan++) begin
-        if (dec_start && chan_now == chan) begin
-          live_reg[chan] <= 1'b1;
-          age_reg[chan] <= AGE_W'(1);
-          chan_set_reg[chan] <= dec_start_set;
-        end else if (ending[chan]) begin
-          live_reg[chan] <= 1'b0;
-        end else if (live_reg[chan]) begin
-          age_reg[chan] <= age_reg[chan] + 1'b1;
-        end
-      end
 
       // Hold sets from fill to drop or launch
       if (fill_done) held_reg[fill_rec_set] <= 1'b1;
@@ -206,15 +197,15 @@ module mgw_sched_fv (
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
       assert (!(dec_start && dec_drop));
-      assert (!dec_start || (pend_reg && dec_start_set == pend_set_reg));
-      assert (!dec_drop || (pend_reg && dec_drop_set == pend_set_reg));
-      assert (!(pend_reg && wait_reg >= WAIT_MAX) || dec_start || dec_drop);
+      assert (!dec_start || (pend && dec_start_set == pend_set));
+      assert (!dec_drop || (pend && dec_drop_set == pend_set));
+      assert (!(pend && wait_count >= WAIT_MAX) || dec_start || dec_drop);
       assert (!dec_start || slot_start);
-      assert (!dec_start || !live_reg[chan_now] || ending[chan_now]);
-      assert (!done_valid || (ending[chan_now] && done_set == chan_set_reg[chan_now]));
+      assert (!dec_start || !live[chan_now] || ending[chan_now]);
+      assert (!done_valid || (ending[chan_now] && done_set == chan_set[chan_now]));
       assert (!ending[0] || (done_valid && !chan_now));
       assert (!ending[1] || (done_valid && chan_now));
-      assert (!rd_valid || (live_reg[read_chan] && rd_tag[`MGW_TAG_SET] == chan_set_reg[read_chan]) ||
+      assert (!rd_valid || (live[read_chan] && rd_tag[`MGW_TAG_SET] == chan_set[read_chan]) ||
               (dec_start && chan_now == read_chan && rd_tag[`MGW_TAG_SET] == dec_start_set));
       assert (!write_valid || !reading_now[write_set]);
     end

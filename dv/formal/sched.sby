@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang mgw_popcount.v mgw_sched_chan.v mgw_sched.v mgw_alloc.v mgw_sched_fv.sv --top mgw_sched_fv
+read_slang mgw_popcount.v mgw_sched_chan.v mgw_sched.v mgw_alloc.v mgw_sched_track.sv mgw_sched_fv.sv --top mgw_sched_fv
 prep -top mgw_sched_fv
 
 [files]
@@ -14,4 +14,5 @@ prep -top mgw_sched_fv
 ../../rtl/mgw_sched_chan.v
 ../../rtl/mgw_sched.v
 ../../rtl/mgw_alloc.v
+../checkers/mgw_sched_track.sv
 mgw_sched_fv.sv

@@ -3,6 +3,7 @@
 -f rtl/soft.f
 dv/checkers/mgw_ingress_chk.sv
 dv/checkers/mgw_fbuf_chk.sv
+dv/checkers/mgw_sched_track.sv
 dv/checkers/mgw_sched_chk.sv
 dv/checkers/mgw_lane_chk.sv
 dv/checkers/mgw_bdd_chk.sv
@@ -13,6 +14,7 @@ dv/checkers/mgw_mon_chk.sv
 dv/checkers/mgw_eg_queue_chk.sv
 dv/checkers/mgw_sched_chan_chk.sv
 dv/checkers/mgw_set_use_chk.sv
+dv/checkers/mgw_enc_track.sv
 dv/checkers/mgw_enc_chk.sv
 dv/checkers/mgw_enc_frame_chk.sv
 dv/tb/mgw_tb_if.sv

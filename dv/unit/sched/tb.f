@@ -2,6 +2,7 @@
 rtl/mgw_popcount.v
 rtl/mgw_sched_chan.v
 rtl/mgw_sched.v
+dv/checkers/mgw_sched_track.sv
 dv/checkers/mgw_sched_chk.sv
 dv/checkers/mgw_sched_chan_chk.sv
 dv/unit/sched/tb_sched_env.sv

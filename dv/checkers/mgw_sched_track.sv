@@ -1,0 +1,86 @@
+// Scheduler frame tracking model
+
+`include "mgw_defs.vh"
+
+module mgw_sched_track #(
+    parameter int AGE_W  = 9,
+    parameter int WAIT_W = 6
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic [`MGW_STAMP_W-1:0]                 time_now,
+    input  logic                                    fill_done,
+    input  logic [  `MGW_SET_W-1:0]                 fill_rec_set,
+    input  logic                                    dec_start,
+    input  logic [  `MGW_SET_W-1:0]                 dec_start_set,
+    input  logic                                    dec_drop,
+    output logic                                    chan_now,
+    output logic                                    slot_start,
+    output logic                                    pend,
+    output logic [  `MGW_SET_W-1:0]                 pend_set,
+    output logic [      WAIT_W-1:0]                 wait_count,
+    output logic [             1:0]                 live,
+    output logic [             1:0][     AGE_W-1:0] age,
+    output logic [             1:0][`MGW_SET_W-1:0] chan_set,
+    output logic [             1:0]                 ending
+);
+
+  localparam int SET_W = `MGW_SET_W;
+  localparam logic [AGE_W-1:0] DECODE = AGE_W'(`MGW_DECODE_CYCLES);
+
+  logic pend_reg;
+  logic [SET_W-1:0] pend_set_reg;
+  logic [WAIT_W-1:0] wait_reg;
+  logic [1:0] live_reg;
+  logic [AGE_W-1:0] age_reg[2];
+  logic [SET_W-1:0] chan_set_reg[2];
+
+  // Name the slot and the channel frames that end now
+  always_comb begin
+    chan_now   = time_now[4];
+    slot_start = (time_now[3:0] == 4'd0);
+    for (int chan = 0; chan < 2; chan++) begin
+      ending[chan] = live_reg[chan] && (age_reg[chan] == DECODE);
+      age[chan] = age_reg[chan];
+      chan_set[chan] = chan_set_reg[chan];
+    end
+    pend = pend_reg;
+    pend_set = pend_set_reg;
+    wait_count = wait_reg;
+    live = live_reg;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_reg <= 1'b0;
+      wait_reg <= '0;
+      live_reg <= 2'b00;
+    end else begin
+
+      // Wait for the start or drop
+      if (fill_done) begin
+        pend_reg <= 1'b1;
+        pend_set_reg <= fill_rec_set;
+        wait_reg <= WAIT_W'(1);
+      end else if (dec_start || dec_drop) begin
+        pend_reg <= 1'b0;
+      end else if (pend_reg && wait_reg != '1) begin
+        wait_reg <= wait_reg + 1'b1;
+      end
+
+      // Age the channel frames
+      for (int chan = 0; chan < 2; chan++) begin
+        if (dec_start && chan_now == chan) begin
+          live_reg[chan] <= 1'b1;
+          age_reg[chan] <= AGE_W'(1);
+          chan_set_reg[chan] <= dec_start_set;
+        end else if (ending[chan]) begin
+          live_reg[chan] <= 1'b0;
+        end else if (live_reg[chan]) begin
+          age_reg[chan] <= age_reg[chan] + 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
