@@ -538,9 +538,12 @@ Formal proofs
 
 The proofs run with SymbiYosys on Yosys's SystemVerilog reader. Each job is a
 harness in ``dv/formal`` that wraps one unit, drives its inputs within the limits
-that its neighbours keep, and follows the frames with its own model. The
-properties are immediate assertions. Each one is also a concurrent assertion in a
-bound checker, so it runs in every top-level test as well.
+that its neighbours keep, and follows the frames with a model. The scheduler and
+encoder framing harnesses take their model from the same module as their bound
+checkers (``dv/checkers/mgw_sched_track.sv`` and ``dv/checkers/mgw_enc_track.sv``),
+so the proof and the tests follow the frames alike. The properties are immediate
+assertions. Each one is also a concurrent assertion in a bound checker, so it runs
+in every top-level test as well.
 
 You run every job with ``make formal``. A job passes only when SymbiYosys ends
 with ``DONE (PASS``, and a failed or undecided job stops the target.
