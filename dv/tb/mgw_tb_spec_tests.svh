@@ -551,7 +551,45 @@ class mgw_spec_tests;
         sent++;
       end
     end
-    finish(sent, delta);
+    // Put T at 34, 35 and 36 with w = 28, where |SR| reaches its largest value 35, and at 63
+    begin
+      mgw_cfg          cfg = new();
+      mgw_frame        frame;
+      int              res[3][16];
+      longint unsigned digest[3];
+      int              tops[4] = '{34, 35, 36, 63};
+      int              first = sent;
+      cfg.scale  = 8'h10;
+      cfg.iters  = 4;
+      cfg.window = 4;
+      cfg.early  = 0;
+      cfg.w      = '{28, 28, 28, 28};
+      for (int attempt = 0; attempt < 10; attempt++) begin
+        frame = top.channel_frame(0, $urandom_range(490, 420), "largest |SR|");
+        for (int d = 0; d < 3; d++) begin
+          cfg.t = '{tops[d], tops[d], tops[d], tops[d]};
+          model_run(cfg, frame, res[d], digest[d]);
+        end
+        if (results_differ(res[0], digest[0], res[1], digest[1]) &&
+            results_differ(res[1], digest[1], res[2], digest[2]))
+          break;
+        if (attempt == 9) $fatal(1, "thresholds: no frame shows the boundary at |SR| = 35");
+      end
+      foreach (tops[d]) begin
+        cfg.t = '{tops[d], tops[d], tops[d], tops[d]};
+        send_with(cfg, frame);
+        sent++;
+      end
+      finish(sent, delta);
+
+      // Require T = 36 and T = 63 to act alike, as no |SR| reaches 36
+      for (int b = 0; b < INFO_BITS; b++)
+        if (env.results[first+2].info[b] != env.results[first+3].info[b])
+          $fatal(1, "thresholds: decisions differ between T = 36 and T = 63");
+      if (env.results[first+2].status[31:16] != env.results[first+3].status[31:16])
+        $fatal(1, "thresholds: status 0x%08h at T = 36, 0x%08h at T = 63",
+               env.results[first+2].status, env.results[first+3].status);
+    end
     $display("thresholds: %0d frames match the model", sent);
   endtask
 
@@ -722,13 +760,14 @@ class mgw_spec_tests;
 
   // Ingress scale
 
-  // List the scales with one or two one bits, or one half of those with three
+  // List scale 0 and the scales with one or two one bits, or one half of those with three
   function void scale_list(int part);
     int threes = 0;
     scales.delete();
     for (int s = 1; s < 256; s++) begin
       int ones = $countones(s);
       if (part == 0 && ones <= 2) scales.push_back(s);
+      if (part == 0 && s == 255) scales.push_back(0);
       if (ones == 3) begin
         if (part == threes % 2 + 1) scales.push_back(s);
         threes++;
@@ -1164,6 +1203,54 @@ class mgw_spec_tests;
       index += 2;
     end
 
+    // Let a one-beat frame take a pending commit, as every accepted start of frame does
+    $display("regs: commit taken by an aborted frame");
+    begin
+      mgw_frame frame = top.channel_frame(0, 700, "one beat");
+      frame.beats = 1;
+      frame.tlast_beat = 0;
+      top.set_cfg(long_cfg);
+      env.src.send(top.channel_frame(0, 700));
+      top.set_cfg(mid_cfg);
+      env.src.send(frame);
+      repeat (6) @(posedge vif.clk);
+      top.expect_reg(12'h018, 32'h0, "COMMIT after a one-beat frame");
+      top.expect_reg(12'h020, mid_cfg.ctrl_word(), "ACT_CTRL after a one-beat frame");
+      env.src.send(top.channel_frame(0, 700));
+      finish(17, delta);
+      expect_halves(16, 2 * mid_cfg.iters, "frame after a one-beat frame took the commit");
+    end
+
+    // Start a frame while presetn is low, so that it takes the reset configuration
+    $display("regs: start of frame during presetn");
+    begin
+      mgw_cfg          reset_cfg = new();
+      mgw_frame        frame;
+      int              res[16];
+      longint unsigned digest;
+      do begin
+        frame = top.channel_frame(0, $urandom_range(480, 440), "during presetn");
+        model_run(reset_cfg, frame, res, digest);
+      end while (res[RES_HALVES] == 2 * mid_cfg.iters);
+      env.baseline();
+      fork
+        begin
+          vif.presetn <= 1'b0;
+          repeat (4) @(posedge vif.clk);
+          vif.presetn <= 1'b1;
+        end
+        begin
+          frame.gap_before = 1;
+          env.src.send(frame);
+        end
+      join
+      while (env.results.size() < 1) @(posedge vif.clk);
+      expect_halves(0, res[RES_HALVES], "frame started during presetn");
+      top.expect_reg(12'h020, reset_cfg.ctrl_word(), "ACT_CTRL after presetn");
+      repeat (12) @(posedge vif.clk);
+      env.baseline();
+    end
+
     // Raise every interrupt bit that traffic can reach
     env.apb.write(12'h030, 32'h1F);
     begin
@@ -1341,5 +1428,36 @@ class mgw_spec_tests;
              stopped, phases);
     foreach (phases[p])
       if (phases[p] == 0) $fatal(1, "iterations: no frame started at slot phase %0d", p);
+
+    // Require the hard build to ignore scale, weights, thresholds and window
+    if (hard) begin
+      mgw_frame frames[$];
+      mgw_cfg   cfg = new();
+      int       first = env.results.size();
+      for (int i = 0; i < 3; i++) frames.push_back(top.channel_frame(0, 650 + 50 * i, "hard settings"));
+      for (int pass = 0; pass < 2; pass++) begin
+        if (pass == 1) begin
+          cfg.scale = 8'h01;
+          cfg.w = '{12, 8, 6, 5};
+          cfg.t = '{0, 0, 0, 0};
+          cfg.normalise();
+        end
+        top.set_cfg(cfg);
+        foreach (frames[i]) begin
+          $display("iterations: %s, %s", frames[i].label, cfg.text());
+          env.src.send(frames[i]);
+        end
+      end
+      finish(first + 6, delta);
+      for (int i = first; i < first + 3; i++) begin
+        for (int b = 0; b < INFO_BITS; b++)
+          if (env.results[i].info[b] != env.results[i+3].info[b])
+            $fatal(1, "hard settings: frame %0d decisions depend on the soft settings", i - first);
+        if (env.results[i].status[31:16] != env.results[i+3].status[31:16])
+          $fatal(1, "hard settings: frame %0d status 0x%08h and 0x%08h", i - first,
+                 env.results[i].status, env.results[i+3].status);
+      end
+      $display("iterations: hard build results do not depend on the soft settings");
+    end
   endtask
 endclass
