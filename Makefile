@@ -181,12 +181,15 @@ equiv-routed-%:
 # make pnr runs them all, two at a time, and then the report. make pnr-<block> runs one.
 # The 4-lane engine is the engine's reduced size and is laid out whole, and so is one lane.
 # The lane's halves, mgw_sabm and mgw_bdd, are also laid out on their own.
-# The frame store is laid out as its RAM banks and allocator, because its read and write
-# networks are each far past that size. The banks are also laid out as one channel bank and
-# one state bank of the RAM wrapper, because the whole bank set stalls in global placement.
+# The frame store is laid out as its allocator, its RAM banks, and its write and read networks
+# whole, though these are far past 40,000 cells. The banks are also laid out as one channel bank and one state bank
+# of the RAM wrapper, because the whole bank set stalls in global placement. The hard build's
+# frame store is laid out whole as the soft one's reduced size: every bank and set, but one
+# bit plane each for channel and state.
 # Ingress and egress are past it too, but have no reduced size and no sub-units that cover
 # them, so they are laid out whole.
-# The hard build adds the blocks that differ from the soft build: ingress, engine and lane.
+# The hard build adds the blocks that differ from the soft build: ingress, engine, lane and
+# frame store.
 # The largest block comes first, so that it runs beside all the others.
 PNR_BLOCKS  := mgw_engine mgw_ingress mgw_regs mgw_mon mgw_sched mgw_sabm mgw_bdd mgw_egress mgw_enc \
                mgw_alloc mgw_fbuf_bank mgw_ram_ch mgw_ram_st mgw_fbuf_hard mgw_fbuf_wr mgw_fbuf_rd \
@@ -261,6 +264,11 @@ PNR_PARAMS_mgw_fbuf_rd    := HARD=0
 PNR_FLOW_mgw_fbuf_hard    := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' \
                              MACRO_PLACEMENT_TCL=$(abspath syn/pnr/place_fbuf_macros.tcl) \
                              POST_CTS_TCL=$(abspath syn/pnr/repair_hold.tcl)
+
+# Size the cores of the write and read networks for their 49,175 and 127,036 ports, because at
+# 40% utilization the die edge has too few pin tracks for them.
+PNR_FLOW_mgw_fbuf_wr      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' CORE_UTILIZATION=10
+PNR_FLOW_mgw_fbuf_rd      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' CORE_UTILIZATION=3
 
 # Repair egress hold to 10 ps, because its 4,096 read-data inputs ended up to 2 ps short at the
 # fast corner once the routed wires were extracted.
