@@ -182,11 +182,11 @@ equiv-routed-%:
 # The 4-lane engine is the engine's reduced size and is laid out whole, and so is one lane.
 # The lane's halves, mgw_sabm and mgw_bdd, are also laid out on their own.
 # The frame store is laid out as its allocator, its RAM banks, and its write and read networks
-# whole, though these are far past 40,000 cells. The banks are also laid out as one channel bank and one state bank
-# of the RAM wrapper, because the whole bank set stalls in global placement. The hard build's
-# frame store is laid out whole as the soft one's reduced size: every bank and set, but one
-# bit plane each for channel and state.
-# Ingress and egress are past it too, but have no reduced size and no sub-units that cover
+# whole, though the networks are far past 40,000 cells. The banks are also laid out as one
+# channel bank and one state bank of the RAM wrapper, because the whole bank set stalls in
+# global placement. The hard build's frame store is laid out whole as the soft one's reduced
+# size, with every bank and set but one bit plane each for channel and state.
+# Ingress and egress are past 40,000 cells too, but have no reduced size and no sub-units that cover
 # them, so they are laid out whole.
 # The hard build adds the blocks that differ from the soft build: ingress, engine, lane and
 # frame store.
