@@ -186,8 +186,8 @@ equiv-routed-%:
 # channel bank and one state bank of the RAM wrapper, because the whole bank set stalls in
 # global placement. The hard build's frame store is laid out whole as the soft one's reduced
 # size, with every bank and set but one bit plane each for channel and state.
-# Ingress and egress are past 40,000 cells too, but have no reduced size and no sub-units that cover
-# them, so they are laid out whole.
+# Ingress and egress are past 40,000 cells too, but have no reduced size and no sub-units that
+# cover them, so they are laid out whole.
 # The hard build adds the blocks that differ from the soft build: ingress, engine, lane and
 # frame store.
 # The largest block comes first, so that it runs beside all the others.
