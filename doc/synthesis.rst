@@ -62,6 +62,9 @@ The following variables change a run.
    * - ``PLATFORM_DIR``
      - ``$FLOW_HOME/platforms/asap7``
      - Platform with the Liberty and LEF files
+   * - ``SYNTH_PERIOD``
+     - 1876
+     - Clock period in ps, which also sets the port budgets
    * - ``SYNTH_VT``
      - ``RVT``
      - Threshold flavour of the standard cells
@@ -87,11 +90,13 @@ characterizes the macro at the typical corner only.
 Constraints
 -----------
 
-``syn/constraints.sdc`` creates ``clk`` on port ``clk`` with a period of
-1876 ps. Every other input and every output has a maximum delay of 30% of
-the period (562.8 ps) and a minimum delay of 0. ``rst_n`` and ``presetn`` are
-timed as ordinary data inputs, which they are, because both resets are
-synchronous. There are no false paths or multicycle paths.
+``syn/constraints.sdc`` creates ``clk`` on port ``clk`` with the period that
+make passes to it in ``CLOCK_PERIOD``, which is ``SYNTH_PERIOD``. When the
+file is read without make, the period is 1876 ps. Every other input and every
+output has a maximum delay of 30% of the period (562.8 ps at 1876 ps) and a
+minimum delay of 0. ``rst_n`` and ``presetn`` are timed as ordinary data
+inputs, which they are, because both resets are synchronous. There are no
+false paths or multicycle paths.
 
 Results
 -------
@@ -108,7 +113,13 @@ The figures below are from commit 4632b37. A synthesis of the released RTL
 counter words of the register file) gave 1,453,392 cells, +14.8 ps in the
 estimate and +96.1 ps in the netlist for the soft build, and 550,366 cells,
 +27.0 ps and +155.9 ps for the hard build, with no failing endpoint in
-either. The worst paths of each unit below are from commit 4632b37.
+either. A synthesis of commit 585145e, which takes the scheduler's slot edge
+and next channel from registers (see the margin run below), gave 1,455,976
+cells, +22.5 ps in the estimate and +19.7 ps in the netlist for the soft
+build, and 549,496 cells, +5.7 ps and +64.8 ps for the hard build, again with
+no failing endpoint. Its worst soft netlist path runs from
+``u_ingress.fill_done_reg`` to the bank enables of the frame store. The worst
+paths of each unit below are from commit 4632b37.
 
 .. list-table::
    :header-rows: 1
@@ -264,6 +275,160 @@ the path from ``out_ok_reg`` to the 256 success flags of ``out_st`` misses by
 endpoints of the soft netlist, and the estimate of the whole design does not
 name it.
 
+Margin at 95% of the period
+---------------------------
+
+Because synthesis spends whatever slack it has on area, the run at 1876 ps
+cannot show how much margin the design has. Both builds are therefore also
+synthesized at 95% of the period, 1782 ps, with port budgets of 534.6 ps:
+
+.. code-block:: sh
+
+   make synth SYNTH_PERIOD=1782 SYNTH_THREADS=4 SYNTH_PATHS=5000
+   make synth-hard SYNTH_PERIOD=1782 SYNTH_THREADS=4 SYNTH_PATHS=3000
+
+The first run, of commit f7a4b9f, failed in the soft netlist. Its 32 failing
+endpoints were the channel and state enables (``ch_en_reg``, ``st_en_reg``)
+of the 16 banks of set 0 in the frame store, all starting at the scheduler's
+``time_reg``, with a worst slack of -12.9 ps and a total of -413.5 ps. The
+path ran through the increment of the cycle counter to the next channel, the
+channel's start decision and the set decode, and fanned out to the bank
+enables. The estimate met with +4.3 ps. The hard build met with +28.3 ps in
+the estimate and +27.7 ps in the netlist.
+
+The scheduler now takes its slot edge and next channel from two registers
+that are loaded a cycle ahead from the counter (``slot_edge_reg``,
+``next_chan_reg`` in ``mgw_sched.v``). Nothing else changes, and the latency
+stays at 441 cycles (``make top TEST=target_latency SEED=202``). The unit
+test of the scheduler, its proof (``make formal-sched``) and the top-level
+tests ``smoke``, ``target_throughput``, ``inv_order_latency``, ``hard_smoke``
+and ``enc_random`` pass with the change. The table gives the runs of commit
+585145e.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure at 1782 ps
+     - Soft build (``make synth``)
+     - Hard build (``make synth-hard``)
+   * - Cells
+     - 1,456,688
+     - 547,898
+   * - Registers
+     - 296,271
+     - 149,960
+   * - Macros
+     - 384
+     - 128
+   * - Area (um²)
+     - 790,042
+     - 277,488
+   * - Worst slack, estimate (ps)
+     - +27.1
+     - +14.8
+   * - Worst slack, netlist (ps)
+     - +51.4
+     - +29.4
+   * - Total negative slack, netlist (ps)
+     - 0
+     - 0
+   * - Failing endpoints, netlist
+     - 0
+     - 0
+   * - Nets over the slew limit, netlist
+     - 25,286
+     - 8,398
+   * - Nets over the capacitance limit, netlist
+     - 26
+     - 6
+   * - Run time on 4 threads
+     - 19 min 10 s
+     - 3 min 47 s
+   * - Peak memory
+     - 3.8 GB
+     - 1.7 GB
+
+The soft run took 2 min 53 s on the first attempt and 19 min 10 s on the
+second, when the machine was far more heavily loaded.
+
+The worst path of the estimate is the egress check in both builds, as at
+1876 ps. The table lists the worst netlist path of each unit at 1782 ps, as
+``paths.txt`` gives it. A unit that is missing had no endpoint among the
+5,000 (soft) or 3,000 (hard) worst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 15 15 20
+
+   * - Unit
+     - Start and end
+     - Soft (ps)
+     - Hard (ps)
+     - Source
+   * - Scheduler
+     - ``count_chan_reg`` to the channel's ``ones_reg`` (hard), ``next_chan_reg``
+       to ``done_due_reg`` (soft)
+     - +269.9
+     - +29.4
+     - ``mgw_sched.v``, ``mgw_sched_chan.v``
+   * - Egress queue
+     - ``u_queue.head_reg`` to ``u_queue.due_reg``
+     - +51.4
+     - +49.2
+     - ``mgw_eg_queue.v``
+   * - Registers
+     - ``paddr`` to ``prdata``
+     - +97.4 (+73.4 estimate)
+     - +90.8 (+70.0 estimate)
+     - ``mgw_regs.v``
+   * - Ingress to scheduler
+     - ``u_ingress.fill_done_reg`` to ``u_sched.rd_tag_reg``
+     - +148.9
+     - +260.5
+     - ``mgw_sched.v``
+   * - Ingress to frame store
+     - ``u_ingress.fill_done_reg`` to the frame store's ``ch_en_reg``
+     - +194.7
+     - +173.4
+     - ``mgw_sched.v``, ``mgw_fbuf.v``
+   * - Egress
+     - ``m_axis_info_tready`` to ``buffer_busy_reg``
+     - Not listed
+     - +214.5
+     - ``mgw_egress.v``
+   * - Lane
+     - ``h_reg`` to ``out_zeros_reg``
+     - +245.0
+     - +217.7
+     - ``mgw_sabm.v``, ``mgw_popcount.v``
+   * - Egress to frame store
+     - ``u_queue.head_reg`` to the frame store's ``st_addr_reg``
+     - +247.1
+     - +294.6
+     - ``mgw_egress.v``, ``mgw_fbuf.v``
+   * - Ingress scaler
+     - ``first_reg`` to ``sum_over_reg``
+     - +261.7 (+29.5 estimate, from ``third_reg``)
+     - Not present
+     - ``mgw_in_scale.v``
+   * - Monitor
+     - ``low_reg`` to ``low_reg`` of one counter
+     - +294.3
+     - +286.4 (+157.1 estimate, from ``presetn``)
+     - ``mgw_mon.v``
+   * - Encoder
+     - ``m_axis_enc_tready`` to the column ``remainder_reg``
+     - Not listed
+     - +373.0
+     - ``mgw_enc.v``, ``mgw_enc_col.v``
+
+The estimate of the lane on its own still misses on the path from
+``out_ok_reg`` to the success flags of ``out_st``, by 36.6 ps in the soft
+build, as it did at 1876 ps, because synthesis requires those outputs 94 ps
+after the clock. The hard lane meets with +84.0 ps. The path is not among
+the 5,000 worst endpoints of the soft netlist.
+
 Clock gates
 -----------
 
@@ -336,9 +501,10 @@ bit 31 of the status word in ``u_egress.out_user_reg``).
 Not run
 -------
 
-The following steps were not run, so their results are not known:
+Layout, hold timing, gate-level simulation and equivalence of the 1876 ps
+netlists are described in ``layout.rst`` and ``verification.rst``. The
+following steps were not run at 1782 ps, so their results are not known:
 
-* Layout, and timing with placed wires and a real clock tree.
+* Layout of any block, and timing with placed wires and a real clock tree.
 * Hold timing, and any timing at the fast corner.
-* Equivalence of the netlists with the RTL.
-* Gate-level simulation.
+* Gate-level simulation and equivalence of the 1782 ps netlists.
