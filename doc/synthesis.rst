@@ -349,8 +349,8 @@ and ``enc_random`` pass with the change. The table gives the runs of commit
      - 3.8 GB
      - 1.7 GB
 
-The soft run took 2 min 53 s on the first attempt and 19 min 10 s on the
-second, when the machine was far more heavily loaded.
+The first soft run took 2 min 53 s. The one in the table took 19 min 10 s,
+because the machine was far more heavily loaded then.
 
 The worst path of the estimate is the egress check in both builds, as at
 1876 ps. The table lists the worst netlist path of each unit at 1782 ps, as
