@@ -16,7 +16,7 @@ class mgw_control_tests;
   // Tests of this class
   function bit holds(string name);
     case (name)
-      "irq_sources", "scale_saturation", "scale_rounding": return 1;
+      "irq_sources", "scale_saturation", "scale_rounding", "launch_deadline": return 1;
       default: return 0;
     endcase
   endfunction
@@ -26,6 +26,7 @@ class mgw_control_tests;
       "irq_sources": test_irq_sources();
       "scale_saturation": test_scale_saturation();
       "scale_rounding": test_scale_rounding();
+      "launch_deadline": test_launch_deadline();
       default: $fatal(1, "tb: unknown test %s", name);
     endcase
   endtask
@@ -215,5 +216,30 @@ class mgw_control_tests;
     env.watchdog = 60000;
     if (hard) $fatal(1, "scale rounding: the test needs the soft build");
     foreach (scales[s]) veto_probe(scales[s], magnitudes[s], thresholds[s], vetoes[s], "scale rounding");
+  endtask
+
+  // Make a frame finish decoding on its launch cycle
+  // The second frame of each pair uses the whole idle allowance and lands its last stripe at every
+  // phase of the two channels' slots, so that at one phase it waits a full 32 cycles behind the
+  // first frame's channel and finishes exactly 435 cycles after its start of frame.
+  task test_launch_deadline();
+    env.watchdog = 100000;
+    for (int gap = 0; gap < 32; gap++) begin
+      mgw_frame frame = top.channel_frame(0, 700, "idle allowance");
+      frame.gap_before = gap;
+      frame.idle_after[126] = `MGW_IDLE_MAX;
+
+      // Start each pair at the same place in the 32-cycle channel period
+      while ((env.cyc - env.reset_release) % 32 != 0) @(posedge vif.clk);
+      env.src.send(top.channel_frame(0, 700));
+      env.src.send(frame);
+      env.drain(300);
+      $display("launch deadline: gap %0d, %0d frames out, latency %0d to %0d", gap,
+               env.results.size(), env.latency_min, env.latency_max);
+    end
+    env.expect_all_out(64);
+    if (env.latency_min != `MGW_LATENCY || env.latency_max != `MGW_LATENCY)
+      $fatal(1, "launch deadline: latency %0d to %0d cycles, expected %0d", env.latency_min,
+             env.latency_max, `MGW_LATENCY);
   endtask
 endclass
