@@ -455,11 +455,15 @@ class mgw_spec_tests;
       cfg.iters  = 1;
       cfg.window = 0;
       cfg.early  = 0;
+      env.baseline();
       send_with(cfg, frame);
-      sent++;
+      finish(1, delta);
+      $display("lr search: %0d crafted rows match the model, FAIL_ITER1 rose by %0d", rows.size(),
+               delta[CNT_FAIL_ITER]);
     end
 
     // Decode near threshold with small weights, where |SR| ties and zeros are common later on
+    env.baseline();
     for (int i = 0; i < 4; i++) begin
       mgw_cfg cfg = new();
       cfg.scale  = i % 2 ? 8'h08 : 8'h0C;
