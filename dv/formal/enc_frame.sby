@@ -8,9 +8,8 @@ smtbmc yices
 [script]
 read_slang mgw_enc_row.v mgw_enc_col.v mgw_enc.v mgw_enc_track.sv mgw_enc_frame_fv.sv --top mgw_enc_frame_fv
 prep -top mgw_enc_frame_fv
-# Cut the column state, which has its own proof, and split the row registers, so that only
-# the tagged bits of the information rows stay in the model
-cutpoint mgw_enc/u_col
+# Split the row registers, so that only the tagged bits of the information rows stay in the
+# model. The column state stays in, because the reader has already flattened the hierarchy.
 flatten
 splitcells
 splitnets -driver
