@@ -453,9 +453,21 @@ tap cells, and area is the area of those cells.
      - 43%
      - 9e0adfc
      - ``make pnr-mgw_ram_st``
+   * - ``mgw_fbuf_hard``
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not known
+     - Not known
+     - 40% before layout
+     - f7a4b9f
+     - ``make pnr-mgw_fbuf_hard``
 
-Every block in the table routes with no unrouted net and no DRC violation, and meets setup
-and hold at both corners, so the total negative slack is 0 in each. The fast-corner hold
+Every block in the table but ``mgw_fbuf_hard`` routes with no unrouted net and no DRC
+violation, and meets setup and hold at both corners, so the total negative slack is 0 in each. The fast-corner hold
 slack is the closest figure in every block but the 4-lane engine, because each input port has a
 minimum delay of 0. In the engine the closest figure is the slow-corner hold of +2.7 ps, from
 ``in_valid`` to the enable latch of a lane's first clock gate. The egress is repaired with a hold margin of 10 ps
@@ -483,8 +495,15 @@ The following blocks have not been laid out, so their figures are not known:
   on the die edge and cross the macro array. ``make pnr`` fails on this block. One channel bank
   and one state bank, the units that a frame set repeats 16 times, pass at reduced size
   (``mgw_ram_ch``, ``mgw_ram_st``).
-* The frame-store read and write networks (``mgw_fbuf_rd``, ``mgw_fbuf_wr``) and the frame
-  store as a whole, in both builds.
+* The hard-build frame store (``mgw_fbuf_hard``) does not finish. Its one run stopped in global
+  routing with congestion (``make pnr-mgw_fbuf_hard``, RTL of f7a4b9f), 78 minutes after the
+  start of layout, of which global placement took 41 and global routing 19. After clock tree
+  synthesis the repair reported a setup slack of +243.6 ps and a hold slack of +12.2 ps, with
+  12,059 hold buffers. Global routing ended with 4,575 gcell edges short of tracks at a use of
+  38% to 48% of each layer, most of them in the bands between the die edge and the nearest row
+  of macros, where the ingress data (``ch_wr_data``) enters the array. A second run with a
+  larger core (lower ``CORE_UTILIZATION``) has not been made.
+* The soft frame store as a whole.
 * The full-size top level.
 
 The routed netlists are proved equal to their RTL by ``make equiv-routed-<block>``, and
