@@ -1433,6 +1433,30 @@ class mgw_spec_tests;
     foreach (phases[p])
       if (phases[p] == 0) $fatal(1, "iterations: no frame started at slot phase %0d", p);
 
+    // Let a row swing between two codewords without decoder flips. The channel holds a
+    // weight-6 codeword against the all-zero columns, so y differs from h in every even half
+    // after the first, which must hold the early stop back.
+    if (!hard) begin
+      mgw_frame frame = flat_frame(31, "row swinging between codewords");
+      mgw_cfg   cfg = new();
+      int       positions[5];
+      int       row = $urandom_range(238, 0);
+      int       first = env.results.size();
+      top.weight_six_in_info(positions);
+      foreach (positions[i]) frame.set_llr(row, positions[i], -32);
+      frame.set_llr(row, 255, -32);
+      frame.expect_clean = 1;
+      cfg.window = 0;
+      cfg.early  = 1;
+      cfg.w      = '{5, 5, 5, 5};
+      send_with(cfg, frame);
+      finish(first + 1, delta);
+      if (env.results[first].status[`MGW_STS_HALVES] != 8 || env.results[first].status[`MGW_STS_EARLY])
+        $fatal(1, "early stop: swinging row gave status 0x%08h, 8 halves without a stop expected",
+               env.results[first].status);
+      $display("iterations: row %0d swinging between codewords ran 8 halves", row);
+    end
+
     // Require the hard build to ignore scale, weights, thresholds and window
     if (hard) begin
       mgw_frame frames[$];
