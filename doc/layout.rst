@@ -503,7 +503,8 @@ The following blocks have not been laid out, so their figures are not known:
   38% to 48% of each layer, most of them in the bands between the die edge and the nearest row
   of macros, where the ingress data (``ch_wr_data``) enters the array. A second run with a
   larger core (lower ``CORE_UTILIZATION``) has not been made.
-* The soft frame store as a whole.
+* The frame-store write and read networks (``mgw_fbuf_wr``, ``mgw_fbuf_rd``), and the soft frame
+  store as a whole.
 * The full-size top level.
 
 The routed netlists are proved equal to their RTL by ``make equiv-routed-<block>``, and
