@@ -176,6 +176,10 @@ port, hold and repair buffers.
      - ``mgw_fbuf``, HARD=1
      - 222,803 and 128 RAM macros
      - Whole unit, hard build, the soft frame store's reduced size
+   * - ``mgw_fbuf_wr``
+     - ``mgw_fbuf_wr``, HARD=0
+     - 181,546
+     - Frame-store sub-unit, whole, past 40,000 cells
    * - ``mgw_ingress_hard``
      - ``mgw_ingress``, HARD=1
      - 15,712
