@@ -584,6 +584,9 @@ def run_one(row):
         if result.returncode == 124 or "timed out" in (result.stdout or ""):
             return "timed out", f"{test}: a wall-clock time-out is no kill"
         if result.returncode != 0:
+            # A test that no longer compiles has not caught the fault
+            if not builds(root, test):
+                return "no build", f"{test} does not compile"
             return "killed", f"by {test}"
     return "survived", ""
 
