@@ -260,10 +260,13 @@ PNR_PARAMS_mgw_fbuf_wr    := HARD=0
 PNR_PARAMS_mgw_fbuf_rd    := HARD=0
 
 # Place the 128 macros of the hard frame store in bank columns with channels between them,
-# because the networks need room beside every macro edge with pins.
+# because the networks need room beside every macro edge with pins. Size the core for 20%,
+# because at 40% global routing ran short of tracks between the die edge and the macros.
+# Place without timing-driven passes, because with them global placement took 41 minutes.
 PNR_FLOW_mgw_fbuf_hard    := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' \
                              MACRO_PLACEMENT_TCL=$(abspath syn/pnr/place_fbuf_macros.tcl) \
-                             POST_CTS_TCL=$(abspath syn/pnr/repair_hold.tcl)
+                             POST_CTS_TCL=$(abspath syn/pnr/repair_hold.tcl) \
+                             CORE_UTILIZATION=20 GPL_TIMING_DRIVEN=0
 
 # Size the cores of the write and read networks for their 49,175 and 127,036 ports, because at
 # 40% utilization the die edge has too few pin tracks for them. Place the write network without
