@@ -269,11 +269,12 @@ PNR_FLOW_mgw_fbuf_hard    := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' \
                              CORE_UTILIZATION=20 GPL_TIMING_DRIVEN=0
 
 # Size the cores of the write and read networks for their 49,175 and 127,036 ports, because at
-# 40% utilization the die edge has too few pin tracks for them. Place the write network without
-# timing-driven passes, because each pass repairs every cell and its paths are short.
+# 40% utilization the die edge has too few pin tracks for them. Place both without
+# timing-driven passes, because each pass repairs every cell and their paths are short.
 PNR_FLOW_mgw_fbuf_wr      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' CORE_UTILIZATION=10 \
                              GPL_TIMING_DRIVEN=0
-PNR_FLOW_mgw_fbuf_rd      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' CORE_UTILIZATION=3
+PNR_FLOW_mgw_fbuf_rd      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' CORE_UTILIZATION=3 \
+                             GPL_TIMING_DRIVEN=0
 
 # Repair egress hold to 10 ps, because its 4,096 read-data inputs ended up to 2 ps short at the
 # fast corner once the routed wires were extracted.
