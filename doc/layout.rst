@@ -99,6 +99,12 @@ pins and about 48 um between rows. The script stops with an error if it cannot r
 bank and store from a macro's name, or if two macros would take the same place. Hold is
 repaired after clock tree synthesis as in the RAM banks.
 
+The write and read networks of the frame store have 49,175 and 127,036 ports. Their cores are
+sized for 10% and 3% utilization, so that the die edge has enough pin tracks on M4 to M7 for
+them (74,316 places for the 49,175 ports of the write network). Both are placed without the
+timing-driven passes of global placement (``GPL_TIMING_DRIVEN``), because each pass repairs
+every cell of the block and their paths are short.
+
 Blocks and sizes
 ----------------
 
@@ -469,6 +475,18 @@ tap cells, and area is the area of those cells.
      - 40% before layout
      - f7a4b9f
      - ``make pnr-mgw_fbuf_hard``
+   * - ``mgw_fbuf_wr``
+     - +284.1
+     - +5.9
+     - +779.3
+     - +3.3
+     - 0
+     - 0
+     - 255,835
+     - 32,263
+     - 13%
+     - bf82bef
+     - ``make pnr-mgw_fbuf_wr``
 
 Every block in the table but ``mgw_fbuf_hard`` routes with no unrouted net and no DRC
 violation, and meets setup and hold at both corners, so the total negative slack is 0 in each. The fast-corner hold
@@ -507,8 +525,7 @@ The following blocks have not been laid out, so their figures are not known:
   38% to 48% of each layer, most of them in the bands between the die edge and the nearest row
   of macros, where the ingress data (``ch_wr_data``) enters the array. A second run with a
   larger core (lower ``CORE_UTILIZATION``) has not been made.
-* The frame-store write and read networks (``mgw_fbuf_wr``, ``mgw_fbuf_rd``), and the soft frame
-  store as a whole.
+* The frame-store read network (``mgw_fbuf_rd``), and the soft frame store as a whole.
 * The full-size top level.
 
 The routed netlists are proved equal to their RTL by ``make equiv-routed-<block>``, and
