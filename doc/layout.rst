@@ -93,9 +93,11 @@ The hard frame store places its 128 macros with ``syn/pnr/place_fbuf_macros.tcl`
 16 banks gets a column of eight macros, with the channel macros of the four frame sets in the
 lower half and the state macros in the upper half, so that the macros that share a bank's write
 data sit one above the other. The columns are placed in pairs, back to back with the pins facing
-outward, and the eight pairs and eight rows are spread evenly over the core. On the core of
-761 um that 40% utilization gives, this leaves a channel of about 28 um beside every edge with
-pins and about 48 um between rows. The script stops with an error if it cannot read the set,
+outward, and the eight pairs and eight rows are spread evenly over the core. The core is sized
+for 20% utilization (1,077 um square), which leaves a channel of about 67 um beside every edge
+with pins and about 88 um between rows, because at 40% (761 um) global routing ran short of
+tracks. The block is placed without the timing-driven passes of global placement, which took
+41 minutes at 40%. The script stops with an error if it cannot read the set,
 bank and store from a macro's name, or if two macros would take the same place. Hold is
 repaired after clock tree synthesis as in the RAM banks.
 
