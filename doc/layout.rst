@@ -188,6 +188,10 @@ port, hold and repair buffers.
      - ``mgw_fbuf_wr``, HARD=0
      - 181,546
      - Frame-store sub-unit, whole, past 40,000 cells
+   * - ``mgw_fbuf_rd``
+     - ``mgw_fbuf_rd``, HARD=0
+     - 382,206
+     - Frame-store sub-unit, whole, past 40,000 cells (not yet run)
    * - ``mgw_ingress_hard``
      - ``mgw_ingress``, HARD=1
      - 15,712
@@ -527,7 +531,9 @@ The following blocks have not been laid out, so their figures are not known:
   38% to 48% of each layer, most of them in the bands between the die edge and the nearest row
   of macros, where the ingress data (``ch_wr_data``) enters the array. A second run with a
   larger core (lower ``CORE_UTILIZATION``) has not been made.
-* The frame-store read network (``mgw_fbuf_rd``), and the soft frame store as a whole.
+* The frame-store read network (``mgw_fbuf_rd``). Its settings are in place, but the layout has
+  not been run.
+* The soft frame store as a whole.
 * The full-size top level.
 
 The routed netlists are proved equal to their RTL by ``make equiv-routed-<block>``, and
