@@ -217,8 +217,9 @@ The engine is laid out at its reduced size of four lanes (``mgw_engine`` with LA
 synthesizes to 177,078 cells. One lane (``mgw_lane``) is also laid out whole, and its two
 halves on their own. The frame store
 (``mgw_fbuf``) synthesizes to 565,051 cells, and its read and write networks alone to 382,206
-(``mgw_fbuf_rd``) and 182,174 (``mgw_fbuf_wr``). The networks have no sub-units of their own,
-so each is laid out whole, past 40,000 cells, beside the allocator and the RAM banks. The banks
+(``mgw_fbuf_rd``) and 182,174 (``mgw_fbuf_wr``). Their rotators and transposes are
+combinational and span every bank, so each network is laid out whole, past 40,000 cells, beside
+the allocator and the RAM banks. The banks
 contain 96 ``fakeram7_64x256`` macros and have 49,152 ports.
 The ingress and egress have no reduced size, because the beat width is a fixed definition in
 ``mgw_defs.vh``, and their sub-units do not cover them, so both are laid out whole. Note that
