@@ -134,7 +134,7 @@ port, hold and repair buffers.
      - Whole unit
    * - ``mgw_sched``
      - ``mgw_sched``, HARD=0
-     - 2,739
+     - 2,738
      - Whole unit
    * - ``mgw_sabm``
      - ``mgw_sabm``, HARD=0
@@ -280,16 +280,16 @@ tap cells, and area is the area of those cells.
      - c068e18
      - ``make pnr-mgw_mon``
    * - ``mgw_sched``
-     - +184.2
-     - +24.1
-     - +474.7
-     - +7.0
+     - +184.4
+     - +21.6
+     - +477.9
+     - +8.3
      - 0
      - 0
-     - 3,403
-     - 459
+     - 3,416
+     - 461
      - 47%
-     - 1a3a9f0
+     - 54f1980
      - ``make pnr-mgw_sched``
    * - ``mgw_sabm``
      - +334.5
