@@ -368,6 +368,96 @@ Test plan
        encoder input where the model decodes the frame, and the model's
        result otherwise.
      - Encoder and decoder together
+   * - ``degree_cases``, ``hard_degree_cases``
+     - Every row carries one planted case: no error, one error (also at
+       positions 0, 254 and 255), two errors (one at 255), three weak errors
+       that need the retry, three errors tied in magnitude with a clean
+       position below or above them, four errors and zero magnitudes, with
+       windows 1 and 2, back to back and alone.
+     - Locator classes, ties, retry
+   * - ``hidden_rows``, ``hard_hidden_rows``
+     - A weight-six codeword is added to one row, or to two rows at the same
+       columns, so the rows look clean and only the column decoders correct
+       them with one or two flips a column. The model must stop after 3
+       halves with the early flag set.
+     - Early stop after two-flip corrections
+   * - ``store_row_check_pairs``
+     - Two columns 85 or 170 positions apart miscorrect in the last half, so
+       every damaged row has two errors with S3 = 0 and even parity and only
+       S1 marks it. The model must give no failure, the uncorrectable flag
+       and both errors left in every information row.
+     - Row check by S1 alone
+   * - ``store_queue_status``
+     - Frames of 2, 4, 6 and 8 halves in turn queue behind four output
+       stalls of 200 to 300 cycles. At least 8 of 16 frames come out and at
+       least 2 are delayed behind a stall.
+     - Status of queued frames
+   * - ``store_late_decode``
+     - 32 four-iteration frames that each use the whole idle allowance, with
+       the start-of-frame phase stepped through the slot and the output
+       ready 60% of the time, so that decodes reach egress when they fall
+       due while egress is busy.
+     - Launch deadline under backpressure
+   * - ``launch_deadline``
+     - 32 frame pairs aligned to the 32-cycle channel period, the second of
+       each using the whole idle allowance after a gap of 0 to 31 cycles, so
+       a frame finishes decoding on its launch cycle. Every frame must leave
+       after exactly 441 cycles.
+     - Zero launch margin
+   * - ``irq_sources``
+     - Each interrupt source raised on its own (uncorrectable frames, an
+       early ``tlast``, drops behind a stalled egress, a one-beat encoder
+       frame), IRQ_STATUS compared after each step, then one enable bit at a
+       time with the ``irq`` level, and one bit cleared with the others kept.
+     - Interrupt sources one by one
+   * - ``scale_saturation``, ``scale_rounding``
+     - Scale and LLR pairs whose product lands exactly on the saturation
+       limit, and on either side of a threshold after rounding. Each frame
+       holds a forced row miscorrection, so a one-step error of the stored
+       value changes the veto count.
+     - Scaler saturation and rounding
+   * - ``spec_lr_search``
+     - Crafted rows put the least reliable bit at ties of about 20 positions,
+       at positions 0, 254 and 255, at opposite-sign ties and at positive and
+       negative zeros, so that attempt B succeeds only when the lowest index
+       is chosen. Four noisy frames with small weights follow.
+     - Lowest-index tie-break, zero magnitudes
+   * - ``spec_thresholds``
+     - Each threshold T_1 to T_4 one below, at and one above a value where
+       the model's result changes on both sides, and the top of the range
+       with w = 28 and T = 34, 35, 36 and 63.
+     - Marking thresholds
+   * - ``spec_veto_window``
+     - Every combination of attempts A and B, decoded or vetoed, inside and
+       outside the window, then one frame with windows 0 to 4. VETO_ITERk
+       must be zero above the window and nonzero at its last iteration.
+     - Veto window edges
+   * - ``spec_scale_one_two``, ``spec_scale_three_even``,
+       ``spec_scale_three_odd``
+     - For scale 0 and every scale with one, two or three one bits, each raw
+       LLR from -32 to 31 is probed against a rival of equal stored
+       magnitude, so a rounding or saturation fault moves the least reliable
+       pick.
+     - Every legal scale
+   * - ``spec_status``, both builds
+     - Frames that run 2 to 8 halves, a frame in which every codeword fails,
+       and information patterns that mark rows 0, 1, 237 and 238 and columns
+       0 and 238, under random and burst backpressure. Every status field is
+       checked by its rule.
+     - Status fields, extraction boundaries
+   * - ``spec_regs_monitor``
+     - Reserved addresses, byte strobes, snapshot holding, commits and
+       shadow writes from two cycles before to one after a start of frame, a
+       commit taken by an aborted frame, a frame started during ``presetn``,
+       the mask and clear rules of each interrupt bit, and transfers across
+       both resets.
+     - Register collisions at a frame boundary
+   * - ``spec_iters_early``, both builds
+     - Mixed frames with 1 to 4 iterations, early stop on and off, at every
+       slot phase, must give equal decisions, status and latency. A row that
+       swings between two codewords must run every half. In the hard build
+       the results must not depend on the soft settings.
+     - Iterations, early stop, slot phase
 
 Targets
 -------
@@ -612,10 +702,10 @@ launch targets and due flags, the frame record, the column remainder, and the
 encoder's hold, fill and pipeline stages). A rewrite of those units must update
 these assertions.
 
-The scheduler proof takes the longest, 12 to 26 minutes depending on the load
-of the machine (17 minutes in the last run). The egress proof takes 2 to 6
-minutes, the encoder framing proof about a minute, and the other jobs take
-seconds.
+The scheduler proof takes the longest, 3.5 to 40 minutes depending on the load
+of the machine (3 min 32 s and 27 min 49 s in the last two runs of
+``make formal-sched``). The egress proof takes 2 to 6 minutes, the encoder
+framing proof about a minute, and the other jobs take seconds.
 
 Bound checkers
 ~~~~~~~~~~~~~~
@@ -649,47 +739,105 @@ Planted faults
 --------------
 
 The table ``dv/mutants/mutants.tsv`` lists deliberate test bugs. Each row names
-one line of the RTL, the fault planted there and the test that must fail on it,
-or ``eqy TOP PARAMS`` when the fault is proved equivalent to the original
-module. The rows were drawn with ``shuf`` from a fixed random source, half of
-them in control logic, and the table was committed before any run. You run them
-with ``make mutants``, which plants each fault in a copy of the RTL under the
-build folder, builds and runs its test, and fails on any survivor, time-out or
-row that does not build. Only rows of units listed in ``dv/mutants/units.txt``
-run.
+one line of the RTL, the fault planted there and the tests that must fail on
+it, or ``eqy TOP PARAMS`` when the fault is proved equivalent to the original
+module. You run them with ``make mutants``, which plants each fault in a copy
+of the RTL under the build folder, builds it, and runs the row's tests in turn
+until one fails. A row is killed when a test fails while its testbench still
+compiles. The target fails on any survivor, time-out or row that does not
+build. Only rows of units listed in ``dv/mutants/units.txt`` run, and
+``MUTANTS_ARGS="--ids m40,m41"`` runs a few rows.
 
-Rows already in the table are never drawn again. ``make mutants-draw DRAW_ARGS="--unit enc
---count 6"`` adds rows for one unit after the existing ones, with the next free
-ids, and never draws a line that the table already holds. After an RTL edit,
-``make mutants-reline`` points each row at the line that now holds its text (the
-nearest copy when the text stands more than once), and reports rows whose line
-is gone. Such a row leaves the table (``reline --drop-gone``).
+Rows m01 to m36 were drawn with ``shuf`` from a fixed random source, half of
+them in control logic, and are caught by unit tests. Rows m37 to m109 are
+aimed: each was placed by hand on a line where an engineer is likely to go
+wrong, and its fault was picked from the same fixed list of operators, which
+also holds shift direction, ``>`` to ``>=``, ``+`` to ``-`` and back, dropped
+negations and a crossed port connection (``crossed connection``, for the
+wiring of ``mgw_top.v``). ``make mutants-aim AIM_ARGS="--at FILE:LINE
+--operator NAME --unit UNIT --test TESTS"`` adds such a row after checking that
+it builds. Every row was committed before it was first run. Rows already in
+the table are never drawn again, and ``make mutants-draw`` adds drawn rows for
+one unit with the next free ids.
 
-A module without registers is proved equivalent at its ports alone, because eqy
-would otherwise prove each named net of a wide tree as a partition of its own
-(the 256-input popcount took more than 15 minutes that way, and 47 seconds at
-its ports).
+After an RTL edit, ``make mutants-reline`` points each row at the line that now
+holds its text (the nearest copy when the text stands more than once), and
+reports rows whose line is gone. Such a row leaves the table (``reline
+--drop-gone``). A module without registers is proved equivalent at its ports
+alone, because eqy would otherwise prove each named net of a wide tree as a
+partition of its own.
+
+Every hand-written RTL file has at least one row. The aimed rows cover the
+following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Area
+     - Faults
+   * - Decoding datapath
+     - The S1 and S3 tap weights, the closed-form locator and its classes
+       (none, one, two, uncorrectable), the extended-parity rule on one and
+       two errors, the modulo-255 position arithmetic, the retry syndromes
+       and parity adjusted for the least reliable bit, the stage enables of
+       the least-reliable search and its lowest-index tie-break, a weight
+       equal to the channel magnitude, the marking threshold, the veto
+       window, the choice between the attempts, the change flag behind early
+       stop in both builds, the corrected-ones count, and lane and engine
+       wiring.
+   * - Frame store and egress
+     - The column bank skew, the direction and amount of the rotators, the
+       column transpose index and the stage that steers it, the set decode
+       and enables of the bank controls, the RAM write enable, the
+       allocator's abort set and ring step, and in egress the stripe buffer a
+       beat reads, the launch condition, the hold of a beat under
+       backpressure, the row check and its accumulation, the uncorrectable
+       flag, the sequence and halves fields of a queued or bypassed frame,
+       the queue head and the due flag of a frame that falls due as it is
+       pushed.
+   * - Control and wiring
+     - In the scheduler the slot phase, the drop at decode start, the
+       iteration count, the weight and threshold index, the veto window,
+       early stop, the half count and the early due flag. In ingress the drop
+       at start of frame, the framing error count, and the scaler's rounding
+       and saturation. The monitor's per-iteration routing, snapshot and
+       saturation, the register file's commit, interrupt mask and counter
+       read decode, the encoder's end of information, and five crossed
+       connections in ``mgw_top.v`` (the two drop events, the uncorrectable
+       interrupt source, the frame-out count, the lane success flags and the
+       encoder's output ready).
+
+The figures below are from ``make mutants JOBS=8`` on the whole table (11
+minutes on eight cores, with other work on the machine).
 
 .. list-table::
    :header-rows: 1
 
    * - Rows
      - Killed
+     - Killed by top-level tests alone
      - Proved equivalent
      - Survived
      - Timed out
      - Did not build
-   * - 35
-     - 32
+   * - 108
+     - 105
+     - 72
      - 3 (m22, m25, m27)
      - 0
      - 0
      - 0
 
-The encoder rows m31 to m36 (three in control logic, three in the datapath)
-are each killed by ``unit-enc``. Row m21 (the saturation compare of the ingress
-scaler) left the table because its line is gone: the scaler now registers the
-overflow compare and saturates in the next stage.
+Seven aimed rows survived the tests first named for them, and each is now
+killed by a test added for it: m92 (a change flag that misses two-flip
+corrections) by ``hidden_rows``, m97 (the halves field of a queued frame) by
+``store_queue_status``, m99 (the row check) by ``store_row_check_pairs``,
+m103 (the due flag of a frame pushed as it falls due) by
+``store_late_decode``, m47 (the rounding constant) by ``scale_rounding``, m57
+(the uncorrectable interrupt source) by ``irq_sources`` and m109 (the early
+due flag) by ``launch_deadline``. Row m21 (the saturation compare of the
+ingress scaler) left the table because its line is gone.
 
 Gate level and equivalence
 --------------------------
@@ -729,8 +877,8 @@ result. The check fails as it should on a planted fault (one NAND2 of the
 ``mgw_regs`` netlist changed to an AND2 was reported on ``prdata[0]``).
 
 The gate-level runs below took the netlists of ``make synth`` and
-``make synth-hard`` from the RTL of commit 6879c0b, which is also the RTL of
-this release.
+``make synth-hard`` at the default period from the RTL of commit 585145e, which
+is also the RTL of release 1.0, and passed them with ``GATE_NETLIST``.
 
 .. list-table::
    :header-rows: 1
@@ -741,19 +889,19 @@ this release.
      - Result
    * - Reset from x, soft build
      - ``make gate-reset-soft``
-     - 6879c0b
+     - 585145e
      - pass
-   * - ``smoke`` on the soft netlist (1,439,563 cells, 384 macros)
+   * - ``smoke`` on the soft netlist (1,455,976 cells, 384 macros)
      - ``make gate-smoke-soft``
-     - 6879c0b
+     - 585145e
      - pass, latency 441
    * - Reset from x, hard build
      - ``make gate-reset-hard``
-     - 6879c0b
+     - 585145e
      - pass
-   * - ``hard_smoke`` on the hard netlist (128 macros)
+   * - ``hard_smoke`` on the hard netlist (549,496 cells, 128 macros)
      - ``make gate-smoke-hard``
-     - 6879c0b
+     - 585145e
      - pass
 
 Every routed netlist of ``make pnr`` (doc/layout.rst) was proved equal to
@@ -776,8 +924,8 @@ changed after those commits.
      - c068e18
      - equivalent
    * - ``mgw_sched``
-     - 3,403
-     - 1a3a9f0
+     - 3,416
+     - 54f1980
      - equivalent
    * - ``mgw_sabm``
      - 44,018
@@ -823,6 +971,22 @@ changed after those commits.
      - 2,591
      - 9e0adfc
      - equivalent
+   * - ``mgw_lane``
+     - 47,429
+     - 35cd165
+     - equivalent
+   * - ``mgw_engine`` (LANES=4)
+     - 195,139
+     - ddeb518
+     - equivalent
+   * - ``mgw_lane_hard``
+     - 16,504
+     - f619dfe
+     - equivalent
+   * - ``mgw_engine_hard`` (LANES=4)
+     - 66,943
+     - 88f94d6
+     - equivalent
 
 Known issues
 ------------
@@ -841,16 +1005,50 @@ testing, with its reason.
 * The ingress and egress are laid out whole, past 40,000 cells, because the
   beat width is a fixed definition in ``mgw_defs.vh`` and they have no
   reduced size.
-* Hold slack at the fast corner is thin in some blocks (ingress +1.2 ps,
-  encoder +2.3 ps, ``mgw_sabm`` +2.7 ps after layout), because every input
-  port has a minimum delay of 0.
+* Hold slack is thin in some blocks after layout, because every input port
+  has a minimum delay of 0: at the fast corner ingress +1.2 ps, encoder
+  +2.3 ps and ``mgw_sabm`` +2.7 ps, and in the 4-lane engine +2.7 ps at the
+  slow corner, from ``in_valid`` to the enable latch of a lane's first clock
+  gate.
+* The fast-corner cell library has an unconditional A-to-Y arc on the XOR2
+  and XNOR2 cells that the slow-corner library lacks, and every layout step
+  skips it with a warning. The conditional arcs of those cells are still
+  timed.
 * The platform characterizes the RAM macro at the typical corner only, so
   both layout corners and synthesis use the same macro timing.
 * The synthesis estimate stays near zero slack on every deep path, because
   synthesis spends spare slack on area (for example ripple-carry adders), so
-  its figure says little about the real margin of a path. Timed as a kept
-  module, the lane shows ``out_ok_reg`` to ``out_st`` at -36.7 ps in its
-  estimate, which the flat netlist and the whole-design estimate do not show.
+  the margin run at 95% of the period (``make synth SYNTH_PERIOD=1782``) is
+  the figure that shows margin. Both builds meet it (doc/synthesis.rst).
+  Timed as a kept module, the soft lane still shows ``out_ok_reg`` to
+  ``out_st`` at -36.6 ps at 1782 ps and -36.7 ps at 1876 ps, against an
+  output time that synthesis derives for the lane's ports. The flat netlists
+  do not show it, and the routed lane and 4-lane engine meet setup by
+  +311.4 ps and +301.5 ps at the slow corner (``make pnr-mgw_lane``,
+  ``make pnr-mgw_engine``), so the path was not pipelined.
+* The soft netlist's worst slack at 1876 ps is +19.7 ps, on the path from
+  ``u_ingress.fill_done_reg`` to the frame-store bank enables, because the
+  launch decision drives about 93 loads and every set's enables in one
+  cycle. It meets, and it is the next path to pipeline.
+* A frame that uses the whole idle allowance and then waits a full channel
+  period finishes decoding on its launch cycle, 435 cycles after its start
+  of frame, so the 441-cycle latency has no spare cycle in that case. Only
+  ``launch_deadline`` reaches it. ``store_late_decode`` makes decodes reach
+  egress as they fall due, but only once or twice a run, and the testbench
+  cannot see the age of a frame when egress takes it, so there is no cover
+  point for that case.
+* In ``mgw_sabm``, the cancelled flag of the second flip can never be set,
+  because the locator never enables the second flip without the first, and
+  the cancelled flag of the first flip cannot change a result, because a
+  retry whose only flip is the least reliable bit means the input was a
+  codeword and attempt A is taken. Simulation cannot test that logic, and
+  coverage shows it as missed.
+* The fault operators cannot swap the two indices of the column transpose
+  or reorder the allocator's abort and start, so those mistakes have no
+  planted-fault row. Row m65 is a sign slip in the transpose index instead.
+* The two scheduler registers added for timing at 95% of the period
+  (``slot_edge_reg``, ``next_chan_reg``) have no planted-fault row of their
+  own.
 * In egress, the stripe-0 data and the last beat's row-check flag arrive
   with no cycle to spare since the frame store's egress read takes four
   cycles. The egress unit test and checker time both.
@@ -868,7 +1066,8 @@ testing, with its reason.
   output is ready. Under backpressure the tests check the hold rule and the
   data, and the specification gives no timing for the zero rows of a cut
   frame.
-* The scheduler proof takes 12 to 26 minutes and dominates ``make formal``.
+* The scheduler proof takes 3.5 to 40 minutes, depending on the load of
+  the machine, and dominates ``make formal``.
   The harnesses of ``eg_queue``, ``enc_col`` and ``enc_frame`` name internal
   registers of their units for the induction, so a rewrite of those units
   must update them.
