@@ -480,8 +480,8 @@ tap cells, and area is the area of those cells.
      - Not routed
      - Not known
      - Not known
-     - 40% before layout
-     - f7a4b9f
+     - Not known
+     - f7a4b9f, 90e6cc8
      - ``make pnr-mgw_fbuf_hard``
    * - ``mgw_fbuf_wr``
      - +284.1
@@ -525,14 +525,22 @@ The following blocks have not been laid out, so their figures are not known:
   on the die edge and cross the macro array. ``make pnr`` fails on this block. One channel bank
   and one state bank, the units that a frame set repeats 16 times, pass at reduced size
   (``mgw_ram_ch``, ``mgw_ram_st``).
-* The hard-build frame store (``mgw_fbuf_hard``) does not finish. Its one run stopped in global
-  routing with congestion (``make pnr-mgw_fbuf_hard``, RTL of f7a4b9f), 78 minutes after the
-  start of layout, of which global placement took 41 and global routing 19. After clock tree
-  synthesis the repair reported a setup slack of +243.6 ps and a hold slack of +12.2 ps, with
-  12,059 hold buffers. Global routing ended with 4,575 gcell edges short of tracks at a use of
-  38% to 48% of each layer, most of them in the bands between the die edge and the nearest row
-  of macros, where the ingress data (``ch_wr_data``) enters the array. A second run with a
-  larger core (lower ``CORE_UTILIZATION``) has not been made.
+* The hard-build frame store (``mgw_fbuf_hard``) does not finish in either of its two runs of
+  ``make pnr-mgw_fbuf_hard``. The frame-store RTL is the same in both.
+
+  The first run, at 40% utilization with timing-driven placement (RTL of f7a4b9f), stopped in
+  global routing with congestion 78 minutes after the start of layout, of which global
+  placement took 41 and global routing 19. After clock tree synthesis the repair reported a
+  setup slack of +243.6 ps and a hold slack of +12.2 ps, with 12,059 hold buffers. Global
+  routing ended with 4,575 gcell edges short of tracks at a use of 38% to 48% of each layer,
+  most of them in the bands between the die edge and the nearest row of macros, where the
+  ingress data (``ch_wr_data``) enters the array.
+
+  The second run, with the settings above (RTL of 90e6cc8), placed in 12 minutes. After clock
+  tree synthesis the setup slack at WC was -1820.6 ps, from ``u_rd.rotate_valid_reg`` to
+  ``u_rd.out_st_reg[3890]``, because that register enables all 8,192 output registers of the
+  read network and its net crosses the die of 1,081 um through a chain of buffers. Global
+  routing still had about 700 gcell edges short of tracks after its 30 extra iterations.
 * The frame-store read network (``mgw_fbuf_rd``). Its settings are in place, but the layout has
   not been run.
 * The soft frame store as a whole.
