@@ -540,7 +540,8 @@ The following blocks have not been laid out, so their figures are not known:
   tree synthesis the setup slack at WC was -1820.6 ps, from ``u_rd.rotate_valid_reg`` to
   ``u_rd.out_st_reg[3890]``, because that register enables all 8,192 output registers of the
   read network and its net crosses the die of 1,081 um through a chain of buffers. Global
-  routing still had about 700 gcell edges short of tracks after its 30 extra iterations.
+  routing still had about 700 gcell edges short of tracks after its 30 extra iterations, and the
+  run was stopped there, 45 minutes after its start.
 * The frame-store read network (``mgw_fbuf_rd``). Its settings are in place, but the layout has
   not been run.
 * The soft frame store as a whole.
