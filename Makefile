@@ -284,7 +284,11 @@ PNR_FLOW_mgw_egress       := HOLD_SLACK_MARGIN=10
 pnr_top  = $(or $(PNR_TOP_$(1)),$(1))
 pnr_list = $(or $(PNR_LIST_$(1)),soft.f)
 
-.PHONY: pnr $(PNR_TARGETS)
+.PHONY: pnr pnr-report $(PNR_TARGETS)
+
+# Report every block of the list from the build folder, failing on any block without its reports
+pnr-report:
+	@python3 scripts/pnr_report.py $(addprefix $(BUILD_DIR)/,$(PNR_BLOCKS))
 
 pnr:
 	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(PNR_TARGETS) || status=1; \

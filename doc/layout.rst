@@ -65,7 +65,9 @@ A block's folder, ``$(BUILD)/<block>/``, contains the following files.
      - Output of the whole flow
 
 ``scripts/pnr_report.py`` prints one line per block with its slacks, unrouted nets, DRC count,
-cells and area, and fails on a missing report, section or figure.
+cells and area, and fails on a missing report, section or figure. ``make pnr`` ends with it
+over every block of the list, and ``make pnr-report`` runs it alone on the blocks of the build
+folder, so a block that has no report fails either way.
 
 Settings
 --------
