@@ -987,6 +987,10 @@ changed after those commits.
      - 66,943
      - 88f94d6
      - equivalent
+   * - ``mgw_fbuf_wr``
+     - 255,835
+     - bf82bef
+     - equivalent
 
 Known issues
 ------------
@@ -999,15 +1003,31 @@ testing, with its reason.
   for 28 minutes because every RAM data net ends at a port and crosses the
   macro array. On a second attempt the banks were laid out at reduced size,
   one channel bank and one state bank (``mgw_ram_ch``, ``mgw_ram_st``), and
-  both pass. The frame-store read and write networks, the
-  whole lane and 4-lane engine, the hard build's frame store and the full
-  top level have not been laid out (see doc/layout.rst).
+  both pass.
+* The hard build's whole frame store (``mgw_fbuf_hard``, 222,803 cells and
+  128 RAM macros) did not route in two attempts (``make pnr-mgw_fbuf_hard``).
+  At 40% utilization global routing stopped on congestion after 78 minutes,
+  with 4,575 routing-grid edges short of tracks, most of them between the
+  die edge and the nearest macro rows where ``ch_wr_data`` enters. Its slack
+  after clock tree synthesis was +243.6 ps setup and +12.2 ps hold. At 20%
+  utilization without timing-driven placement about 700 edges were still
+  short after 45 minutes, and the setup slack after clock tree synthesis was
+  -1820.6 ps, from ``u_rd.rotate_valid_reg`` to the read network's output
+  registers (``u_rd.out_st_reg``). That one register enables all 8,192 of
+  them, and its net crossed the 1,081 um die through about 45 buffers. A
+  copy of the valid register per bank, as the channel enables already have,
+  is the fix to try next.
+* The soft build's frame-store read network (``mgw_fbuf_rd``, 382,206
+  cells), the soft frame store as a whole and the full top level have not
+  been laid out. The write network (``mgw_fbuf_wr``) routes whole and meets
+  timing (see doc/layout.rst).
 * The ingress and egress are laid out whole, past 40,000 cells, because the
   beat width is a fixed definition in ``mgw_defs.vh`` and they have no
   reduced size.
 * Hold slack is thin in some blocks after layout, because every input port
   has a minimum delay of 0: at the fast corner ingress +1.2 ps, encoder
-  +2.3 ps and ``mgw_sabm`` +2.7 ps, and in the 4-lane engine +2.7 ps at the
+  +2.3 ps, ``mgw_sabm`` +2.7 ps and the frame-store write network +3.3 ps,
+  and in the 4-lane engine +2.7 ps at the
   slow corner, from ``in_valid`` to the enable latch of a lane's first clock
   gate.
 * The fast-corner cell library has an unconditional A-to-Y arc on the XOR2
