@@ -602,10 +602,11 @@ What Verilator leaves unchecked
   prints no covergroup figures there. The coverage script reads the counts of
   every bin from the coverage data instead.
 
-The figures below are from ``make coverage`` on the released RTL (whole
-suite and every unit test, both builds merged, 687 s on eight cores). A
-point is a Verilator coverage point counted once over all instances, not a
-source line. The only exclusions are the three generated constant tables.
+The figures below are from ``make coverage`` on the RTL of release 1.0 (whole
+suite and every unit test, both builds merged, 677 s on eight cores in the
+continuous-integration run of commit 049ce72). A point is a Verilator
+coverage point counted once over all instances, not a source line. The only
+exclusions are the three generated constant tables.
 
 .. list-table::
    :header-rows: 1
@@ -808,8 +809,8 @@ following.
        interrupt source, the frame-out count, the lane success flags and the
        encoder's output ready).
 
-The figures below are from ``make mutants JOBS=8`` on the whole table (11
-minutes on eight cores, with other work on the machine).
+The figures below are from ``make mutants JOBS=8`` on the whole table, in the
+continuous-integration run of commit 049ce72 (505 s on eight cores).
 
 .. list-table::
    :header-rows: 1

@@ -23,6 +23,20 @@ Verilog-2005.
  APB ◄──► mgw_regs (configuration, commit, interrupt) ◄── mgw_mon (18 counters of 48 bits)
 ```
 
+## Release 1.0
+
+This is release 1.0 of the block. It contains both builds of the decoder (soft
+SABM-SR and hard iBDD), the streaming encoder, the monitor and the APB
+register file, all at the top level `mgw_top`, with the register header, the
+specification and the user guides in `doc/`. It is verified by the C reference
+model and the top-level testbench (75 top-level tests), 8 unit testbenches, a
+cross-check of the model against galois, 135 cover points, 6 proofs, and 108
+planted faults in every hand-written RTL file. The full-size design is
+synthesized at the stated clock and at 95% of it, and the units, one lane, a
+4-lane engine and parts of the frame store are laid out and proved equal to
+their RTL. What is not met or not run is listed in the known issues of
+[doc/verification.rst](doc/verification.rst).
+
 ## Features
 
 - SABM-SR as in "30% Reach Increase via Low-complexity Hybrid HD/SD FEC and
@@ -83,15 +97,17 @@ make lint test elab coverage formal mutants
 ```
 
 This is the test command that continuous integration runs. On a clean clone
-with eight cores, `.ci/run` took 33 minutes, most of it in `make coverage`
-(11 minutes) and `make formal` (10 minutes, the scheduler proof). `make test` runs
+with eight cores, `.ci/run` took 37 minutes (91 passed, 0 failed), most of it in
+`make coverage` (11 minutes), `make test` (10 minutes) and `make mutants`
+(8 minutes). `make test` runs
 every unit test and every top-level test in `dv/tests/tests.txt` side by side
 and ends with a line `N passed, N failed`. Single runs are `make unit-lane`
 or `make top TEST=smoke SEED=1` (add `VARIANT=hard` for the hard build).
 `make coverage` runs the whole suite again in Verilator for line, branch and
 cover-point coverage. `make ber` measures the decoder against floating-point
 SABM-SR. Outside continuous integration, `make synth` and `make synth-hard`
-synthesize the full-size design, `make pnr` lays out each block,
+synthesize the full-size design (`SYNTH_PERIOD` sets the period), `make pnr`
+lays out each block,
 `make equiv-routed-<block>` proves a routed netlist equal to its RTL, and
 `make gate` and `make gate-hard` run the synthesized netlists. The tools
 behind each step are listed in [tools/README.rst](tools/README.rst).
@@ -104,19 +120,26 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | `s_axis_llr_tready` over 64 back-to-back frames, four iterations | never low, no drop | never low, no drop, 128 cycles a frame | `make top TEST=target_throughput SEED=201` |
 | Loss of the bit-exact decoder against floating-point SABM-SR at post-FEC BER 1e-4, BI-AWGN, 500 frames a point | at most 0.2 dB | 0.027 dB (4.430 against 4.403 dB Eb/N0) | `make ber` |
 | Encoder, 64 back-to-back frames, output ready | one frame every 128 cycles | 8,192 cycles, input not ready 8 cycles a frame, latency 3 cycles for every beat | `make top TEST=enc_throughput SEED=503` |
-| Slack at 533 MHz, slow corner, full-size design | at least 0 | estimate of the layout +14.8 ps soft, +27.0 ps hard; netlist as written +96.1 ps soft, +155.9 ps hard | `make synth`, `make synth-hard` |
-| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in the 14 blocks laid out (the closest figure is +1.2 ps of hold at the fast corner); the frame-store banks of a whole frame set do not finish placement | `make pnr` |
+| Slack at 533 MHz, slow corner, full-size design | at least 0 | estimate of the layout +22.5 ps soft, +5.7 ps hard; netlist as written +19.7 ps soft, +64.8 ps hard | `make synth`, `make synth-hard` |
+| Slack at 95% of the period (1782 ps), full-size design | margin run | estimate +27.1 ps soft, +14.8 ps hard; netlist +51.4 ps soft, +29.4 ps hard; no failing endpoint | `make synth SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
+| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in 19 blocks, among them one lane and the 4-lane engine in both builds and the frame-store write network (the closest figure is +1.2 ps of hold at the fast corner); the hard-build frame store does not route and the banks of a whole frame set do not finish placement | `make pnr-<block>` |
 | Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 96.9% of lines, 99.2% of branches, 135 of 135 cover points hit | `make coverage` |
+| Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 108 rows: 105 killed, 72 of them by top-level tests alone, 3 proved equivalent, none survived or waived | `make mutants` |
+| Full-size netlists of both builds | smoke test passes, every control output known out of reset from x | both pass, latency 441 | `make gate`, `make gate-hard` |
 
 The synthesis figures and the worst path of each unit are in
 [doc/synthesis.rst](doc/synthesis.rst), and every laid-out block with its
-size, slacks and area in [doc/layout.rst](doc/layout.rst). The layout covers
-the units of the soft build and the hard build's ingress and lane, with the
-engine laid out as its lane's two halves, the frame-store banks as one
-channel and one state bank, and the ingress and egress whole. The
-frame-store read and write networks and the full top level have not been
-laid out. The synthesized netlists of both builds pass their smoke test and
-leave reset from unknown values with every control output known
-(`make gate`, `make gate-hard`), and every routed netlist is proved equal to
-its RTL (`make equiv-routed-<block>`). The known issues are listed in
+size, slacks and area in [doc/layout.rst](doc/layout.rst). Layout takes each
+block from one `syn/pnr/config.mk` and SDC. It covers every unit of the soft
+build, one lane and the 4-lane engine whole in both builds with the lane's two
+halves on their own, the hard build's ingress, the allocator, one channel and
+one state bank of the frame store at reduced size, and the frame-store write
+network, ingress, egress and encoder whole. The hard build's whole frame
+store, the reduced size of the soft frame store, did not route in two
+attempts, the banks of a whole frame set stall in placement, and the
+frame-store read network, the soft frame store as a whole and the full top
+level have not been laid out. The full-size netlists of both builds pass
+their smoke test and leave reset from unknown values with every control
+output known, and every routed netlist is proved equal to its RTL
+(`make equiv-routed-<block>`). The known issues are listed in
 [doc/verification.rst](doc/verification.rst).
