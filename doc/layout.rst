@@ -192,8 +192,8 @@ port, hold and repair buffers.
      - Frame-store sub-unit, whole, past 40,000 cells
    * - ``mgw_fbuf_rd``
      - ``mgw_fbuf_rd``, HARD=0
-     - 382,206
-     - Frame-store sub-unit, whole, past 40,000 cells (not yet run)
+     - 382,196
+     - Frame-store sub-unit, whole, past 40,000 cells (does not finish)
    * - ``mgw_ingress_hard``
      - ``mgw_ingress``, HARD=1
      - 15,712
@@ -497,8 +497,20 @@ tap cells, and area is the area of those cells.
      - 13%
      - bf82bef
      - ``make pnr-mgw_fbuf_wr``
+   * - ``mgw_fbuf_rd``
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not routed
+     - Not known
+     - Not known
+     - 3% before layout
+     - 634959a
+     - ``make pnr-mgw_fbuf_rd``
 
-Every block in the table but ``mgw_fbuf_hard`` routes with no unrouted net and no DRC
+Every block in the table but ``mgw_fbuf_hard`` and ``mgw_fbuf_rd`` routes with no unrouted net and no DRC
 violation, and meets setup and hold at both corners, so the total negative slack is 0 in each. The fast-corner hold
 slack is the closest figure in every block but the 4-lane engine, because each input port has a
 minimum delay of 0. In the engine the closest figure is the slow-corner hold of +2.7 ps, from
@@ -544,8 +556,16 @@ The following blocks have not been laid out, so their figures are not known:
   read network and its net crosses the die of 1,081 um through a chain of buffers. Global
   routing still had about 700 gcell edges short of tracks after its 30 extra iterations, and the
   run was stopped there, 45 minutes after its start.
-* The frame-store read network (``mgw_fbuf_rd``). Its settings are in place, but the layout has
-  not been run.
+* The frame-store read network (``mgw_fbuf_rd``) does not finish in its one run of ``make pnr-
+  mgw_fbuf_rd`` (RTL of 634959a, the RTL of release 1.0). Placement took 10 minutes and clock
+  tree synthesis with its repair 14. After clock tree synthesis the worst setup slack at WC was
+  -2465.85 ps, from ``ram_valid_reg`` to ``select_ch_reg[5]``, because that one register enables
+  all 16,384 select registers of the channel data and its net crosses a die of about 1.26 mm.
+  Global routing finished with every gcell edge within its free tracks, and the worst setup
+  slack after it was -1468.8 ps on the same path (peak memory 16.9 GB). The run was stopped in
+  detailed routing, 51 minutes after the start of layout, because it could not meet setup. A
+  second run has not been made. A copy of the valid register per bank, as the channel enables
+  already have, is the fix to try first.
 * The soft frame store as a whole.
 * The full-size top level.
 

@@ -1018,10 +1018,16 @@ testing, with its reason.
   them, and its net crossed the 1,081 um die through about 45 buffers. A
   copy of the valid register per bank, as the channel enables already have,
   is the fix to try next.
-* The soft build's frame-store read network (``mgw_fbuf_rd``, 382,206
-  cells), the soft frame store as a whole and the full top level have not
-  been laid out. The write network (``mgw_fbuf_wr``) routes whole and meets
-  timing (see doc/layout.rst).
+* The soft build's frame-store read network (``mgw_fbuf_rd``, 382,196 cells)
+  did not finish its one layout run. After clock tree synthesis its worst
+  setup slack was -2465.85 ps, from ``ram_valid_reg`` to the select
+  registers of the channel data, because that one register enables all
+  16,384 of them across a die of about 1.26 mm. After global routing it
+  was -1468.8 ps, and the run was stopped in detailed routing after 51
+  minutes. The same fix as for the hard frame store applies. The soft
+  frame store as a whole and the full top level have not been laid out.
+  The write network (``mgw_fbuf_wr``) routes whole and meets timing (see
+  doc/layout.rst).
 * The ingress and egress are laid out whole, past 40,000 cells, because the
   beat width is a fixed definition in ``mgw_defs.vh`` and they have no
   reduced size.

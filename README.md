@@ -122,7 +122,7 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Encoder, 64 back-to-back frames, output ready | one frame every 128 cycles | 8,192 cycles, input not ready 8 cycles a frame, latency 3 cycles for every beat | `make top TEST=enc_throughput SEED=503` |
 | Slack at 533 MHz, slow corner, full-size design | at least 0 | estimate of the layout +22.5 ps soft, +5.7 ps hard; netlist as written +19.7 ps soft, +64.8 ps hard | `make synth`, `make synth-hard` |
 | Slack at 95% of the period (1782 ps), full-size design | margin run | estimate +27.1 ps soft, +14.8 ps hard; netlist +51.4 ps soft, +29.4 ps hard; no failing endpoint | `make synth SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
-| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in 19 blocks, among them one lane and the 4-lane engine in both builds and the frame-store write network (the closest figure is +1.2 ps of hold at the fast corner); the hard-build frame store does not route and the banks of a whole frame set do not finish placement | `make pnr-<block>` |
+| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in 19 blocks, among them one lane and the 4-lane engine in both builds and the frame-store write network (the closest figure is +1.2 ps of hold at the fast corner); the hard-build frame store does not route, the frame-store read network has -1468.8 ps of setup slack after global routing, and the banks of a whole frame set do not finish placement | `make pnr-<block>` |
 | Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 96.9% of lines, 99.2% of branches, 135 of 135 cover points hit | `make coverage` |
 | Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 108 rows: 105 killed, 72 of them by top-level tests alone, 3 proved equivalent, none survived or waived | `make mutants` |
 | Full-size netlists of both builds | smoke test passes, every control output known out of reset from x | both pass, latency 441 | `make gate`, `make gate-hard` |
@@ -130,16 +130,16 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 The synthesis figures and the worst path of each unit are in
 [doc/synthesis.rst](doc/synthesis.rst), and every laid-out block with its
 size, slacks and area in [doc/layout.rst](doc/layout.rst). Layout takes each
-block from one `syn/pnr/config.mk` and SDC. It covers every unit of the soft
-build, one lane and the 4-lane engine whole in both builds with the lane's two
-halves on their own, the hard build's ingress, the allocator, one channel and
-one state bank of the frame store at reduced size, and the frame-store write
-network, ingress, egress and encoder whole. The hard build's whole frame
-store, the reduced size of the soft frame store, did not route in two
-attempts, the banks of a whole frame set stall in placement, and the
-frame-store read network, the soft frame store as a whole and the full top
-level have not been laid out. The full-size netlists of both builds pass
-their smoke test and leave reset from unknown values with every control
-output known, and every routed netlist is proved equal to its RTL
-(`make equiv-routed-<block>`). The known issues are listed in
-[doc/verification.rst](doc/verification.rst).
+block from one `syn/pnr/config.mk` and SDC. It covers the register file,
+monitor, scheduler, allocator and encoder, the ingress and egress whole, one
+lane and the 4-lane engine whole in both builds with the lane's two halves on
+their own, the hard build's ingress, one channel and one state bank of the
+frame store at reduced size, and the frame-store write network whole. The hard
+build's whole frame store, the reduced size of the soft frame store, did not
+route in two attempts, the frame-store read network did not finish its one run
+(setup slack -1468.8 ps after global routing), the banks of a whole frame set
+stall in placement, and the soft frame store as a whole and the full top level
+have not been laid out. The full-size netlists of both builds pass their smoke
+test and leave reset from unknown values with every control output known, and
+every routed netlist is proved equal to its RTL (`make equiv-routed-<block>`).
+The known issues are listed in [doc/verification.rst](doc/verification.rst).
