@@ -190,11 +190,11 @@ equiv-routed-%:
 # cover them, so they are laid out whole.
 # The hard build adds the blocks that differ from the soft build: ingress, engine, lane and
 # frame store.
-# The largest block comes first, so that it runs beside all the others.
-PNR_BLOCKS  := mgw_engine mgw_ingress mgw_regs mgw_mon mgw_sched mgw_sabm mgw_bdd mgw_egress mgw_enc \
-               mgw_alloc mgw_fbuf_bank mgw_ram_ch mgw_ram_st mgw_fbuf_hard mgw_fbuf_wr mgw_fbuf_rd \
-               mgw_ingress_hard mgw_sabm_hard \
-               mgw_bdd_hard mgw_engine_hard mgw_lane mgw_lane_hard
+# The largest blocks come first, so that they run beside all the others.
+PNR_BLOCKS  := mgw_fbuf_rd mgw_fbuf_hard mgw_fbuf_wr mgw_engine mgw_ingress mgw_regs mgw_mon \
+               mgw_sched mgw_sabm mgw_bdd mgw_egress mgw_enc mgw_alloc mgw_fbuf_bank mgw_ram_ch \
+               mgw_ram_st mgw_ingress_hard mgw_sabm_hard mgw_bdd_hard mgw_engine_hard mgw_lane \
+               mgw_lane_hard
 PNR_JOBS    ?= 2
 PNR_CORES   ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) )))
 PNR_PERIOD  ?= 1876
