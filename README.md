@@ -32,10 +32,10 @@ specification and the user guides in `doc/`. It is verified by the C reference
 model and the top-level testbench (75 top-level tests), 8 unit testbenches, a
 cross-check of the model against galois, 135 cover points, 6 proofs, and 108
 planted faults in every hand-written RTL file. The full-size design is
-synthesized at the stated clock and at 95% of it, and the units, one lane, a
-4-lane engine and parts of the frame store are laid out and proved equal to
-their RTL. What is not met or not run is listed in the known issues of
-[doc/verification.rst](doc/verification.rst).
+synthesized at 533 MHz and at 95% of its period, and every unit but the frame
+store, one lane, a 4-lane engine and parts of the frame store are laid out and
+proved equal to their RTL. What is not met or not run is listed in the known
+issues of [doc/verification.rst](doc/verification.rst).
 
 ## Features
 
