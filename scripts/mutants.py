@@ -95,6 +95,7 @@ def replace_first(pattern, replacement):
         match = matches[nth - 1]
         new = text[:match.start()] + match.expand(replacement) + text[match.end():]
         return new if new != text else None
+    apply.takes_nth = True
     return apply
 
 
@@ -407,6 +408,8 @@ def aim(args):
         new = AIMED_OPERATORS[args.operator](text, args.signal)
     elif args.operator in operators:
         operator = operators[args.operator]
+        if args.nth > 1 and not getattr(operator, "takes_nth", False):
+            raise SystemExit(f"FAIL mutants-aim ('{args.operator}' takes no --nth)")
         new = operator(text, args.nth) if args.nth > 1 else operator(text)
     else:
         names = ", ".join([name for name, _ in OPERATORS] + list(AIMED_OPERATORS))
@@ -433,24 +436,34 @@ def aim(args):
     return 0
 
 
+def rewrite_rows(change):
+    """Rewrite the table, passing each row's fields through change; None drops the row."""
+    output = []
+    for line in TABLE.read_text().splitlines(keepends=True):
+        fields = line.rstrip("\n").split("\t")
+        if line.startswith("#") or fields[0] == "id" or len(fields) != len(COLUMNS):
+            output.append(line)
+            continue
+        fields = change(fields)
+        if fields is not None:
+            output.append("\t".join(fields) + "\n")
+    TABLE.write_text("".join(output))
+
+
 def retest(args):
     """Name other tests for a row, after a test was added or strengthened."""
     tests = split_tests(args.test)
     if not tests:
         raise SystemExit("FAIL mutants-retest (name at least one test)")
+    def name_tests(fields):
+        if fields[0] == args.id:
+            fields[COLUMNS.index("test")] = "; ".join(tests)
+        return fields
+
     with table_lock():
-        output = []
-        found = False
-        for line in TABLE.read_text().splitlines(keepends=True):
-            fields = line.rstrip("\n").split("\t")
-            if not line.startswith("#") and fields[0] == args.id and len(fields) == len(COLUMNS):
-                fields[COLUMNS.index("test")] = "; ".join(tests)
-                line = "\t".join(fields) + "\n"
-                found = True
-            output.append(line)
-        if not found:
+        if args.id not in {row["id"] for row in read_table()}:
             raise SystemExit(f"FAIL mutants-retest (no row {args.id})")
-        TABLE.write_text("".join(output))
+        rewrite_rows(name_tests)
     say(f"retest: {args.id} -> {'; '.join(tests)}")
     return 0
 
@@ -485,26 +498,22 @@ def reline(args):
 
 def reline_locked(args):
     moved = gone = 0
-    output = []
-    for line in TABLE.read_text().splitlines(keepends=True):
-        fields = line.rstrip("\n").split("\t")
-        if line.startswith("#") or fields[0] == "id" or len(fields) != len(COLUMNS):
-            output.append(line)
-            continue
+
+    def follow(fields):
+        nonlocal moved, gone
         row = dict(zip(COLUMNS, fields))
         number, how = locate(row)
         if number is None:
             gone += 1
             say(f"gone: {row['id']} {row['file']}:{row['line']} ({how}) '{row['old']}'")
-            if not args.drop_gone:
-                output.append(line)
-            continue
+            return fields if not args.drop_gone else None
         if number != int(row["line"]):
             moved += 1
             say(f"moved: {row['id']} {row['file']}:{row['line']} -> {number} ({how})")
             fields[COLUMNS.index("line")] = str(number)
-        output.append("\t".join(fields) + "\n")
-    TABLE.write_text("".join(output))
+        return fields
+
+    rewrite_rows(follow)
     action = "dropped" if args.drop_gone else "kept"
     say(f"reline: {moved} rows moved, {gone} rows gone ({action})")
     return 1 if gone and not args.drop_gone else 0
@@ -609,7 +618,7 @@ def run(args):
 
     counts = {"killed": 0, "equivalent": 0, "survived": 0, "no build": 0, "timed out": 0}
     survivors = []
-    killed_top = set()
+    killed_top = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_one, row): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
@@ -617,7 +626,7 @@ def run(args):
             outcome, note = future.result()
             counts[outcome] += 1
             if outcome == "killed" and top_only(row["test"]):
-                killed_top.add(row["id"])
+                killed_top += 1
             where = f"{row['file']}:{row['line']}"
             say(f"{outcome.upper():9} {row['id']} {where} ({row['test']}) {note}".rstrip())
             if outcome == "survived":
@@ -625,8 +634,7 @@ def run(args):
 
     for survivor in sorted(survivors):
         say(f"survivor: {survivor}")
-    top_killed = sum(1 for row in rows if row["id"] in killed_top)
-    say(f"mutants: {top_killed} of {len(rows)} rows killed by top-level tests alone")
+    say(f"mutants: {killed_top} of {len(rows)} rows killed by top-level tests alone")
     say(f"mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
         f"{counts['survived']} survived, "
         f"{counts['timed out']} timed out, {counts['no build']} did not build")
