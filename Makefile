@@ -17,7 +17,7 @@ TOP       := mgw_top
 VARIANTS  := soft hard
 PARAMS_soft := HARD=0
 PARAMS_hard := HARD=1
-MODEL_C   := $(filter-out %/ber.c,$(wildcard dv/model/*.c))
+MODEL_C   := $(filter-out %/ber.c %/ber_dm.c,$(wildcard dv/model/*.c))
 LINT_VLT  := lint/verilator.vlt
 BUILD_DIR := $(abspath $(BUILD))
 
@@ -320,9 +320,9 @@ $(PNR_TARGETS): pnr-%:
 	  || { echo "FAIL pnr-$* (log in $(BUILD_DIR)/$*/flow.log)"; exit 1; }
 	@python3 scripts/pnr_report.py $(BUILD_DIR)/$*
 
-# Proofs of the bank skew, allocator order, egress queue and launch, scheduler starts, and
-# encoder column state and framing
-FORMAL_JOBS := fbuf_skew alloc_order eg_queue sched enc_col enc_frame
+# Proofs of the bank skew, allocator order, egress queue and launch, scheduler starts,
+# encoder column state and framing, and the demapper's gearboxes
+FORMAL_JOBS := fbuf_skew alloc_order eg_queue sched enc_col enc_frame dm_gearbox
 
 .PHONY: $(addprefix formal-,$(FORMAL_JOBS))
 
@@ -357,17 +357,22 @@ unit-build-%:
 	@cd $(ROOT) && $(call sim_build_cmd,dv/unit/$*/tb.f,tb_$*)
 
 # One top-level test: make top TEST=name SEED=n [VARIANT=hard]
-TOP_ARGS = $(MODEL_C) +TEST=$(TEST) +SEED=$(SEED) $(call sim_param,$(PARAMS_$(VARIANT)))
+# Tests named dm_* run on the demapper's bench with mgw_demap alone, rx_* with mgw_rx.
+top_dm    = $(filter dm_% rx_%,$(TEST))
+TOP_BENCH = $(if $(top_dm),dv/tb_dm/tb.f,dv/tb/tb.f)
+TOP_TB    = $(if $(top_dm),tb_dm,tb)
+TOP_RX    = $(if $(top_dm),$(call sim_param,RX=$(if $(filter rx_%,$(TEST)),1,0)))
+TOP_ARGS  = $(MODEL_C) +TEST=$(TEST) +SEED=$(SEED) $(call sim_param,$(PARAMS_$(VARIANT))) $(TOP_RX)
 
 top:
 	@test -n "$(TEST)" || { echo "FAIL top (set TEST=name)"; exit 1; }
 	@cd $(ROOT) && $(CURDIR)/scripts/sim_check.sh top-$(TEST)-$(SEED)-$(VARIANT) \
 	  $(BUILD_DIR)/top-$(TEST)-$(SEED)-$(VARIANT)/sim.log $(TEST_TIMEOUT) \
-	  $(call sim_cmd,dv/tb/tb.f,tb,$(SEED),$(TOP_ARGS))
+	  $(call sim_cmd,$(TOP_BENCH),$(TOP_TB),$(SEED),$(TOP_ARGS))
 
-# Compile the top-level testbench without running it
+# Compile a top-level testbench without running it (TEST picks the bench)
 top-build:
-	@cd $(ROOT) && $(call sim_build_cmd,dv/tb/tb.f,tb,$(TOP_ARGS))
+	@cd $(ROOT) && $(call sim_build_cmd,$(TOP_BENCH),$(TOP_TB),$(TOP_ARGS))
 
 # Line, branch and cover-point coverage of rtl/ in Verilator, both builds merged
 # Every listed test and unit test runs; COVERAGE_SELECT limits the runs to a pattern.

@@ -913,3 +913,419 @@ Collisions
    * - Start of frame dropped because no set is free
      - Counted in DROP_SOF only. The frame's beats are discarded without a
        framing check.
+
+4D demapper
+-----------
+
+The demapper ``mgw_demap`` turns received 4D symbols into the LLR stream
+that ``mgw_top`` takes on ``s_axis_llr``. Each symbol carries six label
+bits, and the 64 points of the format are loaded as a table through the
+demapper's own APB window, so any 64-point format whose dimensions each use
+at most eight magnitudes can be demapped. The system top ``mgw_rx`` joins
+the demapper to the decoder. Both blocks have the parameter ``HARD``. The
+hard build emits hard bits in the layout of the hard decoder's input.
+
+The demapper has the decoder's clock and resets: ``rst_n`` for the datapath
+and ``presetn`` for the register file, both synchronous and active low.
+
+Demapper ports
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``, ``presetn``
+     - in
+     - 1 each
+     - Clock, datapath reset, APB-side reset
+   * - ``s_axis_sym_tvalid``
+     - in
+     - 1
+     - Symbol beat valid
+   * - ``s_axis_sym_tready``
+     - out
+     - 1
+     - Symbol beat ready
+   * - ``s_axis_sym_tdata``
+     - in
+     - 4096
+     - 128 symbols
+   * - ``s_axis_sym_tuser``
+     - in
+     - 1
+     - Group start
+   * - ``m_axis_llr_tvalid``
+     - out
+     - 1
+     - LLR beat valid
+   * - ``m_axis_llr_tready``
+     - in
+     - 1
+     - LLR backpressure
+   * - ``m_axis_llr_tdata``
+     - out
+     - 3072 (soft), 512 (hard)
+     - 512 six-bit LLRs, or 512 hard bits
+   * - ``m_axis_llr_tuser``
+     - out
+     - 1
+     - Start of frame
+   * - ``m_axis_llr_tlast``
+     - out
+     - 1
+     - Last beat of a frame
+   * - ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - as ``mgw_top``
+     - APB4, with the decoder's conventions
+   * - ``paddr``
+     - in
+     - 12
+     - Byte address within the demapper window
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - as ``mgw_top``
+     - APB4 response
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt
+   * - ``dec_commit``
+     - out
+     - 1
+     - One-cycle strobe when a system commit is applied
+
+Symbol stream
+~~~~~~~~~~~~~
+
+Symbol ``k`` (0 to 127) of a beat is ``tdata[32k+31:32k]``. Its four
+components are eight-bit two's complement values: XI in bits 7:0, XQ in
+15:8, YI in 23:16 and YQ in 31:24 of the symbol. The stream has no
+``tlast``.
+
+Three frames form a group of 32,768 symbols, which is 256 beats. A beat with
+``tuser[0]`` high starts a group. Symbol ``s`` (0 to 32,767) of a group is
+symbol ``s mod 128`` of the group's beat ``floor(s/128)``, and it carries the
+group's LLRs ``6s`` to ``6s + 5``. LLR ``6s + b`` belongs to label bit ``b``
+of the symbol, where the point labelled ``i`` has label bits
+``b_j = floor(i / 2^j) mod 2``.
+
+Groups and synchronisation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After ``rst_n`` the demapper discards every beat until the first beat with
+``tuser[0]`` high, which starts a group. From then on it counts the beats of
+each group itself. The beat after a group's beat 255 starts the next group
+whether or not it is marked (a flywheel start). A missing mark is not an
+error.
+
+A marked beat at any other position of a group is a resynchronisation. The
+old group ends there. What the demapper holds of it is discarded, except an
+LLR beat already valid on ``m_axis_llr``, which stays valid until it is
+taken. The marked beat starts a new group, and the event is counted in
+RESYNCS. The decoder then sees a start of frame inside an open frame and
+aborts that frame, as described under Framing.
+
+At every group start, marked or flywheel, the register file first applies
+a pending commit (see Table and commit). If no valid table is then in place,
+the group's 256 beats are accepted and discarded, nothing of the group
+leaves on ``m_axis_llr``, and the group is counted in DISCARDED. Otherwise
+the group is demapped whole with the table in place at its start and counted
+in GROUPS.
+
+Demapping
+~~~~~~~~~
+
+The table has 64 entries, and entry ``i`` is the point labelled ``i``. For
+each dimension ``d`` (XI, XQ, YI, YQ) an entry holds a sign ``s(i,d)`` and a
+three-bit index ``j(i,d)`` into that dimension's list of eight magnitudes
+``a(d,0)`` to ``a(d,7)``. The coordinate of point ``i`` in dimension ``d`` is
+``x(i,d) = -a(d,j(i,d))`` when ``s(i,d)`` is 1 and ``+a(d,j(i,d))``
+otherwise. Magnitudes and received components are in the same units.
+
+For a received symbol ``y`` the demapper computes, exactly and with no
+rounding:
+
+- the products ``P(d,j) = y_d * a(d,j)``,
+- the energies ``e_i = sum_d a(d,j(i,d))^2``,
+- the metrics ``m_i = e_i - 2 * sum_d c(i,d) * P(d,j(i,d))`` with
+  ``c(i,d) = -1`` when ``s(i,d)`` is 1 and ``+1`` otherwise, which is
+  ``e_i - 2 * sum_d y_d * x(i,d)`` and orders the points as their squared
+  distances from ``y`` do,
+- for each label bit ``b``, ``D_b = min(m_i over i with b_b = 1) - min(m_i
+  over i with b_b = 0)``.
+
+In the soft build, LLR ``b`` of the symbol is computed from ``D_b`` and the
+output shift ``sh`` (0 to 15). The magnitude ``|D_b|`` is rounded to the
+nearest multiple of ``2^sh``, halves upwards, and divided by it:
+``r = floor((|D_b| + h) / 2^sh)`` with ``h = 2^(sh-1)`` for ``sh > 0`` and
+``h = 0`` for ``sh = 0``. When ``r`` exceeds 31 it is set to 31 and the LLR
+counts as saturated. The LLR is ``r`` for ``D_b >= 0`` and ``-r`` otherwise,
+so the LLRs lie in -31 to +31, positive for bit 0, and a zero LLR is never
+negative.
+
+In the hard build, hard bit ``b`` of the symbol is label bit ``b`` of the
+point with the smallest metric. When several points share the smallest
+metric, the lowest label wins. The hard build has no output shift in use and
+never saturates.
+
+The products and energies need no multiplier, because every magnitude has at
+most three one bits (see Demapper registers).
+
+LLR stream
+~~~~~~~~~~
+
+The LLRs of a group leave as three frames of 128 beats in the input frame
+format of ``mgw_top``. Frame ``f`` (0 to 2) of a group is the group's LLRs
+``65,536f`` to ``65,536f + 65,535``, and its beat ``k`` carries LLRs
+``65,536f + 512k`` to ``65,536f + 512k + 511`` in order, LLR ``n`` of the
+beat at ``tdata[6n+5:6n]`` (soft) or ``tdata[n]`` (hard). Beat 0 of a frame
+has ``tuser[0]`` high and beat 127 has ``tlast`` high. Frames 1 and 2 start
+inside symbols of group beats 85 and 170, so the input beat that completes a
+frame's first LLR beat is group beat 0, 86 or 171.
+
+Every symbol of a demapped group leaves exactly once and in order.
+``m_axis_llr`` follows AXI4-Stream rules, and backpressure on it stalls the
+demapper and then ``s_axis_sym``. ``mgw_top`` never applies backpressure
+outside its datapath reset.
+
+Demapper timing
+~~~~~~~~~~~~~~~
+
+Internally the demapper demaps 96 symbols a cycle. It cuts each group into
+341 words of 96 symbols and one of 32, and restarts the cut at every group
+start, so that no word holds symbols of two groups. Its LLR output carries at
+most 512 LLRs a cycle, so it takes at most two symbol beats in three cycles
+on average.
+
+With ``m_axis_llr_tready`` high:
+
+- When symbol beats are offered at the line rate, 49 beats in 80 cycles
+  with a beat in cycle ``t`` exactly when ``floor(49(t+1)/80) >
+  floor(49t/80)``, or with any of those beats left out, ``s_axis_sym_tready``
+  never falls and every group is demapped.
+- When a beat is offered in every cycle, the demapper accepts 256 beats in
+  every 384 cycles on average and loses nothing.
+- Under the input patterns of the first case, a frame's first LLR beat is
+  valid on ``m_axis_llr`` exactly ``LAT_DM`` cycles after the input beat
+  that completes it was accepted. ``LAT_DM`` is the same for frames 0, 1
+  and 2 of every group and is at most 16.
+
+The symbol unit's pipeline and the two stream registers set ``LAT_DM``.
+
+Demapper resets
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - While asserted
+     - After release
+   * - ``rst_n``
+     - ``s_axis_sym_tready`` and ``m_axis_llr_tvalid`` are low, and every
+       symbol and LLR held is discarded. APB accesses keep working and the
+       table, a pending commit and the counters are kept.
+     - Beats are discarded until the first marked beat, which starts a group.
+       A marked beat in the first cycle after release is accepted and starts
+       a group.
+   * - ``presetn``
+     - Registers, the table-valid flag, a pending commit and the counters
+       return to their reset values. The datapath keeps the table of the
+       group in flight and demaps that group to its end.
+     - The next group start finds no valid table, and its group is
+       discarded and counted, until a commit is applied.
+
+The stream flags follow ``rst_n`` with the timing given under Clocks and
+resets, and ``pready`` follows ``presetn`` in the same way. Events that
+happen while ``presetn`` is low are not counted.
+
+Table and commit
+~~~~~~~~~~~~~~~~
+
+Software writes the table, the magnitudes and the output shift to shadow
+registers and then writes COMMIT. The commit stays pending until the next
+group start, marked or flywheel, which applies the shadow registers as they
+stand in that cycle and clears the pending bit. A commit pending while the
+stream stops is applied at the first group start after it resumes. The
+table-valid flag is set when a commit is applied and cleared only by
+``presetn``.
+
+The energies are computed from the applied table. The datapath copies the
+applied table at each group start and uses its copy for the whole group, so
+a commit or ``presetn`` in mid-group never changes an LLR of the group in
+flight, and a commit costs no throughput.
+
+A system commit (COMMIT bit 1) is a commit that also pulses ``dec_commit``
+for one cycle when it is applied. In ``mgw_rx`` that pulse acts as a write
+of 1 to the decoder's COMMIT register, and the decoder applies it at the next
+start of frame it accepts, which is frame 0 of the group that applied the
+demapper's commit. A system commit with no group start before the next
+commit write is merged with it: the commit applied then pulses
+``dec_commit`` if either write asked for it.
+
+Demapper registers
+~~~~~~~~~~~~~~~~~~
+
+The window follows the decoder's register conventions (32-bit registers at
+byte addresses, ``pstrb`` byte lanes, access-phase ``prdata`` and
+``pslverr``, ``pslverr`` for an unmapped address, writes to read-only
+registers ignored). Reads of table, magnitude and shift registers return the
+shadow values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - DM_ID
+     - RO
+     - 0x4D47444D
+     - Block identifier
+   * - 0x004
+     - DM_BUILD
+     - RO
+     - 0x00010000 (soft), 0x00010001 (hard)
+     - [0] hard build, [31:16] version
+   * - 0x008
+     - DM_CTRL
+     - RW
+     - 0
+     - [3:0] output shift ``sh``
+   * - 0x00C
+     - DM_COMMIT
+     - W, R
+     - 0
+     - Write [0] = 1 to request a commit, [1] = 1 to request a system commit
+       (bit 0 is then not needed). Reads return [0] commit pending, [1] the
+       pending commit is a system commit, [2] table valid.
+   * - 0x010
+     - DM_IRQ_STATUS
+     - RW1C
+     - 0
+     - [0] resynchronisation, [1] group discarded, [2] LLR saturated,
+       [3] counter saturated, [4] commit applied
+   * - 0x014
+     - DM_IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits as DM_IRQ_STATUS
+   * - 0x018
+     - DM_SNAPSHOT
+     - W
+     - 0
+     - Write [0] = 1 to copy every counter into its snapshot register. Reads
+       return 0.
+   * - 0x020 + 8i
+     - DM_CNT_LO(i)
+     - RO
+     - 0
+     - Snapshot of counter ``i``, bits 31:0
+   * - 0x024 + 8i
+     - DM_CNT_HI(i)
+     - RO
+     - 0
+     - Snapshot of counter ``i``, bits 47:32 in [15:0]
+   * - 0x040 + 8d + 4h
+     - DM_MAG(d,h)
+     - RW
+     - 0
+     - Magnitudes ``a(d,4h)`` to ``a(d,4h+3)`` of dimension ``d`` (0 XI,
+       1 XQ, 2 YI, 3 YQ) in [5:0], [13:8], [21:16] and [29:24]
+   * - 0x100 + 4i
+     - DM_POINT(i)
+     - RW
+     - 0
+     - Entry ``i`` (0 to 63): for dimension ``d``, index ``j(i,d)`` in
+       [4d+2:4d] and sign ``s(i,d)`` in [4d+3]
+
+A magnitude keeps only its three most significant one bits when written, as
+the decoder's scale and weights do (a write of 0x3F reads back as 0x38).
+
+Counter ``i`` runs from 0 to 3, so the snapshot registers end at 0x03C.
+The counters are 48 bits wide and saturate at ``2^48 - 1`` like the
+decoder's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``i``
+     - Name
+     - Counts
+   * - 0
+     - GROUPS
+     - Group starts whose group is demapped
+   * - 1
+     - RESYNCS
+     - Resynchronisations
+   * - 2
+     - DISCARDED
+     - Group starts whose group is discarded for want of a valid table
+   * - 3
+     - SAT_LLRS
+     - Saturated LLRs, counted as their symbols are demapped
+
+SAT_LLRS counts the LLRs of every demapped symbol. When a resynchronisation
+cuts a group, its LLRs that are discarded may or may not have been counted.
+
+Interrupt bits 0 to 2 and 4 are set by the event of the same name, bit 2 by
+any saturated LLR that SAT_LLRS counts, and bit 3 when a counter first
+reaches ``2^48 - 1``. ``irq`` is high while any bit is set in both
+DM_IRQ_STATUS and DM_IRQ_ENABLE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - DM_COMMIT write and a group start
+     - The group takes the table in place before the write. The commit stays
+       pending for the next group start.
+   * - Shadow write and a group start that applies a pending commit
+     - The group gets the shadow value from before the write. The write
+       lands in the shadow register.
+   * - DM_SNAPSHOT write and a counter event
+     - The snapshot holds the value from before the event.
+   * - DM_IRQ_STATUS write of 1 and a new event of the same bit
+     - The bit stays set.
+   * - Marked beat at the flywheel position
+     - A normal group start, not a resynchronisation.
+   * - Group start in the first cycle after ``rst_n`` is released
+     - Accepted, and the group starts.
+   * - Group start while ``presetn`` is low
+     - No valid table, so the group is discarded. It is not counted.
+
+System top
+~~~~~~~~~~
+
+``mgw_rx`` contains ``mgw_demap`` and ``mgw_top`` with the same ``HARD``
+parameter. The demapper's ``m_axis_llr`` drives the decoder's
+``s_axis_llr``, the decoder's encoder ports and ``m_axis_info`` are the
+top's, and the two interrupts are ORed onto ``irq``. Its ports are those of
+``mgw_top`` without ``s_axis_llr`` and with ``s_axis_sym`` of ``mgw_demap``,
+and ``paddr`` is 13 bits wide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``paddr``
+     - Window
+   * - 0x0000 to 0x0FFF
+     - Decoder registers, at the offsets of ``mgw_top``
+   * - 0x1000 to 0x1FFF
+     - Demapper registers, at the offsets above
+
+``mgw_top`` has an input ``cfg_commit``. A one-cycle pulse on it acts as a
+write of 1 to its COMMIT register, with the same collision rules. In
+``mgw_rx`` it is driven by ``dec_commit``, and elsewhere it is tied low. A
+system commit therefore changes the table at a group start and the decoder's
+configuration at frame 0 of the same group, so every frame is decoded with a
+table and a decoder configuration from the same commit.
