@@ -1,0 +1,181 @@
+// Demapper symbol unit
+
+`include "mgw_dm_defs.vh"
+
+module mgw_dm_sym #(
+    parameter HARD = 0
+) (
+    input wire clk,
+
+    input wire [         `MGW_DM_SYM_W-1:0] sym,
+    input wire [        `MGW_DM_MAGS_W-1:0] mag,
+    input wire [         `MGW_DM_TAB_W-1:0] tab,
+    input wire [    `MGW_DM_ENERGIES_W-1:0] energy,
+    input wire [       `MGW_DM_SHIFT_W-1:0] shift,
+
+    output wire [`MGW_DM_UNIT_OUT_W(HARD)-1:0] result,
+    output wire [            `MGW_DM_BITS-1:0] sat
+);
+
+  localparam integer DIMS = `MGW_DM_DIMS;
+  localparam integer MAGS = `MGW_DM_MAGS;
+  localparam integer POINTS = `MGW_DM_POINTS;
+  localparam integer BITS = `MGW_DM_BITS;
+  localparam integer COMP_W = `MGW_DM_COMP_W;
+  localparam integer MAG_W = `MGW_DM_MAG_W;
+  localparam integer IDX_W = `MGW_DM_IDX_W;
+  localparam integer ENTRY_W = `MGW_DM_ENTRY_W;
+  localparam integer ENERGY_W = `MGW_DM_ENERGY_W;
+  localparam integer PROD_W = `MGW_DM_PROD_W;
+  localparam integer METRIC_W = `MGW_DM_METRIC_W;
+  localparam integer DIFF_W = `MGW_DM_DIFF_W;
+  localparam integer SHIFT_W = `MGW_DM_SHIFT_W;
+  localparam integer LLR_W = `MGW_DM_LLR_W;
+
+  // |D| is at most 4 * 2 * 128 * 63 = 64,512 * 2, so 17 bits hold it and 18 hold it rounded.
+  localparam integer ABS_W = DIFF_W - 1;
+  localparam integer LEVEL_W = LLR_W - 1;
+
+  // Form the products of every dimension and magnitude
+  wire [DIMS*MAGS*PROD_W-1:0] product_next;
+  reg  [DIMS*MAGS*PROD_W-1:0] product_reg;
+
+  genvar dim;
+  genvar index;
+  generate
+    for (dim = 0; dim < DIMS; dim = dim + 1) begin : g_dim
+      wire [COMP_W-1:0] component = sym[dim*COMP_W+:COMP_W];
+      wire [PROD_W-1:0] y = {{(PROD_W - COMP_W) {component[COMP_W-1]}}, component};
+
+      for (index = 0; index < MAGS; index = index + 1) begin : g_mag
+        wire [MAG_W-1:0] a = mag[(dim*MAGS+index)*MAG_W+:MAG_W];
+
+        assign product_next[(dim*MAGS+index)*PROD_W+:PROD_W] =
+            ({PROD_W{a[0]}} & y) + ({PROD_W{a[1]}} & (y << 1)) + ({PROD_W{a[2]}} & (y << 2))
+            + ({PROD_W{a[3]}} & (y << 3)) + ({PROD_W{a[4]}} & (y << 4))
+            + ({PROD_W{a[5]}} & (y << 5));
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    product_reg <= product_next;
+  end
+
+  // Select and sum the signed products of every point
+  // The sign flips the product with an inversion and adds the missing one as a separate term,
+  // because a full negation in front of the sum would lengthen stage 1.
+  wire [POINTS*METRIC_W-1:0] metric_next;
+  reg  [POINTS*METRIC_W-1:0] metric_reg;
+
+  genvar point;
+  generate
+    for (point = 0; point < POINTS; point = point + 1) begin : g_point
+      wire [ ENTRY_W-1:0] entry = tab[point*ENTRY_W+:ENTRY_W];
+      wire [ENERGY_W-1:0] e = energy[point*ENERGY_W+:ENERGY_W];
+      wire [    DIMS-1:0] plus;
+      wire [METRIC_W-1:0] term          [0:DIMS-1];
+
+      for (dim = 0; dim < DIMS; dim = dim + 1) begin : g_term
+        wire [IDX_W-1:0] j = entry[4*dim+:IDX_W];
+        wire [PROD_W-1:0] choice[0:MAGS-1];
+
+        for (index = 0; index < MAGS; index = index + 1) begin : g_choice
+          assign choice[index] = product_reg[(dim*MAGS+index)*PROD_W+:PROD_W];
+        end
+
+        wire [PROD_W-1:0] p = choice[j];
+        wire [PROD_W-1:0] flipped = p ^ {PROD_W{~entry[4*dim+3]}};
+
+        assign plus[dim] = ~entry[4*dim+3];
+        assign term[dim] = {{(METRIC_W - PROD_W - 1) {flipped[PROD_W-1]}}, flipped, 1'b0};
+      end
+
+      assign metric_next[point*METRIC_W+:METRIC_W] =
+          {{(METRIC_W - ENERGY_W) {1'b0}}, e} + term[0] + term[1] + term[2] + term[3]
+          + {{(METRIC_W - 2) {1'b0}}, plus[0], 1'b0} + {{(METRIC_W - 2) {1'b0}}, plus[1], 1'b0}
+          + {{(METRIC_W - 2) {1'b0}}, plus[2], 1'b0} + {{(METRIC_W - 2) {1'b0}}, plus[3], 1'b0};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    metric_reg <= metric_next;
+  end
+
+  generate
+    if (HARD == 0) begin : g_soft
+      wire [BITS*DIFF_W-1:0] diff;
+      reg  [     BITS-1:0] negative_reg;
+      reg  [BITS*ABS_W-1:0] magnitude_reg;
+      reg  [     BITS-1:0] sign_reg;
+      reg  [     BITS-1:0] sat_reg;
+      reg  [BITS*LEVEL_W-1:0] level_reg;
+      reg  [     BITS-1:0] out_sat_reg;
+      reg  [BITS*LLR_W-1:0] llr_reg;
+
+      // Find the half minima of every label bit and their differences
+      mgw_dm_minima u_minima (
+          .clk      (clk),
+          .in_metric(metric_reg),
+          .out_diff (diff)
+      );
+
+      // Round every difference by the output shift, halves up, and saturate
+      wire [ABS_W:0] half = (shift == {SHIFT_W{1'b0}}) ? {(ABS_W + 1) {1'b0}}
+                                                     : {{ABS_W{1'b0}}, 1'b1} << (shift - 1'b1);
+
+      genvar bit_index;
+      for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin : g_bit
+        wire [DIFF_W-1:0] d = diff[bit_index*DIFF_W+:DIFF_W];
+        wire [ABS_W-1:0] d_negated = {ABS_W{1'b0}} - d[ABS_W-1:0];
+        wire [ABS_W-1:0] magnitude = magnitude_reg[bit_index*ABS_W+:ABS_W];
+        wire [ABS_W:0] rounded = {1'b0, magnitude} + half;
+        wire [ABS_W:0] scaled = rounded >> shift;
+        wire saturated = |scaled[ABS_W:LEVEL_W];
+        wire [LEVEL_W-1:0] level = level_reg[bit_index*LEVEL_W+:LEVEL_W];
+        wire [LLR_W-1:0] level_wide = {1'b0, level};
+
+        always @(posedge clk) begin
+          negative_reg[bit_index] <= d[DIFF_W-1];
+          magnitude_reg[bit_index*ABS_W+:ABS_W] <= d[DIFF_W-1] ? d_negated : d[ABS_W-1:0];
+
+          sign_reg[bit_index] <= negative_reg[bit_index];
+          sat_reg[bit_index] <= saturated;
+          level_reg[bit_index*LEVEL_W+:LEVEL_W] <= saturated ? {LEVEL_W{1'b1}} : scaled[LEVEL_W-1:0];
+
+          out_sat_reg[bit_index] <= sat_reg[bit_index];
+          llr_reg[bit_index*LLR_W+:LLR_W] <= sign_reg[bit_index] ? {LLR_W{1'b0}} - level_wide
+                                                                 : level_wide;
+        end
+      end
+
+      assign result = llr_reg;
+      assign sat = out_sat_reg;
+    end else begin : g_hard
+      // The hard build has no output shift.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire unused_shift = ^shift;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [BITS-1:0] label;
+      reg  [BITS-1:0] label_delay_reg;
+      reg  [BITS-1:0] label_out_reg;
+
+      // Take the label of the smallest metric
+      mgw_dm_argmin u_argmin (
+          .clk      (clk),
+          .in_metric(metric_reg),
+          .out_label(label)
+      );
+
+      // Delay the label to the unit latency
+      always @(posedge clk) begin
+        label_delay_reg <= label;
+        label_out_reg   <= label_delay_reg;
+      end
+
+      assign result = label_out_reg;
+      assign sat = {BITS{1'b0}};
+    end
+  endgenerate
+
+endmodule
