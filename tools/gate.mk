@@ -11,9 +11,9 @@ gate_sim_cmd = $(SIM) $(SIM_FLAGS) $(GATE_SIM_FLAGS) -f $(1) --top $(2) --seed $
 sim_define = -D $(1)
 
 # Copy a netlist and give its top the parameter HARD
-# The netlist is flat and has no parameters, but the testbenches set HARD on mgw_top.
-# Arguments: netlist, copy, value of HARD
+# The netlist is flat and has no parameters, but the testbenches set HARD on the top.
+# Arguments: netlist, copy, value of HARD, top module (mgw_top if empty)
 gate_netlist_cmd = awk -v hard='$(3)' '{ print } \
-  !done && /^module mgw_top\(/ { header = 1 } \
+  !done && /^module $(or $(4),mgw_top)\(/ { header = 1 } \
   header && !done && /\);[ \t]*$$/ { print "  parameter HARD = " hard ";"; done = 1 }' \
   '$(1)' > '$(2)'

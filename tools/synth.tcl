@@ -23,6 +23,8 @@ set dont_use [setting SYNTH_DONT_USE {}]
 set threads [setting SYNTH_THREADS 1]
 set path_count [setting SYNTH_PATHS 10]
 set memory_max_bits [setting SYNTH_MEMORY_MAX_BITS 4096]
+set by_module [setting SYNTH_BY_MODULE 0]
+set focus [setting SYNTH_FOCUS {}]
 
 file mkdir $out_dir
 set start [clock seconds]
@@ -74,6 +76,13 @@ foreach param $params {
 }
 read_rtl {*}$rtl_options {*}$sources
 
+# Group the cells by instance
+# Logic is still optimized across module borders, so the netlist is the same as a flat run's, and
+# every cell name begins with the path of its instance.
+if {$by_module} {
+  set_keep_hierarchy -all -across
+}
+
 # Keep every register in its own polarity, so equivalence checks can pair them
 set_design_rules -same_polarity
 set_memory_limit $memory_max_bits
@@ -88,7 +97,11 @@ synthesize
 
 # Write the netlist and the reports
 progress "writing results to $out_dir"
-write_netlist $out_dir/$top.v
+if {$by_module} {
+  write_netlist -flat -paths $out_dir/$top.v
+} else {
+  write_netlist $out_dir/$top.v
+}
 report_results > $out_dir/results.txt
 report_design_area > $out_dir/area.txt
 report_cell_usage > $out_dir/cells.txt
@@ -100,6 +113,17 @@ report_estimate -path_count 4 > $out_dir/estimate.txt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.txt
 report_memories > $out_dir/memories.txt
 write_register_record $out_dir/registers.txt
+
+# Worst paths from and to the registers of the focus pattern
+if {$focus ne ""} {
+  set focus_cells [get_cells -hierarchical $focus]
+  if {[llength $focus_cells] == 0} {
+    puts stderr "synth: no cell matches SYNTH_FOCUS $focus"
+    exit 1
+  }
+  report_checks -from $focus_cells -path_count $path_count -format full > $out_dir/focus_from.txt
+  report_checks -to $focus_cells -path_count $path_count -format full > $out_dir/focus_to.txt
+}
 
 report_results
 progress "done"
