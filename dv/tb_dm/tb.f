@@ -1,0 +1,7 @@
++incdir+rtl
++incdir+dv/tb
++incdir+dv/tb_dm
+-f rtl/soft.f
+dv/tb_dm/mgw_dm_tb_if.sv
+dv/tb_dm/mgw_dm_tb_pkg.sv
+dv/tb_dm/tb_dm.sv
