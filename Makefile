@@ -341,11 +341,13 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 test:
 	@TEST_RESULTS=$(BUILD_DIR)/test-results scripts/run_tests.sh "$(MAKE)"
 
-# The model against galois
+# The decoder model against galois and the demapper model against NumPy
 model-check:
 	@mkdir -p $(BUILD_DIR)/model-check
 	@$(CURDIR)/scripts/sim_check.sh model-check $(BUILD_DIR)/model-check/check.log \
 	  $(TEST_TIMEOUT) python3 dv/scripts/check_model.py
+	@$(CURDIR)/scripts/sim_check.sh model-check-dm $(BUILD_DIR)/model-check/check_dm.log \
+	  $(TEST_TIMEOUT) python3 dv/scripts/check_dm_model.py --build $(BUILD_DIR)/model
 
 # One unit test
 unit-%:
