@@ -39,7 +39,7 @@ def say(text):
 
 def model_sources():
     return sorted(str(p.relative_to(ROOT)) for p in (ROOT / "dv/model").glob("*.c")
-                  if p.name != "ber.c")
+                  if p.name not in ("ber.c", "ber_dm.c"))
 
 
 def units():
