@@ -409,5 +409,12 @@ ber:
 	$(MAKE) -C dv/model ber BUILD=$(BUILD_DIR)/model
 	$(BUILD_DIR)/model/ber --defs rtl/mgw_defs.vh --jobs $(JOBS) $(BER_ARGS)
 
+# Loss of the demapper's bit-exact path against floating point on 4D AWGN
+.PHONY: ber-dm
+
+ber-dm:
+	$(MAKE) -C dv/model ber-dm BUILD=$(BUILD_DIR)/model
+	$(BUILD_DIR)/model/ber_dm --defs rtl/mgw_defs.vh --jobs $(JOBS) $(BER_DM_ARGS)
+
 clean:
 	rm -rf $(BUILD)
