@@ -29,7 +29,6 @@ module mgw_dm_sym #(
   localparam integer PROD_W = `MGW_DM_PROD_W;
   localparam integer METRIC_W = `MGW_DM_METRIC_W;
   localparam integer DIFF_W = `MGW_DM_DIFF_W;
-  localparam integer SHIFT_W = `MGW_DM_SHIFT_W;
   localparam integer LLR_W = `MGW_DM_LLR_W;
 
   // |D| is at most 4 * 2 * 128 * 63 = 64,512 * 2, so 17 bits hold it and 18 hold it rounded.
@@ -121,17 +120,16 @@ module mgw_dm_sym #(
       );
 
       // Round every difference by the output shift, halves up, and saturate
-      wire [ABS_W:0] half = (shift == {SHIFT_W{1'b0}}) ? {(ABS_W + 1) {1'b0}}
-                                                     : {{ABS_W{1'b0}}, 1'b1} << (shift - 1'b1);
-
+      // Shifting 2|D| leaves |D| / 2^(sh-1) with the half in bit 0, so the rounding is a short
+      // increment after the shifter instead of a full-width add in front of it.
       genvar bit_index;
       for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin : g_bit
         wire [DIFF_W-1:0] d = diff[bit_index*DIFF_W+:DIFF_W];
         wire [ABS_W-1:0] d_negated = {ABS_W{1'b0}} - d[ABS_W-1:0];
         wire [ABS_W-1:0] magnitude = magnitude_reg[bit_index*ABS_W+:ABS_W];
-        wire [ABS_W:0] rounded = {1'b0, magnitude} + half;
-        wire [ABS_W:0] scaled = rounded >> shift;
-        wire saturated = |scaled[ABS_W:LEVEL_W];
+        wire [ABS_W:0] scaled = {magnitude, 1'b0} >> shift;
+        wire saturated = (|scaled[ABS_W:LEVEL_W+1]) || (&scaled[LEVEL_W:0]);
+        wire [LEVEL_W-1:0] rounded = scaled[LEVEL_W:1] + {{(LEVEL_W - 1) {1'b0}}, scaled[0]};
         wire [LEVEL_W-1:0] level = level_reg[bit_index*LEVEL_W+:LEVEL_W];
         wire [LLR_W-1:0] level_wide = {1'b0, level};
 
@@ -141,7 +139,7 @@ module mgw_dm_sym #(
 
           sign_reg[bit_index] <= negative_reg[bit_index];
           sat_reg[bit_index] <= saturated;
-          level_reg[bit_index*LEVEL_W+:LEVEL_W] <= saturated ? {LEVEL_W{1'b1}} : scaled[LEVEL_W-1:0];
+          level_reg[bit_index*LEVEL_W+:LEVEL_W] <= saturated ? {LEVEL_W{1'b1}} : rounded;
 
           out_sat_reg[bit_index] <= sat_reg[bit_index];
           llr_reg[bit_index*LLR_W+:LLR_W] <= sign_reg[bit_index] ? {LLR_W{1'b0}} - level_wide
