@@ -82,6 +82,35 @@ $(addprefix synth-,$(VARIANTS)): synth-%:
 	@$(call synth_cmd,$(or $(SYNTH_LIST),rtl/$*.f),$(or $(SYNTH_TOP),$(TOP)),$(PARAMS_$*),MGW_SYNTH_MACROS,$(BUILD_DIR)/synth-$*)
 	@echo "PASS synth-$*"
 
+# Synthesize and time the whole demapper: make synth-demap (soft) or make synth-demap-hard
+# The cells are grouped by instance, so the report gives the cells of each of the 96 symbol units
+# and of the slices. It fails on a unit over DEMAP_UNIT_CELLS or a negative netlist slack. The
+# worst paths from and to the table copies are in focus_from.txt and focus_to.txt.
+DEMAP_TOP         := mgw_demap
+DEMAP_UNITS       := 96
+DEMAP_UNIT_CELLS  := 30000
+DEMAP_UNIT        := u_sym
+DEMAP_SLICE       := u_slice
+DEMAP_TABLE_CELLS := *u_table*_reg*
+
+.PHONY: synth-demap $(addprefix synth-demap-,$(VARIANTS))
+
+synth-demap: synth-demap-soft
+
+$(addprefix synth-demap-,$(VARIANTS)): export CLOCK_PERIOD := $(SYNTH_PERIOD)
+$(addprefix synth-demap-,$(VARIANTS)): export SYNTH_BY_MODULE := 1
+$(addprefix synth-demap-,$(VARIANTS)): export SYNTH_FOCUS := $(DEMAP_TABLE_CELLS)
+$(addprefix synth-demap-,$(VARIANTS)): synth-demap-%:
+	@test -d "$(PLATFORM_DIR)" || { echo "FAIL synth-demap-$* (no platform at PLATFORM_DIR)"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/synth-demap-$*
+	@echo "synth demapper, $* build, at $(SYNTH_PERIOD) ps"
+	@$(call synth_cmd,rtl/$*.f,$(DEMAP_TOP),$(PARAMS_$*),MGW_SYNTH_MACROS,$(BUILD_DIR)/synth-demap-$*)
+	@python3 scripts/synth_units.py $(BUILD_DIR)/synth-demap-$*/$(DEMAP_TOP).v \
+	  --results $(BUILD_DIR)/synth-demap-$*/results.txt --unit $(DEMAP_UNIT) --group $(DEMAP_SLICE) \
+	  --units $(DEMAP_UNITS) --max-unit-cells $(DEMAP_UNIT_CELLS) \
+	  || { echo "FAIL synth-demap-$*"; exit 1; }
+	@echo "PASS synth-demap-$*"
+
 # Gate-level runs of the synthesized netlists: make gate (soft) or make gate-hard
 # Each build leaves reset from x with known control outputs, then runs its smoke test.
 # GATE_NETLIST replaces the netlist of synth-<build>.
@@ -129,6 +158,54 @@ $(addprefix gate-smoke-,$(VARIANTS)): gate-smoke-%: gate-netlist-%
 	  $(GATE_CELLS),$(GATE_MODELS) $(MODEL_C) +TEST=$(GATE_TEST_$*) +SEED=$(GATE_SEED) \
 	  $(call sim_param,$(PARAMS_$*)))
 
+# Gate-level runs of the demapper: make gate-demap (soft) or make gate-demap-hard
+# Each build leaves reset from x with known control outputs, then demaps one group and checks
+# every LLR against the model. make gate-demap-rtl-<build> runs that bench on the RTL.
+# GATE_DEMAP_NETLIST replaces the netlist of synth-demap-<build>.
+GATE_DEMAP_SEED ?= 1
+
+.PHONY: gate-demap $(foreach s,gate-demap gate-demap-netlist gate-demap-reset gate-demap-group \
+  gate-demap-rtl,$(addprefix $(s)-,$(VARIANTS)))
+
+gate-demap: gate-demap-soft
+
+$(addprefix gate-demap-,$(VARIANTS)): gate-demap-%:
+	@$(MAKE) --no-print-directory -k gate-demap-reset-$* gate-demap-group-$*
+
+gate_demap_netlist = $(or $(GATE_DEMAP_NETLIST),$(BUILD_DIR)/synth-demap-$(1)/$(DEMAP_TOP).v)
+
+# Copy the netlist, synthesizing the demapper first if it has none yet
+$(addprefix gate-demap-netlist-,$(VARIANTS)): gate-demap-netlist-%:
+	@if [ ! -f "$(call gate_demap_netlist,$*)" ] && [ -z "$(GATE_DEMAP_NETLIST)" ]; then \
+	  $(MAKE) --no-print-directory synth-demap-$* BUILD=$(BUILD) || exit 1; fi
+	@test -f "$(call gate_demap_netlist,$*)" || \
+	  { echo "FAIL gate-demap-$* (no netlist at $(call gate_demap_netlist,$*))"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/gate-demap-$*
+	@echo "gate demapper $*: netlist $(call gate_demap_netlist,$*)"
+	@$(call gate_netlist_cmd,$(call gate_demap_netlist,$*),$(BUILD_DIR)/gate-demap-$*/$(DEMAP_TOP).v,$(if \
+	  $(filter hard,$*),1,0),$(DEMAP_TOP))
+
+# Leave reset from x with every control output known
+$(addprefix gate-demap-reset-,$(VARIANTS)): gate-demap-reset-%: gate-demap-netlist-%
+	@echo "gate demapper $*: reset from x"
+	@$(CURDIR)/scripts/sim_check.sh gate-demap-reset-$* $(BUILD_DIR)/gate-demap-$*/reset.log $(GATE_TIMEOUT) \
+	  $(call gate_sim_cmd,dv/gate/dm_reset.f,tb_dm_reset,$(GATE_DEMAP_SEED),\
+	  $(BUILD_DIR)/gate-demap-$*/$(DEMAP_TOP).v,$(GATE_CELLS),$(call sim_param,$(PARAMS_$*)))
+
+# Demap one group on the netlist
+$(addprefix gate-demap-group-,$(VARIANTS)): gate-demap-group-%: gate-demap-netlist-%
+	@echo "gate demapper $*: one group"
+	@$(CURDIR)/scripts/sim_check.sh gate-demap-group-$* $(BUILD_DIR)/gate-demap-$*/group.log $(GATE_TIMEOUT) \
+	  $(call gate_sim_cmd,dv/gate/dm_group.f,tb_dm_group,$(GATE_DEMAP_SEED),\
+	  $(BUILD_DIR)/gate-demap-$*/$(DEMAP_TOP).v,$(GATE_CELLS),\
+	  $(MODEL_C) +SEED=$(GATE_DEMAP_SEED) $(call sim_param,$(PARAMS_$*)))
+
+# Run the group bench on the RTL
+$(addprefix gate-demap-rtl-,$(VARIANTS)): gate-demap-rtl-%:
+	@$(CURDIR)/scripts/sim_check.sh gate-demap-rtl-$* $(BUILD_DIR)/gate-demap-rtl-$*/group.log $(TEST_TIMEOUT) \
+	  $(call sim_cmd,dv/gate/dm_group.f,tb_dm_group,$(GATE_DEMAP_SEED),\
+	  -f rtl/$*.f $(MODEL_C) +SEED=$(GATE_DEMAP_SEED) $(call sim_param,$(PARAMS_$*)))
+
 # One top-level test on the RTL with the RAM macros in place of the flop arrays
 top-macros:
 	@test -n "$(TEST)" || { echo "FAIL top-macros (set TEST=name)"; exit 1; }
@@ -140,7 +217,7 @@ top-macros:
 # make equiv-<block> synthesizes the block and proves that netlist. make equiv-routed-<block>
 # proves the routed netlist that EQUIV_ROUTED/<block>/block.txt lists, against the RTL it names.
 EQUIV_BLOCKS  := mgw_regs mgw_mon mgw_sched mgw_egress mgw_ingress mgw_engine mgw_fbuf mgw_enc \
-                 mgw_lane mgw_sabm mgw_bdd
+                 mgw_lane mgw_sabm mgw_bdd mgw_dm_in mgw_dm_out mgw_dm_regs mgw_dm_slice
 EQUIV_ROUTED  ?= build/pnr
 EQUIV_COMMIT  ?= $(shell git rev-parse --short HEAD 2>/dev/null)$(if $(shell git status --porcelain rtl 2>/dev/null),+work-tree)
 EQUIV_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLER_ASAP7_75t_R FILLERxp5_ASAP7_75t_R \
@@ -155,6 +232,9 @@ EQUIV_PARAMS_mgw_fbuf    := HARD=0
 EQUIV_PARAMS_mgw_lane    := HARD=0
 EQUIV_PARAMS_mgw_sabm    := HARD=0
 EQUIV_PARAMS_mgw_bdd     := HARD=0
+EQUIV_PARAMS_mgw_dm_out  := HARD=0
+EQUIV_PARAMS_mgw_dm_regs := HARD=0
+EQUIV_PARAMS_mgw_dm_slice := HARD=0 UNITS=4
 
 .PHONY: equiv equiv-results $(addprefix equiv-,$(EQUIV_BLOCKS))
 
@@ -190,11 +270,13 @@ equiv-routed-%:
 # cover them, so they are laid out whole.
 # The hard build adds the blocks that differ from the soft build: ingress, engine, lane and
 # frame store.
+# The demapper is laid out as its input and output stages and register file, whole, and as a
+# slice of 4 symbol units with its table copy, the reduced size of the 12 slices of 8.
 # The largest blocks come first, so that they run beside all the others.
-PNR_BLOCKS  := mgw_fbuf_rd mgw_fbuf_hard mgw_fbuf_wr mgw_engine mgw_ingress mgw_regs mgw_mon \
-               mgw_sched mgw_sabm mgw_bdd mgw_egress mgw_enc mgw_alloc mgw_fbuf_bank mgw_ram_ch \
-               mgw_ram_st mgw_ingress_hard mgw_sabm_hard mgw_bdd_hard mgw_engine_hard mgw_lane \
-               mgw_lane_hard
+PNR_BLOCKS  := mgw_fbuf_rd mgw_fbuf_hard mgw_fbuf_wr mgw_engine mgw_ingress mgw_dm_slice4 mgw_regs \
+               mgw_mon mgw_sched mgw_sabm mgw_bdd mgw_egress mgw_enc mgw_alloc mgw_fbuf_bank \
+               mgw_ram_ch mgw_ram_st mgw_ingress_hard mgw_sabm_hard mgw_bdd_hard mgw_engine_hard \
+               mgw_lane mgw_lane_hard mgw_dm_in mgw_dm_out mgw_dm_regs
 PNR_JOBS    ?= 2
 PNR_CORES   ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) )))
 PNR_PERIOD  ?= 1876
@@ -279,6 +361,19 @@ PNR_FLOW_mgw_fbuf_rd      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' CORE_UTILIZ
 # Repair egress hold to 10 ps, because its 4,096 read-data inputs ended up to 2 ps short at the
 # fast corner once the routed wires were extracted.
 PNR_FLOW_mgw_egress       := HOLD_SLACK_MARGIN=10
+
+# Demapper blocks
+PNR_PARAMS_mgw_dm_in      :=
+PNR_PARAMS_mgw_dm_out     := HARD=0
+PNR_PARAMS_mgw_dm_regs    := HARD=0
+PNR_TOP_mgw_dm_slice4     := mgw_dm_slice
+PNR_PARAMS_mgw_dm_slice4  := HARD=0 UNITS=4
+
+# Give the demapper's input and output stages two more pin layers, because each has over 6,500
+# ports (4,096 symbol bits in and 3,072 word bits out, or 3,456 result bits in and 3,072 LLR
+# bits out).
+PNR_FLOW_mgw_dm_in        := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
+PNR_FLOW_mgw_dm_out       := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
 
 # Top and file list of a block, by default the block's own name and the soft build
 pnr_top  = $(or $(PNR_TOP_$(1)),$(1))

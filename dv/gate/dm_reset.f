@@ -1,0 +1,2 @@
++incdir+rtl
+dv/gate/dm_reset_tb.sv
