@@ -81,6 +81,10 @@ The top level is ``mgw_top`` with parameter ``HARD`` (0 for the soft build,
      - in
      - 1
      - APB-side reset
+   * - ``cfg_commit``
+     - in
+     - 1
+     - Commit strobe, as a write of 1 to COMMIT (tie low when unused)
    * - ``s_axis_llr_tvalid``
      - in
      - 1
