@@ -18,6 +18,7 @@ module mgw_regs #(
     output                                        pslverr,
     output     [                  `MGW_CFG_W-1:0] cfg_next,
     input                                         cfg_take,
+    input                                         commit_in,
     output                                        snapshot,
     input      [`MGW_COUNTERS*`MGW_COUNTER_W-1:0] snap_counters,
     input                                         ev_drop,
@@ -310,7 +311,7 @@ module mgw_regs #(
       active_next  = shadow_reg;
       pending_next = 1'b0;
     end
-    if (commit_write) pending_next = 1'b1;
+    if (commit_write || commit_in) pending_next = 1'b1;
   end
 
   // Collect interrupt events

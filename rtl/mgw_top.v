@@ -8,6 +8,7 @@ module mgw_top #(
     input wire clk,
     input wire rst_n,
     input wire presetn,
+    input wire cfg_commit,
 
     input  wire                                         s_axis_llr_tvalid,
     output wire                                         s_axis_llr_tready,
@@ -368,6 +369,7 @@ module mgw_top #(
       .pslverr       (pslverr),
       .cfg_next      (cfg_next),
       .cfg_take      (cfg_take),
+      .commit_in     (cfg_commit),
       .snapshot      (snapshot),
       .snap_counters (snap_counters),
       .ev_drop       (ev_drop_sof | ev_drop_decode),

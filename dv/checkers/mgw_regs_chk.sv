@@ -16,6 +16,7 @@ module mgw_regs_chk (
     input                  pslverr,
     input [`MGW_CFG_W-1:0] cfg_next,
     input                  cfg_take,
+    input                  commit_in,
     input                  snapshot,
     input                  ev_drop,
     input                  ev_framing,
@@ -30,7 +31,7 @@ module mgw_regs_chk (
   localparam [11:0] ADDR_SNAPSHOT = 12'h038;
 
   wire write_access = psel && penable && pwrite && pready;
-  wire commit_write = write_access && paddr == ADDR_COMMIT && pstrb[0] && pwdata[0];
+  wire commit_write = (write_access && paddr == ADDR_COMMIT && pstrb[0] && pwdata[0]) || commit_in;
 
   // APB response
   a_ready_after_reset :
@@ -99,6 +100,7 @@ bind mgw_regs mgw_regs_chk u_regs_chk (
     .pslverr       (pslverr),
     .cfg_next      (cfg_next),
     .cfg_take      (cfg_take),
+    .commit_in     (commit_in),
     .snapshot      (snapshot),
     .ev_drop       (ev_drop),
     .ev_framing    (ev_framing),

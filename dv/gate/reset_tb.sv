@@ -40,6 +40,7 @@ module tb_reset;
       .clk               (clk),
       .rst_n             (rst_n),
       .presetn           (presetn),
+      .cfg_commit        (1'b0),
       .s_axis_llr_tvalid (1'b0),
       .s_axis_llr_tready (llr_tready),
       .s_axis_llr_tdata  ({(512 * IN_W) {1'b0}}),

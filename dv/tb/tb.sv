@@ -21,6 +21,7 @@ module tb;
       .clk               (clk),
       .rst_n             (bus.rst_n),
       .presetn           (bus.presetn),
+      .cfg_commit        (1'b0),
       .s_axis_llr_tvalid (bus.llr_tvalid),
       .s_axis_llr_tready (bus.llr_tready),
       .s_axis_llr_tdata  (bus.llr_tdata[512*IN_W-1:0]),
