@@ -1,0 +1,465 @@
+// Demapper register file
+`include "mgw_dm_defs.vh"
+
+module mgw_dm_regs #(
+    parameter HARD = 0
+) (
+    input                                 clk,
+    input                                 presetn,
+    input                                 psel,
+    input                                 penable,
+    input                                 pwrite,
+    input      [    `MGW_DM_ADDR_W-1:0]   paddr,
+    input      [                  31:0]   pwdata,
+    input      [                   3:0]   pstrb,
+    input      [                   2:0]   pprot,
+    output reg [                  31:0]   prdata,
+    output                                pready,
+    output                                pslverr,
+    output                                irq,
+    input                                 group_start,
+    input                                 group_resync,
+    input                                 group_discard,
+    input      [`MGW_DM_SAT_COUNT_W-1:0]  sat_count,
+    output                                table_ready,
+    output     [    `MGW_DM_MAGS_W-1:0]   act_mag,
+    output     [     `MGW_DM_TAB_W-1:0]   act_tab,
+    output     [`MGW_DM_ENERGIES_W-1:0]   act_energy,
+    output     [   `MGW_DM_SHIFT_W-1:0]   act_shift,
+    output                                dec_commit
+);
+
+  // Register addresses
+  localparam [11:0] ADDR_ID = 12'h000;
+  localparam [11:0] ADDR_BUILD = 12'h004;
+  localparam [11:0] ADDR_CTRL = 12'h008;
+  localparam [11:0] ADDR_COMMIT = 12'h00C;
+  localparam [11:0] ADDR_IRQ_STATUS = 12'h010;
+  localparam [11:0] ADDR_IRQ_ENABLE = 12'h014;
+  localparam [11:0] ADDR_SNAPSHOT = 12'h018;
+  localparam [6:0] PAGE_COUNTER = 7'h01;
+  localparam [6:0] PAGE_MAG = 7'h02;
+  localparam [3:0] PAGE_POINT = 4'h1;
+
+  // Constant fields
+  localparam [31:0] ID_VALUE = 32'h4D47_444D;
+  localparam [15:0] VERSION = 16'h0001;
+
+  // Field widths
+  localparam DIMS = `MGW_DM_DIMS;
+  localparam MAGS = `MGW_DM_MAGS;
+  localparam MAG_W = `MGW_DM_MAG_W;
+  localparam IDX_W = `MGW_DM_IDX_W;
+  localparam POINTS = `MGW_DM_POINTS;
+  localparam ENTRY_W = `MGW_DM_ENTRY_W;
+  localparam ENERGY_W = `MGW_DM_ENERGY_W;
+  localparam SQUARE_W = 2 * MAG_W;
+  localparam SHIFT_W = `MGW_DM_SHIFT_W;
+  localparam IRQ_W = `MGW_DM_IRQ_W;
+  localparam COUNTERS = `MGW_DM_COUNTERS;
+  localparam COUNT_W = `MGW_DM_COUNTER_W;
+  localparam HALF_W = COUNT_W / 2;
+  localparam AMOUNT_W = `MGW_DM_SAT_COUNT_W;
+  localparam KEEP_ONES = `MGW_DM_KEEP_ONES;
+
+  // IRQ bits
+  localparam IRQ_RESYNC = 0;
+  localparam IRQ_DISCARD = 1;
+  localparam IRQ_LLR_SAT = 2;
+  localparam IRQ_CNT_SAT = 3;
+  localparam IRQ_COMMIT = 4;
+
+  // Counter indexes
+  localparam CNT_GROUPS = 0;
+  localparam CNT_RESYNCS = 1;
+  localparam CNT_DISCARDED = 2;
+  localparam CNT_SAT_LLRS = 3;
+
+  // Shadow and applied table
+  reg  [    `MGW_DM_MAGS_W-1:0] mag_reg;
+  reg  [     `MGW_DM_TAB_W-1:0] tab_reg;
+  reg  [           SHIFT_W-1:0] shift_reg;
+  reg  [    `MGW_DM_MAGS_W-1:0] act_mag_reg;
+  reg  [     `MGW_DM_TAB_W-1:0] act_tab_reg;
+  reg  [           SHIFT_W-1:0] act_shift_reg;
+  reg  [`MGW_DM_ENERGIES_W-1:0] energy_reg;
+  wire [`MGW_DM_ENERGIES_W-1:0] energy_next;
+
+  // Commit state
+  reg                           pending_reg;
+  reg                           system_reg;
+  reg                           valid_reg;
+  reg                           dec_commit_reg;
+  reg                           pending_next;
+  reg                           system_next;
+  wire                          apply;
+
+  // Interrupts
+  reg  [             IRQ_W-1:0] irq_status_reg;
+  reg  [             IRQ_W-1:0] irq_enable_reg;
+  reg  [             IRQ_W-1:0] irq_status_next;
+  reg  [             IRQ_W-1:0] irq_events;
+
+  // Counters
+  reg  [ COUNTERS*AMOUNT_W-1:0] amount_reg;
+  reg  [ COUNTERS*AMOUNT_W-1:0] amount_next;
+  reg                           snap_take_reg;
+  reg                           sat_event_reg;
+  wire [          COUNTERS-1:0] first_sat;
+  wire [  COUNTERS*COUNT_W-1:0] snap_counters;
+
+  // APB decode
+  reg                           ready_reg;
+  wire                          access;
+  wire                          write_access;
+  wire                          counter_hit;
+  wire                          mag_hit;
+  wire                          point_hit;
+  wire [                   1:0] counter_index;
+  wire [                   1:0] mag_dim;
+  wire [                   5:0] point_index;
+  wire [           COUNT_W-1:0] counter_value;
+  wire [         4*MAG_W-1:0] mag_word;
+  reg  [                  31:0] read_data;
+  reg                           mapped;
+  wire                          commit_write;
+  wire                          irq_clear_write;
+  wire                          snapshot_write;
+
+  // Keep the three most significant one bits of a magnitude
+  function [MAG_W-1:0] keep_mag_ones;
+    input [MAG_W-1:0] value;
+    integer bit_index;
+    integer ones;
+    begin
+      keep_mag_ones = {MAG_W{1'b0}};
+      ones = 0;
+      for (bit_index = MAG_W - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+        if (value[bit_index] && ones < KEEP_ONES) begin
+          keep_mag_ones[bit_index] = 1'b1;
+          ones = ones + 1;
+        end
+      end
+    end
+  endfunction
+
+  // Square a magnitude by shifts and adds
+  function [SQUARE_W-1:0] square;
+    input [MAG_W-1:0] value;
+    integer bit_index;
+    begin
+      square = {SQUARE_W{1'b0}};
+      for (bit_index = 0; bit_index < MAG_W; bit_index = bit_index + 1) begin
+        if (value[bit_index]) square = square + ({{MAG_W{1'b0}}, value} << bit_index);
+      end
+    end
+  endfunction
+
+  // Decode the access
+  assign access = psel && penable && ready_reg;
+  assign write_access = access && pwrite;
+
+  // Locate the counter, magnitude and point words
+  assign counter_hit = (paddr[11:5] == PAGE_COUNTER) && (paddr[1:0] == 2'd0);
+  assign mag_hit = (paddr[11:5] == PAGE_MAG) && (paddr[1:0] == 2'd0);
+  assign point_hit = (paddr[11:8] == PAGE_POINT) && (paddr[1:0] == 2'd0);
+  assign counter_index = paddr[4:3];
+  assign mag_dim = paddr[4:3];
+  assign point_index = paddr[7:2];
+  assign counter_value = snap_counters[counter_index*COUNT_W+:COUNT_W];
+  assign mag_word = mag_reg[(2*mag_dim+paddr[2])*4*MAG_W+:4*MAG_W];
+
+  // Select the read word
+  always @(*) begin
+    read_data = 32'd0;
+    mapped = 1'b1;
+    case (paddr)
+      ADDR_ID: read_data = ID_VALUE;
+      ADDR_BUILD: begin
+        read_data[0] = (HARD != 0);
+        read_data[31:16] = VERSION;
+      end
+      ADDR_CTRL: read_data[SHIFT_W-1:0] = shift_reg;
+      ADDR_COMMIT: begin
+        read_data[0] = pending_reg;
+        read_data[1] = system_reg;
+        read_data[2] = valid_reg;
+      end
+      ADDR_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_reg;
+      ADDR_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_reg;
+      ADDR_SNAPSHOT: read_data = 32'd0;
+      default: begin
+        if (counter_hit && paddr[2]) begin
+          read_data[15:0] = counter_value[47:32];
+        end else if (counter_hit) begin
+          read_data = counter_value[31:0];
+        end else if (mag_hit) begin
+          read_data[5:0]   = mag_word[0*MAG_W+:MAG_W];
+          read_data[13:8]  = mag_word[1*MAG_W+:MAG_W];
+          read_data[21:16] = mag_word[2*MAG_W+:MAG_W];
+          read_data[29:24] = mag_word[3*MAG_W+:MAG_W];
+        end else if (point_hit) begin
+          read_data[ENTRY_W-1:0] = tab_reg[point_index*ENTRY_W+:ENTRY_W];
+        end else begin
+          mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // Drive the APB response
+  always @(*) begin
+    prdata = 32'd0;
+    if (access && !pwrite) prdata = read_data;
+  end
+
+  // Hold transfers off until the first edge out of reset
+  always @(posedge clk) begin
+    if (!presetn) begin
+      ready_reg <= 1'b0;
+    end else begin
+      ready_reg <= 1'b1;
+    end
+  end
+
+  assign pready  = ready_reg;
+  assign pslverr = access && !mapped;
+
+  // Decode the control writes
+  assign commit_write = write_access && (paddr == ADDR_COMMIT) && pstrb[0] && (pwdata[0] || pwdata[1]);
+  assign irq_clear_write = write_access && (paddr == ADDR_IRQ_STATUS) && pstrb[0];
+  assign snapshot_write = write_access && (paddr == ADDR_SNAPSHOT) && pstrb[0] && pwdata[0];
+
+  // Write the output shift and the interrupt enables
+  always @(posedge clk) begin
+    if (!presetn) begin
+      shift_reg <= {SHIFT_W{1'b0}};
+      irq_enable_reg <= {IRQ_W{1'b0}};
+    end else if (write_access && pstrb[0]) begin
+      if (paddr == ADDR_CTRL) shift_reg <= pwdata[SHIFT_W-1:0];
+      if (paddr == ADDR_IRQ_ENABLE) irq_enable_reg <= pwdata[IRQ_W-1:0];
+    end
+  end
+
+  // Write the shadow magnitudes, one byte lane each
+  genvar mag_index;
+  generate
+    for (mag_index = 0; mag_index < DIMS * MAGS; mag_index = mag_index + 1) begin : g_mag
+      localparam integer WORD = mag_index / 4;
+      localparam integer LANE = mag_index % 4;
+      wire hit = write_access && mag_hit && ({mag_dim, paddr[2]} == WORD[2:0]) && pstrb[LANE];
+
+      always @(posedge clk) begin
+        if (!presetn) begin
+          mag_reg[mag_index*MAG_W+:MAG_W] <= {MAG_W{1'b0}};
+        end else if (hit) begin
+          mag_reg[mag_index*MAG_W+:MAG_W] <= keep_mag_ones(pwdata[8*LANE+:MAG_W]);
+        end
+      end
+    end
+  endgenerate
+
+  // Write the shadow points, two byte lanes each
+  genvar point;
+  generate
+    for (point = 0; point < POINTS; point = point + 1) begin : g_point
+      wire hit = write_access && point_hit && (point_index == point);
+
+      always @(posedge clk) begin
+        if (!presetn) begin
+          tab_reg[point*ENTRY_W+:ENTRY_W] <= {ENTRY_W{1'b0}};
+        end else if (hit) begin
+          if (pstrb[0]) tab_reg[point*ENTRY_W+:8] <= pwdata[7:0];
+          if (pstrb[1]) tab_reg[point*ENTRY_W+8+:8] <= pwdata[15:8];
+        end
+      end
+    end
+  endgenerate
+
+  // Apply a pending commit at a group start. A commit written in the same cycle stays pending.
+  assign apply = group_start && pending_reg && presetn;
+
+  always @(*) begin
+    pending_next = pending_reg;
+    system_next  = system_reg;
+    if (apply) begin
+      pending_next = 1'b0;
+      system_next  = 1'b0;
+    end
+    if (commit_write) begin
+      pending_next = 1'b1;
+      if (pwdata[1]) system_next = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!presetn) begin
+      pending_reg <= 1'b0;
+      system_reg <= 1'b0;
+      valid_reg <= 1'b0;
+      dec_commit_reg <= 1'b0;
+    end else begin
+      pending_reg <= pending_next;
+      system_reg <= system_next;
+      valid_reg <= valid_reg || apply;
+      dec_commit_reg <= apply && system_reg;
+    end
+  end
+
+  // Copy the shadow table on an applied commit. The copy has no reset, because the datapath
+  // may still be taking it for the group in flight while presetn is asserted.
+  always @(posedge clk) begin
+    if (apply) begin
+      act_mag_reg   <= mag_reg;
+      act_tab_reg   <= tab_reg;
+      act_shift_reg <= shift_reg;
+    end
+  end
+
+  // Sum the squared magnitudes of each point
+  genvar entry;
+  generate
+    for (entry = 0; entry < POINTS; entry = entry + 1) begin : g_energy
+      wire [ IDX_W-1:0] index_xi = act_tab_reg[entry*ENTRY_W+0+:IDX_W];
+      wire [ IDX_W-1:0] index_xq = act_tab_reg[entry*ENTRY_W+4+:IDX_W];
+      wire [ IDX_W-1:0] index_yi = act_tab_reg[entry*ENTRY_W+8+:IDX_W];
+      wire [ IDX_W-1:0] index_yq = act_tab_reg[entry*ENTRY_W+12+:IDX_W];
+      wire [ MAG_W-1:0] mag_xi = act_mag_reg[(0*MAGS+index_xi)*MAG_W+:MAG_W];
+      wire [ MAG_W-1:0] mag_xq = act_mag_reg[(1*MAGS+index_xq)*MAG_W+:MAG_W];
+      wire [ MAG_W-1:0] mag_yi = act_mag_reg[(2*MAGS+index_yi)*MAG_W+:MAG_W];
+      wire [ MAG_W-1:0] mag_yq = act_mag_reg[(3*MAGS+index_yq)*MAG_W+:MAG_W];
+      wire [SQUARE_W:0] sum_x = {1'b0, square(mag_xi)} + {1'b0, square(mag_xq)};
+      wire [SQUARE_W:0] sum_y = {1'b0, square(mag_yi)} + {1'b0, square(mag_yq)};
+
+      assign energy_next[entry*ENERGY_W+:ENERGY_W] = {1'b0, sum_x} + {1'b0, sum_y};
+    end
+  endgenerate
+
+  // Register the energies one edge after the applied table
+  always @(posedge clk) begin
+    energy_reg <= energy_next;
+  end
+
+  assign act_mag = act_mag_reg;
+  assign act_tab = act_tab_reg;
+  assign act_shift = act_shift_reg;
+  assign act_energy = energy_reg;
+  assign dec_commit = dec_commit_reg;
+
+  // Report no table while presetn is low, so that a group starting then is discarded
+  assign table_ready = presetn && (valid_reg || pending_reg);
+
+  // Route events to counter increments
+  always @(*) begin
+    amount_next = {COUNTERS * AMOUNT_W{1'b0}};
+    amount_next[CNT_GROUPS*AMOUNT_W] = group_start && !group_discard;
+    amount_next[CNT_RESYNCS*AMOUNT_W] = group_start && group_resync;
+    amount_next[CNT_DISCARDED*AMOUNT_W] = group_start && group_discard;
+    amount_next[CNT_SAT_LLRS*AMOUNT_W+:AMOUNT_W] = sat_count;
+  end
+
+  // Register increments and the snapshot request. The request is delayed with the
+  // increments, so a snapshot leaves out an event of its own cycle and keeps the one before.
+  always @(posedge clk) begin
+    if (!presetn) begin
+      amount_reg <= {COUNTERS * AMOUNT_W{1'b0}};
+      snap_take_reg <= 1'b0;
+    end else begin
+      amount_reg <= amount_next;
+      snap_take_reg <= snapshot_write;
+    end
+  end
+
+  // Split-carry saturating counters
+  genvar i;
+  generate
+    for (i = 0; i < COUNTERS; i = i + 1) begin : g_counter
+      reg  [ HALF_W-1:0] low_reg;
+      reg                carry_reg;
+      reg  [ HALF_W-1:0] high_reg;
+      reg                sat_reg;
+      reg  [COUNT_W-1:0] snap_reg;
+      wire [   HALF_W:0] low_sum;
+      wire [ HALF_W-1:0] high_sum;
+      wire               at_max;
+      wire               saturated;
+      wire [COUNT_W-1:0] value;
+
+      // Add the increment to the low half
+      assign low_sum = {1'b0, low_reg} + {{(HALF_W + 1 - AMOUNT_W) {1'b0}}, amount_reg[i*AMOUNT_W+:AMOUNT_W]};
+
+      // Apply last cycle's carry to the high half
+      assign high_sum = high_reg + {{(HALF_W - 1) {1'b0}}, carry_reg};
+
+      // Detect a count of 2^48-1 or more, with the carry still pending. A pending carry
+      // with the low half full cannot occur, because an increment is far below 2^24.
+      assign at_max = (&high_reg) && (carry_reg || (&low_reg));
+      assign saturated = sat_reg || at_max;
+
+      assign value = saturated ? {COUNT_W{1'b1}} : {high_sum, low_reg};
+      assign first_sat[i] = at_max && !sat_reg;
+      assign snap_counters[i*COUNT_W+:COUNT_W] = snap_reg;
+
+      // Count until saturated
+      always @(posedge clk) begin
+        if (!presetn) begin
+          low_reg   <= {HALF_W{1'b0}};
+          carry_reg <= 1'b0;
+          high_reg  <= {HALF_W{1'b0}};
+          sat_reg   <= 1'b0;
+        end else if (!sat_reg) begin
+          low_reg   <= low_sum[HALF_W-1:0];
+          carry_reg <= low_sum[HALF_W];
+          high_reg  <= high_sum;
+          sat_reg   <= saturated;
+        end
+      end
+
+      // Capture the snapshot
+      always @(posedge clk) begin
+        if (!presetn) begin
+          snap_reg <= {COUNT_W{1'b0}};
+        end else if (snap_take_reg) begin
+          snap_reg <= value;
+        end
+      end
+    end
+  endgenerate
+
+  // Flag the first saturation of any counter
+  always @(posedge clk) begin
+    if (!presetn) begin
+      sat_event_reg <= 1'b0;
+    end else begin
+      sat_event_reg <= |first_sat;
+    end
+  end
+
+  // Collect interrupt events
+  always @(*) begin
+    irq_events = {IRQ_W{1'b0}};
+    irq_events[IRQ_RESYNC] = group_start && group_resync;
+    irq_events[IRQ_DISCARD] = group_start && group_discard;
+    irq_events[IRQ_LLR_SAT] = |sat_count;
+    irq_events[IRQ_CNT_SAT] = sat_event_reg;
+    irq_events[IRQ_COMMIT] = apply;
+  end
+
+  // Clear written ones, then let events win
+  always @(*) begin
+    irq_status_next = irq_status_reg;
+    if (irq_clear_write) irq_status_next = irq_status_next & ~pwdata[IRQ_W-1:0];
+    irq_status_next = irq_status_next | irq_events;
+  end
+
+  always @(posedge clk) begin
+    if (!presetn) begin
+      irq_status_reg <= {IRQ_W{1'b0}};
+    end else begin
+      irq_status_reg <= irq_status_next;
+    end
+  end
+
+  assign irq = |(irq_status_reg & irq_enable_reg);
+
+endmodule
