@@ -145,6 +145,12 @@ class mgw_dm_env;
   longint              in_last = 0;
   longint              last_traffic = 0;
   int                  ready_low = 0;
+  longint              rst_n_release = -1;
+  longint              presetn_release = -1;
+  longint              first_beat_after_release = -1;
+  longint              last_group_start = -1;
+  longint              last_apb_done = -1;
+  bit                  presetn_prev = 0;
   int                  dec_commit_expected = 0;
   int                  dec_commit_seen = 0;
   longint              dec_commit_due[$];
@@ -291,8 +297,9 @@ class mgw_dm_env;
         edge_events[IRQ_RESYNC] = 1;
       end
     end
-    group     = g;
-    next_beat = 0;
+    group            = g;
+    next_beat        = 0;
+    last_group_start = cyc;
     if (verbose)
       $display("[%0d] source: group %0d starts%s, %s", cyc, g.serial, resync ? " (resync)" : "",
                g.demapped ? g.table_used.text() : "discarded");
@@ -340,6 +347,7 @@ class mgw_dm_env;
     if (!(vif.sym_tvalid && vif.sym_tready)) return;
     mark = vif.sym_tuser[0];
     beats_in++;
+    if (first_beat_after_release < 0) first_beat_after_release = cyc;
     if (in_first < 0) in_first = cyc;
     in_last      = cyc;
     last_traffic = cyc;
@@ -590,10 +598,16 @@ class mgw_dm_env;
       output_step();
       if (!vif.rst_n) datapath_reset();
       else begin
-        if (rst_n_prev && vif.sym_tready !== 1'b1) ready_low++;
+        if (!rst_n_prev) begin
+          rst_n_release            = cyc;
+          first_beat_after_release = -1;
+        end else if (vif.sym_tready !== 1'b1) ready_low++;
         input_step();
       end
       rst_n_prev = vif.rst_n;
+      if (vif.presetn && !presetn_prev) presetn_release = cyc;
+      presetn_prev = vif.presetn;
+      if (vif.psel && vif.penable && vif.pready) last_apb_done = cyc;
 
       if (vif.presetn) begin
         irq_status |= edge_events;

@@ -23,6 +23,7 @@ class mgw_dm_source;
   mgw_dm_gap_e         gap = GAP_NONE;
   int                  offer_percent = 100;
   bit                  hold = 0;
+  bit                  drive = 1;
   longint              t = 0;
   bit                  busy = 0;
   int                  beats_taken = 0;
@@ -55,7 +56,7 @@ class mgw_dm_source;
 
   task run();
     forever begin
-      if (!busy) begin
+      if (!busy && drive) begin
         if (slot(t) && !hold && queue.size() > 0) begin
           mgw_dm_sym_beat beat = queue.pop_front();
           vif.sym_tvalid <= 1'b1;
