@@ -88,4 +88,71 @@
 #define MGW_RST_THRESH        0x0D0B0706u
 #define MGW_RST_IRQ_ENABLE    0x00000000u
 
+/* Receive top windows */
+#define MGW_RX_DEC_BASE       0x0000u
+#define MGW_RX_DM_BASE        0x1000u
+
+/* Demapper register offsets, within the demapper window */
+#define MGW_DM_REG_ID         0x000u
+#define MGW_DM_REG_BUILD      0x004u
+#define MGW_DM_REG_CTRL       0x008u
+#define MGW_DM_REG_COMMIT     0x00Cu
+#define MGW_DM_REG_IRQ_STATUS 0x010u
+#define MGW_DM_REG_IRQ_ENABLE 0x014u
+#define MGW_DM_REG_SNAPSHOT   0x018u
+#define MGW_DM_REG_COUNTER_BASE 0x020u
+#define MGW_DM_REG_COUNTER_LO(i) (MGW_DM_REG_COUNTER_BASE + 8u * (unsigned)(i))
+#define MGW_DM_REG_COUNTER_HI(i) (MGW_DM_REG_COUNTER_BASE + 8u * (unsigned)(i) + 4u)
+#define MGW_DM_REG_MAG_BASE   0x040u
+#define MGW_DM_REG_MAG(d, h)  (MGW_DM_REG_MAG_BASE + 8u * (unsigned)(d) + 4u * (unsigned)(h))
+#define MGW_DM_REG_POINT_BASE 0x100u
+#define MGW_DM_REG_POINT(i)   (MGW_DM_REG_POINT_BASE + 4u * (unsigned)(i))
+
+/* Demapper identification */
+#define MGW_DM_ID_VALUE       0x4D47444Du
+#define MGW_DM_BUILD_HARD     (1u << 0)
+#define MGW_DM_BUILD_VER_SHIFT 16
+#define MGW_DM_BUILD_VER_MASK (0xFFFFu << MGW_DM_BUILD_VER_SHIFT)
+
+/* DM_CTRL */
+#define MGW_DM_CTRL_SHIFT_SHIFT 0
+#define MGW_DM_CTRL_SHIFT_MASK (0xFu << MGW_DM_CTRL_SHIFT_SHIFT)
+
+/* DM_COMMIT and DM_SNAPSHOT */
+#define MGW_DM_COMMIT_REQUEST (1u << 0)
+#define MGW_DM_COMMIT_SYSTEM  (1u << 1)
+#define MGW_DM_COMMIT_PENDING (1u << 0)
+#define MGW_DM_COMMIT_PENDING_SYSTEM (1u << 1)
+#define MGW_DM_COMMIT_VALID   (1u << 2)
+#define MGW_DM_SNAPSHOT_REQUEST (1u << 0)
+
+/* DM_IRQ_STATUS and DM_IRQ_ENABLE */
+#define MGW_DM_IRQ_RESYNC     (1u << 0)
+#define MGW_DM_IRQ_DISCARD    (1u << 1)
+#define MGW_DM_IRQ_LLR_SAT    (1u << 2)
+#define MGW_DM_IRQ_SAT        (1u << 3)
+#define MGW_DM_IRQ_COMMIT     (1u << 4)
+#define MGW_DM_IRQ_ALL        0x1Fu
+
+/* DM_MAG(d, h): magnitude a(d, 4h + k) in byte lane k, dimension d 0 XI, 1 XQ, 2 YI, 3 YQ */
+#define MGW_DM_DIMS           4
+#define MGW_DM_MAGS           8
+#define MGW_DM_MAG_SHIFT(k)   (8 * (k))
+#define MGW_DM_MAG_MASK(k)    (0x3Fu << MGW_DM_MAG_SHIFT(k))
+#define MGW_DM_MAG_MAX        0x3Fu
+
+/* DM_POINT(i): index j(i, d) and sign s(i, d) of dimension d */
+#define MGW_DM_POINTS         64
+#define MGW_DM_POINT_INDEX_SHIFT(d) (4 * (d))
+#define MGW_DM_POINT_INDEX_MASK(d) (0x7u << MGW_DM_POINT_INDEX_SHIFT(d))
+#define MGW_DM_POINT_SIGN(d)  (1u << (4 * (d) + 3))
+#define MGW_DM_POINT_MASK     0xFFFFu
+
+/* Demapper counter indexes */
+#define MGW_DM_CNT_GROUPS     0
+#define MGW_DM_CNT_RESYNCS    1
+#define MGW_DM_CNT_DISCARDED  2
+#define MGW_DM_CNT_SAT_LLRS   3
+#define MGW_DM_COUNTERS       4
+
 #endif
