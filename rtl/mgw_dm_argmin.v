@@ -31,11 +31,11 @@ module mgw_dm_argmin (
       wire [W-1:0] m1 = in_metric[(4*node+1)*W+:W];
       wire [W-1:0] m2 = in_metric[(4*node+2)*W+:W];
       wire [W-1:0] m3 = in_metric[(4*node+3)*W+:W];
-      wire         right_low = $signed(m1) < $signed(m0);
-      wire         right_high = $signed(m3) < $signed(m2);
+      wire         right_low = m1 < m0;
+      wire         right_high = m3 < m2;
       wire [W-1:0] low = right_low ? m1 : m0;
       wire [W-1:0] high = right_high ? m3 : m2;
-      wire         take_high = $signed(high) < $signed(low);
+      wire         take_high = high < low;
 
       assign sixteen_next[node*(W+2)+:W+2] = take_high ? {1'b1, right_high, high}
                                                        : {1'b0, right_low, low};
@@ -46,11 +46,11 @@ module mgw_dm_argmin (
       wire [W+1:0] e1 = sixteen_reg[(4*node+1)*(W+2)+:W+2];
       wire [W+1:0] e2 = sixteen_reg[(4*node+2)*(W+2)+:W+2];
       wire [W+1:0] e3 = sixteen_reg[(4*node+3)*(W+2)+:W+2];
-      wire         right_low = $signed(e1[W-1:0]) < $signed(e0[W-1:0]);
-      wire         right_high = $signed(e3[W-1:0]) < $signed(e2[W-1:0]);
+      wire         right_low = e1[W-1:0] < e0[W-1:0];
+      wire         right_high = e3[W-1:0] < e2[W-1:0];
       wire [W+1:0] low = right_low ? e1 : e0;
       wire [W+1:0] high = right_high ? e3 : e2;
-      wire         take_high = $signed(high[W-1:0]) < $signed(low[W-1:0]);
+      wire         take_high = high[W-1:0] < low[W-1:0];
 
       assign four_next[node*(W+4)+:W+4] = take_high ? {1'b1, right_high, high}
                                                     : {1'b0, right_low, low};
@@ -62,11 +62,11 @@ module mgw_dm_argmin (
   wire [W+3:0] f1 = four_reg[(W+4)+:W+4];
   wire [W+3:0] f2 = four_reg[2*(W+4)+:W+4];
   wire [W+3:0] f3 = four_reg[3*(W+4)+:W+4];
-  wire         right_low = $signed(f1[W-1:0]) < $signed(f0[W-1:0]);
-  wire         right_high = $signed(f3[W-1:0]) < $signed(f2[W-1:0]);
+  wire         right_low = f1[W-1:0] < f0[W-1:0];
+  wire         right_high = f3[W-1:0] < f2[W-1:0];
   wire [W+3:0] low = right_low ? f1 : f0;
   wire [W+3:0] high = right_high ? f3 : f2;
-  wire         take_high = $signed(high[W-1:0]) < $signed(low[W-1:0]);
+  wire         take_high = high[W-1:0] < low[W-1:0];
 
   assign label_next = take_high ? {1'b1, right_high, high[W+3:W]} : {1'b0, right_low, low[W+3:W]};
 

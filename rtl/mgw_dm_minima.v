@@ -25,7 +25,7 @@ module mgw_dm_minima (
     input [W-1:0] a;
     input [W-1:0] b;
     begin
-      smaller = ($signed(b) < $signed(a)) ? b : a;
+      smaller = (b < a) ? b : a;
     end
   endfunction
 

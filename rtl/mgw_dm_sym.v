@@ -35,24 +35,48 @@ module mgw_dm_sym #(
   localparam integer ABS_W = DIFF_W - 1;
   localparam integer LEVEL_W = LLR_W - 1;
 
-  // Form the products of every dimension and magnitude
-  wire [DIMS*MAGS*PROD_W-1:0] product_next;
-  reg  [DIMS*MAGS*PROD_W-1:0] product_reg;
+  // Products are kept as magnitudes |y| * a, at most 128 * 63, with the sign of y beside them.
+  localparam integer SIZE_W = PROD_W - 1;
+
+  localparam integer SUM_W = METRIC_W - 1;
+
+  // Reduce three words to a sum word and a carry word, the carry word in the upper half
+  // The carry word leaves out its lowest bit, which is always 0, for the caller to fill.
+  function [2*SUM_W-2:0] compress;
+    input [SUM_W-1:0] x;
+    input [SUM_W-1:0] y;
+    input [SUM_W-1:0] z;
+    begin
+      compress = {(x[SUM_W-2:0] & y[SUM_W-2:0]) | (x[SUM_W-2:0] & z[SUM_W-2:0])
+                  | (y[SUM_W-2:0] & z[SUM_W-2:0]), x ^ y ^ z};
+    end
+  endfunction
+
+  // Form the product magnitudes of every dimension and magnitude
+  wire [DIMS*MAGS*SIZE_W-1:0] product_next;
+  reg  [DIMS*MAGS*SIZE_W-1:0] product_reg;
+  reg  [            DIMS-1:0] negative_y_reg;
 
   genvar dim;
   genvar index;
   generate
     for (dim = 0; dim < DIMS; dim = dim + 1) begin : g_dim
       wire [COMP_W-1:0] component = sym[dim*COMP_W+:COMP_W];
-      wire [PROD_W-1:0] y = {{(PROD_W - COMP_W) {component[COMP_W-1]}}, component};
+      wire [COMP_W-1:0] component_size = component[COMP_W-1] ? {COMP_W{1'b0}} - component
+                                                              : component;
+      wire [SIZE_W-1:0] y = {{(SIZE_W - COMP_W) {1'b0}}, component_size};
 
       for (index = 0; index < MAGS; index = index + 1) begin : g_mag
         wire [MAG_W-1:0] a = mag[(dim*MAGS+index)*MAG_W+:MAG_W];
 
-        assign product_next[(dim*MAGS+index)*PROD_W+:PROD_W] =
-            ({PROD_W{a[0]}} & y) + ({PROD_W{a[1]}} & (y << 1)) + ({PROD_W{a[2]}} & (y << 2))
-            + ({PROD_W{a[3]}} & (y << 3)) + ({PROD_W{a[4]}} & (y << 4))
-            + ({PROD_W{a[5]}} & (y << 5));
+        assign product_next[(dim*MAGS+index)*SIZE_W+:SIZE_W] =
+            ({SIZE_W{a[0]}} & y) + ({SIZE_W{a[1]}} & (y << 1)) + ({SIZE_W{a[2]}} & (y << 2))
+            + ({SIZE_W{a[3]}} & (y << 3)) + ({SIZE_W{a[4]}} & (y << 4))
+            + ({SIZE_W{a[5]}} & (y << 5));
+      end
+
+      always @(posedge clk) begin
+        negative_y_reg[dim] <= component[COMP_W-1];
       end
     end
   endgenerate
@@ -61,9 +85,12 @@ module mgw_dm_sym #(
     product_reg <= product_next;
   end
 
-  // Select and sum the signed products of every point
-  // The sign flips the product with an inversion and adds the missing one as a separate term,
-  // because a full negation in front of the sum would lengthen stage 1.
+  // Select and sum the signed terms of every point
+  // A term -c * y * a is negative when the point's sign equals the sign of y. A negative term is
+  // taken as the inverted magnitude plus one, the ones being added as separate bits.
+  // Every term enters with its top bit inverted, which makes it an unsigned number 2^13 too
+  // large. The metrics are thus kept 4 * 2 * 2^13 = 2^16 too large, which makes them unsigned and
+  // changes neither their order nor their differences.
   wire [POINTS*METRIC_W-1:0] metric_next;
   reg  [POINTS*METRIC_W-1:0] metric_reg;
 
@@ -72,28 +99,36 @@ module mgw_dm_sym #(
     for (point = 0; point < POINTS; point = point + 1) begin : g_point
       wire [ ENTRY_W-1:0] entry = tab[point*ENTRY_W+:ENTRY_W];
       wire [ENERGY_W-1:0] e = energy[point*ENERGY_W+:ENERGY_W];
-      wire [    DIMS-1:0] plus;
-      wire [METRIC_W-1:0] term          [0:DIMS-1];
+      wire [    DIMS-1:0] minus;
+      wire [   SUM_W-1:0] term          [0:DIMS-1];
 
       for (dim = 0; dim < DIMS; dim = dim + 1) begin : g_term
         wire [IDX_W-1:0] j = entry[4*dim+:IDX_W];
-        wire [PROD_W-1:0] choice[0:MAGS-1];
+        wire [SIZE_W-1:0] choice[0:MAGS-1];
 
         for (index = 0; index < MAGS; index = index + 1) begin : g_choice
-          assign choice[index] = product_reg[(dim*MAGS+index)*PROD_W+:PROD_W];
+          assign choice[index] = product_reg[(dim*MAGS+index)*SIZE_W+:SIZE_W];
         end
 
-        wire [PROD_W-1:0] p = choice[j];
-        wire [PROD_W-1:0] flipped = p ^ {PROD_W{~entry[4*dim+3]}};
+        wire [SIZE_W-1:0] size = choice[j];
 
-        assign plus[dim] = ~entry[4*dim+3];
-        assign term[dim] = {{(METRIC_W - PROD_W - 1) {flipped[PROD_W-1]}}, flipped, 1'b0};
+        assign minus[dim] = entry[4*dim+3] == negative_y_reg[dim];
+        assign term[dim]  = {{(SUM_W - SIZE_W - 1) {1'b0}}, ~minus[dim], size ^ {SIZE_W{minus[dim]}}};
       end
 
-      assign metric_next[point*METRIC_W+:METRIC_W] =
-          {{(METRIC_W - ENERGY_W) {1'b0}}, e} + term[0] + term[1] + term[2] + term[3]
-          + {{(METRIC_W - 2) {1'b0}}, plus[0], 1'b0} + {{(METRIC_W - 2) {1'b0}}, plus[1], 1'b0}
-          + {{(METRIC_W - 2) {1'b0}}, plus[2], 1'b0} + {{(METRIC_W - 2) {1'b0}}, plus[3], 1'b0};
+      // Compress the energy and the four terms to two words, at half weight
+      // The ones of the negative terms go into the free lowest bits of the carry words.
+      wire [2*SUM_W-2:0] first = compress(term[0], term[1], term[2]);
+      wire [2*SUM_W-2:0] second = compress(term[3], {{(SUM_W - ENERGY_W + 1) {1'b0}}, e[ENERGY_W-1:1]},
+                                           {{(SUM_W - 1) {1'b0}}, minus[1]});
+      wire [2*SUM_W-2:0] third = compress(first[SUM_W-1:0], {first[2*SUM_W-2:SUM_W], minus[0]},
+                                          second[SUM_W-1:0]);
+      wire [2*SUM_W-2:0] fourth = compress(third[SUM_W-1:0], {third[2*SUM_W-2:SUM_W], minus[2]},
+                                           {second[2*SUM_W-2:SUM_W], minus[3]});
+      wire [  METRIC_W-1:0] left = {fourth[SUM_W-1:0], e[0]};
+      wire [  METRIC_W-1:0] right = {fourth[2*SUM_W-2:SUM_W], 2'b00};
+
+      assign metric_next[point*METRIC_W+:METRIC_W] = left + right;
     end
   endgenerate
 
