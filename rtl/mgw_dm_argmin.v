@@ -18,10 +18,10 @@ module mgw_dm_argmin (
   // smallest metric comes out.
   wire [16*(W+2)-1:0] sixteen_next;
   reg  [16*(W+2)-1:0] sixteen_reg;
-  wire [  4*(W+4)-1:0] four_next;
-  reg  [  4*(W+4)-1:0] four_reg;
-  wire [     BITS-1:0] label_next;
-  reg  [     BITS-1:0] label_reg;
+  wire [ 4*(W+4)-1:0] four_next;
+  reg  [ 4*(W+4)-1:0] four_reg;
+  wire [    BITS-1:0] label_next;
+  reg  [    BITS-1:0] label_reg;
 
   // Reduce four entries to one, keeping the winner's position
   genvar node;

@@ -49,8 +49,9 @@ module mgw_dm_minima (
             assign m[step] = in_metric[LABEL*W+:W];
           end
 
-          assign quarter_next[((part*SIDE+line)*2+half)*W+:W] =
-              smaller(smaller(m[0], m[1]), smaller(m[2], m[3]));
+          assign quarter_next[((part*SIDE+line)*2+half)*W+:W] = smaller(
+              smaller(m[0], m[1]), smaller(m[2], m[3])
+          );
         end
       end
     end
@@ -71,8 +72,9 @@ module mgw_dm_minima (
       wire [W-1:0] line_min[0:SIDE-1];
 
       for (line = 0; line < SIDE; line = line + 1) begin : g_line_min
-        assign line_min[line] = smaller(quarter_reg[((part*SIDE+line)*2)*W+:W],
-                                        quarter_reg[((part*SIDE+line)*2+1)*W+:W]);
+        assign line_min[line] = smaller(
+            quarter_reg[((part*SIDE+line)*2)*W+:W], quarter_reg[((part*SIDE+line)*2+1)*W+:W]
+        );
       end
 
       assign pair_next[(part*SIDE+0)*W+:W] = smaller(line_min[0], line_min[1]);

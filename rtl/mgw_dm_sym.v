@@ -7,11 +7,11 @@ module mgw_dm_sym #(
 ) (
     input wire clk,
 
-    input wire [         `MGW_DM_SYM_W-1:0] sym,
-    input wire [        `MGW_DM_MAGS_W-1:0] mag,
-    input wire [         `MGW_DM_TAB_W-1:0] tab,
-    input wire [    `MGW_DM_ENERGIES_W-1:0] energy,
-    input wire [       `MGW_DM_SHIFT_W-1:0] shift,
+    input wire [     `MGW_DM_SYM_W-1:0] sym,
+    input wire [    `MGW_DM_MAGS_W-1:0] mag,
+    input wire [     `MGW_DM_TAB_W-1:0] tab,
+    input wire [`MGW_DM_ENERGIES_W-1:0] energy,
+    input wire [   `MGW_DM_SHIFT_W-1:0] shift,
 
     output wire [`MGW_DM_UNIT_OUT_W(HARD)-1:0] result,
     output wire [            `MGW_DM_BITS-1:0] sat
@@ -31,13 +31,13 @@ module mgw_dm_sym #(
   localparam integer DIFF_W = `MGW_DM_DIFF_W;
   localparam integer LLR_W = `MGW_DM_LLR_W;
 
-  // |D| is at most 4 * 2 * 128 * 63 = 64,512 * 2, so 17 bits hold it and 18 hold it rounded.
+  // Two metrics differ by at most 4 * 2 * 128 * 126 = 129,024, so |D| fits in 17 bits.
   localparam integer ABS_W = DIFF_W - 1;
   localparam integer LEVEL_W = LLR_W - 1;
 
   // Products are kept as magnitudes |y| * a, at most 128 * 63, with the sign of y beside them.
+  // The metric sums are formed at half weight, the energy's lowest bit set aside.
   localparam integer SIZE_W = PROD_W - 1;
-
   localparam integer SUM_W = METRIC_W - 1;
 
   // Reduce three words to a sum word and a carry word, the carry word in the upper half
@@ -47,8 +47,9 @@ module mgw_dm_sym #(
     input [SUM_W-1:0] y;
     input [SUM_W-1:0] z;
     begin
-      compress = {(x[SUM_W-2:0] & y[SUM_W-2:0]) | (x[SUM_W-2:0] & z[SUM_W-2:0])
-                  | (y[SUM_W-2:0] & z[SUM_W-2:0]), x ^ y ^ z};
+      compress[SUM_W-1:0] = x ^ y ^ z;
+      compress[2*SUM_W-2:SUM_W] = (x[SUM_W-2:0] & y[SUM_W-2:0]) | (x[SUM_W-2:0] & z[SUM_W-2:0])
+          | (y[SUM_W-2:0] & z[SUM_W-2:0]);
     end
   endfunction
 
@@ -100,7 +101,7 @@ module mgw_dm_sym #(
       wire [ ENTRY_W-1:0] entry = tab[point*ENTRY_W+:ENTRY_W];
       wire [ENERGY_W-1:0] e = energy[point*ENERGY_W+:ENERGY_W];
       wire [    DIMS-1:0] minus;
-      wire [   SUM_W-1:0] term          [0:DIMS-1];
+      wire [   SUM_W-1:0] term                                 [0:DIMS-1];
 
       for (dim = 0; dim < DIMS; dim = dim + 1) begin : g_term
         wire [IDX_W-1:0] j = entry[4*dim+:IDX_W];
@@ -113,20 +114,31 @@ module mgw_dm_sym #(
         wire [SIZE_W-1:0] size = choice[j];
 
         assign minus[dim] = entry[4*dim+3] == negative_y_reg[dim];
-        assign term[dim]  = {{(SUM_W - SIZE_W - 1) {1'b0}}, ~minus[dim], size ^ {SIZE_W{minus[dim]}}};
+        assign term[dim] = {
+          {(SUM_W - SIZE_W - 1) {1'b0}}, ~minus[dim], size ^ {SIZE_W{minus[dim]}}
+        };
       end
 
       // Compress the energy and the four terms to two words, at half weight
       // The ones of the negative terms go into the free lowest bits of the carry words.
       wire [2*SUM_W-2:0] first = compress(term[0], term[1], term[2]);
-      wire [2*SUM_W-2:0] second = compress(term[3], {{(SUM_W - ENERGY_W + 1) {1'b0}}, e[ENERGY_W-1:1]},
-                                           {{(SUM_W - 1) {1'b0}}, minus[1]});
-      wire [2*SUM_W-2:0] third = compress(first[SUM_W-1:0], {first[2*SUM_W-2:SUM_W], minus[0]},
-                                          second[SUM_W-1:0]);
-      wire [2*SUM_W-2:0] fourth = compress(third[SUM_W-1:0], {third[2*SUM_W-2:SUM_W], minus[2]},
-                                           {second[2*SUM_W-2:SUM_W], minus[3]});
-      wire [  METRIC_W-1:0] left = {fourth[SUM_W-1:0], e[0]};
-      wire [  METRIC_W-1:0] right = {fourth[2*SUM_W-2:SUM_W], 2'b00};
+      wire [2*SUM_W-2:0] second = compress(
+          term[3],
+          {
+            {(SUM_W - ENERGY_W + 1) {1'b0}}, e[ENERGY_W-1:1]
+          },
+          {
+            {(SUM_W - 1) {1'b0}}, minus[1]
+          }
+      );
+      wire [2*SUM_W-2:0] third = compress(
+          first[SUM_W-1:0], {first[2*SUM_W-2:SUM_W], minus[0]}, second[SUM_W-1:0]
+      );
+      wire [2*SUM_W-2:0] fourth = compress(
+          third[SUM_W-1:0], {third[2*SUM_W-2:SUM_W], minus[2]}, {second[2*SUM_W-2:SUM_W], minus[3]}
+      );
+      wire [METRIC_W-1:0] left = {fourth[SUM_W-1:0], e[0]};
+      wire [METRIC_W-1:0] right = {fourth[2*SUM_W-2:SUM_W], 2'b00};
 
       assign metric_next[point*METRIC_W+:METRIC_W] = left + right;
     end
@@ -138,14 +150,14 @@ module mgw_dm_sym #(
 
   generate
     if (HARD == 0) begin : g_soft
-      wire [BITS*DIFF_W-1:0] diff;
-      reg  [     BITS-1:0] negative_reg;
-      reg  [BITS*ABS_W-1:0] magnitude_reg;
-      reg  [     BITS-1:0] sign_reg;
-      reg  [     BITS-1:0] sat_reg;
+      wire [ BITS*DIFF_W-1:0] diff;
+      reg  [        BITS-1:0] negative_reg;
+      reg  [  BITS*ABS_W-1:0] magnitude_reg;
+      reg  [        BITS-1:0] sign_reg;
+      reg  [        BITS-1:0] sat_reg;
       reg  [BITS*LEVEL_W-1:0] level_reg;
-      reg  [     BITS-1:0] out_sat_reg;
-      reg  [BITS*LLR_W-1:0] llr_reg;
+      reg  [        BITS-1:0] out_sat_reg;
+      reg  [  BITS*LLR_W-1:0] llr_reg;
 
       // Find the half minima of every label bit and their differences
       mgw_dm_minima u_minima (
@@ -190,8 +202,8 @@ module mgw_dm_sym #(
       wire unused_shift = ^shift;
       /* verilator lint_on UNUSEDSIGNAL */
       wire [BITS-1:0] label;
-      reg  [BITS-1:0] label_delay_reg;
-      reg  [BITS-1:0] label_out_reg;
+      reg [BITS-1:0] label_delay_reg;
+      reg [BITS-1:0] label_out_reg;
 
       // Take the label of the smallest metric
       mgw_dm_argmin u_argmin (

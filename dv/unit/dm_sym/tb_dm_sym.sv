@@ -116,16 +116,16 @@ module tb_dm_sym;
   always #1 clk = ~clk;
 
   // Units under test, fed the same symbols and table fields
-  logic [    `MGW_DM_SYM_W-1:0] sym;
-  logic [   `MGW_DM_MAGS_W-1:0] mag;
-  logic [    `MGW_DM_TAB_W-1:0] tab;
-  logic [`MGW_DM_ENERGIES_W-1:0] energy;
-  logic [  `MGW_DM_SHIFT_W-1:0] soft_shift;
-  logic [  `MGW_DM_SHIFT_W-1:0] hard_shift;
+  logic [        `MGW_DM_SYM_W-1:0] sym;
+  logic [       `MGW_DM_MAGS_W-1:0] mag;
+  logic [        `MGW_DM_TAB_W-1:0] tab;
+  logic [   `MGW_DM_ENERGIES_W-1:0] energy;
+  logic [      `MGW_DM_SHIFT_W-1:0] soft_shift;
+  logic [      `MGW_DM_SHIFT_W-1:0] hard_shift;
   wire  [`MGW_DM_UNIT_OUT_W(0)-1:0] soft_result;
-  wire  [       `MGW_DM_BITS-1:0] soft_sat;
+  wire  [         `MGW_DM_BITS-1:0] soft_sat;
   wire  [`MGW_DM_UNIT_OUT_W(1)-1:0] hard_result;
-  wire  [       `MGW_DM_BITS-1:0] hard_sat;
+  wire  [         `MGW_DM_BITS-1:0] hard_sat;
 
   mgw_dm_sym #(
       .HARD(0)
@@ -154,24 +154,24 @@ module tb_dm_sym;
   );
 
   // Table copies, one a segment of symbols that share a table
-  logic [   `MGW_DM_MAGS_W-1:0] copy_mag   [RING];
-  logic [    `MGW_DM_TAB_W-1:0] copy_tab   [RING];
-  logic [`MGW_DM_ENERGIES_W-1:0] copy_energy[RING];
-  int                           copy_shift [RING];
+  logic [    `MGW_DM_MAGS_W-1:0] copy_mag     [RING];
+  logic [     `MGW_DM_TAB_W-1:0] copy_tab     [RING];
+  logic [`MGW_DM_ENERGIES_W-1:0] copy_energy  [RING];
+  int                            copy_shift   [RING];
 
   // Symbols and their expected results
-  int                           ring_sym   [RING];
-  int                           ring_copy  [RING];
-  int                           ring_llr   [RING]   [BITS];
-  int                           ring_sat   [RING];
-  int                           ring_label [RING];
+  int                            ring_sym     [RING];
+  int                            ring_copy    [RING];
+  int                            ring_llr     [RING] [BITS];
+  int                            ring_sat     [RING];
+  int                            ring_label   [RING];
 
-  int seed;
-  int symbols;
-  int segment;
-  int segment_left;
-  int slot;
-  int shift_turn;
+  int                            seed;
+  int                            symbols;
+  int                            segment;
+  int                            segment_left;
+  int                            slot;
+  int                            shift_turn;
   int soft_checks, hard_checks, model_checks, errors;
   int table_count[TABLE_KINDS];
   int sym_count[SYM_KINDS];
@@ -320,7 +320,9 @@ module tb_dm_sym;
       SYM_EDGE: begin
         value = $urandom;
         for (int dim = 0; dim < DIMS; dim++) begin
-          case ($urandom_range(0, 3))
+          case ($urandom_range(
+              0, 3
+          ))
             0: value[8*dim+:8] = 8'h80;
             1: value[8*dim+:8] = 8'h7F;
             2: value[8*dim+:8] = 8'h00;
@@ -330,11 +332,11 @@ module tb_dm_sym;
       end
       SYM_POINT: value = mgw_dm_dpi_map(slot, $urandom_range(0, POINTS - 1));
       SYM_NOISY:
-      value = mgw_dm_dpi_channel(
-          slot, $urandom_range(0, POINTS - 1), $urandom_range(0, 2400), seed, index
-      );
+      value = mgw_dm_dpi_channel(slot, $urandom_range(0, POINTS - 1), $urandom_range(0, 2400), seed,
+                                 index);
       SYM_SMALL: begin
-        for (int dim = 0; dim < DIMS; dim++) value[8*dim+:8] = 8'($signed($urandom_range(0, 6)) - 3);
+        for (int dim = 0; dim < DIMS; dim++)
+        value[8*dim+:8] = 8'($signed($urandom_range(0, 6)) - 3);
       end
       default: value = $urandom;
     endcase
@@ -378,8 +380,9 @@ module tb_dm_sym;
     shift_count[copy_shift[segment%RING]]++;
 
     // Take the model's results, and hold them against the testbench's own arithmetic
-    for (int b = 0; b < BITS; b++) ring_llr[position][b] = mgw_dm_dpi_llr(slot, ring_sym[position], b);
-    ring_sat[position] = mgw_dm_dpi_sat(slot, ring_sym[position]);
+    for (int b = 0; b < BITS; b++)
+      ring_llr[position][b] = mgw_dm_dpi_llr(slot, ring_sym[position], b);
+    ring_sat[position]   = mgw_dm_dpi_sat(slot, ring_sym[position]);
     ring_label[position] = mgw_dm_dpi_label(slot, ring_sym[position]);
 
     reference(segment % RING, ring_sym[position], ref_llr, ref_sat, ref_label);
@@ -396,8 +399,9 @@ module tb_dm_sym;
       if (ref_llr[b] == 0) zero_llrs++;
     end
     if (ring_sat[position] != ref_sat || ring_label[position] != ref_label) begin
-      $error("tb_dm_sym: symbol %0d (%08h): model sat %02h label %0d, testbench sat %02h label %0d",
-             index, ring_sym[position], ring_sat[position], ring_label[position], ref_sat, ref_label);
+      $error(
+          "tb_dm_sym: symbol %0d (%08h): model sat %02h label %0d, testbench sat %02h label %0d",
+          index, ring_sym[position], ring_sat[position], ring_label[position], ref_sat, ref_label);
       errors++;
     end
   endtask
@@ -421,14 +425,15 @@ module tb_dm_sym;
       for (int b = 0; b < BITS; b++) begin
         int got = int'($signed(soft_result[b*LLR_W+:LLR_W]));
         if (got != ring_llr[position][b]) begin
-          $error("tb_dm_sym: soft symbol %0d (%08h, shift %0d) bit %0d: LLR %0d, expected %0d", index,
-                 ring_sym[position], copy_shift[ring_copy[position]], b, got, ring_llr[position][b]);
+          $error("tb_dm_sym: soft symbol %0d (%08h, shift %0d) bit %0d: LLR %0d, expected %0d",
+                 index, ring_sym[position], copy_shift[ring_copy[position]], b, got,
+                 ring_llr[position][b]);
           errors++;
         end
       end
       if (soft_sat != 6'(ring_sat[position])) begin
-        $error("tb_dm_sym: soft symbol %0d (%08h): sat %02h, expected %02h", index, ring_sym[position],
-               soft_sat, ring_sat[position]);
+        $error("tb_dm_sym: soft symbol %0d (%08h): sat %02h, expected %02h", index,
+               ring_sym[position], soft_sat, ring_sat[position]);
         errors++;
       end
     end
@@ -482,8 +487,8 @@ module tb_dm_sym;
     $display("tb_dm_sym: tables by kind %s", list(table_count));
     $display("tb_dm_sym: symbols by kind %s", list(sym_count));
     $display("tb_dm_sym: symbols by shift %s", list(shift_count));
-    $display("tb_dm_sym: %0d saturated positive, %0d saturated negative, %0d zero LLRs", sat_positive,
-             sat_negative, zero_llrs);
+    $display("tb_dm_sym: %0d saturated positive, %0d saturated negative, %0d zero LLRs",
+             sat_positive, sat_negative, zero_llrs);
     $display("tb_dm_sym: %0d global ties, %0d ties within a half", global_ties, half_ties);
     $display("tb_dm_sym: %0d soft, %0d hard and %0d model checks, %0d errors", soft_checks,
              hard_checks, model_checks, errors);
