@@ -1,25 +1,515 @@
 // System tests of mgw_rx
 
+`include "mgw_rx_model.svh"
+`include "mgw_rx_cfg.svh"
+`include "mgw_rx_apb.svh"
+`include "mgw_rx_source.svh"
+`include "mgw_rx_check.svh"
+
 typedef class mgw_dm_env;
 
 class mgw_rx_tests;
+  virtual mgw_dm_tb_if vif;
+  bit                  hard;
+  string               name;
+  mgw_rx_source        src;
+  mgw_rx_checker       chk;
+  mgw_rx_apb           apb;
+  mgw_dm_env           env;
 
-  // Run one rx_ test, taken is low for a name that is not ours
+  // Es/N0 of the loop in hundredths of a dB, by format and build, with a pre-FEC bit error
+  // rate near 0.0016
+  int                  snr_cdb[2][2] = '{'{1700, 1700}, '{1600, 1600}};
+
+  function new(virtual mgw_dm_tb_if vif, bit hard, string name);
+    this.vif  = vif;
+    this.hard = hard;
+    this.name = name;
+    src       = new(vif);
+    chk       = new(vif, hard, src);
+    apb       = new(vif);
+  endfunction
+
+  // Run one rx_ test on the started environment, taken is low for a name that is not ours
   static task run(mgw_dm_env env, string name, output bit taken);
+    mgw_rx_tests tests;
     taken = 1'b1;
     case (name)
-      "rx_loop":               not_ready(name);
-      "rx_sys_commit":         not_ready(name);
-      "rx_commit_every_group": not_ready(name);
-      "rx_regs":               not_ready(name);
-      "rx_resets":             not_ready(name);
-      "rx_line_rate":          not_ready(name);
-      default:                 taken = 1'b0;
+      "rx_loop", "rx_sys_commit", "rx_commit_every_group", "rx_regs", "rx_resets",
+      "rx_line_rate": ;
+      default: begin
+        taken = 1'b0;
+        return;
+      end
     endcase
+    tests = new(env.vif, env.hard, name);
+    tests.env = env;
+    tests.start();
+    case (name)
+      "rx_loop":               tests.test_loop();
+      "rx_sys_commit":         tests.test_sys_commit();
+      "rx_commit_every_group": tests.test_commit_every_group();
+      "rx_regs":               tests.test_regs();
+      "rx_resets":             tests.test_resets();
+      "rx_line_rate":          tests.test_line_rate();
+      default: ;
+    endcase
+    $display("%s: %s", name, tests.chk.summary());
   endtask
 
-  static task not_ready(string name);
-    $fatal(1, "%s: test body not written yet", name);
+  // Take the streams over from the environment and start the monitors
+  task start();
+    env.src.drive = 0;
+    apb.bus_lock = env.apb.bus_lock;
+    src.idle();
+    vif.info_tready <= 1'b1;
+    fork
+      src.monitor();
+      chk.monitor();
+    join_none
+    @(posedge vif.clk);
+    $display("%s: %s build", name, hard ? "hard" : "soft");
   endtask
 
+  function void set_watchdog(longint cycles);
+    chk.watchdog = cycles;
+    env.watchdog = env.cyc + cycles + 1000;
+  endfunction
+
+  // Write a model format to the demapper's shadow registers
+  task write_table(int format, int seed);
+    mgw_dm_dpi_format(RX_SLOT_WRITE, format, seed);
+    apb.write_ok(13'h1008, mgw_dm_dpi_get_shift(RX_SLOT_WRITE));
+    for (int d = 0; d < 4; d++)
+      for (int h = 0; h < 2; h++) begin
+        bit [31:0] word = 0;
+        for (int k = 0; k < 4; k++) word[8*k+:6] = mgw_dm_dpi_get_mag(RX_SLOT_WRITE, d, 4 * h + k);
+        apb.write_ok(13'h1040 + 13'(8 * d + 4 * h), word);
+      end
+    for (int i = 0; i < 64; i++)
+      apb.write_ok(13'h1100 + 13'(4 * i), mgw_dm_dpi_get_point(RX_SLOT_WRITE, i));
+  endtask
+
+  task write_dec(mgw_rx_dec_cfg cfg);
+    apb.write_ok(13'h0008, cfg.ctrl_word());
+    apb.write_ok(13'h000C, cfg.scale_word());
+    apb.write_ok(13'h0010, cfg.weights_word());
+    apb.write_ok(13'h0014, cfg.thresh_word());
+  endtask
+
+  // Request a commit, bit 1 asks for a system commit
+  task commit(bit [1:0] request);
+    apb.write_ok(13'h100C, {30'd0, request});
+  endtask
+
+  // Poll until both commits are applied, giving up after limit cycles
+  task wait_applied(int limit, output bit applied);
+    bit [31:0] data;
+    longint    start = chk.cyc;
+    applied = 0;
+    do begin
+      apb.read(13'h100C, data);
+    end while (data[1:0] != 0 && chk.cyc - start < limit);
+    if (data[1:0] != 0) return;
+    repeat (4) @(posedge vif.clk);
+    do begin
+      apb.read(13'h0018, data);
+    end while (data[0] && chk.cyc - start < limit);
+    applied = !data[0];
+  endtask
+
+  function mgw_rx_tx_plan plan(int format, int seed, int snr);
+    mgw_rx_tx_plan result = new();
+    result.format = format;
+    result.format_seed = seed;
+    result.snr_cdb = snr;
+    return result;
+  endfunction
+
+  task wait_out(int limit);
+    chk.drain();
+    if (chk.frames_missing != 0) $fatal(1, "%s: %0d frames did not leave", name, chk.frames_missing);
+  endtask
+
+  task read_counters(bit demapper, output longint unsigned counters[18]);
+    apb.read_counters(demapper, counters);
+  endtask
+
+  function string dec_counter_text(longint unsigned counters[18]);
+    return $sformatf("frames in %0d, drop_sof %0d, drop_decode %0d, framing %0d, out %0d",
+                     counters[0], counters[1], counters[2], counters[3], counters[4]);
+  endfunction
+
+  // Loop through encoder, channel, demapper and decoder at high SNR
+  task test_loop();
+    int            groups = 4;
+    int            formats[2] = '{RX_FORMAT_8QAM, RX_FORMAT_RING};
+    mgw_rx_dec_cfg cfg = new();
+    chk.check_sent = 1;
+    set_watchdog(60000);
+    fork
+      src.encode(3 * groups * 2);
+    join_none
+    for (int k = 0; k < 2; k++) begin
+      int snr = snr_cdb[formats[k]][hard];
+      $display("%s: format %0d at Es/N0 %0d.%02d dB", name, formats[k], snr / 100, snr % 100);
+      for (int g = 0; g < groups; g++) src.plans[k*groups+g] = plan(formats[k], 0, snr);
+      write_table(formats[k], 0);
+      write_dec(cfg);
+      commit(2'b10);
+      src.pace = RX_PACE_RANDOM;
+      src.send(groups);
+      wait_out(20000);
+    end
+    if (chk.frames_checked != 6 * groups || chk.frames_clean != chk.frames_checked)
+      $fatal(1, "%s: %0d frames checked, %0d equal to the source, expected %0d", name,
+             chk.frames_checked, chk.frames_clean, 6 * groups);
+    if (chk.commits_applied != 2) $fatal(1, "%s: %0d commits applied", name, chk.commits_applied);
+  endtask
+
+  // Commit tables and decoder settings at random times while groups flow
+  task test_sys_commit();
+    int            groups = 12;
+    bit            done = 0;
+    int            requests = 0;
+    int            plain = 0;
+    mgw_rx_dec_cfg cfg = new();
+    mgw_rx_dec_cfg active = new();
+    set_watchdog(80000);
+    src.default_plan = plan(RX_FORMAT_8QAM, 0, 1500);
+    write_table(RX_FORMAT_8QAM, 0);
+    commit(2'b01);
+    src.pace = RX_PACE_LINE;
+    fork
+      src.encode(3 * groups);
+      begin
+        src.send(groups);
+        done = 1;
+      end
+      while (!done) begin
+        bit [1:0] request;
+        bit       applied;
+        int       format = $urandom_range(2, 0);
+        int       iters = cfg.iters;
+        repeat ($urandom_range(500, 0)) @(posedge vif.clk);
+        if (done) break;
+
+        // Change the iteration count so that the status word shows the commit
+        cfg.randomize_fields($urandom_range(3, 0) == 0);
+        while (cfg.iters == iters) cfg.iters = $urandom_range(4, 1);
+        request = $urandom_range(3, 0) == 0 ? 2'b01 : ($urandom_range(1, 0) ? 2'b10 : 2'b11);
+        write_table(format, $urandom);
+        write_dec(cfg);
+        commit(request);
+        requests++;
+        if (!request[1]) plain++;
+        $display("[%0d] %s: commit %0d (%s) with format %0d, %s", chk.cyc, name, requests,
+                 request[1] ? "system" : "demapper only", format, cfg.text());
+        wait_applied(4000, applied);
+        if (!applied) begin
+          if (!done) $fatal(1, "%s: commit %0d not applied while groups flow", name, requests);
+          break;
+        end
+        if (request[1]) active = cfg.copy();
+        apb.read_expect(13'h0020, active.ctrl_word(), "ACT_CTRL");
+        apb.read_expect(13'h0028, active.weights_word(), "ACT_WEIGHTS");
+      end
+    join
+    wait_out(20000);
+    if (chk.sys_commits_applied < 3)
+      $fatal(1, "%s: only %0d system commits applied", name, chk.sys_commits_applied);
+    if (chk.frames_checked != 3 * chk.groups_demapped)
+      $fatal(1, "%s: %0d frames checked from %0d groups", name, chk.frames_checked,
+             chk.groups_demapped);
+    foreach (chk.halves_seen[h]) $display("%s: %0d frames ran %0d halves", name, chk.halves_seen[h], h);
+  endtask
+
+  // Write a new random table for every group
+  task test_commit_every_group();
+    int groups = 10;
+    set_watchdog(60000);
+    write_table(RX_FORMAT_RANDOM, 1000);
+    commit(2'b01);
+    src.plans[0] = plan(RX_FORMAT_RANDOM, 1000, snr_cdb[RX_FORMAT_8QAM][hard]);
+    src.pace = RX_PACE_LINE;
+    fork
+      src.encode(3 * groups);
+      src.send(groups);
+      for (int g = 1; g < groups; g++) begin
+        mgw_rx_dec_cfg cfg = new();
+        bit [1:0]      request = $urandom_range(1, 0) ? 2'b10 : 2'b01;
+        int            seed = 1000 + g;
+        while (chk.groups_started < g) @(posedge vif.clk);
+        src.plans[g] = plan(RX_FORMAT_RANDOM, seed, snr_cdb[RX_FORMAT_8QAM][hard]);
+        write_table(RX_FORMAT_RANDOM, seed);
+        if (request[1]) begin
+          cfg.randomize_fields();
+          write_dec(cfg);
+        end
+        commit(request);
+        if (chk.groups_started != g)
+          $fatal(1, "%s: table of group %0d written too late", name, g);
+      end
+    join
+    wait_out(20000);
+    if (chk.commits_applied != groups)
+      $fatal(1, "%s: %0d commits applied over %0d groups", name, chk.commits_applied, groups);
+    for (int g = 1; g < groups; g++)
+      if (chk.group_table[g] != chk.group_table[g-1] + 1)
+        $fatal(1, "%s: group %0d did not take a new table", name, g);
+    if (chk.frames_checked != 3 * groups)
+      $fatal(1, "%s: %0d frames checked", name, chk.frames_checked);
+  endtask
+
+  // Address decode of both windows and the shared interrupt
+  task test_regs();
+    bit [31:0]  data;
+    bit [12:0]  unmapped[] = '{13'h001C, 13'h003C, 13'h00D0, 13'h0100, 13'h0FFC, 13'h0002,
+                               13'h101C, 13'h1060, 13'h10FC, 13'h1200, 13'h1FFC, 13'h1101,
+                               13'h1007, 13'h1040 + 13'h0001};
+    bit [12:0]  mapped[] = '{13'h0000, 13'h0018, 13'h00CC, 13'h1000, 13'h100C, 13'h1018,
+                             13'h103C, 13'h1040, 13'h105C, 13'h1100, 13'h11FC};
+    set_watchdog(30000);
+
+    // Read identifiers and reset values
+    apb.read_expect(13'h0000, 32'h4D475746, "ID");
+    apb.read_expect(13'h0004, {16'h0001, 3'd0, 5'd16, 7'd0, hard}, "BUILD");
+    apb.read_expect(13'h1000, 32'h4D47444D, "DM_ID");
+    apb.read_expect(13'h1004, {16'h0001, 15'd0, hard}, "DM_BUILD");
+    apb.read_expect(13'h0008, 32'h00000144, "CTRL");
+    apb.read_expect(13'h1008, 32'h00000000, "DM_CTRL");
+    apb.read_expect(13'h100C, 32'h00000000, "DM_COMMIT");
+    $display("%s: identifiers and reset values read", name);
+
+    // Keep the windows apart
+    apb.write_ok(13'h0008, 32'h00000003);
+    apb.read_expect(13'h1008, 32'h00000000, "DM_CTRL after a CTRL write");
+    apb.write_ok(13'h1008, 32'h00000005);
+    apb.read_expect(13'h0008, 32'h00000003, "CTRL after a DM_CTRL write");
+    apb.read_expect(13'h1008, 32'h00000005, "DM_CTRL");
+    apb.write_ok(13'h1040, 32'h3F3F3F3F);
+    apb.read_expect(13'h1040, 32'h38383838, "DM_MAG(0,0)");
+    apb.write_ok(13'h1100, 32'h0000A5C3);
+    apb.read_expect(13'h1100, 32'h0000A5C3, "DM_POINT(0)");
+    $display("%s: windows decoded apart", name);
+
+    // Raise pslverr outside the registers only
+    foreach (unmapped[i]) begin
+      apb.write(unmapped[i], 32'hFFFFFFFF);
+      if (!apb.last_error) $fatal(1, "%s: write to 0x%04h without pslverr", name, unmapped[i]);
+      apb.read(unmapped[i], data);
+      if (!apb.last_error || data !== 0)
+        $fatal(1, "%s: read of 0x%04h gave 0x%08h, pslverr %b", name, unmapped[i], data,
+               apb.last_error);
+    end
+    foreach (mapped[i]) begin
+      apb.read(mapped[i], data);
+      if (apb.last_error) $fatal(1, "%s: read of 0x%04h raised pslverr", name, mapped[i]);
+    end
+    apb.read_expect(13'h0008, 32'h00000003, "CTRL after unmapped writes");
+    apb.read_expect(13'h1008, 32'h00000005, "DM_CTRL after unmapped writes");
+    apb.read_expect(13'h1100, 32'h0000A5C3, "DM_POINT(0) after unmapped writes");
+    $display("%s: pslverr on %0d unmapped addresses, none on %0d mapped ones", name,
+             unmapped.size(), mapped.size());
+
+    // Raise the decoder interrupt alone with an encoder framing error
+    if (vif.irq !== 1'b0) $fatal(1, "%s: irq high after reset", name);
+    apb.write_ok(13'h0034, 32'h00000010);
+    send_short_enc_frame();
+    repeat (8) @(posedge vif.clk);
+    apb.read_expect(13'h0030, 32'h00000010, "IRQ_STATUS");
+    apb.read_expect(13'h1010, 32'h00000000, "DM_IRQ_STATUS");
+    check_irq(1, "decoder interrupt alone");
+    apb.write_ok(13'h0030, 32'h00000010);
+    check_irq(0, "decoder interrupt cleared");
+
+    // Raise the demapper interrupt alone with a discarded group
+    src.default_plan = plan(RX_FORMAT_8QAM, 0, 3000);
+    fork
+      src.encode(3);
+    join_none
+    src.pace = RX_PACE_FULL;
+    src.send(1);
+    repeat (8) @(posedge vif.clk);
+    apb.read_expect(13'h1010, 32'h00000002, "DM_IRQ_STATUS after a discarded group");
+    check_irq(0, "demapper status without enable");
+    apb.write_ok(13'h1014, 32'h00000002);
+    check_irq(1, "demapper interrupt alone");
+
+    // Hold both, then clear one at a time
+    apb.write_ok(13'h0034, 32'h00000010);
+    send_short_enc_frame();
+    repeat (8) @(posedge vif.clk);
+    check_irq(1, "both interrupts");
+    apb.write_ok(13'h1010, 32'h00000002);
+    check_irq(1, "decoder interrupt after the demapper's is cleared");
+    apb.read_expect(13'h1010, 32'h00000000, "DM_IRQ_STATUS after clearing");
+    apb.write_ok(13'h0030, 32'h00000010);
+    check_irq(0, "both interrupts cleared");
+    $display("%s: irq follows either interrupt", name);
+
+    // Check the commit bits across the window
+    commit(2'b10);
+    apb.read_expect(13'h100C, 32'h00000003, "DM_COMMIT with a system commit pending");
+    apb.read_expect(13'h0018, 32'h00000000, "COMMIT before the group start");
+    if (chk.frames_expected != 0 || chk.groups_discarded != 1)
+      $fatal(1, "%s: %0d frames expected, %0d groups discarded", name, chk.frames_expected,
+             chk.groups_discarded);
+  endtask
+
+  task check_irq(bit expected, string what);
+    repeat (2) @(posedge vif.clk);
+    if (vif.irq !== expected) $fatal(1, "%s: irq is %b with %s", name, vif.irq, what);
+  endtask
+
+  // Send an encoder frame with tlast on beat 4, a framing error
+  task send_short_enc_frame();
+    src.encode_frame(4, 0);
+    repeat (300) @(posedge vif.clk);
+  endtask
+
+  // Datapath and APB-side resets in mid-group
+  task test_resets();
+    int              groups = 9;
+    mgw_rx_dec_cfg   cfg = new();
+    longint unsigned counters[18];
+    int              demapped_before;
+    int              discarded_before;
+    int              checked_before;
+    set_watchdog(60000);
+    chk.check_sent = 1;
+    cfg.iters = 2;
+    cfg.early = 0;
+    cfg.scale = 'h0A;
+    write_table(RX_FORMAT_8QAM, 0);
+    write_dec(cfg);
+    commit(2'b10);
+    src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
+    src.pace = RX_PACE_FULL;
+
+    // Encode first, because rst_n also resets the encoder
+    src.encode(3 * groups);
+    fork
+      src.send(groups);
+      begin
+        bit [31:0] data;
+        longint    release_cycle;
+
+        // Pulse rst_n in the middle of group 2
+        while (!(chk.groups_started == 3 && chk.beat >= 120)) @(posedge vif.clk);
+        $display("[%0d] %s: rst_n low at beat %0d of group 2", chk.cyc, name, chk.beat);
+        vif.rst_n <= 1'b0;
+        repeat (5) @(posedge vif.clk);
+        vif.rst_n <= 1'b1;
+        apb.bus_lock.get();
+        apb.transfer(1'b0, 13'h100C, 0, 0, data, apb.last_error);
+        apb.bus_lock.put();
+        if (apb.last_wait != 0 || data !== 32'h4)
+          $fatal(1, "%s: DM_COMMIT after rst_n reads 0x%08h after %0d wait cycles", name, data,
+                 apb.last_wait);
+        if (src.first_after_reset_taken != 1 || src.first_after_reset_missed != 0)
+          $fatal(1, "%s: marked beat in the first cycle after rst_n not taken", name);
+        $display("[%0d] %s: access and marked beat taken in the first cycle after rst_n", chk.cyc,
+                 name);
+
+        // Pulse presetn in the middle of group 5, away from the frame starts
+        while (!(chk.groups_started == 6 && chk.beat >= 125)) @(posedge vif.clk);
+        $display("[%0d] %s: presetn low at beat %0d of group 5", chk.cyc, name, chk.beat);
+        fork
+          begin
+            vif.presetn <= 1'b0;
+            repeat (6) @(posedge vif.clk);
+            vif.presetn <= 1'b1;
+            @(posedge vif.clk);
+            release_cycle = chk.cyc;
+            demapped_before  = chk.groups_demapped;
+            discarded_before = chk.groups_discarded;
+            if (vif.sym_tvalid !== 1'b1)
+              $fatal(1, "%s: no symbol beat in the first cycle after presetn", name);
+          end
+          begin
+            repeat (4) @(posedge vif.clk);
+            apb.bus_lock.get();
+            apb.transfer(1'b0, 13'h100C, 0, 0, data, apb.last_error);
+            apb.bus_lock.put();
+          end
+        join
+        if (chk.cyc != release_cycle + 1 || data !== 0)
+          $fatal(1, "%s: access across presetn ended %0d cycles after release with 0x%08h", name,
+                 chk.cyc - release_cycle, data);
+        apb.read_expect(13'h0008, 32'h00000144, "CTRL after presetn");
+        $display("[%0d] %s: access across presetn ended in the first cycle after release", chk.cyc,
+                 name);
+
+        // Recover with a new commit once a group has been discarded
+        while (chk.groups_started < 7) @(posedge vif.clk);
+        checked_before = chk.frames_checked;
+        write_table(RX_FORMAT_8QAM, 0);
+        write_dec(cfg);
+        commit(2'b10);
+      end
+    join
+    wait_out(20000);
+
+    // Compare the demapper's counters with the groups seen since presetn
+    read_counters(1, counters);
+    if (counters[0] != chk.groups_demapped - demapped_before || counters[1] != 0 ||
+        counters[2] != chk.groups_discarded - discarded_before)
+      $fatal(1, "%s: GROUPS %0d RESYNCS %0d DISCARDED %0d after presetn, expected %0d, 0, %0d", name,
+             counters[0], counters[1], counters[2], chk.groups_demapped - demapped_before,
+             chk.groups_discarded - discarded_before);
+    if (chk.groups_discarded < 1 || chk.frames_checked - checked_before < 3)
+      $fatal(1, "%s: %0d groups discarded, %0d frames after recovery", name, chk.groups_discarded,
+             chk.frames_checked - checked_before);
+    if (chk.frames_flushed > 6) $fatal(1, "%s: %0d frames lost to rst_n", name, chk.frames_flushed);
+    $display("%s: %0d frames lost to rst_n, %0d frames checked after recovery", name,
+             chk.frames_flushed, chk.frames_checked - checked_before);
+  endtask
+
+  // Symbol beats at the line rate with four iterations
+  task test_line_rate();
+    int              groups = 22;
+    mgw_rx_dec_cfg   cfg = new();
+    longint unsigned initial_counts[18];
+    longint unsigned after[18];
+    longint unsigned dm[18];
+    longint          start;
+    set_watchdog(60000);
+    chk.check_sent = 1;
+    cfg.iters = 4;
+    cfg.early = 0;
+    write_table(RX_FORMAT_8QAM, 0);
+    write_dec(cfg);
+    commit(2'b10);
+    src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
+    read_counters(0, initial_counts);
+    fork
+      src.encode(3 * groups);
+    join_none
+    while (src.coded.size() < 6) @(posedge vif.clk);
+    src.pace = RX_PACE_LINE;
+    start = chk.cyc;
+    src.send(groups);
+    $display("[%0d] %s: %0d groups in %0d cycles, ready low in %0d cycles, %0d beats left out",
+             chk.cyc, name, groups, chk.cyc - start, src.sym_ready_low_count, src.pattern_misses);
+    wait_out(20000);
+    read_counters(0, after);
+    read_counters(1, dm);
+    $display("%s: decoder counters %s", name, dec_counter_text(after));
+    $display("%s: demapper counters groups %0d, resyncs %0d, discarded %0d", name, dm[0], dm[1],
+             dm[2]);
+    if (src.sym_ready_low_count != 0)
+      $fatal(1, "%s: s_axis_sym_tready low in %0d cycles", name, src.sym_ready_low_count);
+    if (src.pattern_misses != 0)
+      $fatal(1, "%s: the source left out %0d beats of the pattern", name, src.pattern_misses);
+    if (after[0] - initial_counts[0] != 3 * groups || after[4] - initial_counts[4] != 3 * groups ||
+        after[1] != initial_counts[1] || after[2] != initial_counts[2] || after[3] != initial_counts[3])
+      $fatal(1, "%s: frames dropped or aborted: %s", name, dec_counter_text(after));
+    if (dm[0] != groups || dm[1] != 0 || dm[2] != 0)
+      $fatal(1, "%s: demapper counted %0d groups, %0d resyncs, %0d discarded", name, dm[0], dm[1],
+             dm[2]);
+    if (chk.frames_checked != 3 * groups || chk.halves_seen[8] != 3 * groups)
+      $fatal(1, "%s: %0d frames checked, %0d with eight halves", name, chk.frames_checked,
+             chk.halves_seen.exists(8) ? chk.halves_seen[8] : 0);
+  endtask
 endclass

@@ -1,0 +1,91 @@
+// APB master of the system tests
+
+class mgw_rx_apb;
+  virtual mgw_dm_tb_if vif;
+  semaphore            bus_lock;
+  bit                  last_error;
+  int                  last_wait;
+
+  function new(virtual mgw_dm_tb_if vif);
+    this.vif = vif;
+    bus_lock = new(1);
+  endfunction
+
+  function void idle();
+    vif.psel    <= 1'b0;
+    vif.penable <= 1'b0;
+    vif.pwrite  <= 1'b0;
+    vif.paddr   <= '0;
+    vif.pwdata  <= '0;
+    vif.pstrb   <= '0;
+    vif.pprot   <= '0;
+  endfunction
+
+  // Run one transfer with its setup phase in the cycle after the current edge
+  task transfer(bit write, bit [12:0] address, bit [31:0] wdata, bit [3:0] strobe,
+                output bit [31:0] rdata, output bit error);
+    vif.psel    <= 1'b1;
+    vif.penable <= 1'b0;
+    vif.pwrite  <= write;
+    vif.paddr   <= address;
+    vif.pwdata  <= write ? wdata : 32'd0;
+    vif.pstrb   <= write ? strobe : 4'd0;
+    vif.pprot   <= 3'd0;
+    @(posedge vif.clk);
+    vif.penable <= 1'b1;
+    last_wait = -1;
+    do begin
+      @(posedge vif.clk);
+      last_wait++;
+    end while (!vif.pready);
+    rdata = vif.prdata;
+    error = vif.pslverr;
+    vif.psel    <= 1'b0;
+    vif.penable <= 1'b0;
+    vif.pwrite  <= 1'b0;
+  endtask
+
+  task write(bit [12:0] address, bit [31:0] data, bit [3:0] strobe = 4'hF);
+    bit [31:0] unused;
+    bus_lock.get();
+    @(posedge vif.clk);
+    transfer(1'b1, address, data, strobe, unused, last_error);
+    bus_lock.put();
+  endtask
+
+  task read(bit [12:0] address, output bit [31:0] data);
+    bus_lock.get();
+    @(posedge vif.clk);
+    transfer(1'b0, address, 32'd0, 4'd0, data, last_error);
+    bus_lock.put();
+  endtask
+
+  // Write and require an error-free response
+  task write_ok(bit [12:0] address, bit [31:0] data);
+    write(address, data);
+    if (last_error) $fatal(1, "apb: write of 0x%08h to 0x%04h raised pslverr", data, address);
+  endtask
+
+  task read_expect(bit [12:0] address, bit [31:0] expected, string what);
+    bit [31:0] data;
+    read(address, data);
+    if (last_error) $fatal(1, "apb: read of %s at 0x%04h raised pslverr", what, address);
+    if (data !== expected)
+      $fatal(1, "apb: %s at 0x%04h reads 0x%08h, expected 0x%08h", what, address, data, expected);
+  endtask
+
+  // Snapshot and read counters of either window
+  task read_counters(bit demapper, output longint unsigned counters[18]);
+    bit [31:0]  low;
+    bit [31:0]  high;
+    bit [12:0]  base = demapper ? 13'h1020 : 13'h0040;
+    int         count = demapper ? 4 : 18;
+    write_ok(demapper ? 13'h1018 : 13'h0038, 32'd1);
+    counters = '{default: 0};
+    for (int i = 0; i < count; i++) begin
+      read(base + 13'(8 * i), low);
+      read(base + 13'(8 * i + 4), high);
+      counters[i] = {high[15:0], low};
+    end
+  endtask
+endclass

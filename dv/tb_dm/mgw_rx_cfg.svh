@@ -1,0 +1,104 @@
+// Decoder configuration of the system tests
+
+class mgw_rx_dec_cfg;
+  int iters = 4;
+  int window = 4;
+  int early = 1;
+  int scale = 'h07;
+  int w[4] = '{5, 5, 6, 8};
+  int t[4] = '{6, 7, 11, 13};
+
+  static function int keep_ones(int value, int width);
+    int kept = 0;
+    int ones = 0;
+    for (int position = width - 1; position >= 0; position--) begin
+      if (value[position] && ones < 3) begin
+        kept[position] = 1'b1;
+        ones++;
+      end
+    end
+    return kept;
+  endfunction
+
+  function mgw_rx_dec_cfg copy();
+    copy = new();
+    copy.iters = iters;
+    copy.window = window;
+    copy.early = early;
+    copy.scale = scale;
+    copy.w = w;
+    copy.t = t;
+  endfunction
+
+  function void randomize_fields(bit allow_early = 1);
+    iters = $urandom_range(4, 1);
+    window = $urandom_range(4, 0);
+    early = allow_early ? $urandom_range(1, 0) : 0;
+    scale = keep_ones($urandom_range(8'h30, 8'h04), 8);
+    for (int k = 0; k < 4; k++) begin
+      w[k] = keep_ones($urandom_range(14, 1), 5);
+      t[k] = $urandom_range(14, 3);
+    end
+  endfunction
+
+  function void to_model(bit hard, output int model[16]);
+    model = '{default: 0};
+    model[0] = hard;
+    model[1] = iters;
+    model[2] = window;
+    model[3] = early;
+    model[4] = scale;
+    for (int k = 0; k < 4; k++) begin
+      model[5+k] = w[k];
+      model[9+k] = t[k];
+    end
+  endfunction
+
+  function string text();
+    return $sformatf("N=%0d l=%0d es=%0d scale=0x%02h w=%0d,%0d,%0d,%0d T=%0d,%0d,%0d,%0d", iters,
+                     window, early, scale, w[0], w[1], w[2], w[3], t[0], t[1], t[2], t[3]);
+  endfunction
+
+  // Build register words
+  function bit [31:0] ctrl_word();
+    bit [31:0] word = 0;
+    word[2:0] = iters[2:0];
+    word[6:4] = window[2:0];
+    word[8] = early[0];
+    return word;
+  endfunction
+
+  function bit [31:0] scale_word();
+    return {24'd0, scale[7:0]};
+  endfunction
+
+  function bit [31:0] weights_word();
+    return {3'd0, w[3][4:0], 3'd0, w[2][4:0], 3'd0, w[1][4:0], 3'd0, w[0][4:0]};
+  endfunction
+
+  function bit [31:0] thresh_word();
+    return {2'd0, t[3][5:0], 2'd0, t[2][5:0], 2'd0, t[1][5:0], 2'd0, t[0][5:0]};
+  endfunction
+
+  // Apply a register write with its reductions
+  function void write_ctrl(bit [31:0] word);
+    iters  = word[2:0];
+    window = word[6:4];
+    early  = word[8];
+    if (iters == 0) iters = 1;
+    if (iters > 4) iters = 4;
+    if (window > 4) window = 4;
+  endfunction
+
+  function void write_scale(bit [31:0] word);
+    scale = keep_ones(word[7:0], 8);
+  endfunction
+
+  function void write_weights(bit [31:0] word);
+    for (int k = 0; k < 4; k++) w[k] = keep_ones(word[8*k+:5], 5);
+  endfunction
+
+  function void write_thresh(bit [31:0] word);
+    for (int k = 0; k < 4; k++) t[k] = word[8*k+:6];
+  endfunction
+endclass

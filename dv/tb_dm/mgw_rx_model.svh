@@ -1,0 +1,35 @@
+// Model calls of the system tests
+
+import "DPI-C" mgw_model_decode_dpi = function void mgw_rx_model_decode(
+  input  int  cfg  [16],
+  input  byte in   [],
+  output byte info [],
+  output int  res  [16]
+);
+
+import "DPI-C" mgw_model_status = function int mgw_rx_model_status(
+  input int res [16],
+  input int seq
+);
+
+import "DPI-C" mgw_model_encode_dpi = function void mgw_rx_model_encode(
+  input  byte info [],
+  output byte code []
+);
+
+// Model table slots of the system tests
+localparam int RX_SLOT_SHADOW = 0;
+localparam int RX_SLOT_ACTIVE = 1;
+localparam int RX_SLOT_TX = 2;
+localparam int RX_SLOT_WRITE = 3;
+
+// Table formats of the model
+localparam int RX_FORMAT_8QAM = 0;
+localparam int RX_FORMAT_RING = 1;
+localparam int RX_FORMAT_RANDOM = 2;
+
+localparam int RX_FRAME_BITS = 65536;
+localparam int RX_INFO_BITS = 239 * 239;
+localparam int RX_GROUP_SYMS = 32768;
+localparam int RX_GROUP_BEATS = 256;
+localparam int RX_SYMS_PER_BEAT = 128;

@@ -1,0 +1,290 @@
+// Information source and symbol mapper
+
+typedef byte mgw_rx_bits_t[];
+
+// Symbol pacing
+typedef enum {
+  RX_PACE_LINE,
+  RX_PACE_FULL,
+  RX_PACE_RANDOM
+} mgw_rx_pace_e;
+
+// Channel of one group
+class mgw_rx_tx_plan;
+  int format = RX_FORMAT_8QAM;
+  int format_seed = 0;
+  int snr_cdb = 2000;
+  bit noiseless = 0;
+  bit mark = 1;
+endclass
+
+class mgw_rx_group;
+  int           index;
+  mgw_rx_bits_t info[3];
+  mgw_rx_bits_t code[3];
+  int           sym[];
+  int           labels[];
+  mgw_rx_tx_plan plan;
+  int           channel_seed;
+
+  // Gather label b of symbol s from bit 6s+b of the three frames
+  function void make_labels();
+    labels = new[RX_GROUP_SYMS];
+    for (int s = 0; s < RX_GROUP_SYMS; s++) begin
+      int label = 0;
+      for (int b = 0; b < 6; b++) begin
+        int n = 6 * s + b;
+        label |= int'(code[n/RX_FRAME_BITS][n%RX_FRAME_BITS] & 1) << b;
+      end
+      labels[s] = label;
+    end
+  endfunction
+
+  // Map with the planned table, loaded into the transmit slot
+  function void map_symbols();
+    mgw_dm_dpi_format(RX_SLOT_TX, plan.format, plan.format_seed);
+    sym = new[RX_GROUP_SYMS];
+    for (int s = 0; s < RX_GROUP_SYMS; s++)
+      sym[s] = plan.noiseless ? mgw_dm_dpi_map(RX_SLOT_TX, labels[s])
+                              : mgw_dm_dpi_channel(RX_SLOT_TX, labels[s], plan.snr_cdb,
+                                                  channel_seed, s);
+  endfunction
+
+  function bit [4095:0] beat_data(int beat);
+    bit [4095:0] data;
+    for (int k = 0; k < RX_SYMS_PER_BEAT; k++)
+      data[32*k+:32] = sym[beat*RX_SYMS_PER_BEAT+k];
+    return data;
+  endfunction
+endclass
+
+class mgw_rx_source;
+  virtual mgw_dm_tb_if vif;
+  longint              cyc = 0;
+
+  // Encoder side
+  mgw_rx_bits_t        info_sent[$];
+  mgw_rx_bits_t        coded[$];
+  mgw_rx_bits_t        kept_info[$];
+  bit                  info_keep[$];
+  int                  enc_frames_sent = 0;
+  int                  enc_frames_checked = 0;
+  int                  enc_beat = 0;
+  bit [511:0]          enc_rows[128];
+
+  // Symbol side
+  mgw_rx_tx_plan       plans[int];
+  mgw_rx_tx_plan       default_plan = new();
+  mgw_rx_group         started[$];
+  int                  groups_built = 0;
+  int                  groups_sent = 0;
+  int                  groups_cut = 0;
+  mgw_rx_pace_e        pace = RX_PACE_LINE;
+  int                  gap_percent = 30;
+  longint              pace_cycle = 0;
+  longint              pattern_misses = 0;
+  longint              sym_ready_low_count = 0;
+  longint              beats_accepted = 0;
+  bit                  need_mark = 1;
+  int                  first_after_reset_taken = 0;
+  int                  first_after_reset_missed = 0;
+
+  function new(virtual mgw_dm_tb_if vif);
+    this.vif = vif;
+  endfunction
+
+  function void idle();
+    vif.enc_in_tvalid  <= 1'b0;
+    vif.enc_in_tuser   <= 1'b0;
+    vif.enc_in_tlast   <= 1'b0;
+    vif.enc_out_tready <= 1'b1;
+    vif.sym_tvalid     <= 1'b0;
+    vif.sym_tuser      <= 1'b0;
+  endfunction
+
+  // Drive frames of random information into the encoder
+  task encode(int frames);
+    for (int f = 0; f < frames; f++) begin
+      encode_frame(119, 1);
+      if (f % 16 == 15 || f == frames - 1)
+        $display("[%0d] source: %0d frames into the encoder", cyc, enc_frames_sent);
+    end
+  endtask
+
+  // Send one frame ending at beat last. A cut frame carries zero rows after its last beat and
+  // is checked but not kept for the symbol stream.
+  task encode_frame(int last, bit keep);
+    mgw_rx_bits_t info = new[RX_INFO_BITS];
+    bit [31:0]    word;
+    for (int i = 0; i < RX_INFO_BITS; i++) begin
+      if (i % 32 == 0) word = $urandom;
+      info[i] = i < 2 * (last + 1) * 239 ? word[i%32] : 1'b0;
+    end
+    info_sent.push_back(info);
+    info_keep.push_back(keep);
+    for (int beat = 0; beat <= last; beat++) begin
+      bit [477:0] data = 0;
+      for (int c = 0; c < 239; c++) begin
+        data[c] = info[2*beat*239+c][0];
+        if (beat < 119) data[239+c] = info[(2*beat+1)*239+c][0];
+      end
+      vif.enc_in_tvalid <= 1'b1;
+      vif.enc_in_tdata  <= data;
+      vif.enc_in_tuser  <= beat == 0;
+      vif.enc_in_tlast  <= beat == last;
+      do @(posedge vif.clk); while (!(vif.enc_in_tready && vif.rst_n));
+    end
+    vif.enc_in_tvalid <= 1'b0;
+    vif.enc_in_tuser  <= 1'b0;
+    vif.enc_in_tlast  <= 1'b0;
+    enc_frames_sent++;
+  endtask
+
+  // Collect coded frames and compare them with the model's encoding
+  function void enc_step();
+    if (!vif.rst_n) begin
+      if (enc_beat != 0) $fatal(1, "source: reset cut a coded frame at beat %0d", enc_beat);
+      return;
+    end
+    if (!(vif.enc_out_tvalid && vif.enc_out_tready)) return;
+    if (vif.enc_out_tuser[0] !== (enc_beat == 0) || vif.enc_out_tlast !== (enc_beat == 127))
+      $fatal(1, "source: coded beat %0d has tuser %b tlast %b", enc_beat, vif.enc_out_tuser[0],
+             vif.enc_out_tlast);
+    enc_rows[enc_beat] = vif.enc_out_tdata;
+    if (enc_beat < 127) begin
+      enc_beat++;
+      return;
+    end
+    enc_beat = 0;
+    begin
+      mgw_rx_bits_t code = new[RX_FRAME_BITS];
+      byte          info[RX_INFO_BITS];
+      byte          model[RX_FRAME_BITS];
+      int           wrong = 0;
+      if (enc_frames_checked >= info_sent.size())
+        $fatal(1, "source: coded frame %0d without information", enc_frames_checked);
+      for (int k = 0; k < 128; k++)
+        for (int c = 0; c < 512; c++) code[512*k+c] = enc_rows[k][c];
+      foreach (info[i]) info[i] = info_sent[enc_frames_checked][i];
+      mgw_rx_model_encode(info, model);
+      foreach (code[i]) wrong += code[i] != model[i];
+      if (wrong != 0)
+        $fatal(1, "source: coded frame %0d differs from the model in %0d bits", enc_frames_checked,
+               wrong);
+      if (info_keep[enc_frames_checked]) begin
+        coded.push_back(code);
+        kept_info.push_back(info_sent[enc_frames_checked]);
+      end
+      enc_frames_checked++;
+    end
+  endfunction
+
+  task monitor();
+    forever begin
+      @(posedge vif.clk);
+      cyc++;
+      enc_step();
+    end
+  endtask
+
+  function mgw_rx_tx_plan plan_of(int index);
+    return plans.exists(index) ? plans[index] : default_plan;
+  endfunction
+
+  // Take three coded frames as the next group once they are there
+  function mgw_rx_group next_group();
+    mgw_rx_group group;
+    if (coded.size() < 3) return null;
+    group = new();
+    group.index = groups_built;
+    for (int f = 0; f < 3; f++) begin
+      group.code[f] = coded.pop_front();
+      group.info[f] = kept_info.pop_front();
+    end
+    group.plan = plan_of(groups_built);
+    group.channel_seed = $urandom;
+    group.make_labels();
+    group.map_symbols();
+    groups_built++;
+    return group;
+  endfunction
+
+  function bit offer_now();
+    case (pace)
+      RX_PACE_LINE:  return (49 * (pace_cycle + 1)) / 80 > (49 * pace_cycle) / 80;
+      RX_PACE_FULL:  return 1;
+      default:       return $urandom_range(99, 0) >= gap_percent;
+    endcase
+  endfunction
+
+  // Send groups as symbol beats. A datapath reset abandons the group in flight, and the next
+  // group starts marked in the first cycle after the reset.
+  task send(int count);
+    mgw_rx_group group = null;
+    int          beat = 0;
+    bit          holding = 0;
+    bit          after_reset = 0;
+    bit          rst_n_prev = 1;
+    int          done = 0;
+    while (done < count) begin
+      bit offer = after_reset || offer_now();
+      if (group == null) group = next_group();
+      if (!holding && offer && group == null) pattern_misses++;
+      if (!holding && offer && group != null) begin
+        vif.sym_tvalid <= 1'b1;
+        vif.sym_tdata  <= group.beat_data(beat);
+        vif.sym_tuser  <= beat == 0 && (group.plan.mark || need_mark);
+        holding = 1;
+      end else if (!holding) begin
+        vif.sym_tvalid <= 1'b0;
+        vif.sym_tuser  <= 1'b0;
+      end
+      @(posedge vif.clk);
+      pace_cycle++;
+
+      // Count cycles without ready outside a reset
+      if (rst_n_prev && vif.rst_n && !vif.sym_tready) sym_ready_low_count++;
+      if (after_reset && rst_n_prev && holding) begin
+        if (vif.sym_tvalid && vif.sym_tready) first_after_reset_taken++;
+        else first_after_reset_missed++;
+      end
+      rst_n_prev = vif.rst_n;
+
+      // Abandon a started group on a datapath reset
+      if (!vif.rst_n) begin
+        if (beat != 0) begin
+          groups_cut++;
+          done++;
+          group = null;
+        end
+        beat = 0;
+        holding = 0;
+        after_reset = 1;
+        need_mark = 1;
+        vif.sym_tvalid <= 1'b0;
+        vif.sym_tuser  <= 1'b0;
+        continue;
+      end
+
+      if (holding && vif.sym_tvalid && vif.sym_tready) begin
+        holding = 0;
+        beats_accepted++;
+        if (beat == 0) begin
+          started.push_back(group);
+          after_reset = 0;
+          need_mark = 0;
+        end
+        if (beat == RX_GROUP_BEATS - 1) begin
+          beat = 0;
+          done++;
+          groups_sent++;
+          group = null;
+          if (groups_sent % 4 == 0 || done == count)
+            $display("[%0d] source: %0d groups sent", cyc, groups_sent);
+        end else beat++;
+      end
+    end
+    vif.sym_tvalid <= 1'b0;
+    vif.sym_tuser  <= 1'b0;
+  endtask
+endclass
