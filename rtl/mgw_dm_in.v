@@ -1,0 +1,97 @@
+// Demapper symbol input
+
+`include "mgw_dm_defs.vh"
+
+module mgw_dm_in (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        s_axis_sym_tvalid,
+    output wire                        s_axis_sym_tready,
+    input  wire [  `MGW_DM_BEAT_W-1:0] s_axis_sym_tdata,
+    input  wire [                 0:0] s_axis_sym_tuser,
+    input  wire                        table_ready,
+    output wire                        group_start,
+    output wire                        group_resync,
+    output wire                        group_discard,
+    input  wire                        advance,
+    output wire [  `MGW_DM_WORD_W-1:0] word_data,
+    output wire                        word_valid,
+    output wire                        word_first,
+    output wire                        word_last,
+    output wire                        word_first_next,
+    output wire                        flow_flush,
+    input  wire                        flow_advance_next
+);
+
+  localparam integer QUARTER_W = `MGW_DM_LAST_SYMS * `MGW_DM_SYM_W;
+  localparam integer POS_W = `MGW_DM_BEAT_IDX_W;
+
+  // Keep three beats, so that a beat can be taken in every line-rate cycle
+  localparam integer SLOTS = 12;
+
+  reg tready_reg;
+  reg synced_reg;
+  reg demap_reg;
+  reg [POS_W-1:0] pos_reg;
+
+  wire room_next;
+
+  // Classify the beat
+  // Discard a beat on the edge that samples the reset.
+  wire handshake = s_axis_sym_tvalid && tready_reg && rst_n;
+  wire marked = s_axis_sym_tuser[0];
+  wire at_start = (pos_reg == {POS_W{1'b0}});
+  wire start = handshake && (synced_reg ? (at_start || marked) : marked);
+  wire resync = handshake && synced_reg && marked && !at_start;
+  wire keep = handshake && (start ? table_ready : (synced_reg && demap_reg));
+
+  assign s_axis_sym_tready = tready_reg;
+  assign group_start = start;
+  assign group_resync = resync;
+  assign group_discard = start && !table_ready;
+  assign flow_flush = resync;
+
+  // Follow the group position
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tready_reg <= 1'b0;
+      synced_reg <= 1'b0;
+      demap_reg <= 1'b0;
+      pos_reg <= {POS_W{1'b0}};
+    end else begin
+      tready_reg <= room_next;
+      if (start) begin
+        synced_reg <= 1'b1;
+        demap_reg <= table_ready;
+        pos_reg <= {{(POS_W - 1) {1'b0}}, 1'b1};
+      end else if (handshake && synced_reg) begin
+        pos_reg <= pos_reg + 1'b1;
+      end
+    end
+  end
+
+  // Cut the kept beats into words
+  // Words 114 and 228 complete the first LLR beats of frames 1 and 2.
+  mgw_dm_in_gear #(
+      .QUARTER_W(QUARTER_W),
+      .SLOTS    (SLOTS),
+      .WORDS    (`MGW_DM_WORDS_GROUP),
+      .KEY_WORD1(114),
+      .KEY_WORD2(228)
+  ) u_gear (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (resync),
+      .in_valid    (keep),
+      .in_data     (s_axis_sym_tdata),
+      .advance     (advance),
+      .advance_next(flow_advance_next),
+      .room_next   (room_next),
+      .load_first  (word_first_next),
+      .word_data   (word_data),
+      .word_valid  (word_valid),
+      .word_first  (word_first),
+      .word_last   (word_last)
+  );
+
+endmodule

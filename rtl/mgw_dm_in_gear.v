@@ -1,0 +1,133 @@
+// Demapper input gearbox
+
+module mgw_dm_in_gear #(
+    parameter integer QUARTER_W = 1024,
+    parameter integer SLOTS     = 12,
+    parameter integer WORDS     = 342,
+    parameter integer KEY_WORD1 = 114,
+    parameter integer KEY_WORD2 = 228
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   flush,
+    input  wire                   in_valid,
+    input  wire [4*QUARTER_W-1:0] in_data,
+    input  wire                   advance,
+    input  wire                   advance_next,
+    output wire                   room_next,
+    output wire                   load_first,
+    output wire [3*QUARTER_W-1:0] word_data,
+    output wire                   word_valid,
+    output wire                   word_first,
+    output wire                   word_last
+);
+
+  localparam integer FILL_W = $clog2(SLOTS + 8);
+  localparam integer INDEX_W = $clog2(WORDS);
+  localparam integer LAST_WORD_N = WORDS - 1;
+  localparam [INDEX_W-1:0] LAST_WORD = LAST_WORD_N[INDEX_W-1:0];
+  localparam [INDEX_W-1:0] KEY1 = KEY_WORD1[INDEX_W-1:0];
+  localparam [INDEX_W-1:0] KEY2 = KEY_WORD2[INDEX_W-1:0];
+  localparam [FILL_W-1:0] BEAT_Q = 4;
+  localparam [FILL_W-1:0] WORD_Q = 3;
+  localparam [FILL_W-1:0] SHORT_Q = 1;
+  localparam integer SLOTS_ROOM_N = SLOTS - 4;
+  localparam [FILL_W-1:0] SLOTS_ROOM = SLOTS_ROOM_N[FILL_W-1:0];
+
+  reg [SLOTS*QUARTER_W-1:0] slot_reg;
+  reg [SLOTS*QUARTER_W-1:0] slot_next;
+  reg [FILL_W-1:0] fill_reg;
+  reg [INDEX_W-1:0] index_reg;
+  reg fresh_reg;
+  reg [3*QUARTER_W-1:0] word_reg;
+  reg valid_reg;
+  reg first_reg;
+  reg last_reg;
+
+  // Decide whether the word at the head moves to stage 0
+  // Hold a frame's first word one edge when its last quarter arrived at the previous edge.
+  // This keeps the frame latency the same for all three frames of a group, because a
+  // word that completes right behind a two-word beat would otherwise start one edge late.
+  wire at_last = (index_reg == LAST_WORD);
+  wire [FILL_W-1:0] need = at_last ? SHORT_Q : WORD_Q;
+  wire key = (index_reg == {INDEX_W{1'b0}}) || (index_reg == KEY1) || (index_reg == KEY2);
+  wire young = fresh_reg && (fill_reg < need + BEAT_Q);
+  wire load = advance && !flush && (fill_reg >= need) && !(key && young);
+  wire [FILL_W-1:0] removed = load ? need : {FILL_W{1'b0}};
+  wire [FILL_W-1:0] base = flush ? {FILL_W{1'b0}} : fill_reg - removed;
+  wire [FILL_W-1:0] fill_next = base + (in_valid ? BEAT_Q : {FILL_W{1'b0}});
+  wire [INDEX_W-1:0] index_next =
+      flush ? {INDEX_W{1'b0}} : (load ? (at_last ? {INDEX_W{1'b0}} : index_reg + 1'b1) : index_reg);
+
+  // Predict the next edge's load to keep tready up while a word leaves
+  wire at_last_next = (index_next == LAST_WORD);
+  wire [FILL_W-1:0] need_next = at_last_next ? SHORT_Q : WORD_Q;
+  wire key_next = (index_next == {INDEX_W{1'b0}}) || (index_next == KEY1) || (index_next == KEY2);
+  wire young_next = in_valid && (fill_next < need_next + BEAT_Q);
+  wire load_next = advance_next && (fill_next >= need_next) && !(key_next && young_next);
+  wire [FILL_W-1:0] left_next = fill_next - (load_next ? need_next : {FILL_W{1'b0}});
+
+  assign room_next = (left_next <= SLOTS_ROOM);
+  assign load_first = load && (index_reg == {INDEX_W{1'b0}});
+  assign word_data = word_reg;
+  assign word_valid = valid_reg;
+  assign word_first = first_reg;
+  assign word_last = last_reg;
+
+  // Shift out the word and append the beat
+  integer slot;
+  integer part;
+  always @* begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      slot_next[slot*QUARTER_W+:QUARTER_W] = slot_reg[slot*QUARTER_W+:QUARTER_W];
+      if (removed == WORD_Q && slot + 3 < SLOTS) begin
+        slot_next[slot*QUARTER_W+:QUARTER_W] = slot_reg[(slot+3)*QUARTER_W+:QUARTER_W];
+      end else if (removed == SHORT_Q && slot + 1 < SLOTS) begin
+        slot_next[slot*QUARTER_W+:QUARTER_W] = slot_reg[(slot+1)*QUARTER_W+:QUARTER_W];
+      end
+      for (part = 0; part < 4; part = part + 1) begin
+        if (in_valid && ({{(32 - FILL_W) {1'b0}}, base} + part == slot)) begin
+          slot_next[slot*QUARTER_W+:QUARTER_W] = in_data[part*QUARTER_W+:QUARTER_W];
+        end
+      end
+    end
+  end
+
+  // Update the buffer state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_reg <= {FILL_W{1'b0}};
+      index_reg <= {INDEX_W{1'b0}};
+      fresh_reg <= 1'b0;
+    end else begin
+      fill_reg <= fill_next;
+      index_reg <= index_next;
+      fresh_reg <= in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    slot_reg <= slot_next;
+  end
+
+  // Load stage 0
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_reg <= 1'b0;
+      first_reg <= 1'b0;
+      last_reg <= 1'b0;
+    end else if (advance) begin
+      valid_reg <= load;
+      first_reg <= load_first;
+      last_reg <= load && at_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      word_reg <= at_last ? {{(2 * QUARTER_W) {1'b0}}, slot_reg[0+:QUARTER_W]}
+                          : slot_reg[0+:3*QUARTER_W];
+    end
+  end
+
+endmodule

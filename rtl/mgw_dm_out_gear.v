@@ -1,0 +1,96 @@
+// Demapper output gearbox
+
+module mgw_dm_out_gear #(
+    parameter integer CHUNK_W = 384,
+    parameter integer SLOTS   = 32
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire                 flush,
+    input  wire                 wr_en,
+    input  wire                 wr_short,
+    input  wire [9*CHUNK_W-1:0] wr_data,
+    output wire                 room_full_next,
+    output wire                 room_short_next,
+    output wire                 emit,
+    output wire                 out_valid,
+    input  wire                 out_ready,
+    output wire [8*CHUNK_W-1:0] out_data
+);
+
+  localparam integer FILL_W = $clog2(SLOTS + 10);
+  localparam [FILL_W-1:0] BEAT_C = 8;
+  localparam [FILL_W-1:0] WORD_C = 9;
+  localparam [FILL_W-1:0] SHORT_C = 3;
+  localparam integer FULL_ROOM_N = SLOTS - 9;
+  localparam integer SHORT_ROOM_N = SLOTS - 3;
+  localparam [FILL_W-1:0] FULL_ROOM = FULL_ROOM_N[FILL_W-1:0];
+  localparam [FILL_W-1:0] SHORT_ROOM = SHORT_ROOM_N[FILL_W-1:0];
+
+  reg [SLOTS*CHUNK_W-1:0] slot_reg;
+  reg [SLOTS*CHUNK_W-1:0] slot_next;
+  reg [FILL_W-1:0] fill_reg;
+  reg out_valid_reg;
+  reg [8*CHUNK_W-1:0] out_data_reg;
+
+  // Move a whole beat to the output register when it is free
+  // Hold back at a flush so that no beat of the cut group follows the one on the output.
+  wire write = wr_en && !flush;
+  wire [FILL_W-1:0] written = write ? (wr_short ? SHORT_C : WORD_C) : {FILL_W{1'b0}};
+  assign emit = !flush && (fill_reg >= BEAT_C) && (!out_valid_reg || out_ready);
+  wire [FILL_W-1:0] base = flush ? {FILL_W{1'b0}} : fill_reg - (emit ? BEAT_C : {FILL_W{1'b0}});
+  wire [FILL_W-1:0] fill_next = base + written;
+
+  assign room_full_next = (fill_next <= FULL_ROOM);
+  assign room_short_next = (fill_next <= SHORT_ROOM);
+  assign out_valid = out_valid_reg;
+  assign out_data = out_data_reg;
+
+  // Shift out the beat and append the word
+  integer slot;
+  integer part;
+  always @* begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      slot_next[slot*CHUNK_W+:CHUNK_W] = slot_reg[slot*CHUNK_W+:CHUNK_W];
+      if (emit && slot + 8 < SLOTS) begin
+        slot_next[slot*CHUNK_W+:CHUNK_W] = slot_reg[(slot+8)*CHUNK_W+:CHUNK_W];
+      end
+      for (part = 0; part < 9; part = part + 1) begin
+        if (write && (part < 3 || !wr_short) && ({{(32 - FILL_W) {1'b0}}, base} + part == slot)) begin
+          slot_next[slot*CHUNK_W+:CHUNK_W] = wr_data[part*CHUNK_W+:CHUNK_W];
+        end
+      end
+    end
+  end
+
+  // Update the buffer state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_reg <= {FILL_W{1'b0}};
+    end else begin
+      fill_reg <= fill_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    slot_reg <= slot_next;
+  end
+
+  // Drive the output register
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg <= 1'b0;
+    end else if (emit) begin
+      out_valid_reg <= 1'b1;
+    end else if (out_ready) begin
+      out_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (emit) begin
+      out_data_reg <= slot_reg[0+:8*CHUNK_W];
+    end
+  end
+
+endmodule
