@@ -422,6 +422,11 @@ module tb_dm_sym;
       int index = cycle - SOFT_LAT;
       int position = index % RING;
       soft_checks++;
+      if ($isunknown({soft_result, soft_sat})) begin
+        $error("tb_dm_sym: soft symbol %0d (%08h): unknown result %h sat %h", index,
+               ring_sym[position], soft_result, soft_sat);
+        errors++;
+      end
       for (int b = 0; b < BITS; b++) begin
         int got = int'($signed(soft_result[b*LLR_W+:LLR_W]));
         if (got != ring_llr[position][b]) begin
@@ -431,7 +436,7 @@ module tb_dm_sym;
           errors++;
         end
       end
-      if (soft_sat != 6'(ring_sat[position])) begin
+      if (soft_sat !== 6'(ring_sat[position])) begin
         $error("tb_dm_sym: soft symbol %0d (%08h): sat %02h, expected %02h", index,
                ring_sym[position], soft_sat, ring_sat[position]);
         errors++;
@@ -441,7 +446,7 @@ module tb_dm_sym;
       int index = cycle - HARD_LAT;
       int position = index % RING;
       hard_checks++;
-      if (hard_result != 6'(ring_label[position]) || hard_sat != 6'b0) begin
+      if (hard_result !== 6'(ring_label[position]) || hard_sat !== 6'b0) begin
         $error("tb_dm_sym: hard symbol %0d (%08h): label %0d sat %02h, expected label %0d sat 00",
                index, ring_sym[position], hard_result, hard_sat, ring_label[position]);
         errors++;
