@@ -26,7 +26,6 @@ class mgw_rx_checker;
   int                  commits_applied = 0;
   int                  sys_commits_applied = 0;
   int                  table_id = 0;
-  int                  shadow_writes = 0;
 
   // Decoder registers
   mgw_rx_dec_cfg       dec_shadow = new();
@@ -46,10 +45,8 @@ class mgw_rx_checker;
   int                  frame_seq[3];
   mgw_rx_dec_cfg       frame_cfg[3];
   bit                  frame_open[3];
-  longint              frame_start_cycle[3];
   int                  seq_next = 0;
   longint              last_frame_start = -1000;
-  longint              last_presetn_low = -1000;
 
   // Output frames
   mgw_rx_expect        expect_q[$];
@@ -105,7 +102,6 @@ class mgw_rx_checker;
       if (offset == 12'h008) begin
         mgw_dm_dpi_set_shift(RX_SLOT_SHADOW,
                             merge(mgw_dm_dpi_get_shift(RX_SLOT_SHADOW), data, strobe) & 'hF);
-        shadow_writes++;
       end else if (offset == 12'h00C) begin
         if (strobe[0] && (data[0] || data[1])) begin
           dm_pending = 1;
@@ -116,12 +112,10 @@ class mgw_rx_checker;
         int        half = ((offset - 12'h040) / 4) % 2;
         bit [31:0] word = merge(mag_word(RX_SLOT_SHADOW, dim, half), data, strobe);
         for (int k = 0; k < 4; k++) mgw_dm_dpi_set_mag(RX_SLOT_SHADOW, dim, 4 * half + k, word[8*k+:6]);
-        shadow_writes++;
       end else if (offset >= 12'h100 && offset <= 12'h1FC && offset[1:0] == 0) begin
         int label = (offset - 12'h100) / 4;
         bit [31:0] word = merge(mgw_dm_dpi_get_point(RX_SLOT_SHADOW, label), data, strobe);
         mgw_dm_dpi_set_point(RX_SLOT_SHADOW, label, word[15:0]);
-        shadow_writes++;
       end
       return;
     end
@@ -176,7 +170,6 @@ class mgw_rx_checker;
     frame_seq[f]         = seq_next;
     frame_cfg[f]         = dec_active.copy();
     frame_open[f]        = 1;
-    frame_start_cycle[f] = cyc;
     last_frame_start     = cyc;
     seq_next             = (seq_next + 1) & 16'hFFFF;
   endfunction
@@ -354,7 +347,6 @@ class mgw_rx_checker;
         if (presetn_prev && cyc - last_frame_start < 20)
           $fatal(1, "checker: presetn within 20 cycles of a frame start is not predicted");
         regs_reset();
-        last_presetn_low = cyc;
       end
       presetn_prev = vif.presetn;
     end
@@ -372,8 +364,8 @@ class mgw_rx_checker;
   function string summary();
     return $sformatf({"%0d groups started, %0d demapped, %0d discarded, %0d commits (%0d system), ",
                       "%0d frames expected, %0d checked, %0d against the source, %0d missing, ",
-                      "%0d flushed"}, groups_started, groups_demapped, groups_discarded,
+                      "%0d flushed, %0d cut"}, groups_started, groups_demapped, groups_discarded,
                      commits_applied, sys_commits_applied, frames_expected, frames_checked,
-                     frames_clean, frames_missing, frames_flushed);
+                     frames_clean, frames_missing, frames_flushed, frames_cut);
   endfunction
 endclass

@@ -5,8 +5,7 @@ typedef byte mgw_rx_bits_t[];
 // Symbol pacing
 typedef enum {
   RX_PACE_LINE,
-  RX_PACE_FULL,
-  RX_PACE_RANDOM
+  RX_PACE_FULL
 } mgw_rx_pace_e;
 
 // Channel of one group
@@ -14,7 +13,6 @@ class mgw_rx_tx_plan;
   int format = RX_FORMAT_8QAM;
   int format_seed = 0;
   int snr_cdb = 2000;
-  bit noiseless = 0;
   bit mark = 1;
 endclass
 
@@ -45,9 +43,7 @@ class mgw_rx_group;
     mgw_dm_dpi_format(RX_SLOT_TX, plan.format, plan.format_seed);
     sym = new[RX_GROUP_SYMS];
     for (int s = 0; s < RX_GROUP_SYMS; s++)
-      sym[s] = plan.noiseless ? mgw_dm_dpi_map(RX_SLOT_TX, labels[s])
-                              : mgw_dm_dpi_channel(RX_SLOT_TX, labels[s], plan.snr_cdb,
-                                                  channel_seed, s);
+      sym[s] = mgw_dm_dpi_channel(RX_SLOT_TX, labels[s], plan.snr_cdb, channel_seed, s);
   endfunction
 
   function bit [4095:0] beat_data(int beat);
@@ -80,11 +76,9 @@ class mgw_rx_source;
   int                  groups_sent = 0;
   int                  groups_cut = 0;
   mgw_rx_pace_e        pace = RX_PACE_LINE;
-  int                  gap_percent = 30;
   longint              pace_cycle = 0;
   longint              pattern_misses = 0;
   longint              sym_ready_low_count = 0;
-  longint              beats_accepted = 0;
   bit                  need_mark = 1;
   int                  first_after_reset_taken = 0;
   int                  first_after_reset_missed = 0;
@@ -210,11 +204,8 @@ class mgw_rx_source;
   endfunction
 
   function bit offer_now();
-    case (pace)
-      RX_PACE_LINE:  return (49 * (pace_cycle + 1)) / 80 > (49 * pace_cycle) / 80;
-      RX_PACE_FULL:  return 1;
-      default:       return $urandom_range(99, 0) >= gap_percent;
-    endcase
+    if (pace == RX_PACE_LINE) return (49 * (pace_cycle + 1)) / 80 > (49 * pace_cycle) / 80;
+    return 1;
   endfunction
 
   // Send groups as symbol beats. A datapath reset abandons the group in flight, and the next
@@ -268,7 +259,6 @@ class mgw_rx_source;
 
       if (holding && vif.sym_tvalid && vif.sym_tready) begin
         holding = 0;
-        beats_accepted++;
         if (beat == 0) begin
           started.push_back(group);
           after_reset = 0;

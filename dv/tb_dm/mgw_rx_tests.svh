@@ -126,13 +126,9 @@ class mgw_rx_tests;
     return result;
   endfunction
 
-  task wait_out(int limit);
+  task wait_out();
     chk.drain();
     if (chk.frames_missing != 0) $fatal(1, "%s: %0d frames did not leave", name, chk.frames_missing);
-  endtask
-
-  task read_counters(bit demapper, output longint unsigned counters[18]);
-    apb.read_counters(demapper, counters);
   endtask
 
   function string dec_counter_text(longint unsigned counters[18]);
@@ -140,7 +136,9 @@ class mgw_rx_tests;
                      counters[0], counters[1], counters[2], counters[3], counters[4]);
   endfunction
 
-  // Loop through encoder, channel, demapper and decoder at high SNR
+  // Loop through encoder, channel, demapper and decoder at high SNR. Beats are offered at the
+  // line rate or faster, because a frame's LLRs span 85.3 symbol beats and the decoder aborts a
+  // frame that takes more than 143 cycles, so a slower symbol stream loses frames.
   task test_loop();
     int            groups = 4;
     int            formats[2] = '{RX_FORMAT_8QAM, RX_FORMAT_RING};
@@ -157,9 +155,9 @@ class mgw_rx_tests;
       write_table(formats[k], 0);
       write_dec(cfg);
       commit(2'b10);
-      src.pace = RX_PACE_RANDOM;
+      src.pace = k == 0 ? RX_PACE_FULL : RX_PACE_LINE;
       src.send(groups);
-      wait_out(20000);
+      wait_out();
     end
     if (chk.frames_checked != 6 * groups || chk.frames_clean != chk.frames_checked)
       $fatal(1, "%s: %0d frames checked, %0d equal to the source, expected %0d", name,
@@ -173,6 +171,7 @@ class mgw_rx_tests;
     bit            done = 0;
     int            requests = 0;
     int            plain = 0;
+    int            merged = 0;
     mgw_rx_dec_cfg cfg = new();
     mgw_rx_dec_cfg active = new();
     set_watchdog(80000);
@@ -201,6 +200,14 @@ class mgw_rx_tests;
         write_table(format, $urandom);
         write_dec(cfg);
         commit(request);
+
+        // Merge a second request now and then, which keeps a system commit a system commit
+        if ($urandom_range(3, 0) == 0) begin
+          bit [1:0] second = $urandom_range(1, 0) ? 2'b01 : 2'b10;
+          commit(second);
+          request |= second;
+          merged++;
+        end
         requests++;
         if (!request[1]) plain++;
         $display("[%0d] %s: commit %0d (%s) with format %0d, %s", chk.cyc, name, requests,
@@ -215,12 +222,14 @@ class mgw_rx_tests;
         apb.read_expect(13'h0028, active.weights_word(), "ACT_WEIGHTS");
       end
     join
-    wait_out(20000);
+    wait_out();
     if (chk.sys_commits_applied < 3)
       $fatal(1, "%s: only %0d system commits applied", name, chk.sys_commits_applied);
     if (chk.frames_checked != 3 * chk.groups_demapped)
       $fatal(1, "%s: %0d frames checked from %0d groups", name, chk.frames_checked,
              chk.groups_demapped);
+    $display("%s: %0d requests, %0d for the demapper only, %0d merged with a second write", name,
+             requests, plain, merged);
     foreach (chk.halves_seen[h]) $display("%s: %0d frames ran %0d halves", name, chk.halves_seen[h], h);
   endtask
 
@@ -251,7 +260,7 @@ class mgw_rx_tests;
           $fatal(1, "%s: table of group %0d written too late", name, g);
       end
     join
-    wait_out(20000);
+    wait_out();
     if (chk.commits_applied != groups)
       $fatal(1, "%s: %0d commits applied over %0d groups", name, chk.commits_applied, groups);
     for (int g = 1; g < groups; g++)
@@ -266,7 +275,7 @@ class mgw_rx_tests;
     bit [31:0]  data;
     bit [12:0]  unmapped[] = '{13'h001C, 13'h003C, 13'h00D0, 13'h0100, 13'h0FFC, 13'h0002,
                                13'h101C, 13'h1060, 13'h10FC, 13'h1200, 13'h1FFC, 13'h1101,
-                               13'h1007, 13'h1040 + 13'h0001};
+                               13'h1007, 13'h1041, 13'h0808, 13'h1808, 13'h1500, 13'h1900};
     bit [12:0]  mapped[] = '{13'h0000, 13'h0018, 13'h00CC, 13'h1000, 13'h100C, 13'h1018,
                              13'h103C, 13'h1040, 13'h105C, 13'h1100, 13'h11FC};
     set_watchdog(30000);
@@ -449,10 +458,10 @@ class mgw_rx_tests;
         commit(2'b10);
       end
     join
-    wait_out(20000);
+    wait_out();
 
     // Compare the demapper's counters with the groups seen since presetn
-    read_counters(1, counters);
+    apb.read_counters(1, counters);
     if (counters[0] != chk.groups_demapped - demapped_before || counters[1] != 0 ||
         counters[2] != chk.groups_discarded - discarded_before)
       $fatal(1, "%s: GROUPS %0d RESYNCS %0d DISCARDED %0d after presetn, expected %0d, 0, %0d", name,
@@ -482,7 +491,7 @@ class mgw_rx_tests;
     write_dec(cfg);
     commit(2'b10);
     src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
-    read_counters(0, initial_counts);
+    apb.read_counters(0, initial_counts);
     fork
       src.encode(3 * groups);
     join_none
@@ -492,9 +501,9 @@ class mgw_rx_tests;
     src.send(groups);
     $display("[%0d] %s: %0d groups in %0d cycles, ready low in %0d cycles, %0d beats left out",
              chk.cyc, name, groups, chk.cyc - start, src.sym_ready_low_count, src.pattern_misses);
-    wait_out(20000);
-    read_counters(0, after);
-    read_counters(1, dm);
+    wait_out();
+    apb.read_counters(0, after);
+    apb.read_counters(1, dm);
     $display("%s: decoder counters %s", name, dec_counter_text(after));
     $display("%s: demapper counters groups %0d, resyncs %0d, discarded %0d", name, dm[0], dm[1],
              dm[2]);
