@@ -176,7 +176,8 @@ module tb_dm_sym;
   int table_count[TABLE_KINDS];
   int sym_count[SYM_KINDS];
   int shift_count[16];
-  int sat_positive, sat_negative, zero_llrs, global_ties, half_ties, single_segments;
+  int exact_halves, top_unsaturated, first_saturated;
+  int sat_positive, sat_negative, zero_llrs, mid_llrs, global_ties, half_ties, single_segments;
 
   function automatic string list(int counts[]);
     string text = "";
@@ -301,6 +302,9 @@ module tb_dm_sym;
       int magnitude = (d < 0) ? -d : d;
       int half = (shift_value == 0) ? 0 : (1 << (shift_value - 1));
       int r = (magnitude + half) >> shift_value;
+      if (shift_value > 0 && (magnitude & ((1 << shift_value) - 1)) == half) exact_halves++;
+      if (r == LLR_MAX) top_unsaturated++;
+      if (r == LLR_MAX + 1) first_saturated++;
       if (r > LLR_MAX) begin
         r = LLR_MAX;
         sat_mask |= 1 << b;
@@ -397,6 +401,7 @@ module tb_dm_sym;
       if (ref_llr[b] == LLR_MAX && ref_sat[b]) sat_positive++;
       if (ref_llr[b] == -LLR_MAX && ref_sat[b]) sat_negative++;
       if (ref_llr[b] == 0) zero_llrs++;
+      if (ref_llr[b] != 0 && ref_llr[b] > -LLR_MAX && ref_llr[b] < LLR_MAX) mid_llrs++;
     end
     if (ring_sat[position] != ref_sat || ring_label[position] != ref_label) begin
       $error(
@@ -492,8 +497,11 @@ module tb_dm_sym;
     $display("tb_dm_sym: tables by kind %s", list(table_count));
     $display("tb_dm_sym: symbols by kind %s", list(sym_count));
     $display("tb_dm_sym: symbols by shift %s", list(shift_count));
-    $display("tb_dm_sym: %0d saturated positive, %0d saturated negative, %0d zero LLRs",
-             sat_positive, sat_negative, zero_llrs);
+    $display(
+        "tb_dm_sym: %0d saturated positive, %0d saturated negative, %0d zero and %0d other LLRs",
+        sat_positive, sat_negative, zero_llrs, mid_llrs);
+    $display("tb_dm_sym: %0d exact halves, %0d rounded to 31, %0d rounded to 32", exact_halves,
+             top_unsaturated, first_saturated);
     $display("tb_dm_sym: %0d global ties, %0d ties within a half", global_ties, half_ties);
     $display("tb_dm_sym: %0d soft, %0d hard and %0d model checks, %0d errors", soft_checks,
              hard_checks, model_checks, errors);
@@ -517,7 +525,8 @@ module tb_dm_sym;
         errors++;
       end
     end
-    if (sat_positive == 0 || sat_negative == 0 || global_ties == 0 || half_ties == 0
+    if (sat_positive == 0 || sat_negative == 0 || mid_llrs == 0 || exact_halves == 0
+        || top_unsaturated == 0 || first_saturated == 0 || global_ties == 0 || half_ties == 0
         || single_segments == 0) begin
       $error("tb_dm_sym: a directed case was not reached");
       errors++;
