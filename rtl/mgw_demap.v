@@ -60,6 +60,8 @@ module mgw_demap #(
   wire word_first;
   wire word_last;
   wire word_first_next;
+  wire word_young;
+  wire flow_start;
   wire flow_flush;
   wire flow_advance_next;
 
@@ -119,6 +121,8 @@ module mgw_demap #(
       .word_first       (word_first),
       .word_last        (word_last),
       .word_first_next  (word_first_next),
+      .word_young       (word_young),
+      .flow_start       (flow_start),
       .flow_flush       (flow_flush),
       .flow_advance_next(flow_advance_next)
   );
@@ -156,7 +160,9 @@ module mgw_demap #(
       .word_valid       (word_valid),
       .word_first       (word_first),
       .word_last        (word_last),
+      .word_young       (word_young),
       .results          (results),
+      .flow_start       (flow_start),
       .flow_flush       (flow_flush),
       .flow_advance_next(flow_advance_next),
       .m_axis_llr_tvalid(m_axis_llr_tvalid),

@@ -19,6 +19,8 @@ module mgw_dm_in (
     output wire                        word_first,
     output wire                        word_last,
     output wire                        word_first_next,
+    output wire                        word_young,
+    output wire                        flow_start,
     output wire                        flow_flush,
     input  wire                        flow_advance_next
 );
@@ -49,6 +51,7 @@ module mgw_dm_in (
   assign group_start = start;
   assign group_resync = resync;
   assign group_discard = start && !table_ready;
+  assign flow_start = start;
   assign flow_flush = resync;
 
   // Follow the group position
@@ -81,6 +84,7 @@ module mgw_dm_in (
   ) u_gear (
       .clk         (clk),
       .rst_n       (rst_n),
+      .start       (start),
       .flush       (resync),
       .in_valid    (keep),
       .in_data     (s_axis_sym_tdata),
@@ -91,7 +95,8 @@ module mgw_dm_in (
       .word_data   (word_data),
       .word_valid  (word_valid),
       .word_first  (word_first),
-      .word_last   (word_last)
+      .word_last   (word_last),
+      .word_young  (word_young)
   );
 
 endmodule

@@ -9,6 +9,7 @@ module mgw_dm_in_gear #(
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
+    input  wire                   start,
     input  wire                   flush,
     input  wire                   in_valid,
     input  wire [4*QUARTER_W-1:0] in_data,
@@ -19,7 +20,8 @@ module mgw_dm_in_gear #(
     output wire [3*QUARTER_W-1:0] word_data,
     output wire                   word_valid,
     output wire                   word_first,
-    output wire                   word_last
+    output wire                   word_last,
+    output wire                   word_young
 );
 
   localparam integer FILL_W = $clog2(SLOTS + 8);
@@ -37,12 +39,14 @@ module mgw_dm_in_gear #(
   reg [SLOTS*QUARTER_W-1:0] slot_reg;
   reg [SLOTS*QUARTER_W-1:0] slot_next;
   reg [FILL_W-1:0] fill_reg;
+  reg [FILL_W-1:0] old_reg;
   reg [INDEX_W-1:0] index_reg;
   reg fresh_reg;
   reg [3*QUARTER_W-1:0] word_reg;
   reg valid_reg;
   reg first_reg;
   reg last_reg;
+  reg young_reg;
 
   // Decide whether the word at the head moves to stage 0
   // Hold a frame's first word one edge when its last quarter arrived at the previous edge.
@@ -51,20 +55,27 @@ module mgw_dm_in_gear #(
   wire at_last = (index_reg == LAST_WORD);
   wire [FILL_W-1:0] need = at_last ? SHORT_Q : WORD_Q;
   wire key = (index_reg == {INDEX_W{1'b0}}) || (index_reg == KEY1) || (index_reg == KEY2);
-  wire young = fresh_reg && (fill_reg < need + BEAT_Q);
-  wire load = advance && !flush && (fill_reg >= need) && !(key && young);
+  wire recent = fresh_reg && (fill_reg < need + BEAT_Q);
+  wire load = advance && !flush && (fill_reg >= need) && !(key && recent);
   wire [FILL_W-1:0] removed = load ? need : {FILL_W{1'b0}};
-  wire [FILL_W-1:0] base = flush ? {FILL_W{1'b0}} : fill_reg - removed;
+  wire load_old = load && (old_reg != {FILL_W{1'b0}});
+
+  // Drop only the cut group at a flush
+  // Quarters of earlier groups sit ahead of the current group's, and a group ends with a
+  // whole word, so keeping the first old_reg quarters keeps every earlier group whole.
+  wire [FILL_W-1:0] base = flush ? old_reg : fill_reg - removed;
   wire [FILL_W-1:0] fill_next = base + (in_valid ? BEAT_Q : {FILL_W{1'b0}});
+  wire restart = flush && (old_reg == {FILL_W{1'b0}});
   wire [INDEX_W-1:0] index_next =
-      flush ? {INDEX_W{1'b0}} : (load ? (at_last ? {INDEX_W{1'b0}} : index_reg + 1'b1) : index_reg);
+      restart ? {INDEX_W{1'b0}} : (load ? (at_last ? {INDEX_W{1'b0}} : index_reg + 1'b1) : index_reg);
+  wire [FILL_W-1:0] old_next = start ? base : old_reg - (load_old ? need : {FILL_W{1'b0}});
 
   // Predict the next edge's load to keep tready up while a word leaves
   wire at_last_next = (index_next == LAST_WORD);
   wire [FILL_W-1:0] need_next = at_last_next ? SHORT_Q : WORD_Q;
   wire key_next = (index_next == {INDEX_W{1'b0}}) || (index_next == KEY1) || (index_next == KEY2);
-  wire young_next = in_valid && (fill_next < need_next + BEAT_Q);
-  wire load_next = advance_next && (fill_next >= need_next) && !(key_next && young_next);
+  wire recent_next = in_valid && (fill_next < need_next + BEAT_Q);
+  wire load_next = advance_next && (fill_next >= need_next) && !(key_next && recent_next);
   wire [FILL_W-1:0] left_next = fill_next - (load_next ? need_next : {FILL_W{1'b0}});
 
   assign room_next = (left_next <= SLOTS_ROOM);
@@ -73,6 +84,7 @@ module mgw_dm_in_gear #(
   assign word_valid = valid_reg;
   assign word_first = first_reg;
   assign word_last = last_reg;
+  assign word_young = young_reg;
 
   // Shift out the word and append the beat
   integer slot;
@@ -97,10 +109,12 @@ module mgw_dm_in_gear #(
   always @(posedge clk) begin
     if (!rst_n) begin
       fill_reg <= {FILL_W{1'b0}};
+      old_reg <= {FILL_W{1'b0}};
       index_reg <= {INDEX_W{1'b0}};
       fresh_reg <= 1'b0;
     end else begin
       fill_reg <= fill_next;
+      old_reg <= old_next;
       index_reg <= index_next;
       fresh_reg <= in_valid;
     end
@@ -111,15 +125,25 @@ module mgw_dm_in_gear #(
   end
 
   // Load stage 0
+  // A word loaded at a group start belongs to an earlier group, so it is never young.
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n) begin
       valid_reg <= 1'b0;
       first_reg <= 1'b0;
       last_reg <= 1'b0;
+      young_reg <= 1'b0;
     end else if (advance) begin
       valid_reg <= load;
       first_reg <= load_first;
       last_reg <= load && at_last;
+      young_reg <= load && !load_old && !start;
+    end else begin
+      if (flush && young_reg) begin
+        valid_reg <= 1'b0;
+      end
+      if (start) begin
+        young_reg <= 1'b0;
+      end
     end
   end
 

@@ -11,7 +11,9 @@ module mgw_dm_out #(
     input  wire                              word_valid,
     input  wire                              word_first,
     input  wire                              word_last,
+    input  wire                              word_young,
     input  wire [ `MGW_DM_RES_W(HARD)-1:0]   results,
+    input  wire                              flow_start,
     input  wire                              flow_flush,
     output wire                              flow_advance_next,
     output wire                              m_axis_llr_tvalid,
@@ -35,29 +37,56 @@ module mgw_dm_out #(
 
   reg advance_reg;
   reg [LAT:1] valid_tag;
+  // The first tag leaving the units is read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [LAT:1] first_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [LAT:1] last_tag;
+  reg [LAT:1] young_tag;
+  reg [LAT:1] valid_next;
+  reg [LAT:1] first_next;
+  reg [LAT:1] last_next;
+  reg [LAT:1] young_next;
   reg [BEAT_IDX_W-1:0] beat_reg;
+  reg cut_out_reg;
   reg tuser_reg;
   reg tlast_reg;
 
   wire room_full_next;
   wire room_short_next;
   wire emit;
+  wire emit_young;
 
-  // Take the word leaving the symbol units
-  wire [LAT:0] valid_line = {valid_tag, word_valid};
-  // The first tag leaving the units is read by the bound checker only.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [LAT:0] first_line = {first_tag, word_first};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [LAT:0] last_line = {last_tag, word_last};
-  wire take = advance_reg && valid_tag[LAT] && !flow_flush;
+  // Take the word leaving the symbol units unless a flush drops it
+  wire [LAT-1:0] valid_line = {valid_tag[LAT-1:1], word_valid};
+  wire [LAT-1:0] first_line = {first_tag[LAT-1:1], word_first};
+  wire [LAT-1:0] last_line = {last_tag[LAT-1:1], word_last};
+  wire [LAT-1:0] young_line = {young_tag[LAT-1:1], word_young};
+  wire take = advance_reg && valid_tag[LAT] && !(flow_flush && young_tag[LAT]);
+
+  // Shift the tags with the units, drop the cut group's words and age them at a group start
+  always @* begin
+    if (advance_reg) begin
+      valid_next = valid_line;
+      first_next = first_line;
+      last_next = last_line;
+      young_next = young_line;
+    end else begin
+      valid_next = valid_tag;
+      first_next = first_tag;
+      last_next = last_tag;
+      young_next = young_tag;
+    end
+    if (flow_flush) begin
+      valid_next = valid_next & ~young_next;
+    end
+    if (flow_start) begin
+      young_next = {LAT{1'b0}};
+    end
+  end
 
   // Decide the next advance from the word that will then leave
-  wire leave_valid_next = !flow_flush && (advance_reg ? valid_line[LAT-1] : valid_tag[LAT]);
-  wire leave_last_next = advance_reg ? last_line[LAT-1] : last_tag[LAT];
-  wire advance_next = !leave_valid_next || (leave_last_next ? room_short_next : room_full_next);
+  wire advance_next = !valid_next[LAT] || (last_next[LAT] ? room_short_next : room_full_next);
 
   assign advance = advance_reg;
   assign flow_advance_next = advance_next;
@@ -66,24 +95,19 @@ module mgw_dm_out #(
   assign m_axis_llr_tuser = tuser_reg;
   assign m_axis_llr_tlast = tlast_reg;
 
-  // Delay the tags with the symbol units
   always @(posedge clk) begin
     if (!rst_n) begin
       advance_reg <= 1'b1;
       valid_tag <= {LAT{1'b0}};
       first_tag <= {LAT{1'b0}};
       last_tag <= {LAT{1'b0}};
+      young_tag <= {LAT{1'b0}};
     end else begin
       advance_reg <= advance_next;
-      if (flow_flush) begin
-        valid_tag <= {LAT{1'b0}};
-      end else if (advance_reg) begin
-        valid_tag <= valid_line[LAT-1:0];
-      end
-      if (advance_reg) begin
-        first_tag <= first_line[LAT-1:0];
-        last_tag <= last_line[LAT-1:0];
-      end
+      valid_tag <= valid_next;
+      first_tag <= first_next;
+      last_tag <= last_next;
+      young_tag <= young_next;
     end
   end
 
@@ -94,24 +118,39 @@ module mgw_dm_out #(
   ) u_gear (
       .clk            (clk),
       .rst_n          (rst_n),
+      .start          (flow_start),
       .flush          (flow_flush),
       .wr_en          (take),
       .wr_short       (last_tag[LAT]),
+      .wr_young       (young_tag[LAT]),
       .wr_data        (results[0+:9*CHUNK_W]),
       .room_full_next (room_full_next),
       .room_short_next(room_short_next),
       .emit           (emit),
+      .emit_young     (emit_young),
       .out_valid      (m_axis_llr_tvalid),
       .out_ready      (m_axis_llr_tready),
       .out_data       (m_axis_llr_tdata)
   );
 
   // Mark the frame edges
+  // Restart the frame count at a flush only when the cut group has sent a beat, because
+  // beats of the group before it may still be on their way.
   always @(posedge clk) begin
-    if (!rst_n || flow_flush) begin
+    if (!rst_n) begin
       beat_reg <= {BEAT_IDX_W{1'b0}};
-    end else if (emit) begin
-      beat_reg <= beat_reg + 1'b1;
+      cut_out_reg <= 1'b0;
+    end else begin
+      if (flow_flush && cut_out_reg) begin
+        beat_reg <= {BEAT_IDX_W{1'b0}};
+      end else if (emit) begin
+        beat_reg <= beat_reg + 1'b1;
+      end
+      if (flow_start) begin
+        cut_out_reg <= 1'b0;
+      end else if (emit_young) begin
+        cut_out_reg <= 1'b1;
+      end
     end
   end
 

@@ -6,13 +6,16 @@ module mgw_dm_out_gear #(
 ) (
     input  wire                 clk,
     input  wire                 rst_n,
+    input  wire                 start,
     input  wire                 flush,
     input  wire                 wr_en,
     input  wire                 wr_short,
+    input  wire                 wr_young,
     input  wire [9*CHUNK_W-1:0] wr_data,
     output wire                 room_full_next,
     output wire                 room_short_next,
     output wire                 emit,
+    output wire                 emit_young,
     output wire                 out_valid,
     input  wire                 out_ready,
     output wire [8*CHUNK_W-1:0] out_data
@@ -30,16 +33,23 @@ module mgw_dm_out_gear #(
   reg [SLOTS*CHUNK_W-1:0] slot_reg;
   reg [SLOTS*CHUNK_W-1:0] slot_next;
   reg [FILL_W-1:0] fill_reg;
+  reg [FILL_W-1:0] old_reg;
   reg out_valid_reg;
   reg [8*CHUNK_W-1:0] out_data_reg;
 
   // Move a whole beat to the output register when it is free
-  // Hold back at a flush so that no beat of the cut group follows the one on the output.
-  wire write = wr_en && !flush;
+  // Every group ends with a whole beat, so the first old_reg chunks are whole beats of
+  // earlier groups. At a flush only those may leave, and the rest is dropped.
+  wire write = wr_en && !(flush && wr_young);
   wire [FILL_W-1:0] written = write ? (wr_short ? SHORT_C : WORD_C) : {FILL_W{1'b0}};
-  assign emit = !flush && (fill_reg >= BEAT_C) && (!out_valid_reg || out_ready);
-  wire [FILL_W-1:0] base = flush ? {FILL_W{1'b0}} : fill_reg - (emit ? BEAT_C : {FILL_W{1'b0}});
+  wire head_old = (old_reg != {FILL_W{1'b0}});
+  assign emit = (fill_reg >= BEAT_C) && (!out_valid_reg || out_ready) && (head_old || !flush);
+  assign emit_young = emit && !head_old;
+  wire [FILL_W-1:0] removed = emit ? BEAT_C : {FILL_W{1'b0}};
+  wire [FILL_W-1:0] base = (flush ? old_reg : fill_reg) - removed;
   wire [FILL_W-1:0] fill_next = base + written;
+  wire [FILL_W-1:0] old_next = start ? fill_next
+      : old_reg - (head_old ? removed : {FILL_W{1'b0}}) + (wr_young ? {FILL_W{1'b0}} : written);
 
   assign room_full_next = (fill_next <= FULL_ROOM);
   assign room_short_next = (fill_next <= SHORT_ROOM);
@@ -67,8 +77,10 @@ module mgw_dm_out_gear #(
   always @(posedge clk) begin
     if (!rst_n) begin
       fill_reg <= {FILL_W{1'b0}};
+      old_reg <= {FILL_W{1'b0}};
     end else begin
       fill_reg <= fill_next;
+      old_reg <= old_next;
     end
   end
 
