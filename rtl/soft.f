@@ -34,3 +34,15 @@ rtl/mgw_sched.v
 rtl/mgw_sched_chan.v
 rtl/mgw_syndrome.v
 rtl/mgw_top.v
+rtl/mgw_dm_argmin.v
+rtl/mgw_dm_minima.v
+rtl/mgw_dm_sym.v
+rtl/mgw_dm_table.v
+rtl/mgw_dm_slice.v
+rtl/mgw_dm_regs.v
+rtl/mgw_dm_in_gear.v
+rtl/mgw_dm_in.v
+rtl/mgw_dm_out_gear.v
+rtl/mgw_dm_out.v
+rtl/mgw_demap.v
+rtl/mgw_rx.v
