@@ -11,9 +11,9 @@
 #define GROUP_SYMS   (GROUP_FRAMES * MGW_FRAME / MGW_DM_BITS)
 #define TARGET_LOSS  0.2
 
-enum { PATH_EXACT, PATH_FLOAT, PATH_IBDD, PATH_COUNT };
+enum { PATH_EXACT, PATH_FLOAT, PATH_IBDD, PATH_MODEL, PATH_COUNT };
 
-static const char *path_name[PATH_COUNT] = {"bit-exact", "float", "iBDD"};
+static const char *path_name[PATH_COUNT] = {"bit-exact", "float", "iBDD", "model"};
 
 struct dm_options {
     int    cfg[16];
@@ -67,7 +67,7 @@ static void run_groups(const struct dm_options *opt, const struct mgw_dm_table *
                        struct dm_tally *out)
 {
     static char          bits[GROUP_FRAMES * MGW_FRAME], exact[GROUP_FRAMES * MGW_FRAME];
-    static char          info[MGW_INFO], decoded[MGW_INFO];
+    static char          info[MGW_INFO], decoded[MGW_INFO], quant[MGW_FRAME];
     static double        soft[GROUP_FRAMES * MGW_FRAME];
     static unsigned char h[MGW_FRAME];
     double               noise_var = mgw_dm_noise_var(table, snr);
@@ -110,6 +110,15 @@ static void run_groups(const struct dm_options *opt, const struct mgw_dm_table *
             if (opt->use[PATH_IBDD]) {
                 halves[PATH_IBDD] = decode_ibdd(opt->cfg, llr, code, 0, h);
                 count[PATH_IBDD] = info_errors(code, h);
+            }
+            if (opt->use[PATH_MODEL]) {
+                for (int i = 0; i < MGW_FRAME; i++)
+                    quant[i] = (char)mgw_quantize(llr[i]);
+                mgw_model_decode(opt->cfg, quant, decoded, res);
+                for (int r = 0; r < MGW_K; r++)
+                    for (int c = 0; c < MGW_K; c++)
+                        count[PATH_MODEL] += decoded[r * MGW_K + c] != code[r * MGW_N + c];
+                halves[PATH_MODEL] = res[0];
             }
 
             for (int p = 0; p < PATH_COUNT; p++) {
@@ -249,6 +258,11 @@ static int sweep_format(const struct dm_options *opt, int format, time_t start)
     }
     printf("ber_dm: %s, loss of the bit-exact path %.3f dB (%s the %.1f dB target)\n", format_name[format],
            loss, loss <= TARGET_LOSS ? "within" : "over", TARGET_LOSS);
+
+    /* Split the loss between the decoder and the demapper */
+    if (opt->use[PATH_MODEL] && !isnan(cross[PATH_MODEL]))
+        printf("ber_dm: %s, decoder alone %.3f dB, demapper %.3f dB\n", format_name[format],
+               cross[PATH_MODEL] - cross[PATH_FLOAT], cross[PATH_EXACT] - cross[PATH_MODEL]);
     return loss <= TARGET_LOSS;
 }
 
@@ -257,7 +271,7 @@ static void dm_usage(void)
     fprintf(stderr,
             "usage: ber_dm [--defs FILE] [--format 0|1|both] [--frames N] [--jobs N] [--seed N]\n"
             "              [--snr8 FIRST:LAST] [--snr64 FIRST:LAST] [--step S] [--shift SH]\n"
-            "              [--decoders exact,float,ibdd]\n");
+            "              [--decoders exact,float,ibdd,model]\n");
     exit(2);
 }
 
@@ -280,12 +294,12 @@ int main(int argc, char **argv)
     opt.format = -1;
     opt.shift = -1;
     opt.seed = 1;
-    opt.snr_first[MGW_DM_PM8QAM] = 13.6;
-    opt.snr_last[MGW_DM_PM8QAM] = 14.6;
-    opt.snr_first[MGW_DM_RING] = 12.8;
-    opt.snr_last[MGW_DM_RING] = 13.8;
+    opt.snr_first[MGW_DM_PM8QAM] = 14.0;
+    opt.snr_last[MGW_DM_PM8QAM] = 15.1;
+    opt.snr_first[MGW_DM_RING] = 13.1;
+    opt.snr_last[MGW_DM_RING] = 14.3;
     opt.snr_step = 0.05;
-    for (int p = 0; p < PATH_COUNT; p++)
+    for (int p = 0; p < PATH_MODEL; p++)
         opt.use[p] = 1;
 
     /* Parse options, header defaults first */
@@ -321,6 +335,7 @@ int main(int argc, char **argv)
             opt.use[PATH_EXACT] = strstr(value, "exact") != NULL;
             opt.use[PATH_FLOAT] = strstr(value, "float") != NULL;
             opt.use[PATH_IBDD] = strstr(value, "ibdd") != NULL;
+            opt.use[PATH_MODEL] = strstr(value, "model") != NULL;
         } else
             dm_usage();
     }
