@@ -14,9 +14,9 @@ module mgw_dm_minima (
   localparam integer DIFF_W = `MGW_DM_DIFF_W;
   localparam integer BITS = `MGW_DM_BITS;
 
-  // A label is split into its low and high three bits, each picking one of 8 rows or columns.
-  // The minimum of a column (low part fixed) serves the low bits, the minimum of a row (high part
-  // fixed) the high bits, so both halves of every bit come from 8 shared minima.
+  // The labels form an 8 by 8 grid, the low three bits picking the column and the high three the
+  // row. The minima of the columns serve the low label bits and those of the rows the high ones,
+  // so both halves of every bit come from 8 line minima and shared pairs of them.
   localparam integer SIDE = 8;
   localparam integer LOW = 0;
   localparam integer HIGH = 1;
