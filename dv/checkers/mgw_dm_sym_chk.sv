@@ -52,7 +52,8 @@ module mgw_dm_sym_chk #(
     if (known[LAT]) begin
       if (HARD == 0) begin
         for (int b = 0; b < BITS; b++) begin
-          int llr = int'($signed(result[b*LLR_W+:LLR_W]));
+          int llr;
+          llr = int'($signed(result[b*LLR_W+:LLR_W]));
           if (llr < -LLR_MAX) $error("demapper symbol unit: LLR %0d of bit %0d below -31", llr, b);
           if (sat[b] && llr != LLR_MAX && llr != -LLR_MAX)
             $error("demapper symbol unit: bit %0d saturated with LLR %0d", b, llr);
