@@ -137,6 +137,8 @@ class mgw_dm_env;
   int                  discarded = 0;
   int                  resyncs = 0;
   int                  cut_groups = 0;
+  int                  sat_positive = 0;
+  int                  sat_negative = 0;
   int                  unsynced_beats = 0;
   int                  beats_in = 0;
   int                  beats_out = 0;
@@ -319,7 +321,11 @@ class mgw_dm_env;
         g.sat[s] = 0;
       end else begin
         int mask = mgw_dm_dpi_sat(g.slot, symbol);
-        for (int b = 0; b < 6; b++) g.llr[6*s+b] = byte'(mgw_dm_dpi_llr(g.slot, symbol, b));
+        for (int b = 0; b < 6; b++) begin
+          g.llr[6*s+b] = byte'(mgw_dm_dpi_llr(g.slot, symbol, b));
+          if (mask[b] && g.llr[6*s+b] > 0) sat_positive++;
+          if (mask[b] && g.llr[6*s+b] < 0) sat_negative++;
+        end
         g.sat[s] = byte'($countones(mask[5:0]));
       end
     end

@@ -266,8 +266,10 @@ class mgw_dm_tests;
     env.wait_sent();
     env.check_all();
     env.sat_bounds(low, high);
-    $display("%s: %0d saturated LLRs at shift 0", name, low);
-    if (!hard && low == 0) $fatal(1, "%s: the stimulus saturated no LLR", name);
+    $display("%s: %0d saturated LLRs at shift 0, %0d at +31 and %0d at -31", name, low,
+             env.sat_positive, env.sat_negative);
+    if (!hard && (env.sat_positive == 0 || env.sat_negative == 0))
+      $fatal(1, "%s: the stimulus did not saturate LLRs of both signs", name);
     expect_irq_bit(IRQ_SAT, !hard);
     if (vif.irq !== !hard) $fatal(1, "%s: irq is %b with the saturation bit enabled", name, vif.irq);
 
