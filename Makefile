@@ -14,6 +14,7 @@ TEST_TIMEOUT ?= 900
 JOBS         ?= 2
 
 TOP       := mgw_top
+LINT_TOP  := mgw_rx
 VARIANTS  := soft hard
 PARAMS_soft := HARD=0
 PARAMS_hard := HARD=1
@@ -27,15 +28,15 @@ BUILD_DIR := $(abspath $(BUILD))
 
 all: lint test elab
 
-# Lint each shipped build with both readers
+# Lint each shipped build with both readers, from the receive top that holds the whole design
 lint: $(addprefix lint-,$(VARIANTS))
 
 $(addprefix lint-,$(VARIANTS)): lint-%:
 	@mkdir -p $(BUILD_DIR)/lint-$*
 	@echo "lint $* build"
-	verilator --lint-only -Wall --top-module $(TOP) -G$(PARAMS_$*) \
+	verilator --lint-only -Wall --top-module $(LINT_TOP) -G$(PARAMS_$*) \
 	  --Mdir $(BUILD_DIR)/lint-$* $(LINT_VLT) -f rtl/$*.f
-	slang --quiet --std 1364-2005 -Werror --top $(TOP) -G $(PARAMS_$*) -f rtl/$*.f
+	slang --quiet --std 1364-2005 -Werror --top $(LINT_TOP) -G $(PARAMS_$*) -f rtl/$*.f
 	@echo "PASS lint-$*"
 
 # Read each build as synthesis does
@@ -43,7 +44,7 @@ elab: $(addprefix elab-,$(VARIANTS))
 
 $(addprefix elab-,$(VARIANTS)): elab-%:
 	@echo "elab $* build"
-	$(call elab_cmd,rtl/$*.f,$(TOP),$(PARAMS_$*))
+	$(call elab_cmd,rtl/$*.f,$(LINT_TOP),$(PARAMS_$*))
 	@echo "PASS elab-$*"
 
 # Slow-corner cells and macros of the ASAP7 platform, as its own flow uses them
