@@ -105,11 +105,12 @@ $(addprefix synth-demap-,$(VARIANTS)): synth-demap-%:
 	@test -d "$(PLATFORM_DIR)" || { echo "FAIL synth-demap-$* (no platform at PLATFORM_DIR)"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/synth-demap-$*
 	@echo "synth demapper, $* build, at $(SYNTH_PERIOD) ps"
-	@$(call synth_cmd,rtl/$*.f,$(DEMAP_TOP),$(PARAMS_$*),MGW_SYNTH_MACROS,$(BUILD_DIR)/synth-demap-$*)
+	@$(call synth_cmd,$(or $(SYNTH_LIST),rtl/$*.f),$(DEMAP_TOP),$(PARAMS_$*),MGW_SYNTH_MACROS,$(BUILD_DIR)/synth-demap-$*)
 	@python3 scripts/synth_units.py $(BUILD_DIR)/synth-demap-$*/$(DEMAP_TOP).v \
 	  --results $(BUILD_DIR)/synth-demap-$*/results.txt --unit $(DEMAP_UNIT) --group $(DEMAP_SLICE) \
-	  --units $(DEMAP_UNITS) --max-unit-cells $(DEMAP_UNIT_CELLS) \
-	  || { echo "FAIL synth-demap-$*"; exit 1; }
+	  --units $(DEMAP_UNITS) --max-unit-cells $(DEMAP_UNIT_CELLS) > $(BUILD_DIR)/synth-demap-$*/units.txt; \
+	  status=$$?; cat $(BUILD_DIR)/synth-demap-$*/units.txt; \
+	  if [ $$status -ne 0 ]; then echo "FAIL synth-demap-$*"; exit 1; fi
 	@echo "PASS synth-demap-$*"
 
 # Gate-level runs of the synthesized netlists: make gate (soft) or make gate-hard
