@@ -143,3 +143,112 @@ The figures below were measured with the chosen settings, 500 frames per point a
 The model meets the 0.2 dB target with a margin of 0.17 dB. It gains 0.62 dB over plain iBDD and 0.41 dB over genie iBDD on BI-AWGN. With the start settings of the table above the model crossed 1e-4 at 4.538 dB and the float decoder at 4.489 dB (gap 0.049 dB), so the chosen settings gain about 0.11 dB.
 
 Near the crossing nearly every frame runs all eight half-iterations. The early stop needs two consecutive half-iterations without a failure and without any change, and a weight below the largest stored magnitude lets a disagreeing channel value change a bit in every half-iteration. Early stop therefore saves power mainly above the waterfall.
+
+Demapper loss
+-------------
+
+The loss of the 4D demapper is measured with ``dv/model/ber_dm.c`` in the same way as the decoder's gap above. Each frame is sent over a 4D AWGN channel and decoded along two paths that see the same received symbols. The bit-exact path demaps the quantized symbols with the demapper model and decodes the LLRs with the bit-exact decoder model at the register reset values. The float path computes max-log LLRs from the unquantized symbols and decodes them with the float SABM-SR decoder of the previous sections, with the same iterations, window, weights, thresholds and early stop. The loss is the difference between the Es/N0 values at which the two paths reach a post-FEC BER of 1e-4. The requirement is a loss of at most 0.2 dB for each of the two formats below, over 500 frames per point. Plain iBDD of the float path's hard decisions is printed as a baseline.
+
+Formats
+~~~~~~~
+
+The model loads both formats with their output shift (``mgw_dm_load``, or ``mgw_dm_dpi_format`` from a testbench). Label bit ``b_j`` of point ``i`` is ``floor(i / 2^j) mod 2``, as in the specification. Magnitudes are in the units of the received components.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Points
+     - Magnitudes
+     - Mean 4D energy
+     - Minimum squared distance
+     - Shift
+   * - PM-8QAM (format 0)
+     - Gray-labelled rectangular 8QAM in each polarization
+     - 16 and 48 (XI, YI), 16 (XQ, YQ)
+     - 3072
+     - 1024
+     - 6
+   * - Ring-switched 4D-64 (format 1)
+     - 64 points of constant 4D energy on two rings per polarization
+     - 17 and 41 in every dimension
+     - 2548
+     - 1152
+     - 6
+
+PM-8QAM is the rectangular 8QAM, because its points lie exactly on the magnitude grid and it has a true Gray labelling. The star and circular 8QAM formats would need rounded coordinates and have no Gray labelling. The X polarization carries label bits ``b0`` to ``b2`` and the Y polarization ``b3`` to ``b5``. In X, bits ``b0`` and ``b1`` select the in-phase level (00 is +48, 01 is +16, 11 is -16 and 10 is -48) and ``b2`` the sign of the quadrature level 16 (1 is negative). Y uses ``b3`` to ``b5`` in the same way. Every pair of nearest points differs in exactly one label bit.
+
+The published coordinates of 4D-64PRS were not available to the project, so the ring-switched format is the project's own. Every point has magnitude 41 in one dimension and 17 in the other three, so its 4D energy is 3 x 17² + 41² = 2548. Label bits ``b0`` to ``b3`` are the signs of XI, XQ, YI and YQ (1 is negative), and the large magnitude is placed in dimension ``b4 + 2 b5`` (0 XI, 1 XQ, 2 YI, 3 YQ). In each polarization the points lie on an inner ring of radius 24.0 and an outer ring of radius 44.4. Exactly one polarization is on the outer ring, and bit ``b5`` switches it between the two. The ratio 41/17 is close to 1 + √2, at which moving the large magnitude to another dimension costs the same squared distance as a sign change (1152 and 1156 here). Of the 96 pairs of nearest points, 64 differ in one label bit and 32 (XI with YQ, XQ with YI) in two.
+
+The shift sets the decoder's input gain. The demapper's LLR is ``D_b / 2^sh`` and the max-log LLR is ``D_b / (2σ²)``, so the decoder sees 2σ² / 2^sh LSB per LLR unit, where σ² is the noise variance per component. The decoder's defaults were chosen for 2 LSB per LLR unit (see Channel). Both formats have σ² of about 57 at their crossing, so shift 6 gives about 1.8 LSB per LLR unit.
+
+Channel and frames
+~~~~~~~~~~~~~~~~~~
+
+Es is the mean energy of the 64 points of the table, the sum of the four squared coordinates, and Es/N0 is given per 4D symbol. Each of the four components receives independent Gaussian noise of variance Es / (2 Es/N0). The received components are rounded to the nearest integer and clipped to -128..127, so one LSB of a received component is one unit of magnitude, and the format's magnitudes set the analogue scale. The noise of symbol ``s`` is drawn from xoshiro256** seeded from the group's seed and ``s``. A testbench gets the same symbols from ``mgw_dm_dpi_channel`` with ``snr_cdb`` in hundredths of a dB.
+
+Three random frames, each product-encoded by the model, form a group of 32,768 symbols. As in the specification, frame ``f`` of a group is the group's bits ``65,536f`` to ``65,536f + 65,535`` in the row-major order of the frame, and label bit ``b`` of symbol ``s`` is the group's bit ``6s + b``. Group ``g`` of a run uses seed ``g + 1`` for its information bits and its noise, so every Es/N0 point sees the same frames. A point of 500 frames is 167 groups, and the last frame of the last group is not decoded. Only the 57,121 information bits of each frame are counted.
+
+Running the measurement
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Run ``make ber-dm JOBS=3`` from the repository root, with any options below in ``BER_DM_ARGS``. The program reads the register reset values from ``rtl/mgw_defs.vh``, sweeps PM-8QAM and then the ring-switched format, and prints one line per Es/N0 point as it finishes. A line holds the BER, the frames with an error and the mean number of half-iterations of each path, the share of the bit-exact path's LLRs that saturated and the elapsed time. Each format ends with the crossings and the loss. A path is dropped from later points once its BER falls below 1e-6. The program exits with status 1 when a loss is over 0.2 dB or cannot be measured because a crossing lies outside the sweep.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Default
+     - Meaning
+   * - ``--format F``
+     - ``both``
+     - 0 for PM-8QAM, 1 for the ring-switched format
+   * - ``--frames N``
+     - 500
+     - frames per point
+   * - ``--snr8 A:B``, ``--snr64 A:B``
+     - 14.0:15.1, 13.1:14.3
+     - Es/N0 sweep in dB of PM-8QAM and of the ring-switched format
+   * - ``--step S``
+     - 0.05
+     - sweep step in dB
+   * - ``--shift SH``
+     - the format's
+     - output shift of the bit-exact path
+   * - ``--seed N``
+     - 1
+     - seed of the first group
+   * - ``--decoders LIST``
+     - all three
+     - any of ``exact``, ``float``, ``ibdd``
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+The figures below were measured with ``make ber-dm JOBS=3`` at the default settings, 500 frames per point and steps of 0.05 dB. The run took 812 s of wall time on a shared 8-core machine. The decoder-alone row is the bit-exact decoder fed with the float path's max-log LLRs, quantized at 2 LSB per LLR unit as in the decoder's own measurement. It was measured by a second run with ``BER_DM_ARGS="--decoders exact,float,model --snr8 14.1:14.5 --snr64 13.2:13.6"``, which gave the same bit-exact and float results point for point.
+
+.. list-table:: Es/N0 per 4D symbol at post-FEC BER 1e-4
+   :header-rows: 1
+
+   * - Path
+     - PM-8QAM (dB)
+     - Ring-switched 4D-64 (dB)
+   * - bit-exact
+     - 14.340
+     - 13.457
+   * - float
+     - 14.306
+     - 13.429
+   * - iBDD
+     - 14.983
+     - 14.117
+   * - decoder alone
+     - 14.336
+     - 13.452
+   * - loss of the bit-exact path
+     - 0.035
+     - 0.028
+
+The bit-exact path meets the 0.2 dB target for both formats, with a margin of at least 0.16 dB. Nearly all of the loss is the decoder's own, and the demapper adds 0.004 dB (PM-8QAM) and 0.005 dB (ring-switched). The ring-switched format needs 0.88 dB less Es/N0 than PM-8QAM at the same rate. SABM-SR gains 0.64 dB (PM-8QAM) and 0.66 dB (ring-switched) over plain iBDD.
+
+About 18% of the bit-exact path's LLRs saturate at shift 6 near the crossings. This costs nothing, because at the default scale the decoder's ingress stores every input of magnitude 15 or more as its largest stored magnitude. Other shifts were not measured.
