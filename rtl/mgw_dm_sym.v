@@ -40,12 +40,6 @@ module mgw_dm_sym #(
   localparam integer SIZE_W = PROD_W - 1;
   localparam integer SUM_W = METRIC_W - 1;
 
-  // The two words of a metric are added in two parts: the low bits with their carry in stage 1,
-  // where the table arrives late, and the high bits in stage 2.
-  localparam integer LOW_W = 12;
-  localparam integer HIGH_W = METRIC_W - LOW_W;
-  localparam integer PART_W = 2 * HIGH_W + LOW_W + 1;
-
   // Reduce three words to a sum word and a carry word, the carry word in the upper half
   // The carry word leaves out its lowest bit, which is always 0, for the caller to fill.
   function [2*SUM_W-2:0] compress;
@@ -98,9 +92,8 @@ module mgw_dm_sym #(
   // Every term enters with its top bit inverted, which makes it an unsigned number 2^13 too
   // large. The metrics are thus kept 4 * 2 * 2^13 = 2^16 too large, which makes them unsigned and
   // changes neither their order nor their differences.
-  wire [  POINTS*PART_W-1:0] part_next;
-  reg  [  POINTS*PART_W-1:0] part_reg;
-  wire [POINTS*METRIC_W-1:0] metric;
+  wire [POINTS*METRIC_W-1:0] metric_next;
+  reg  [POINTS*METRIC_W-1:0] metric_reg;
 
   genvar point;
   generate
@@ -141,31 +134,13 @@ module mgw_dm_sym #(
       wire [METRIC_W-1:0] left = {fourth[SUM_W-1:0], e[0]};
       wire [METRIC_W-1:0] right = {fourth[2*SUM_W-2:SUM_W], 2'b00};
 
-      wire [LOW_W:0] low = {1'b0, left[LOW_W-1:0]} + {1'b0, right[LOW_W-1:0]};
-
-      assign part_next[point*PART_W+:PART_W] = {
-        left[METRIC_W-1:LOW_W], right[METRIC_W-1:LOW_W], low
-      };
+      assign metric_next[point*METRIC_W+:METRIC_W] = left + right;
     end
   endgenerate
 
   always @(posedge clk) begin
-    part_reg <= part_next;
+    metric_reg <= metric_next;
   end
-
-  // Finish every metric with its high bits
-  generate
-    for (point = 0; point < POINTS; point = point + 1) begin : g_metric
-      wire [PART_W-1:0] part = part_reg[point*PART_W+:PART_W];
-      wire [HIGH_W-1:0] left_high = part[PART_W-1-:HIGH_W];
-      wire [HIGH_W-1:0] right_high = part[LOW_W+HIGH_W-:HIGH_W];
-      wire              low_carry = part[LOW_W];
-
-      assign metric[point*METRIC_W+:METRIC_W] = {
-        left_high + right_high + {{(HIGH_W - 1) {1'b0}}, low_carry}, part[LOW_W-1:0]
-      };
-    end
-  endgenerate
 
   generate
     if (HARD == 0) begin : g_soft
@@ -181,7 +156,7 @@ module mgw_dm_sym #(
       // Find the half minima of every label bit and their differences
       mgw_dm_minima u_minima (
           .clk      (clk),
-          .in_metric(metric),
+          .in_metric(metric_reg),
           .out_diff (diff)
       );
 
@@ -227,7 +202,7 @@ module mgw_dm_sym #(
       // Take the label of the smallest metric
       mgw_dm_argmin u_argmin (
           .clk      (clk),
-          .in_metric(metric),
+          .in_metric(metric_reg),
           .out_label(label)
       );
 
