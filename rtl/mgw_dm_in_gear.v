@@ -56,7 +56,7 @@ module mgw_dm_in_gear #(
   wire [FILL_W-1:0] need = at_last ? SHORT_Q : WORD_Q;
   wire key = (index_reg == {INDEX_W{1'b0}}) || (index_reg == KEY1) || (index_reg == KEY2);
   wire recent = fresh_reg && (fill_reg < need + BEAT_Q);
-  wire load = advance && !flush && (fill_reg >= need) && !(key && recent);
+  wire load = rst_n && advance && !flush && (fill_reg >= need) && !(key && recent);
   wire [FILL_W-1:0] removed = load ? need : {FILL_W{1'b0}};
   wire load_old = load && (old_reg != {FILL_W{1'b0}});
 
