@@ -1,0 +1,165 @@
+// Demapper input checker
+
+`include "mgw_dm_defs.vh"
+
+module mgw_dm_in_chk (
+    input       clk,
+    input       rst_n,
+    input       s_axis_sym_tvalid,
+    input       s_axis_sym_tready,
+    input       s_axis_sym_tuser,
+    input       group_start,
+    input       group_resync,
+    input       group_discard,
+    input       table_ready,
+    input       synced,
+    input       advance,
+    input       load,
+    input       load_first,
+    input       load_last,
+    input       word_valid,
+    input       word_first,
+    input       word_last,
+    input       word_young,
+    input       word_first_next,
+    input       flow_flush,
+    input [4:0] fill,
+    input [4:0] old,
+    input [4:0] removed
+);
+
+  localparam integer SLOTS = 12;
+  localparam integer WORDS = `MGW_DM_WORDS_GROUP;
+
+  wire handshake = s_axis_sym_tvalid && s_axis_sym_tready;
+
+  // Follow the reset with ready
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !s_axis_sym_tready)
+  else $error("s_axis_sym_tready high after a reset cycle");
+
+  a_no_event_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !group_start && !load)
+  else $error("group event or word load in a reset cycle");
+
+  // Tie the group events to accepted beats
+  a_start_on_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) group_start |-> handshake)
+  else $error("group_start without an accepted beat");
+
+  a_marked_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handshake && s_axis_sym_tuser |-> group_start)
+  else $error("marked beat accepted without a group start");
+
+  a_sync_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_start && !synced |-> s_axis_sym_tuser && !group_resync)
+  else $error("group start before synchronisation without a mark");
+
+  a_resync_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_resync |-> group_start && s_axis_sym_tuser && synced)
+  else $error("resynchronisation without a marked group start");
+
+  a_discard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_discard == (group_start && !table_ready))
+  else $error("group_discard differs from a start without a table");
+
+  a_flush_on_resync :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_flush == group_resync)
+  else $error("flush differs from resynchronisation");
+
+  // Keep the buffer within its slots
+  a_fill_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fill <= SLOTS && old <= fill)
+  else $error("input gearbox over its slots");
+
+  a_ready_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_sym_tready && !flow_flush |-> fill - removed <= SLOTS - 4)
+  else $error("s_axis_sym_tready high with no room");
+
+  // Change stage 0 only at advancing edges, or drop a young word at a flush
+  a_load_on_advance :
+  assert property (@(posedge clk) disable iff (!rst_n) load |-> advance && !flow_flush)
+  else $error("word loaded without advance");
+
+  a_stage0_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !advance |=> $stable(word_first) && $stable(word_last) && (word_valid == $past(
+      word_valid && !(flow_flush && word_young)
+  )))
+  else $error("stage 0 changed on a held edge");
+
+  a_stage0_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      advance |=> word_valid == $past(load) && word_first == $past(load_first)
+      && word_last == $past(load && load_last))
+  else $error("stage 0 differs from the word loaded");
+
+  a_flush_young :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_flush |=> !(word_valid && word_young))
+  else $error("young word kept over a flush");
+
+  a_first_next :
+  assert property (@(posedge clk) disable iff (!rst_n) word_first_next == (load && load_first))
+  else $error("word_first_next differs from a first-word load");
+
+  // Load a group's first word no earlier than the edge after its start
+  a_first_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) group_start |-> !word_first_next)
+  else $error("first word loaded on its group-start edge");
+
+  // Count the words of each group
+  integer words_seen;
+  logic cut_seen;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      words_seen <= 0;
+      cut_seen <= 1'b1;
+    end else begin
+      if (load && load_first) begin
+        if (!cut_seen && words_seen != WORDS) begin
+          $error("group of %0d words", words_seen);
+        end
+        words_seen <= 1;
+        cut_seen <= flow_flush;
+      end else begin
+        if (load) words_seen <= words_seen + 1;
+        if (flow_flush) cut_seen <= 1'b1;
+      end
+      if (load && load_last && !cut_seen && words_seen + 1 != WORDS) begin
+        $error("short word at word %0d of a group", words_seen);
+      end
+    end
+  end
+
+endmodule
+
+bind mgw_dm_in mgw_dm_in_chk u_dm_in_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_axis_sym_tvalid(s_axis_sym_tvalid),
+    .s_axis_sym_tready(s_axis_sym_tready),
+    .s_axis_sym_tuser (s_axis_sym_tuser[0]),
+    .group_start      (group_start),
+    .group_resync     (group_resync),
+    .group_discard    (group_discard),
+    .table_ready      (table_ready),
+    .synced           (synced_reg),
+    .advance          (advance),
+    .load             (u_gear.load),
+    .load_first       (u_gear.load_first),
+    .load_last        (u_gear.at_last),
+    .word_valid       (word_valid),
+    .word_first       (word_first),
+    .word_last        (word_last),
+    .word_young       (word_young),
+    .word_first_next  (word_first_next),
+    .flow_flush       (flow_flush),
+    .fill             (u_gear.fill_reg),
+    .old              (u_gear.old_reg),
+    .removed          (u_gear.removed)
+);
