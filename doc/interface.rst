@@ -1104,7 +1104,9 @@ Internally the demapper demaps 96 symbols a cycle. It cuts each group into
 341 words of 96 symbols and one of 32, and restarts the cut at every group
 start, so that no word holds symbols of two groups. Its LLR output carries at
 most 512 LLRs a cycle, so it takes at most two symbol beats in three cycles
-on average.
+on average. Backpressure on ``m_axis_llr`` stops the word pipeline as a
+whole, and ``s_axis_sym_tready`` falls once the input buffer of three beats
+is full.
 
 With ``m_axis_llr_tready`` high:
 
@@ -1119,7 +1121,26 @@ With ``m_axis_llr_tready`` high:
   that completes it was accepted. ``LAT_DM`` is the same for frames 0, 1
   and 2 of every group and is at most 16.
 
-The symbol unit's pipeline and the two stream registers set ``LAT_DM``.
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``LAT_DM``
+     - Measured by
+   * - Soft
+     - 14 cycles
+     - ``make top TEST=dm_line_rate SEED=937``
+   * - Hard
+     - 12 cycles
+     - ``make top TEST=dm_line_rate SEED=938 VARIANT=hard``
+
+``LAT_DM`` is the symbol unit's pipeline (9 stages in the soft build, 7 in
+the hard build) plus five cycles: the input beat register, the word register
+in front of the units, one cycle in the output gearbox, the output register,
+and one cycle by which a frame's first word waits when its last symbols came
+in the beat accepted just before. That wait makes the latency independent of
+the gaps in the input. Above the line rate, or under backpressure, a frame's
+first beat can leave later than ``LAT_DM``.
 
 Demapper resets
 ~~~~~~~~~~~~~~~
