@@ -179,7 +179,7 @@ static void run_dm_point(const struct dm_options *opt, const struct mgw_dm_table
     }
 }
 
-/* Sweep one format; returns 1 when the loss is measured and within the target */
+/* Sweep one format and return 1 when its loss is measured and within the target */
 static int sweep_format(const struct dm_options *opt, int format, time_t start)
 {
     struct mgw_dm_table table;

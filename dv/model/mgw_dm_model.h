@@ -52,7 +52,7 @@ double mgw_dm_noise_var(const struct mgw_dm_table *table, double esn0_db);
 void   mgw_dm_noisy(const struct mgw_dm_table *table, int label, double noise_var, uint64_t seed,
                     uint32_t index, double *y);
 
-/* DPI entry points: slots 0..7, symbols packed XI [7:0], XQ [15:8], YI [23:16], YQ [31:24] */
+/* DPI entry points, with symbols packed as XI [7:0], XQ [15:8], YI [23:16], YQ [31:24] */
 void mgw_dm_dpi_clear(int slot);
 void mgw_dm_dpi_set_mag(int slot, int dim, int index, int value);
 void mgw_dm_dpi_set_point(int slot, int label, int entry);
