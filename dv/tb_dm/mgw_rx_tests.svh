@@ -153,6 +153,11 @@ class mgw_rx_tests;
       $display("%s: format %0d at Es/N0 %0d.%02d dB", name, formats[k], snr / 100, snr % 100);
       for (int g = 0; g < groups; g++) src.plans[k*groups+g] = plan(formats[k], 0, snr);
       write_table(formats[k], 0);
+
+      // Leave the reset configuration, so that a lost system commit shows in the status word
+      cfg.iters = 3 + k;
+      cfg.early = k;
+      cfg.scale = k == 0 ? 'h0A : 'h0C;
       write_dec(cfg);
       commit(2'b10);
       src.pace = k == 0 ? RX_PACE_FULL : RX_PACE_LINE;
