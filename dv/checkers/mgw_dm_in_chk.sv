@@ -3,29 +3,30 @@
 `include "mgw_dm_defs.vh"
 
 module mgw_dm_in_chk (
-    input       clk,
-    input       rst_n,
-    input       s_axis_sym_tvalid,
-    input       s_axis_sym_tready,
-    input       s_axis_sym_tuser,
-    input       group_start,
-    input       group_resync,
-    input       group_discard,
-    input       table_ready,
-    input       synced,
-    input       advance,
-    input       load,
-    input       load_first,
-    input       load_last,
-    input       word_valid,
-    input       word_first,
-    input       word_last,
-    input       word_young,
-    input       word_first_next,
-    input       flow_flush,
-    input [4:0] fill,
-    input [4:0] old,
-    input [4:0] removed
+    input        clk,
+    input        rst_n,
+    input        s_axis_sym_tvalid,
+    input        s_axis_sym_tready,
+    input        s_axis_sym_tuser,
+    input [63:0] tdata_hash,
+    input        group_start,
+    input        group_resync,
+    input        group_discard,
+    input        table_ready,
+    input        synced,
+    input        advance,
+    input        load,
+    input        load_first,
+    input        load_last,
+    input        word_valid,
+    input        word_first,
+    input        word_last,
+    input        word_young,
+    input        word_first_next,
+    input        flow_flush,
+    input  [4:0] fill,
+    input  [4:0] old,
+    input  [4:0] removed
 );
 
   localparam integer SLOTS = 12;
@@ -41,6 +42,13 @@ module mgw_dm_in_chk (
   a_no_event_in_reset :
   assert property (@(posedge clk) !rst_n |-> !group_start && !load)
   else $error("group event or word load in a reset cycle");
+
+  // Hold an offered beat until it is taken
+  a_sym_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axis_sym_tvalid && !s_axis_sym_tready |=> s_axis_sym_tvalid && $stable(s_axis_sym_tuser)
+      && $stable(tdata_hash))
+  else $error("symbol beat withdrawn or changed before it was taken");
 
   // Tie the group events to accepted beats
   a_start_on_beat :
@@ -144,6 +152,7 @@ bind mgw_dm_in mgw_dm_in_chk u_dm_in_chk (
     .s_axis_sym_tvalid(s_axis_sym_tvalid),
     .s_axis_sym_tready(s_axis_sym_tready),
     .s_axis_sym_tuser (s_axis_sym_tuser[0]),
+    .tdata_hash       (s_axis_sym_tdata[63:0] ^ s_axis_sym_tdata[4095:4032]),
     .group_start      (group_start),
     .group_resync     (group_resync),
     .group_discard    (group_discard),
