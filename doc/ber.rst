@@ -249,6 +249,6 @@ The figures below were measured with ``make ber-dm JOBS=3`` at the default setti
      - 0.035
      - 0.028
 
-The bit-exact path meets the 0.2 dB target for both formats, with a margin of at least 0.16 dB. Nearly all of the loss is the decoder's own, and the demapper adds 0.004 dB (PM-8QAM) and 0.005 dB (ring-switched). The ring-switched format needs 0.88 dB less Es/N0 than PM-8QAM at the same rate. The bit-exact path gains 0.64 dB (PM-8QAM) and 0.66 dB (ring-switched) over plain iBDD.
+The bit-exact path meets the 0.2 dB target for both formats, with a margin of at least 0.16 dB. A third run on independent frames, with ``BER_DM_ARGS="--seed 1001 --decoders exact,float --snr8 14.1:14.5 --snr64 13.2:13.6"``, gave losses of 0.035 dB (PM-8QAM) and 0.030 dB (ring-switched). Nearly all of the loss is the decoder's own, and the demapper adds 0.004 dB (PM-8QAM) and 0.005 dB (ring-switched). The ring-switched format needs 0.88 dB less Es/N0 than PM-8QAM at the same rate. The bit-exact path gains 0.64 dB (PM-8QAM) and 0.66 dB (ring-switched) over plain iBDD.
 
 About 18% of the bit-exact path's LLRs saturate at shift 6 near the crossings. This costs nothing, because at the default scale the decoder's ingress stores every input of magnitude 15 or more as its largest stored magnitude. Other shifts were not measured.
