@@ -575,7 +575,10 @@ class mgw_dm_env;
   function void irq_step();
     bit       known;
     bit [4:0] status = irq_predict(known);
-    if (known && vif.presetn && vif.irq !== |(status & irq_enable))
+    bit       line = |(status & irq_enable);
+
+    // In the system top the decoder's interrupt shares the line, so only a missing one is known
+    if (known && vif.presetn && (rx ? line && vif.irq !== 1'b1 : vif.irq !== line))
       $fatal(1, "irq: line %b with status 0x%02h and enable 0x%02h", vif.irq, status, irq_enable);
     if (!rx && vif.dec_commit === 1'b1) begin
       dec_commit_seen++;

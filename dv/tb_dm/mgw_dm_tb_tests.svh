@@ -338,7 +338,6 @@ class mgw_dm_tests;
 
   // Groups with no table, before the first commit and after presetn
   task test_no_table();
-    bit [31:0] data;
     env.watchdog = 12000;
     push_groups(2, SYMS_RANDOM, 1);
     env.wait_sent();
