@@ -145,20 +145,32 @@ module mgw_dm_regs_chk (
   assert property (@(posedge clk) group_start |-> group_discard == !table_ready)
   else $error("group discarded although a table was ready, or demapped without one");
 
-  // Counters count their events and hold at 2^48-1
+  // Counters count their events and hold at 2^48-1. The previous values are kept in
+  // registers rather than taken with $past, which one of the simulators mixes up between
+  // the instances of a generate loop.
+  logic presetn_before = 1'b0;
+  always @(posedge clk) presetn_before <= presetn;
+
   genvar i;
   generate
     for (i = 0; i < COUNTERS; i++) begin : g_count
       wire [COUNT_W-1:0] count = counts[i*COUNT_W+:COUNT_W];
       wire [COUNT_W:0] sum = {1'b0, count} + amount_reg[i*AMOUNT_W+:AMOUNT_W];
+      logic [COUNT_W:0] sum_before;
+      logic at_max_before;
+
+      always @(posedge clk) begin
+        sum_before <= sum;
+        at_max_before <= count == COUNT_MAX;
+      end
 
       a_counts :
-      assert property (@(posedge clk) presetn |=>
-          count == ($past(sum) > COUNT_MAX ? COUNT_MAX : $past(sum[COUNT_W-1:0])))
+      assert property (@(posedge clk) presetn_before |->
+          count == (sum_before > COUNT_MAX ? COUNT_MAX : sum_before[COUNT_W-1:0]))
       else $error("counter %0d is not its previous value plus the increment", i);
 
       a_saturation_flagged :
-      assert property (@(posedge clk) presetn && count == COUNT_MAX && $past(count != COUNT_MAX)
+      assert property (@(posedge clk) presetn && count == COUNT_MAX && !at_max_before
           ##1 presetn |=> irq_status_reg[IRQ_CNT_SAT])
       else $error("counter %0d reached 2^48-1 without the saturation interrupt", i);
     end
