@@ -185,7 +185,7 @@ class mgw_rx_tests;
     commit(2'b01);
     src.pace = RX_PACE_LINE;
     fork
-      src.encode(3 * groups);
+      src.encode(3 * (groups + 7));
       begin
         src.send(groups);
         done = 1;
@@ -227,6 +227,55 @@ class mgw_rx_tests;
         apb.read_expect(13'h0028, active.weights_word(), "ACT_WEIGHTS");
       end
     join
+
+    // Land system commits a cycle after, in the same cycle as and a cycle before a group start
+    if (chk.dm_pending) src.send(1);
+    for (int offset = 0; offset < 3; offset++) begin
+      int        applied_before = chk.commits_applied;
+      int        iters = cfg.iters;
+      int        start_edge;
+      int        write_edge;
+      bit [31:0] unused;
+      cfg.randomize_fields(0);
+      while (cfg.iters == iters) cfg.iters = $urandom_range(4, 1);
+      write_table(RX_FORMAT_RANDOM, $urandom);
+      write_dec(cfg);
+      while (src.coded.size() < 3) @(posedge vif.clk);
+      repeat (64) @(posedge vif.clk);
+      src.pace = RX_PACE_FULL;
+      fork
+        begin
+          start_edge = -1;
+          write_edge = -1;
+          for (int edge_index = 1; edge_index <= 8; edge_index++) begin
+            @(posedge vif.clk);
+            if (start_edge < 0 && vif.sym_tvalid && vif.sym_tready) start_edge = edge_index;
+            if (write_edge < 0 && vif.psel && vif.penable && vif.pready) write_edge = edge_index;
+          end
+        end
+        begin
+          apb.bus_lock.get();
+          apb.transfer(1'b1, 13'h100C, 32'd2, 4'hF, unused, apb.last_error);
+          apb.bus_lock.put();
+        end
+        begin
+          repeat (offset) @(posedge vif.clk);
+          src.send(1);
+        end
+      join
+      if (start_edge != 1 + offset || write_edge != 2)
+        $fatal(1, "%s: group start at edge %0d and commit write at edge %0d, meant %0d and 2", name,
+               start_edge, write_edge, 1 + offset);
+      if (chk.commits_applied - applied_before != (offset == 2))
+        $fatal(1, "%s: commit %0s the group start applied at it", name,
+               offset == 2 ? "before" : (offset == 1 ? "with" : "after"));
+      src.send(1);
+      if (chk.commits_applied - applied_before != 1)
+        $fatal(1, "%s: timed commit %0d not applied by the next group start", name, offset);
+      $display("[%0d] %s: system commit %0s a group start applied at the %0s group", chk.cyc,
+               name, offset == 2 ? "before" : (offset == 1 ? "with" : "after"),
+               offset == 2 ? "same" : "next");
+    end
     wait_out();
     if (chk.sys_commits_applied < 3)
       $fatal(1, "%s: only %0d system commits applied", name, chk.sys_commits_applied);
@@ -305,6 +354,11 @@ class mgw_rx_tests;
     apb.read_expect(13'h1040, 32'h38383838, "DM_MAG(0,0)");
     apb.write_ok(13'h1100, 32'h0000A5C3);
     apb.read_expect(13'h1100, 32'h0000A5C3, "DM_POINT(0)");
+    apb.write(13'h0008, 32'hFFFFFF02, 4'b0001);
+    apb.read_expect(13'h0008, 32'h00000002, "CTRL after a write of byte 0");
+    apb.write(13'h1104, 32'hFFFFFFFF, 4'b0010);
+    apb.read_expect(13'h1104, 32'h0000FF00, "DM_POINT(1) after a write of byte 1");
+    apb.write_ok(13'h0008, 32'h00000003);
     $display("%s: windows decoded apart", name);
 
     // Raise pslverr outside the registers only
@@ -386,6 +440,7 @@ class mgw_rx_tests;
   task test_resets();
     int              groups = 9;
     mgw_rx_dec_cfg   cfg = new();
+    mgw_rx_dec_cfg   second = new();
     longint unsigned counters[18];
     int              demapped_before;
     int              discarded_before;
@@ -395,10 +450,14 @@ class mgw_rx_tests;
     cfg.iters = 2;
     cfg.early = 0;
     cfg.scale = 'h0A;
+    second.iters = 3;
+    second.early = 0;
+    second.scale = 'h0C;
     write_table(RX_FORMAT_8QAM, 0);
     write_dec(cfg);
     commit(2'b10);
     src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
+    for (int g = 3; g < groups; g++) src.plans[g] = plan(RX_FORMAT_RING, 0, snr_cdb[RX_FORMAT_RING][hard]);
     src.pace = RX_PACE_FULL;
 
     // Encode first, because rst_n also resets the encoder
@@ -409,16 +468,23 @@ class mgw_rx_tests;
         bit [31:0] data;
         longint    release_cycle;
 
-        // Pulse rst_n in the middle of group 2
-        while (!(chk.groups_started == 3 && chk.beat >= 120)) @(posedge vif.clk);
-        $display("[%0d] %s: rst_n low at beat %0d of group 2", chk.cyc, name, chk.beat);
+        // Leave a system commit pending across rst_n in the middle of group 2
+        while (!(chk.groups_started == 3 && chk.beat >= 4)) @(posedge vif.clk);
+        write_table(RX_FORMAT_RING, 0);
+        write_dec(second);
+        commit(2'b10);
+        while (!(chk.groups_started == 3 && chk.beat >= 200)) @(posedge vif.clk);
+        if (chk.groups_started != 3 || !chk.dm_pending)
+          $fatal(1, "%s: commit not pending in group 2 before rst_n", name);
+        $display("[%0d] %s: rst_n low at beat %0d of group 2, system commit pending", chk.cyc, name,
+                 chk.beat);
         vif.rst_n <= 1'b0;
         repeat (5) @(posedge vif.clk);
         vif.rst_n <= 1'b1;
         apb.bus_lock.get();
         apb.transfer(1'b0, 13'h100C, 0, 0, data, apb.last_error);
         apb.bus_lock.put();
-        if (apb.last_wait != 0 || data !== 32'h4)
+        if (apb.last_wait != 0 || data !== 32'h7)
           $fatal(1, "%s: DM_COMMIT after rst_n reads 0x%08h after %0d wait cycles", name, data,
                  apb.last_wait);
         if (src.first_after_reset_taken != 1 || src.first_after_reset_missed != 0)
@@ -458,8 +524,8 @@ class mgw_rx_tests;
         // Recover with a new commit once a group has been discarded
         while (chk.groups_started < 7) @(posedge vif.clk);
         checked_before = chk.frames_checked;
-        write_table(RX_FORMAT_8QAM, 0);
-        write_dec(cfg);
+        write_table(RX_FORMAT_RING, 0);
+        write_dec(second);
         commit(2'b10);
       end
     join
