@@ -808,6 +808,21 @@ following.
        connections in ``mgw_top.v`` (the two drop events, the uncorrectable
        interrupt source, the frame-out count, the lane success flags and the
        encoder's output ready).
+   * - Demapper and receive top
+     - In the symbol unit the sign of a term, the label split of the shared
+       minima, the minimum on a tie, the hard build's tie rule at the first
+       and last stage, the rounding increment and the saturation test. In
+       the input the flywheel and resynchronisation conditions, the group
+       position, the restart of the word index at a resynchronisation and
+       the gearbox's word load and its prediction of the next load. In the
+       output the take of a word at a flush, the advance, the start-of-frame
+       flag, the frame count at a flush, the emit of a beat and the
+       saturated LLRs of the short word. In the register file the commit
+       request, when a commit is applied, the table-valid flag, the table
+       ready to the input, the system commit strobe and the squares behind
+       the energies. Also the stage at which a slice copies the table, the
+       slice's clock enable, and in ``mgw_rx.v`` the decoder's commit input
+       and the shared interrupt.
 
 The figures below are from ``make mutants JOBS=8`` on the whole table, in the
 continuous-integration run of commit 049ce72 (505 s on eight cores).
@@ -839,6 +854,49 @@ m103 (the due flag of a frame pushed as it falls due) by
 (the uncorrectable interrupt source) by ``irq_sources`` and m109 (the early
 due flag) by ``launch_deadline``. Row m21 (the saturation compare of the
 ingress scaler) left the table because its line is gone.
+
+Rows m110 to m139 cover the demapper and the receive top, in the units
+``dm_sym``, ``dm_in``, ``dm_out``, ``dm_regs`` and ``rx``. Twenty-one of the 29
+rows are in control logic, and 14 name only system tests of ``mgw_rx``
+(``rx_*``). Every row was committed before its first run. They are not yet in
+the whole-table figures above, and were run in parts with
+
+.. code-block:: sh
+
+   make mutants JOBS=2 MUTANTS_ARGS="--ids m110,m111,...,m139"
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Killed
+     - Killed by top-level tests alone
+     - Proved equivalent
+     - Survived
+     - Timed out
+     - Did not build
+   * - 29
+     - 26
+     - 20
+     - 0
+     - 3 (m112, m120, m122)
+     - 0
+     - 0
+
+Row m112 turns ``<`` into ``<=`` in the minimum of two metrics, which returns
+the same value on a tie, so it is equivalent. Its eqy run, however, splits
+``mgw_dm_minima`` into 15,220 partitions, one for each bit of every named
+net, and cannot finish within the runner's 900 s limit. That run was stopped
+after five minutes with 719 partitions proved. Row m122 changes the input
+gearbox's prediction of the next word load, which can differ only when one or
+three quarters remain, where the ready output is high either way. The fault is
+thus equivalent at the ports, but eqy reports the named net ``load_next``
+itself as different. Row m120 stops the word index from restarting at a
+resynchronisation. The group after the cut is then cut into words from another
+index, which leaves its LLRs unchanged while the table stays the same, but
+delays the slices' copy of a newly committed table. No test yet commits a new
+table at a resynchronisation, so the row survives. Row m121 left the table
+because its line changed, and m139 took its place.
 
 Gate level and equivalence
 --------------------------
