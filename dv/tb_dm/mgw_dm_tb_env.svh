@@ -128,6 +128,9 @@ class mgw_dm_env;
   bit                  out_waiting = 0;
   longint              out_first_valid = 0;
   bit                  check_latency = 0;
+  bit                  check_framing = 0;
+  longint              frame_start = 0;
+  int                  frame_cycles_max = 0;
   int                  lat_dm = -1;
   int                  lat_min[3] = '{1000, 1000, 1000};
   int                  lat_max[3] = '{-1, -1, -1};
@@ -412,6 +415,16 @@ class mgw_dm_env;
     beat.group.taken++;
     beats_out++;
     if (beat.last()) frames_out++;
+
+    // Hold each frame to the decoder's idle allowance
+    if (beat.sof()) frame_start = cyc;
+    if (beat.last()) begin
+      int frame_cycles = int'(cyc - frame_start);
+      if (frame_cycles > frame_cycles_max) frame_cycles_max = frame_cycles;
+      if (check_framing && frame_cycles > 127 + `MGW_IDLE_MAX)
+        $fatal(1, "framing: group %0d frame %0d took %0d cycles from beat 0 to beat 127, above %0d",
+               beat.group.serial, beat.index / 128, frame_cycles, 127 + `MGW_IDLE_MAX);
+    end
 
     // Latency from the input beat that completed a frame's first LLR beat
     if (beat.sof()) begin

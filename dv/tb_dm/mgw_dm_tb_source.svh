@@ -39,11 +39,11 @@ class mgw_dm_source;
     queue.push_back(beat);
   endfunction
 
-  // Set the pattern, counting its cycles from the next one
-  function void pattern(mgw_dm_gap_e gap, int offer_percent = 100);
+  // Set the pattern, counting its cycles from the next one, which is pattern cycle phase
+  function void pattern(mgw_dm_gap_e gap, int offer_percent = 100, int phase = 0);
     this.gap           = gap;
     this.offer_percent = offer_percent;
-    t                  = 0;
+    t                  = phase;
   endfunction
 
   // Offer a beat in pattern cycle t, line rate being 49 beats in 80 cycles

@@ -425,7 +425,7 @@ class mgw_dm_tests;
   // A new table committed for every group start, each written during the group before
   task test_commit_every_group();
     env.watchdog = 20000;
-    env.src.pattern(GAP_LINE);
+    env.src.pattern(GAP_LINE, 100, $urandom_range(79, 0));
     write_random_table();
     for (int g = 0; g < 12; g++) begin
       push_groups(1, SYMS_RANDOM, g % 3 != 1);
@@ -570,18 +570,24 @@ class mgw_dm_tests;
   // 64 frames back to back at the line rate, or with beats of that pattern left out
   task test_line_rate(bit gaps);
     int groups_sent = 22;
+    int phase;
     env.watchdog = 16000;
     env.write_table(format_table(gaps ? 0 : 1));
     repeat (20) @(posedge vif.clk);
     env.check_latency = 1;
+    env.check_framing = !gaps;
     env.ready_low = 0;
-    env.src.pattern(GAP_LINE, gaps ? 85 : 100);
+    phase = $urandom_range(79, 0);
+    $display("%s: line-rate pattern from cycle %0d of 80", name, phase);
+    env.src.pattern(GAP_LINE, gaps ? 85 : 100, phase);
     push_groups(1, SYMS_RANDOM, 1);
     for (int g = 1; g < groups_sent; g++) push_groups(1, SYMS_RANDOM, g % 2);
     env.wait_sent();
     env.check_all();
     $display("%s: %0d beats in %0d cycles, s_axis_sym_tready low in %0d cycles, LAT_DM %0d", name,
              env.beats_in, env.in_last - env.in_first + 1, env.ready_low, env.lat_dm);
+    $display("%s: frames take up to %0d cycles from beat 0 to beat 127", name,
+             env.frame_cycles_max);
     if (env.ready_low != 0)
       $fatal(1, "%s: s_axis_sym_tready fell in %0d cycles at the line rate", name, env.ready_low);
     if (env.frames_out < 64) $fatal(1, "%s: %0d frames out, expected 66", name, env.frames_out);
