@@ -43,13 +43,19 @@ module mgw_dm_out_gear #(
   wire write = wr_en && !(flush && wr_young);
   wire [FILL_W-1:0] written = write ? (wr_short ? SHORT_C : WORD_C) : {FILL_W{1'b0}};
   wire head_old = (old_reg != {FILL_W{1'b0}});
-  assign emit = (fill_reg >= BEAT_C) && (!out_valid_reg || out_ready) && (head_old || !flush);
+  wire shift = (fill_reg >= BEAT_C) && (!out_valid_reg || out_ready);
+  assign emit = shift && (head_old || !flush);
   assign emit_young = emit && !head_old;
   wire [FILL_W-1:0] removed = emit ? BEAT_C : {FILL_W{1'b0}};
-  wire [FILL_W-1:0] base = (flush ? old_reg : fill_reg) - removed;
-  wire [FILL_W-1:0] fill_next = base + written;
+  wire [FILL_W-1:0] fill_next = (flush ? old_reg : fill_reg) - removed + written;
   wire [FILL_W-1:0] old_next = start ? fill_next
       : old_reg - (head_old ? removed : {FILL_W{1'b0}}) + (wr_young ? {FILL_W{1'b0}} : written);
+
+  // Place the word's chunks behind the fill whether or not a word is taken
+  // Slots past the fill hold nothing, so this keeps the take, the flush and the word's size
+  // off the placement of every slot. A shift at a flush that keeps no beat drops the cut
+  // group's beat, and the fill then ends at old_reg.
+  wire [FILL_W-1:0] base = fill_reg - (shift ? BEAT_C : {FILL_W{1'b0}});
 
   assign room_full_next = (fill_next <= FULL_ROOM);
   assign room_short_next = (fill_next <= SHORT_ROOM);
@@ -62,11 +68,11 @@ module mgw_dm_out_gear #(
   always @* begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       slot_next[slot*CHUNK_W+:CHUNK_W] = slot_reg[slot*CHUNK_W+:CHUNK_W];
-      if (emit && slot + 8 < SLOTS) begin
+      if (shift && slot + 8 < SLOTS) begin
         slot_next[slot*CHUNK_W+:CHUNK_W] = slot_reg[(slot+8)*CHUNK_W+:CHUNK_W];
       end
       for (part = 0; part < 9; part = part + 1) begin
-        if (write && (part < 3 || !wr_short) && ({{(32 - FILL_W) {1'b0}}, base} + part == slot)) begin
+        if ({{(32 - FILL_W) {1'b0}}, base} + part == slot) begin
           slot_next[slot*CHUNK_W+:CHUNK_W] = wr_data[part*CHUNK_W+:CHUNK_W];
         end
       end
