@@ -1,4 +1,4 @@
-// Mangawhai-FEC receive top: demapper and decoder
+// Mangawhai-FEC receive top
 
 `include "mgw_defs.vh"
 `include "mgw_dm_defs.vh"
