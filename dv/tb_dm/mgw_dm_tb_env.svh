@@ -140,6 +140,7 @@ class mgw_dm_env;
   int                  discarded = 0;
   int                  resyncs = 0;
   int                  cut_groups = 0;
+  int                  resync_commits = 0;
   int                  sat_positive = 0;
   int                  sat_negative = 0;
   int                  unsynced_beats = 0;
@@ -274,6 +275,7 @@ class mgw_dm_env;
       valid   = 1;
       pending = 0;
       edge_events[IRQ_COMMIT] = 1;
+      if (resync) resync_commits++;
       if (pending_sys) begin
         dec_commit_expected++;
         dec_commit_due.push_back(cyc);

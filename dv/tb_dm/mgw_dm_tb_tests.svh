@@ -57,6 +57,7 @@ class mgw_dm_tests;
       "dm_presetn": test_presetn();
       "dm_rst_n": test_rst_n();
       "dm_commit_every_group": test_commit_every_group();
+      "dm_commit_resync": test_commit_resync();
       "dm_shadow_pending": test_shadow_pending();
       "dm_commit_stopped": test_commit_stopped();
       "dm_collisions": test_collisions();
@@ -436,6 +437,35 @@ class mgw_dm_tests;
     env.check_all();
     if (env.groups != 12) $fatal(1, "%s: %0d groups, expected 12", name, env.groups);
     expect_irq_bit(IRQ_COMMIT, 1);
+  endtask
+
+  // New tables applied at resynchronisations, at every position of the word cut
+  task test_commit_resync();
+    int cuts = 12;
+    env.watchdog = 40000;
+    env.src.pattern(GAP_LINE, 100, $urandom_range(79, 0));
+    write_random_table();
+    push_groups(1, SYMS_RANDOM, 1);
+    for (int r = 0; r < cuts; r++) begin
+      int position = r < cuts / 2 ? $urandom_range(255, 1) : $urandom_range(255, 170);
+      int sent = env.beats_in + env.src.queue.size() + env.src.busy;
+      $display("%s: resync %0d at group beat %0d", name, r, position);
+      push_beats(position, SYMS_RANDOM, 0);
+
+      // Stop the stream for the table, or write it while the cut group streams in
+      if (r < cuts / 2) env.wait_sent();
+      else while (env.beats_in <= sent) @(posedge vif.clk);
+      write_random_table();
+      push_groups(1, SYMS_RANDOM, 1);
+    end
+    env.wait_sent();
+    env.check_all();
+    $display("%s: %0d resyncs, %0d of them applied a commit", name, env.resyncs,
+             env.resync_commits);
+    if (env.resyncs != cuts || env.resync_commits != cuts)
+      $fatal(1, "%s: %0d resyncs and %0d commits applied at them, expected %0d", name, env.resyncs,
+             env.resync_commits, cuts);
+    expect_counter(CNT_RESYNCS, cuts, "RESYNCS");
   endtask
 
   // Shadow writes after the commit request land in the table that the group start applies
