@@ -120,7 +120,8 @@ class mgw_rx_checker;
       return;
     end
 
-    // Decoder window
+    // Refuse a decoder shadow write near a commit, because the decoder takes the shadow when the
+    // start of frame reaches it, up to 16 cycles after the symbol beat that completed it
     if (offset >= 12'h008 && offset <= 12'h014 && (dec_pending || cyc <= dec_apply_window))
       $fatal(1, "checker: decoder shadow write at 0x%03h while the commit may be applied", offset);
     case (offset)
@@ -343,6 +344,8 @@ class mgw_rx_checker;
       // Land register writes at the end of their access phase
       if (vif.presetn && presetn_prev && vif.psel && vif.penable && vif.pready && vif.pwrite)
         apb_write(vif.paddr, vif.pwdata, vif.pstrb);
+
+      // Refuse presetn near a frame start for the same reason
       if (!vif.presetn) begin
         if (presetn_prev && cyc - last_frame_start < 20)
           $fatal(1, "checker: presetn within 20 cycles of a frame start is not predicted");

@@ -61,6 +61,7 @@ class mgw_rx_tests;
   task start();
     env.src.drive = 0;
     apb.bus_lock = env.apb.bus_lock;
+    chk.verbose = env.verbose;
     src.idle();
     vif.info_tready <= 1'b1;
     fork
