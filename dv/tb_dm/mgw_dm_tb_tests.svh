@@ -56,6 +56,7 @@ class mgw_dm_tests;
       "dm_no_table": test_no_table();
       "dm_presetn": test_presetn();
       "dm_rst_n": test_rst_n();
+      "dm_rst_n_backpressure": test_rst_n_backpressure();
       "dm_commit_every_group": test_commit_every_group();
       "dm_commit_resync": test_commit_resync();
       "dm_shadow_pending": test_shadow_pending();
@@ -421,6 +422,27 @@ class mgw_dm_tests;
     env.check_all();
     if (env.groups != 3) $fatal(1, "%s: %0d groups, expected 3", name, env.groups);
     expect_counter(CNT_GROUPS, 3, "GROUPS");
+  endtask
+
+  // rst_n at random times with LLR beats held under backpressure
+  task test_rst_n_backpressure();
+    env.watchdog = 40000;
+    env.sink.mode = SINK_RANDOM;
+    env.sink.ready_percent = 50;
+    env.src.pattern(GAP_RANDOM, 80);
+    env.write_table(format_table(2));
+    for (int r = 0; r < 6; r++) begin
+      int wait_cycles = $urandom_range(600, 20);
+      push_groups(1, SYMS_RANDOM, 1);
+      repeat (wait_cycles) @(posedge vif.clk);
+      $display("%s: rst_n after %0d cycles, %0d LLR beats out so far", name, wait_cycles,
+               env.beats_out);
+      env.pulse_rst_n($urandom_range(6, 1));
+    end
+    push_groups(2, SYMS_RANDOM, 1);
+    env.wait_sent();
+    env.check_all();
+    if (env.frames_out < 6) $fatal(1, "%s: %0d frames out after the last reset", name, env.frames_out);
   endtask
 
   // A new table committed for every group start, each written during the group before

@@ -111,9 +111,11 @@ module tb_dm;
   always @(posedge clk) checks_on <= 1'b1;
 
   // Check the symbol and LLR streams
+  // Qualify with rst_n instead of a disable. A beat held at an edge that samples rst_n high
+  // must still be valid at the next edge, even when rst_n falls in between.
   llr_stable :
-  assert property (@(posedge clk) disable iff (!bus.rst_n)
-    bus.llr_tvalid && !bus.llr_tready |=>
+  assert property (@(posedge clk)
+    bus.rst_n && bus.llr_tvalid && !bus.llr_tready |=>
       bus.llr_tvalid && $stable(bus.llr_tdata[512*LLR_W-1:0]) && $stable(bus.llr_tuser) &&
       $stable(bus.llr_tlast))
   else $error("m_axis_llr changed or dropped tvalid under backpressure");
