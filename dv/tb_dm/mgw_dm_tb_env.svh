@@ -159,6 +159,7 @@ class mgw_dm_env;
   bit                  presetn_prev = 0;
   int                  dec_commit_expected = 0;
   int                  dec_commit_seen = 0;
+  int                  dec_commit_delay = -1;
   longint              dec_commit_due[$];
 
   function new(virtual mgw_dm_tb_if vif, bit hard, bit rx);
@@ -599,6 +600,10 @@ class mgw_dm_env;
       dec_commit_seen++;
       if (dec_commit_due.size() == 0 || cyc - dec_commit_due[0] > 4)
         $fatal(1, "dec_commit: pulse with no system commit applied in the last 4 cycles");
+      if (dec_commit_delay < 0) dec_commit_delay = int'(cyc - dec_commit_due[0]);
+      else if (cyc - dec_commit_due[0] != dec_commit_delay)
+        $fatal(1, "dec_commit: pulse %0d cycles after its group start, an earlier one %0d",
+               cyc - dec_commit_due[0], dec_commit_delay);
       void'(dec_commit_due.pop_front());
     end
     if (!rx && dec_commit_due.size() > 0 && cyc - dec_commit_due[0] > 4)

@@ -90,23 +90,28 @@ class mgw_dm_tests;
   endfunction
 
   // Write a table with its magnitudes as drawn, leaving the trimming to the register file
-  task write_raw(mgw_dm_table table_in, bit [5:0] raw[4][8], bit commit = 1);
+  task write_raw(mgw_dm_table table_in, bit [5:0] raw[4][8], bit commit = 1, bit system = 0);
     mgw_dm_table written = table_in.copy();
     written.mag = raw;
-    env.write_table(written, commit ? mgw_dm_env::COMMIT_PLAIN : mgw_dm_env::COMMIT_NONE);
+    env.write_table(written, commit_kind(commit, system));
   endtask
 
+  function mgw_dm_env::commit_e commit_kind(bit commit, bit system);
+    if (!commit) return mgw_dm_env::COMMIT_NONE;
+    return system ? mgw_dm_env::COMMIT_SYSTEM : mgw_dm_env::COMMIT_PLAIN;
+  endfunction
+
   // Write a random table and leave its kept values in model slot 3 for the stimulus
-  task write_random_table(bit commit = 1);
+  task write_random_table(bit commit = 1, bit system = 0);
     bit [5:0]    raw[4][8];
     mgw_dm_table table_in;
     if ($urandom_range(1, 0)) begin
       table_in = format_table(2);
-      env.write_table(table_in, commit ? mgw_dm_env::COMMIT_PLAIN : mgw_dm_env::COMMIT_NONE);
+      env.write_table(table_in, commit_kind(commit, system));
     end else begin
       table_in = raw_table(raw);
       table_in.to_model(3);
-      write_raw(table_in, raw, commit);
+      write_raw(table_in, raw, commit, system);
     end
   endtask
 
@@ -453,10 +458,12 @@ class mgw_dm_tests;
     for (int g = 0; g < 12; g++) begin
       push_groups(1, SYMS_RANDOM, g % 3 != 1);
       while (env.beats_in < GROUP_BEATS * g + 8) @(posedge vif.clk);
-      write_random_table();
+      write_random_table(1, $urandom_range(1, 0));
     end
     env.wait_sent();
     env.check_all();
+    $display("%s: %0d system commits applied, dec_commit %0d cycles after the group start", name,
+             env.dec_commit_seen, env.dec_commit_delay);
     if (env.groups != 12) $fatal(1, "%s: %0d groups, expected 12", name, env.groups);
     expect_irq_bit(IRQ_COMMIT, 1);
   endtask
