@@ -67,6 +67,12 @@ class mgw_rx_source;
   int                  enc_frames_checked = 0;
   int                  enc_beat = 0;
   bit [511:0]          enc_rows[128];
+  int                  enc_ready_percent = 100;
+  bit                  enc_stalled = 0;
+  bit [511:0]          enc_stalled_data;
+  bit                  enc_stalled_user;
+  bit                  enc_stalled_last;
+  int                  enc_stalls = 0;
 
   // Symbol side
   mgw_rx_tx_plan       plans[int];
@@ -138,8 +144,22 @@ class mgw_rx_source;
   function void enc_step();
     if (!vif.rst_n) begin
       if (enc_beat != 0) $fatal(1, "source: reset cut a coded frame at beat %0d", enc_beat);
+      enc_stalled = 0;
       return;
     end
+
+    // Hold a stalled coded beat to the AXI rules
+    if (enc_stalled && (vif.enc_out_tvalid !== 1'b1 || vif.enc_out_tdata !== enc_stalled_data ||
+                        vif.enc_out_tuser[0] !== enc_stalled_user || vif.enc_out_tlast !== enc_stalled_last))
+      $fatal(1, "source: coded beat %0d changed or dropped while stalled", enc_beat);
+    enc_stalled = vif.enc_out_tvalid && !vif.enc_out_tready;
+    if (enc_stalled) begin
+      enc_stalls++;
+      enc_stalled_data = vif.enc_out_tdata;
+      enc_stalled_user = vif.enc_out_tuser[0];
+      enc_stalled_last = vif.enc_out_tlast;
+    end
+
     if (!(vif.enc_out_tvalid && vif.enc_out_tready)) return;
     if (vif.enc_out_tuser[0] !== (enc_beat == 0) || vif.enc_out_tlast !== (enc_beat == 127))
       $fatal(1, "source: coded beat %0d has tuser %b tlast %b", enc_beat, vif.enc_out_tuser[0],
@@ -178,6 +198,7 @@ class mgw_rx_source;
       @(posedge vif.clk);
       cyc++;
       enc_step();
+      vif.enc_out_tready <= $urandom_range(99, 0) < enc_ready_percent;
     end
   endtask
 

@@ -137,15 +137,17 @@ class mgw_rx_tests;
                      counters[0], counters[1], counters[2], counters[3], counters[4]);
   endfunction
 
-  // Loop through encoder, channel, demapper and decoder at high SNR. Beats are offered at the
-  // line rate or faster, because a frame's LLRs span 85.3 symbol beats and the decoder aborts a
-  // frame that takes more than 143 cycles, so a slower symbol stream loses frames.
+  // Loop through encoder, channel, demapper and decoder at high SNR. The beats of a group are
+  // offered at the line rate or faster, because a frame's LLRs span 85.3 symbol beats and the
+  // decoder aborts a frame that takes more than 143 cycles. Stalls of the coded output only
+  // delay whole groups.
   task test_loop();
     int            groups = 4;
     int            formats[2] = '{RX_FORMAT_8QAM, RX_FORMAT_RING};
     mgw_rx_dec_cfg cfg = new();
     chk.check_sent = 1;
-    set_watchdog(60000);
+    set_watchdog(80000);
+    src.enc_ready_percent = 70;
     fork
       src.encode(3 * groups * 2);
     join_none
@@ -169,6 +171,8 @@ class mgw_rx_tests;
       $fatal(1, "%s: %0d frames checked, %0d equal to the source, expected %0d", name,
              chk.frames_checked, chk.frames_clean, 6 * groups);
     if (chk.commits_applied != 2) $fatal(1, "%s: %0d commits applied", name, chk.commits_applied);
+    if (src.enc_stalls == 0) $fatal(1, "%s: the encoder output was never stalled", name);
+    $display("%s: encoder output stalled in %0d cycles", name, src.enc_stalls);
   endtask
 
   // Commit tables and decoder settings at random times while groups flow
