@@ -876,10 +876,10 @@ the whole-table figures above, and were run in parts with
      - Timed out
      - Did not build
    * - 29
-     - 26
-     - 20
+     - 27
+     - 21
      - 0
-     - 3 (m112, m120, m122)
+     - 2 (m112, m122)
      - 0
      - 0
 
@@ -894,9 +894,10 @@ thus equivalent at the ports, but eqy reports the named net ``load_next``
 itself as different. Row m120 stops the word index from restarting at a
 resynchronisation. The group after the cut is then cut into words from another
 index, which leaves its LLRs unchanged while the table stays the same, but
-delays the slices' copy of a newly committed table. No test yet commits a new
-table at a resynchronisation, so the row survives. Row m121 left the table
-because its line changed, and m139 took its place.
+delays the slices' copy of a newly committed table. It survived ``dm_sync`` and
+``dm_sync_backpressure``, and is killed by ``dm_commit_resync``, which applies
+a new table at every resynchronisation. Row m121 left the table because its
+line changed, and m139 took its place.
 
 Gate level and equivalence
 --------------------------
