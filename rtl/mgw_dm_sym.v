@@ -40,6 +40,11 @@ module mgw_dm_sym #(
   localparam integer SIZE_W = PROD_W - 1;
   localparam integer SUM_W = METRIC_W - 1;
 
+  // The final add of every metric is split where the carry of the lower part arrives about as the
+  // upper sums are ready.
+  localparam integer HIGH_W = 8;
+  localparam integer LOW_W = METRIC_W - HIGH_W;
+
   // Reduce three words to a sum word and a carry word, the carry word in the upper half
   // The carry word leaves out its lowest bit, which is always 0, for the caller to fill.
   function [2*SUM_W-2:0] compress;
@@ -134,7 +139,15 @@ module mgw_dm_sym #(
       wire [METRIC_W-1:0] left = {fourth[SUM_W-1:0], e[0]};
       wire [METRIC_W-1:0] right = {fourth[2*SUM_W-2:SUM_W], 2'b00};
 
-      assign metric_next[point*METRIC_W+:METRIC_W] = left + right;
+      // Add the upper part for both carries while the carry of the lower part ripples
+      wire [LOW_W:0] low_sum = {1'b0, left[LOW_W-1:0]} + {1'b0, right[LOW_W-1:0]};
+      wire [HIGH_W-1:0] high_sum = left[METRIC_W-1:LOW_W] + right[METRIC_W-1:LOW_W];
+      wire [HIGH_W-1:0] high_sum_carry = left[METRIC_W-1:LOW_W] + right[METRIC_W-1:LOW_W]
+          + {{(HIGH_W - 1) {1'b0}}, 1'b1};
+
+      assign metric_next[point*METRIC_W+:METRIC_W] = {
+        low_sum[LOW_W] ? high_sum_carry : high_sum, low_sum[LOW_W-1:0]
+      };
     end
   endgenerate
 
@@ -196,8 +209,6 @@ module mgw_dm_sym #(
       wire unused_shift = ^shift;
       /* verilator lint_on UNUSEDSIGNAL */
       wire [BITS-1:0] label;
-      reg [BITS-1:0] label_delay_reg;
-      reg [BITS-1:0] label_out_reg;
 
       // Take the label of the smallest metric
       mgw_dm_argmin u_argmin (
@@ -206,13 +217,7 @@ module mgw_dm_sym #(
           .out_label(label)
       );
 
-      // Delay the label to the unit latency
-      always @(posedge clk) begin
-        label_delay_reg <= label;
-        label_out_reg   <= label_delay_reg;
-      end
-
-      assign result = label_out_reg;
+      assign result = label;
       assign sat = {BITS{1'b0}};
     end
   endgenerate
