@@ -550,11 +550,11 @@ def equivalent(row, root):
             settings = " ".join(f"-set {name} {value}" for name, value in
                                 (item.split("=") for item in params.split(",")))
             chparam = f"chparam {settings} {top}\n"
-        # Match a module without registers at its ports alone, because eqy would otherwise
+        # Match nets by their ports and register outputs alone, because eqy would otherwise
         # prove every named net of a wide tree as a partition of its own.
-        hide = ""
-        if "posedge" not in (REPO / row["file"]).read_text():
-            hide = "rename -hide */w:* */x:* %d\n"
+        hide = "rename -hide */w:* */x:* %d\n"
+        if "posedge" in (REPO / row["file"]).read_text():
+            hide = "rename -hide */w:* */x:* %d */t:$*dff* %x:+[Q] */t:$*dff* %d %d\n"
         sides = []
         for name, base in (("gold", REPO), ("gate", root)):
             sides.append(f"[{name}]\nread_verilog -sv -I{base / 'rtl'} {base / row['file']}\n"
