@@ -40,6 +40,7 @@ class mgw_rx_checker;
   int                  groups_started = 0;
   int                  groups_demapped = 0;
   int                  groups_discarded = 0;
+  int                  flywheel_starts = 0;
   int                  group_table[$];
   int                  group_syms[];
   int                  frame_seq[3];
@@ -222,6 +223,7 @@ class mgw_rx_checker;
       group_start(0);
     end else if (beat == RX_GROUP_BEATS) begin
       beat = 0;
+      if (!mark) flywheel_starts++;
       group_start(0);
     end else if (mark) begin
       group_start(1);
@@ -365,9 +367,10 @@ class mgw_rx_checker;
   endtask
 
   function string summary();
-    return $sformatf({"%0d groups started, %0d demapped, %0d discarded, %0d commits (%0d system), ",
-                      "%0d frames expected, %0d checked, %0d against the source, %0d missing, ",
-                      "%0d flushed, %0d cut"}, groups_started, groups_demapped, groups_discarded,
+    return $sformatf({"%0d groups started (%0d unmarked), %0d demapped, %0d discarded, ",
+                      "%0d commits (%0d system), %0d frames expected, %0d checked, ",
+                      "%0d against the source, %0d missing, %0d flushed, %0d cut"},
+                     groups_started, flywheel_starts, groups_demapped, groups_discarded,
                      commits_applied, sys_commits_applied, frames_expected, frames_checked,
                      frames_clean, frames_missing, frames_flushed, frames_cut);
   endfunction

@@ -119,11 +119,12 @@ class mgw_rx_tests;
     applied = !data[0];
   endtask
 
-  function mgw_rx_tx_plan plan(int format, int seed, int snr);
+  function mgw_rx_tx_plan plan(int format, int seed, int snr, bit mark = 1);
     mgw_rx_tx_plan result = new();
     result.format = format;
     result.format_seed = seed;
     result.snr_cdb = snr;
+    result.mark = mark;
     return result;
   endfunction
 
@@ -292,7 +293,7 @@ class mgw_rx_tests;
     foreach (chk.halves_seen[h]) $display("%s: %0d frames ran %0d halves", name, chk.halves_seen[h], h);
   endtask
 
-  // Write a new random table for every group
+  // Write a new random table for every group, started with or without a mark
   task test_commit_every_group();
     int groups = 10;
     set_watchdog(60000);
@@ -308,7 +309,7 @@ class mgw_rx_tests;
         bit [1:0]      request = $urandom_range(1, 0) ? 2'b10 : 2'b01;
         int            seed = 1000 + g;
         while (chk.groups_started < g) @(posedge vif.clk);
-        src.plans[g] = plan(RX_FORMAT_RANDOM, seed, snr_cdb[RX_FORMAT_8QAM][hard]);
+        src.plans[g] = plan(RX_FORMAT_RANDOM, seed, snr_cdb[RX_FORMAT_8QAM][hard], $urandom_range(1, 0));
         write_table(RX_FORMAT_RANDOM, seed);
         if (request[1]) begin
           cfg.randomize_fields();
@@ -567,6 +568,10 @@ class mgw_rx_tests;
     write_dec(cfg);
     commit(2'b10);
     src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
+
+    // Leave every third group unmarked, to start at the flywheel position
+    for (int g = 2; g < groups; g += 3)
+      src.plans[g] = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard], 0);
     apb.read_counters(0, initial_counts);
     fork
       src.encode(3 * groups);
@@ -593,6 +598,8 @@ class mgw_rx_tests;
     if (dm[0] != groups || dm[1] != 0 || dm[2] != 0)
       $fatal(1, "%s: demapper counted %0d groups, %0d resyncs, %0d discarded", name, dm[0], dm[1],
              dm[2]);
+    if (chk.flywheel_starts != groups / 3)
+      $fatal(1, "%s: %0d unmarked group starts, sent %0d", name, chk.flywheel_starts, groups / 3);
     if (chk.frames_checked != 3 * groups || chk.halves_seen[8] != 3 * groups)
       $fatal(1, "%s: %0d frames checked, %0d with eight halves", name, chk.frames_checked,
              chk.halves_seen.exists(8) ? chk.halves_seen[8] : 0);
