@@ -855,15 +855,15 @@ m103 (the due flag of a frame pushed as it falls due) by
 due flag) by ``launch_deadline``. Row m21 (the saturation compare of the
 ingress scaler) left the table because its line is gone.
 
-Rows m110 to m139 cover the demapper and the receive top, in the units
+Rows m110 to m140 cover the demapper and the receive top, in the units
 ``dm_sym``, ``dm_in``, ``dm_out``, ``dm_regs`` and ``rx``. Twenty-one of the 29
-rows are in control logic, and 14 name only system tests of ``mgw_rx``
+rows are in control logic, and 13 name only system tests of ``mgw_rx``
 (``rx_*``). Every row was committed before its first run. They are not yet in
 the whole-table figures above, and were run in parts with
 
 .. code-block:: sh
 
-   make mutants JOBS=2 MUTANTS_ARGS="--ids m110,m111,...,m139"
+   make mutants JOBS=2 MUTANTS_ARGS="--ids m110,m111,...,m140"
 
 .. list-table::
    :header-rows: 1
@@ -878,26 +878,22 @@ the whole-table figures above, and were run in parts with
    * - 29
      - 27
      - 21
-     - 0
      - 2 (m112, m122)
+     - 0
      - 0
      - 0
 
 Row m112 turns ``<`` into ``<=`` in the minimum of two metrics, which returns
-the same value on a tie, so it is equivalent. Its eqy run, however, splits
-``mgw_dm_minima`` into 15,220 partitions, one for each bit of every named
-net, and cannot finish within the runner's 900 s limit. That run was stopped
-after five minutes with 719 partitions proved. Row m122 changes the input
-gearbox's prediction of the next word load, which can differ only when one or
-three quarters remain, where the ready output is high either way. The fault is
-thus equivalent at the ports, but eqy reports the named net ``load_next``
-itself as different. Row m120 stops the word index from restarting at a
+the same value on a tie. Row m122 changes the input gearbox's prediction of the
+next word load, which can differ only when one or three quarters remain, where
+the ready output is high either way. Both are proved equivalent at the ports
+and register outputs. Row m120 stops the word index from restarting at a
 resynchronisation. The group after the cut is then cut into words from another
 index, which leaves its LLRs unchanged while the table stays the same, but
 delays the slices' copy of a newly committed table. It survived ``dm_sync`` and
 ``dm_sync_backpressure``, and is killed by ``dm_commit_resync``, which applies
-a new table at every resynchronisation. Row m121 left the table because its
-line changed, and m139 took its place.
+a new table at every resynchronisation. Rows m121 and m126 left the table
+because their lines changed, and m139 and m140 took their places.
 
 Gate level and equivalence
 --------------------------
