@@ -68,8 +68,8 @@ def run_logged(command, log, cwd=ROOT):
 
 
 # Build one lane as a library, so that the top level compiles it once, not sixteen times
-def build_lane(variant, out, jobs, log):
-    folder = out / f"lane-{variant}"
+def build_lane(variant, out, jobs, log, folder_name=None):
+    folder = out / (folder_name or f"lane-{variant}")
     name = f"mgw_lane_{variant}"
     sources = [entry for entry in expand("dv/tb/tb.f") if not entry.startswith("dv/tb/")]
     command = ["verilator", "--cc", *COMMON_FLAGS, "--lib-create", name, "--top-module", "mgw_lane",
@@ -113,6 +113,28 @@ def build_top(variant, out, jobs):
     return run_logged(command, log) == 0 and (folder / "Vtb").exists()
 
 
+# Build the demapper's testbench, with mgw_demap alone or inside mgw_rx
+# The system top takes its own copy of the lane library, so that it can build beside top-<build>.
+def build_dm(argument, out, jobs):
+    rx, variant = argument
+    name = f"{'rx' if rx else 'dm'}-{variant}"
+    folder = out / name
+    log = out / "logs" / f"build-{name}.log"
+    log.write_text("")
+    sources = expand("dv/tb_dm/tb.f")
+    extra = []
+    if rx:
+        lane = build_lane(variant, out, jobs, log, f"lane-rx-{variant}")
+        if lane is None:
+            return False
+        sources = [entry for entry in sources if entry != LANE_FILE]
+        extra = [str(path) for path in lane]
+    command = ["verilator", "--binary", "--timing", *COMMON_FLAGS, *sources, *extra, COVER_FILE,
+               *model_sources(), "--top-module", "tb_dm", f"-GHARD={1 if variant == 'hard' else 0}",
+               f"-GRX={1 if rx else 0}", "--Mdir", str(folder), "-j", str(jobs)]
+    return run_logged(command, log) == 0 and (folder / "Vtb_dm").exists()
+
+
 def build_unit(unit, out, jobs):
     name = f"unit-{unit}"
     log = out / "logs" / f"build-{name}.log"
@@ -130,6 +152,8 @@ def build_unit(unit, out, jobs):
 
 def build_list():
     return [(f"top-{variant}", build_top, variant) for variant in ("soft", "hard")] + \
+        [(f"{kind}-{variant}", build_dm, (kind == "rx", variant))
+         for kind in ("dm", "rx") for variant in ("soft", "hard")] + \
         [(f"unit-{unit}", build_unit, unit) for unit in units()]
 
 
@@ -157,7 +181,10 @@ def run_list(out, selected):
             continue
         test, seed = fields[0], fields[1]
         variant = fields[2] if len(fields) > 2 else "soft"
-        binary = out / f"top-{variant}" / "Vtb"
+        if test.startswith(("dm_", "rx_")):
+            binary = out / f"{test[:2]}-{variant}" / "Vtb_dm"
+        else:
+            binary = out / f"top-{variant}" / "Vtb"
         runs.append((f"top-{test}-{seed}-{variant}", binary, [f"+TEST={test}", f"+SEED={seed}"],
                      f"PASS {test}"))
     for unit in units():
