@@ -40,8 +40,8 @@ module mgw_dm_sym #(
   localparam integer SIZE_W = PROD_W - 1;
   localparam integer SUM_W = METRIC_W - 1;
 
-  // The final add of every metric is split where the carry of the lower part arrives about as the
-  // upper sums are ready.
+  // The final add of every metric is split in two parts. The carry from the lower part is added to
+  // the upper part in the next stage, which has time to spare.
   localparam integer HIGH_W = 8;
   localparam integer LOW_W = METRIC_W - HIGH_W;
 
@@ -97,8 +97,11 @@ module mgw_dm_sym #(
   // Every term enters with its top bit inverted, which makes it an unsigned number 2^13 too
   // large. The metrics are thus kept 4 * 2 * 2^13 = 2^16 too large, which makes them unsigned and
   // changes neither their order nor their differences.
-  wire [POINTS*METRIC_W-1:0] metric_next;
-  reg  [POINTS*METRIC_W-1:0] metric_reg;
+  wire [POINTS*METRIC_W-1:0] part_next;
+  reg  [POINTS*METRIC_W-1:0] part_reg;
+  wire [          POINTS-1:0] carry_next;
+  reg  [          POINTS-1:0] carry_reg;
+  wire [POINTS*METRIC_W-1:0] metric;
 
   genvar point;
   generate
@@ -139,20 +142,25 @@ module mgw_dm_sym #(
       wire [METRIC_W-1:0] left = {fourth[SUM_W-1:0], e[0]};
       wire [METRIC_W-1:0] right = {fourth[2*SUM_W-2:SUM_W], 2'b00};
 
-      // Add the upper part for both carries while the carry of the lower part ripples
+      // Add both parts apart, keeping the lower carry
       wire [LOW_W:0] low_sum = {1'b0, left[LOW_W-1:0]} + {1'b0, right[LOW_W-1:0]};
       wire [HIGH_W-1:0] high_sum = left[METRIC_W-1:LOW_W] + right[METRIC_W-1:LOW_W];
-      wire [HIGH_W-1:0] high_sum_carry = left[METRIC_W-1:LOW_W] + right[METRIC_W-1:LOW_W]
-          + {{(HIGH_W - 1) {1'b0}}, 1'b1};
 
-      assign metric_next[point*METRIC_W+:METRIC_W] = {
-        low_sum[LOW_W] ? high_sum_carry : high_sum, low_sum[LOW_W-1:0]
+      assign part_next[point*METRIC_W+:METRIC_W] = {high_sum, low_sum[LOW_W-1:0]};
+      assign carry_next[point] = low_sum[LOW_W];
+
+      // Finish the metric with the lower carry
+      wire [METRIC_W-1:0] part = part_reg[point*METRIC_W+:METRIC_W];
+
+      assign metric[point*METRIC_W+:METRIC_W] = {
+        part[METRIC_W-1:LOW_W] + {{(HIGH_W - 1) {1'b0}}, carry_reg[point]}, part[LOW_W-1:0]
       };
     end
   endgenerate
 
   always @(posedge clk) begin
-    metric_reg <= metric_next;
+    part_reg  <= part_next;
+    carry_reg <= carry_next;
   end
 
   generate
@@ -169,7 +177,7 @@ module mgw_dm_sym #(
       // Find the half minima of every label bit and their differences
       mgw_dm_minima u_minima (
           .clk      (clk),
-          .in_metric(metric_reg),
+          .in_metric(metric),
           .out_diff (diff)
       );
 
@@ -213,7 +221,7 @@ module mgw_dm_sym #(
       // Take the label of the smallest metric
       mgw_dm_argmin u_argmin (
           .clk      (clk),
-          .in_metric(metric_reg),
+          .in_metric(metric),
           .out_label(label)
       );
 
