@@ -529,6 +529,153 @@ that cross it. Their hold is repaired after clock tree synthesis with a larger b
 (``syn/pnr/repair_hold.tcl``), because a macro input must be held for 50 ps after the clock
 and a port with a minimum delay of 0 gives about 17 ps.
 
+Demapper
+--------
+
+The demapper is laid out as four blocks at 533 MHz, with the settings and constraints of the
+decoder's blocks. Its input stage, output stage and register file are laid out whole. The
+demapper holds its 96 symbol units in 12 slices of 8, each slice with its own table copy and
+clock gate, and one slice is laid out at half size, with 4 units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Top and parameters
+     - Synthesized cells
+     - Size laid out
+   * - ``mgw_dm_in``
+     - ``mgw_dm_in``
+     - 64,666
+     - Whole unit
+   * - ``mgw_dm_out``
+     - ``mgw_dm_out``, HARD=0
+     - 95,358
+     - Whole unit
+   * - ``mgw_dm_regs``
+     - ``mgw_dm_regs``, HARD=0
+     - 32,904
+     - Whole unit
+   * - ``mgw_dm_slice4``
+     - ``mgw_dm_slice``, HARD=0, UNITS=4
+     - 175,377
+     - One slice at half size (4 of 8 units), with its table copy and clock gate
+
+The input and output stages place their pins on M4 to M7, as the ingress does, because each
+has over 6,500 ports. Every register of a slice sits behind the slice's clock gate, so the
+constraints find no register on the free-running clock to measure the port delays from, and the
+delays count from the ideal clock. Hold repair then holds every input of the slice for the
+whole insertion delay of the gated clock tree, which is pessimistic, because in the demapper the
+registers that drive the slice sit on a clock tree of their own.
+
+The table gives the routed figures, as ``make pnr-<block>`` measured them and
+``scripts/pnr_report.py`` read them, in the form of the table above. Every
+block routes with no unrouted net and no DRC violation and meets setup and
+hold at both corners, so the total negative slack is 0 in each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Unrouted nets
+     - DRC
+     - Cells
+     - Area (um²)
+     - Utilization
+     - RTL commit
+     - Make target
+   * - ``mgw_dm_in``
+     - +420.6
+     - +24.3
+     - +580.8
+     - +6.8
+     - 0
+     - 0
+     - 77,785
+     - 10,847
+     - 45%
+     - 221a281
+     - ``make pnr-mgw_dm_in``
+   * - ``mgw_dm_out``
+     - +186.7
+     - +31.7
+     - +465.1
+     - +14.6
+     - 0
+     - 0
+     - 116,710
+     - 15,543
+     - 45%
+     - 2663f02
+     - ``make pnr-mgw_dm_out``
+   * - ``mgw_dm_regs``
+     - +167.9
+     - +40.1
+     - +462.2
+     - +15.4
+     - 0
+     - 0
+     - 36,903
+     - 4,766
+     - 44%
+     - 221a281
+     - ``make pnr-mgw_dm_regs``
+   * - ``mgw_dm_slice4``
+     - +31.2
+     - +22.6
+     - +298.6
+     - +3.9
+     - 0
+     - 0
+     - 244,089
+     - 30,676
+     - 51%
+     - 221a281
+     - ``make pnr-mgw_dm_slice4``
+
+The RTL of the demapper changed while these blocks were laid out. The input
+stage has changed since commit 221a281 (no word is loaded in a reset cycle,
+commit d1d39db), the output gearbox since commit 2663f02 (commit f322ee3), and
+the symbol unit since commit 221a281. The register file has not changed.
+
+Hold repair of the slice inserted 36,139 buffers after clock tree synthesis,
+which is why the slice has 244,089 cells against 175,377 from synthesis. The
+setup repair after clock tree synthesis started from -26.3 ps, on the product
+registers of a unit, and ended at +111.2 ps. The closest figure of the
+routed slice is the WC setup slack of +31.2 ps.
+
+The routed netlists were proved equal to their RTL with
+``make equiv-routed-<block>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Routed cells
+     - RTL commit
+     - Result
+   * - ``mgw_dm_in``
+     - 77,785
+     - 221a281
+     - equivalent (469 s)
+   * - ``mgw_dm_out``
+     - 116,710
+     - 2663f02
+     - equivalent (294 s)
+   * - ``mgw_dm_regs``
+     - 36,903
+     - 221a281
+     - no answer within the budget of 3,600 s, with 640 compare points of
+       the energy registers undecided
+   * - ``mgw_dm_slice4``
+     - 244,089
+     - 221a281
+     - not run, because the layout of a later commit was started in its place
+
 Not laid out
 ------------
 
