@@ -531,6 +531,66 @@ reason. Only the generated constant tables (``rtl/mgw_bdd_*_rom.v``) and
 defaults that a checker asserts are never taken may be excluded. A figure
 below 90% is raised with new tests, never with new exclusions.
 
+The demapper's testbench ``tb_dm`` is built four times for coverage, for the
+``dm_*`` and ``rx_*`` tests in each build. Its RTL was measured with
+
+.. code-block:: sh
+
+   make coverage BUILD=build/cov COVERAGE_JOBS=2 COVERAGE_SELECT='top-dm_.*-soft|unit-dm'
+
+which runs the 25 ``dm_*`` tests of the soft build and the symbol unit's test.
+The builds for the hard build and for ``mgw_rx`` were not run, because one
+build of ``tb_dm`` takes about 15 minutes on two cores. The run of
+``dm_presetn`` (seed 921) failed in this build although it passes in the
+simulator, so the figures below lack its data and the target failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Lines
+     - Branches
+   * - ``mgw_dm_sym.v``
+     - 7 of 7
+     - 14 of 14
+   * - ``mgw_dm_minima.v``
+     - 12 of 12
+     - 6 of 6
+   * - ``mgw_dm_argmin.v``
+     - 2 of 2
+     - 14 of 14
+   * - ``mgw_dm_table.v``
+     - 2 of 2
+     - 8 of 8
+   * - ``mgw_dm_regs.v``
+     - 40 of 40
+     - 44 of 46
+   * - ``mgw_dm_in.v``
+     - 2 of 2
+     - 4 of 4
+   * - ``mgw_dm_in_gear.v``
+     - 11 of 11
+     - 28 of 30
+   * - ``mgw_dm_out.v``
+     - 7 of 7
+     - 16 of 16
+   * - ``mgw_dm_out_gear.v``
+     - 9 of 9
+     - 18 of 18
+   * - ``mgw_demap.v``
+     - 5 of 5
+     - 2 of 2
+   * - Demapper
+     - 97 of 97 (100%)
+     - 154 of 158 (97.5%)
+
+Four branches were never taken. In ``mgw_dm_regs.v`` they are the saturated
+state of the 48-bit counters, which no demapper test reaches yet. In
+``mgw_dm_in_gear.v`` they are a resynchronisation and a group start in a cycle
+where the symbol units stand still. All four can be reached, so none is
+excluded. ``mgw_dm_slice.v`` holds no line or branch point, and ``mgw_rx.v``
+was not measured.
+
 The lane is built once per build as a Verilator library and its wrapper
 replaces ``rtl/mgw_lane.v`` in the top-level build, so that its code is
 compiled once instead of sixteen times. The lane checkers and cover points
