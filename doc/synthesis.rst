@@ -490,6 +490,141 @@ flops do, without 2,176 more clock gates and the clock trees behind them. You
 should note that the macros are characterized at the typical corner only, and
 that the hard build now has 128 macros to place.
 
+Demapper
+--------
+
+The demapper ``mgw_demap`` is synthesized on its own, with the libraries,
+constraints and period of the decoder:
+
+.. code-block:: sh
+
+   make synth-demap        # soft build, mgw_demap with HARD=0
+   make synth-demap-hard   # hard build, mgw_demap with HARD=1
+
+The results are in ``build/synth-demap-soft/`` or
+``build/synth-demap-hard/``, with the files of the decoder's run and three
+more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Contents
+   * - ``units.txt``
+     - Cells of the design, of every symbol unit and of the 12 slices, and
+       the verdict
+   * - ``focus_from.txt``
+     - The worst paths that start at a register of a table copy
+   * - ``focus_to.txt``
+     - The worst paths that end at a register of a table copy
+
+Synthesis groups the cells by instance, so that every cell name begins with
+the path of its instance and the cells of each unit can be counted. It then
+builds each repeated module, the symbol unit and the slice, once for all its
+places. Their ports stay as borders in the netlist, a net that crosses one is
+left unbuffered, and the estimate does not know the slack of paths across
+them. The target fails when a symbol unit has more than 30,000 cells or when
+any endpoint of the netlist has a negative slack.
+
+Results of the demapper
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below are from the RTL of commit d82b811, with
+``make synth-demap SYNTH_THREADS=2 SYNTH_PATHS=50``. The run took 8 min 24 s,
+of which 2 min were synthesis and the rest the reports and the unit count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Figure (``make synth-demap``)
+     - Soft build
+   * - Cells
+     - 4,633,898
+   * - Registers
+     - 344,029
+   * - Area (um²)
+     - 621,597
+   * - Cells of one symbol unit (target at most 30,000)
+     - 45,222
+   * - Cells of the 12 slices
+     - 4,417,980, of which 6,389 a slice outside its units
+   * - Cells outside the slices (input, output, registers)
+     - 215,918
+   * - Worst slack, estimate (ps)
+     - -5.8
+   * - Worst slack, netlist (ps)
+     - -660.5
+   * - Total negative slack, netlist (ps)
+     - -3,325,496
+   * - Failing endpoints, netlist
+     - 29,048
+   * - Nets over the slew limit, netlist
+     - 45,027
+   * - Nets over the capacitance limit, netlist
+     - 2,353
+   * - Peak memory
+     - 6.5 GB
+
+The target fails on both of its checks. Every symbol unit has the same
+45,222 cells, because synthesis builds the unit once. By the run's rough
+count, a third of all gates of the demapper are the selections of one product
+out of eight for each table entry and dimension (``choice[j]`` in
+``mgw_dm_sym.v``). The carry-save sums of the metrics and the shift-and-add
+products come next, with about a tenth each.
+
+The miss of the estimate is on the ports of the symbol units inside the
+slice, from ``syms`` to a unit's ``sym``, where synthesis gives each side of
+the border a share of the period that it guesses. The netlist fails on three
+groups of paths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 12 13 15
+
+   * - Start
+     - End
+     - Endpoints
+     - Worst (ps)
+     - Source
+   * - ``rst_n``
+     - Table copy ``mag_reg`` and ``first_reg`` of all 12 slices
+     - 2,316
+     - -660.5
+     - ``mgw_dm_in.v``, ``mgw_dm_table.v``
+   * - Register file, ``act_tab_reg``
+     - Register file, ``energy_reg``
+     - 428
+     - -415.9
+     - ``mgw_dm_regs.v``
+   * - Table copy, ``u_table/tab_reg``
+     - Unit stage 1, ``metric_reg``
+     - 26,304
+     - -180.8
+     - ``mgw_dm_table.v``, ``mgw_dm_sym.v``
+
+The first group is the load of a group's magnitudes into the 12 table copies
+(``first_next``), which depends on ``rst_n`` since a word is no longer loaded
+in a reset cycle. The reset arrives with its input budget of 562.8 ps, and the
+load enable then fans out to 2,304 magnitude registers through one ``AND3x1``
+that drives 48 pins with a slew of 1.6 ns. The second group is the energy sum
+of the register file, which meets with +0.4 ps in the estimate and +167.9 ps
+after layout of the register file alone. The third is the fan-out of each
+table copy to its eight units, where a table bit leaves its register through
+one ``INVx1`` that drives 41 pins across the borders of the units. Synthesis
+leaves the nets that cross the borders of a module built once to layout, so
+the netlist slack of the first and third groups says little about the laid-out
+demapper. The 4-unit slice of commit 221a281 routes with +31.2 ps at WC
+(``layout.rst``).
+
+Earlier runs of the same target differ as follows. At commit 221a281 the
+unit had 44,337 cells, the table fan-out failed by -1334.2 ps, the first
+comparison stage of the minima by -99.5 ps, and the load of the magnitudes met
+with +182.9 ps. At commit 24a9b76 the load of the magnitudes failed from
+``s_axis_sym_tvalid`` by -416.3 ps. Commit 4ccbf9a, which splits the metric
+comparisons, took the minima off the list and the table fan-out to -180.8 ps.
+
 Checks
 ------
 
