@@ -462,8 +462,11 @@ class mgw_rx_tests;
     write_table(RX_FORMAT_8QAM, 0);
     write_dec(cfg);
     commit(2'b10);
-    src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
-    for (int g = 3; g < groups; g++) src.plans[g] = plan(RX_FORMAT_RING, 0, snr_cdb[RX_FORMAT_RING][hard]);
+    // Raise the SNR, because two iterations with this scale leave about one frame in 30 wrong
+    // at the loop's SNR
+    src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard] + 150);
+    for (int g = 3; g < groups; g++)
+      src.plans[g] = plan(RX_FORMAT_RING, 0, snr_cdb[RX_FORMAT_RING][hard] + 150);
     src.pace = RX_PACE_FULL;
 
     // Encode first, because rst_n also resets the encoder
