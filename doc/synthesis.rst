@@ -625,6 +625,61 @@ with +182.9 ps. At commit 24a9b76 the load of the magnitudes failed from
 ``s_axis_sym_tvalid`` by -416.3 ps. Commit 4ccbf9a, which splits the metric
 comparisons, took the minima off the list and the table fan-out to -180.8 ps.
 
+Gate level of the demapper
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-demap`` (soft) and ``make gate-demap-hard`` take the netlist of
+``make synth-demap`` or ``make synth-demap-hard``, or the one that
+``GATE_DEMAP_NETLIST`` names, and simulate it with the platform's RVT cell
+models and no delays. Each runs two benches.
+
+* Reset from x (``dv/gate/dm_reset_tb.sv``). Both resets are held low for 16
+  cycles and the demapper then idles for 64. Every control output
+  (``s_axis_sym_tready``, ``m_axis_llr_tvalid``, ``m_axis_llr_tuser``,
+  ``m_axis_llr_tlast``, ``pready``, ``pslverr``, ``irq``, ``dec_commit``)
+  must be 0 or 1 from the first rising edge on. ``s_axis_sym_tready`` and
+  ``m_axis_llr_tvalid`` must be low while ``rst_n`` is sampled low, the input
+  must be ready once it is sampled high, and ``pready`` must follow
+  ``presetn``.
+* One group (``dv/gate/dm_group_tb.sv``). The bench loads the model's
+  ring-switched 64-point format through the register window, commits it and
+  sends one marked group of 256 beats, drawn from the model's channel at an
+  Es/N0 of 10 dB, with ``m_axis_llr_tready`` low in 10% of the cycles. Every
+  LLR of the 384 output beats is compared with the model (the hard build
+  compares the label bits), and so are ``tuser`` and ``tlast``. The bench then
+  reads DM_COMMIT, DM_IRQ_STATUS and the four counters, and expects one group,
+  no resynchronisation, no discarded group and the model's count of saturated
+  LLRs.
+
+``make gate-demap-rtl-soft`` and ``make gate-demap-rtl-hard`` run the group
+bench on the RTL. It passed on the RTL of commit 221a281 in both builds, and
+failed as it should when the bench wrote an output shift one higher than the
+model's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Make target
+     - RTL commit
+     - Result
+   * - Reset from x, soft netlist (4,633,898 cells)
+     - ``make gate-demap-reset-soft``
+     - d82b811
+     - pass, every control output known from the first edge
+   * - One group on the soft netlist
+     - ``make gate-demap-group-soft``
+     - d82b811
+     - pass, 196,608 LLRs and 45,645 saturations as the model gives
+   * - Reset from x and one group, soft netlist
+     - ``make gate-demap-soft``
+     - 221a281, 24a9b76
+     - pass
+
+The hard build's netlist was not synthesized or simulated. Note that the
+netlist's LLR data is x after reset until the first group is demapped, while
+``m_axis_llr_tvalid`` is low.
+
 Checks
 ------
 
