@@ -82,6 +82,8 @@ module mgw_dm_regs #(
   reg  [    `MGW_DM_MAGS_W-1:0] act_mag_reg;
   reg  [     `MGW_DM_TAB_W-1:0] act_tab_reg;
   reg  [           SHIFT_W-1:0] act_shift_reg;
+  reg  [  DIMS*MAGS*SQUARE_W-1:0] act_square_reg;
+  wire [  DIMS*MAGS*SQUARE_W-1:0] square_next;
   reg  [`MGW_DM_ENERGIES_W-1:0] energy_reg;
   wire [`MGW_DM_ENERGIES_W-1:0] energy_next;
 
@@ -308,28 +310,37 @@ module mgw_dm_regs #(
 
   // Copy the shadow table on an applied commit. The copy has no reset, because the datapath
   // may still be taking it for the group in flight while presetn is asserted.
+  // Square the magnitudes as they are applied, so that the energy stage only selects and adds
   always @(posedge clk) begin
     if (apply) begin
-      act_mag_reg   <= mag_reg;
-      act_tab_reg   <= tab_reg;
-      act_shift_reg <= shift_reg;
+      act_mag_reg    <= mag_reg;
+      act_square_reg <= square_next;
+      act_tab_reg    <= tab_reg;
+      act_shift_reg  <= shift_reg;
     end
   end
+
+  genvar magnitude;
+  generate
+    for (magnitude = 0; magnitude < DIMS * MAGS; magnitude = magnitude + 1) begin : g_square
+      assign square_next[magnitude*SQUARE_W+:SQUARE_W] = square(mag_reg[magnitude*MAG_W+:MAG_W]);
+    end
+  endgenerate
 
   // Sum the squared magnitudes of each point
   genvar entry;
   generate
     for (entry = 0; entry < POINTS; entry = entry + 1) begin : g_energy
-      wire [ IDX_W-1:0] index_xi = act_tab_reg[entry*ENTRY_W+0+:IDX_W];
-      wire [ IDX_W-1:0] index_xq = act_tab_reg[entry*ENTRY_W+4+:IDX_W];
-      wire [ IDX_W-1:0] index_yi = act_tab_reg[entry*ENTRY_W+8+:IDX_W];
-      wire [ IDX_W-1:0] index_yq = act_tab_reg[entry*ENTRY_W+12+:IDX_W];
-      wire [ MAG_W-1:0] mag_xi = act_mag_reg[(0*MAGS+index_xi)*MAG_W+:MAG_W];
-      wire [ MAG_W-1:0] mag_xq = act_mag_reg[(1*MAGS+index_xq)*MAG_W+:MAG_W];
-      wire [ MAG_W-1:0] mag_yi = act_mag_reg[(2*MAGS+index_yi)*MAG_W+:MAG_W];
-      wire [ MAG_W-1:0] mag_yq = act_mag_reg[(3*MAGS+index_yq)*MAG_W+:MAG_W];
-      wire [SQUARE_W:0] sum_x = {1'b0, square(mag_xi)} + {1'b0, square(mag_xq)};
-      wire [SQUARE_W:0] sum_y = {1'b0, square(mag_yi)} + {1'b0, square(mag_yq)};
+      wire [   IDX_W-1:0] index_xi = act_tab_reg[entry*ENTRY_W+0+:IDX_W];
+      wire [   IDX_W-1:0] index_xq = act_tab_reg[entry*ENTRY_W+4+:IDX_W];
+      wire [   IDX_W-1:0] index_yi = act_tab_reg[entry*ENTRY_W+8+:IDX_W];
+      wire [   IDX_W-1:0] index_yq = act_tab_reg[entry*ENTRY_W+12+:IDX_W];
+      wire [SQUARE_W-1:0] square_xi = act_square_reg[(0*MAGS+index_xi)*SQUARE_W+:SQUARE_W];
+      wire [SQUARE_W-1:0] square_xq = act_square_reg[(1*MAGS+index_xq)*SQUARE_W+:SQUARE_W];
+      wire [SQUARE_W-1:0] square_yi = act_square_reg[(2*MAGS+index_yi)*SQUARE_W+:SQUARE_W];
+      wire [SQUARE_W-1:0] square_yq = act_square_reg[(3*MAGS+index_yq)*SQUARE_W+:SQUARE_W];
+      wire [  SQUARE_W:0] sum_x = {1'b0, square_xi} + {1'b0, square_xq};
+      wire [  SQUARE_W:0] sum_y = {1'b0, square_yi} + {1'b0, square_yq};
 
       assign energy_next[entry*ENERGY_W+:ENERGY_W] = {1'b0, sum_x} + {1'b0, sum_y};
     end
