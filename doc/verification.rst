@@ -539,8 +539,10 @@ The demapper's testbench ``tb_dm`` is built four times for coverage, for the
    make coverage BUILD=build/cov COVERAGE_JOBS=2 COVERAGE_SELECT='top-dm_.*-soft|unit-dm'
 
 which runs the 25 ``dm_*`` tests of the soft build and the symbol unit's test.
-The builds for the hard build and for ``mgw_rx`` were not run, because one
-build of ``tb_dm`` takes about 15 minutes on two cores. The run of
+The hard build and ``mgw_rx`` were not measured. One build of ``tb_dm`` takes
+about 15 minutes on two cores, and the one build for ``mgw_rx`` that was
+started (``COVERAGE_SELECT='top-rx_.*-soft'``) failed when the disk ran out of
+space. The run of
 ``dm_presetn`` (seed 921) failed in this build although it passes in the
 simulator, so the figures below lack its data and the target failed.
 
