@@ -4,7 +4,7 @@
 
 module mgw_demap #(
     parameter HARD        = 0,
-    parameter SLICE_UNITS = 8
+    parameter SLICE_UNITS = 4
 ) (
     input wire clk,
     input wire rst_n,
