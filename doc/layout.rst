@@ -546,11 +546,11 @@ clock gate, and one slice is laid out at half size, with 4 units.
      - Size laid out
    * - ``mgw_dm_in``
      - ``mgw_dm_in``
-     - 64,666
+     - 64,530
      - Whole unit
    * - ``mgw_dm_out``
      - ``mgw_dm_out``, HARD=0
-     - 95,358
+     - 86,378
      - Whole unit
    * - ``mgw_dm_regs``
      - ``mgw_dm_regs``, HARD=0
@@ -589,28 +589,28 @@ hold at both corners, so the total negative slack is 0 in each.
      - RTL commit
      - Make target
    * - ``mgw_dm_in``
-     - +420.6
-     - +24.3
-     - +580.8
-     - +6.8
+     - +401.5
+     - +24.7
+     - +573.5
+     - +7.9
      - 0
      - 0
-     - 77,785
-     - 10,847
+     - 77,194
+     - 10,862
      - 45%
-     - 221a281
+     - d82b811
      - ``make pnr-mgw_dm_in``
    * - ``mgw_dm_out``
-     - +186.7
-     - +31.7
-     - +465.1
-     - +14.6
+     - +170.5
+     - +22.3
+     - +464.9
+     - +10.4
      - 0
      - 0
-     - 116,710
-     - 15,543
-     - 45%
-     - 2663f02
+     - 102,843
+     - 14,037
+     - 44%
+     - d82b811
      - ``make pnr-mgw_dm_out``
    * - ``mgw_dm_regs``
      - +167.9
@@ -638,15 +638,26 @@ hold at both corners, so the total negative slack is 0 in each.
      - ``make pnr-mgw_dm_slice4``
 
 The RTL of the demapper changed while these blocks were laid out. The input
-stage has changed since commit 221a281 (no word is loaded in a reset cycle,
-commit d1d39db), the output gearbox since commit 2663f02 (commit f322ee3), and
-the symbol unit since commit 221a281. The register file has not changed.
+and output stages are from commit d82b811. The register file has not changed
+since commit 221a281. The symbol unit has changed since commit 221a281
+(commit 4ccbf9a and others), so the slice in the table is not the slice of
+the latest RTL. The input stage of commit 221a281 and the output
+stage of commit 2663f02 also passed, with +6.8 ps and +14.6 ps of BC hold.
 
-Hold repair of the slice inserted 36,139 buffers after clock tree synthesis,
-which is why the slice has 244,089 cells against 175,377 from synthesis. The
-setup repair after clock tree synthesis started from -26.3 ps, on the product
-registers of a unit, and ended at +111.2 ps. The closest figure of the
-routed slice is the WC setup slack of +31.2 ps.
+Hold repair of the slice of commit 221a281 inserted 36,139 buffers after
+clock tree synthesis, which is why it has 244,089 cells against 175,377 from
+synthesis. The setup repair after clock tree synthesis started from -26.3 ps,
+on the product registers of a unit, and ended at +111.2 ps. The closest figure
+of the routed slice is the WC setup slack of +31.2 ps.
+
+The slice of commit d82b811 does not pass. Its run of
+``make pnr-mgw_dm_slice4`` left hold violations at 3,804 endpoints after
+clock tree synthesis, the worst -349.3 ps at the sign registers of the units'
+first stage (``negative_y_reg``), which take a symbol input port with no logic
+between. Hold repair inserted 27,570 buffers and stopped where the rows were
+full. The run was then stopped by a full disk while it saved the clock tree,
+so it has no routed figures. A lower placement density for the slice, or
+port delays measured from the slice's gated clock, are the fixes to try.
 
 The routed netlists were proved equal to their RTL with
 ``make equiv-routed-<block>``.
@@ -659,9 +670,17 @@ The routed netlists were proved equal to their RTL with
      - RTL commit
      - Result
    * - ``mgw_dm_in``
+     - 77,194
+     - d82b811
+     - equivalent (105 s)
+   * - ``mgw_dm_in``
      - 77,785
      - 221a281
      - equivalent (469 s)
+   * - ``mgw_dm_out``
+     - 102,843
+     - d82b811
+     - equivalent (96 s)
    * - ``mgw_dm_out``
      - 116,710
      - 2663f02
@@ -674,7 +693,8 @@ The routed netlists were proved equal to their RTL with
    * - ``mgw_dm_slice4``
      - 244,089
      - 221a281
-     - not run, because the layout of a later commit was started in its place
+     - not run, because the layout of a later commit was started in its place,
+       and that layout did not finish
 
 Not laid out
 ------------
