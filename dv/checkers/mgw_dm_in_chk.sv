@@ -46,78 +46,78 @@ module mgw_dm_in_chk (
   // Hold an offered beat until it is taken
   a_sym_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_sym_tvalid && !s_axis_sym_tready |=> s_axis_sym_tvalid && $stable(s_axis_sym_tuser)
+      rst_n && s_axis_sym_tvalid && !s_axis_sym_tready |=> s_axis_sym_tvalid && $stable(s_axis_sym_tuser)
       && $stable(tdata_hash))
   else $error("symbol beat withdrawn or changed before it was taken");
 
   // Tie the group events to accepted beats
   a_start_on_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) group_start |-> handshake)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && group_start |-> handshake)
   else $error("group_start without an accepted beat");
 
   a_marked_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      handshake && s_axis_sym_tuser |-> group_start)
+      rst_n && handshake && s_axis_sym_tuser |-> group_start)
   else $error("marked beat accepted without a group start");
 
   a_sync_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      group_start && !synced |-> s_axis_sym_tuser && !group_resync)
+      rst_n && group_start && !synced |-> s_axis_sym_tuser && !group_resync)
   else $error("group start before synchronisation without a mark");
 
   a_resync_marked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      group_resync |-> group_start && s_axis_sym_tuser && synced)
+      rst_n && group_resync |-> group_start && s_axis_sym_tuser && synced)
   else $error("resynchronisation without a marked group start");
 
   a_discard :
   assert property (@(posedge clk) disable iff (!rst_n)
-      group_discard == (group_start && !table_ready))
+      rst_n |-> group_discard == (group_start && !table_ready))
   else $error("group_discard differs from a start without a table");
 
   a_flush_on_resync :
-  assert property (@(posedge clk) disable iff (!rst_n) flow_flush == group_resync)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> flow_flush == group_resync)
   else $error("flush differs from resynchronisation");
 
   // Keep the buffer within its slots
   a_fill_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fill <= SLOTS && old <= fill)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> fill <= SLOTS && old <= fill)
   else $error("input gearbox over its slots");
 
   a_ready_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_sym_tready && !flow_flush |-> fill - removed <= SLOTS - 4)
+      rst_n && s_axis_sym_tready && !flow_flush |-> fill - removed <= SLOTS - 4)
   else $error("s_axis_sym_tready high with no room");
 
   // Change stage 0 only at advancing edges, or drop a young word at a flush
   a_load_on_advance :
-  assert property (@(posedge clk) disable iff (!rst_n) load |-> advance && !flow_flush)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && load |-> advance && !flow_flush)
   else $error("word loaded without advance");
 
   a_stage0_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !advance |=> $stable(word_first) && $stable(word_last) && (word_valid == $past(
+      rst_n && !advance |=> $stable(word_first) && $stable(word_last) && (word_valid == $past(
       word_valid && !(flow_flush && word_young)
   )))
   else $error("stage 0 changed on a held edge");
 
   a_stage0_load :
   assert property (@(posedge clk) disable iff (!rst_n)
-      advance |=> word_valid == $past(load) && word_first == $past(load_first)
+      rst_n && advance |=> word_valid == $past(load) && word_first == $past(load_first)
       && word_last == $past(load && load_last))
   else $error("stage 0 differs from the word loaded");
 
   a_flush_young :
-  assert property (@(posedge clk) disable iff (!rst_n) flow_flush |=> !(word_valid && word_young))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && flow_flush |=> !(word_valid && word_young))
   else $error("young word kept over a flush");
 
   a_first_next :
-  assert property (@(posedge clk) disable iff (!rst_n) word_first_next == (load && load_first))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> word_first_next == (load && load_first))
   else $error("word_first_next differs from a first-word load");
 
   // Load a group's first word no earlier than the edge after its start
   a_first_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) group_start |-> !word_first_next)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && group_start |-> !word_first_next)
   else $error("first word loaded on its group-start edge");
 
   // Count the words of each group

@@ -39,59 +39,59 @@ module mgw_dm_out_chk #(
 
   a_llr_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_llr_tvalid && !m_axis_llr_tready |=> m_axis_llr_tvalid && $stable(tdata_hash)
+      rst_n && m_axis_llr_tvalid && !m_axis_llr_tready |=> m_axis_llr_tvalid && $stable(tdata_hash)
       && $stable(m_axis_llr_tuser) && $stable(m_axis_llr_tlast))
   else $error("LLR beat changed before it was taken");
 
   // Advance only when the gearbox can take the word leaving the units
   a_advance_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      advance && valid_tag[LAT] |-> fill - removed + (last_tag[LAT] ? 6'd3 : 6'd9) <= SLOTS)
+      rst_n && advance && valid_tag[LAT] |-> fill - removed + (last_tag[LAT] ? 6'd3 : 6'd9) <= SLOTS)
   else $error("advance with no room for the word leaving the units");
 
   a_take :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take == (advance && valid_tag[LAT] && !(flow_flush && young_tag[LAT])))
+      rst_n |-> take == (advance && valid_tag[LAT] && !(flow_flush && young_tag[LAT])))
   else $error("word taken without advance or over a flush");
 
   a_fill_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fill <= SLOTS && old <= fill)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> fill <= SLOTS && old <= fill)
   else $error("output gearbox over its slots");
 
   a_emit_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
-      emit |-> fill >= 6'd8 && (!m_axis_llr_tvalid || m_axis_llr_tready))
+      rst_n && emit |-> fill >= 6'd8 && (!m_axis_llr_tvalid || m_axis_llr_tready))
   else $error("beat emitted without eight chunks or a free output");
 
   a_old_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
-      emit && !emit_young |-> old >= 6'd8)
+      rst_n && emit && !emit_young |-> old >= 6'd8)
   else $error("beat of an earlier group split across groups");
 
   // Start every group on a beat boundary
   a_group_on_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take && first_tag[LAT] |-> (fill - removed) % 6'd8 == 6'd0)
+      rst_n && take && first_tag[LAT] |-> (fill - removed) % 6'd8 == 6'd0)
   else $error("group's first word not on a beat boundary");
 
   // Drop exactly the cut group at a flush
   a_flush_tags :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flow_flush |=> (valid_tag & young_tag) == '0)
+      rst_n && flow_flush |=> (valid_tag & young_tag) == '0)
   else $error("young word kept over a flush");
 
   a_start_ages :
-  assert property (@(posedge clk) disable iff (!rst_n) flow_start |=> young_tag == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && flow_start |=> young_tag == '0)
   else $error("word still young after a group start");
 
   a_flush_keeps_old :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flow_flush |=> fill == $past(old - removed + (take ? written : 6'd0)))
+      rst_n && flow_flush |=> fill == $past(old - removed + (take ? written : 6'd0)))
   else $error("flush kept chunks of the cut group or dropped older ones");
 
   a_tags_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !advance && !flow_flush |=> $stable(valid_tag) && $stable(last_tag) && $stable(first_tag))
+      rst_n && !advance && !flow_flush |=> $stable(valid_tag) && $stable(last_tag) && $stable(first_tag))
   else $error("tags moved on a held edge");
 
   // Count the words and frame beats
