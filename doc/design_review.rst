@@ -133,3 +133,67 @@ rows 14 to 16.
      - low
      - The reset abandons the frame, its pipeline and the held beat.
      - ``enc_reset_held``
+
+4D demapper
+-----------
+
+The demapper's plan was reviewed in the same way before its design work,
+looking for faults in ordinary operation, at limits, errors and mode
+changes, and against the budgets. The rows continue the numbering above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - With no table committed, or after ``presetn``, every magnitude and
+       energy is 0, every LLR is 0, and the decoder passes all-zero frames
+       as successes while the link carries nothing. ``presetn`` in mid-group
+       also swapped the table inside a group.
+     - high
+     - A table-valid flag, set by an applied commit and cleared by
+       ``presetn``. A group that starts with no valid table is discarded and
+       counted. The datapath copies the table at each group start.
+     - ``dm_no_table``, ``dm_presetn``, ``dm_rst_n``, ``rx_resets``
+   * - 18
+     - A cap of 25,000 cells a symbol unit could not hold, because the 256
+       signed-product selections alone are about 15,000 cells.
+     - high
+     - The cap is 30,000 cells a unit from a bottom-up count, and the engine
+       is about 2.9 million cells. The engine is laid out as a 4-unit slice
+       with its table copy, and synthesis times the full fan-out.
+     - ``make synth-demap``, ``make pnr-mgw_dm_slice4``
+   * - 19
+     - A group is 341.3 engine words, so free-running gearboxes put the end
+       of one group and the start of the next into one word. At a commit the
+       old tail was demapped with the new table, and the latency of frames 1
+       and 2 drifted with upstream gaps.
+     - medium
+     - Both gearboxes restart at every group start, marked or flywheel. The
+       latency is measured from the input beat that completes a frame's
+       first LLR beat and is constant for each frame position.
+     - ``dm_commit_every_group``, ``dm_commit_resync``, ``dm_line_rate_gaps``,
+       ``make formal-dm_gearbox``
+   * - 20
+     - The demapper's commit lands at a group start and the decoder's at a
+       start of frame, so a format change committed to both could decode
+       frame 2 with the new decoder settings on LLRs of the old table.
+     - medium
+     - A system commit applies the table at a group start and then strobes
+       the decoder's commit, so the decoder changes at frame 0 of the same
+       group.
+     - ``rx_sys_commit``, ``dm_system_commit``
+   * - 21
+     - The energies were computed at the commit write while the shadow was
+       applied at the next group start, so a shadow write in between applied
+       a new magnitude with old energies.
+     - medium
+     - The shadow as it stands at the group start is applied and the
+       energies are computed from it. A readable bit shows a pending commit,
+       and flywheel group starts apply commits too.
+     - ``dm_shadow_pending``, ``dm_commit_stopped``, ``rx_commit_every_group``
