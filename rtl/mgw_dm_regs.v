@@ -123,6 +123,11 @@ module mgw_dm_regs #(
   wire [           COUNT_W-1:0] counter_value;
   wire [         4*MAG_W-1:0] mag_word;
   reg  [                  31:0] read_data;
+  reg  [                  31:0] fixed_data;
+  reg  [                  31:0] mag_data;
+  reg  [                  31:0] point_data;
+  reg  [                  31:0] counter_data;
+  reg                           fixed_hit;
   reg                           mapped;
   wire                          commit_write;
   wire                          irq_clear_write;
@@ -146,14 +151,17 @@ module mgw_dm_regs #(
   endfunction
 
   // Square a magnitude by shifts and adds
+  // The six partial products are summed as a balanced tree, because the square sits in the
+  // cycle that applies a commit.
   function [SQUARE_W-1:0] square;
     input [MAG_W-1:0] value;
+    reg [SQUARE_W-1:0] term[0:MAG_W-1];
     integer bit_index;
     begin
-      square = {SQUARE_W{1'b0}};
       for (bit_index = 0; bit_index < MAG_W; bit_index = bit_index + 1) begin
-        if (value[bit_index]) square = square + ({{MAG_W{1'b0}}, value} << bit_index);
+        term[bit_index] = value[bit_index] ? ({{MAG_W{1'b0}}, value} << bit_index) : {SQUARE_W{1'b0}};
       end
+      square = ((term[0] + term[1]) + (term[2] + term[3])) + (term[4] + term[5]);
     end
   endfunction
 
@@ -172,41 +180,42 @@ module mgw_dm_regs #(
   assign mag_word = mag_reg[(2*mag_dim+paddr[2])*4*MAG_W+:4*MAG_W];
 
   // Select the read word
+  // The pages are decoded side by side and ORed, so that paddr reaches prdata through one
+  // level of selection.
   always @(*) begin
-    read_data = 32'd0;
-    mapped = 1'b1;
+    fixed_data = 32'd0;
+    fixed_hit  = 1'b1;
     case (paddr)
-      ADDR_ID: read_data = ID_VALUE;
+      ADDR_ID: fixed_data = ID_VALUE;
       ADDR_BUILD: begin
-        read_data[0] = (HARD != 0);
-        read_data[31:16] = VERSION;
+        fixed_data[0] = (HARD != 0);
+        fixed_data[31:16] = VERSION;
       end
-      ADDR_CTRL: read_data[SHIFT_W-1:0] = shift_reg;
+      ADDR_CTRL: fixed_data[SHIFT_W-1:0] = shift_reg;
       ADDR_COMMIT: begin
-        read_data[0] = pending_reg;
-        read_data[1] = system_reg;
-        read_data[2] = valid_reg;
+        fixed_data[0] = pending_reg;
+        fixed_data[1] = system_reg;
+        fixed_data[2] = valid_reg;
       end
-      ADDR_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_reg;
-      ADDR_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_reg;
-      ADDR_SNAPSHOT: read_data = 32'd0;
-      default: begin
-        if (counter_hit && paddr[2]) begin
-          read_data[15:0] = counter_value[47:32];
-        end else if (counter_hit) begin
-          read_data = counter_value[31:0];
-        end else if (mag_hit) begin
-          read_data[5:0]   = mag_word[0*MAG_W+:MAG_W];
-          read_data[13:8]  = mag_word[1*MAG_W+:MAG_W];
-          read_data[21:16] = mag_word[2*MAG_W+:MAG_W];
-          read_data[29:24] = mag_word[3*MAG_W+:MAG_W];
-        end else if (point_hit) begin
-          read_data[ENTRY_W-1:0] = tab_reg[point_index*ENTRY_W+:ENTRY_W];
-        end else begin
-          mapped = 1'b0;
-        end
-      end
+      ADDR_IRQ_STATUS: fixed_data[IRQ_W-1:0] = irq_status_reg;
+      ADDR_IRQ_ENABLE: fixed_data[IRQ_W-1:0] = irq_enable_reg;
+      ADDR_SNAPSHOT: fixed_data = 32'd0;
+      default: fixed_hit = 1'b0;
     endcase
+  end
+
+  always @(*) begin
+    mag_data = 32'd0;
+    mag_data[5:0] = mag_word[0*MAG_W+:MAG_W];
+    mag_data[13:8] = mag_word[1*MAG_W+:MAG_W];
+    mag_data[21:16] = mag_word[2*MAG_W+:MAG_W];
+    mag_data[29:24] = mag_word[3*MAG_W+:MAG_W];
+    point_data = 32'd0;
+    point_data[ENTRY_W-1:0] = tab_reg[point_index*ENTRY_W+:ENTRY_W];
+    counter_data = paddr[2] ? {16'd0, counter_value[47:32]} : counter_value[31:0];
+    read_data = fixed_data | ({32{counter_hit}} & counter_data) | ({32{mag_hit}} & mag_data)
+        | ({32{point_hit}} & point_data);
+    mapped = fixed_hit || counter_hit || mag_hit || point_hit;
   end
 
   // Drive the APB response
