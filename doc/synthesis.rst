@@ -625,6 +625,14 @@ with +182.9 ps. At commit 24a9b76 the load of the magnitudes failed from
 ``s_axis_sym_tvalid`` by -416.3 ps. Commit 4ccbf9a, which splits the metric
 comparisons, took the minima off the list and the table fan-out to -180.8 ps.
 
+The hard build of commit d82b811 (``make synth-demap-hard``, run with the
+soft build's file list, which holds the same demapper files) has 3,938,193
+cells, 258,215 registers and an area of 528,471 um². Each symbol unit has
+38,811 cells. The estimate misses by 305 ps on the energy sum of the register
+file (``act_tab_reg`` to ``energy_reg``), and the netlist fails at 27,496
+endpoints, by -369.9 ps on the energy sum and by -159.4 ps on the table
+fan-out.
+
 Gate level of the demapper
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -675,10 +683,17 @@ model's.
      - ``make gate-demap-soft``
      - 221a281, 24a9b76
      - pass
+   * - Reset from x, hard netlist (3,938,193 cells)
+     - ``make gate-demap-reset-hard``
+     - d82b811
+     - pass, every control output known from the first edge
+   * - One group on the hard netlist
+     - ``make gate-demap-group-hard``
+     - d82b811
+     - pass, 196,608 label bits as the model gives
 
-The hard build's netlist was not synthesized or simulated. Note that the
-netlist's LLR data is x after reset until the first group is demapped, while
-``m_axis_llr_tvalid`` is low.
+Note that the netlist's LLR data is x after reset until the first group is
+demapped, while ``m_axis_llr_tvalid`` is low.
 
 Checks
 ------
