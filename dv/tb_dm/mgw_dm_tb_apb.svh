@@ -13,6 +13,7 @@ class mgw_dm_apb;
   // Run one transfer. The setup phase starts in the current cycle.
   task transfer(bit write, bit [12:0] address, bit [31:0] wdata, bit [3:0] strobe,
                 output bit [31:0] rdata, output bit error);
+    bit ready;
     vif.psel    <= 1'b1;
     vif.penable <= 1'b0;
     vif.pwrite  <= write;
@@ -22,9 +23,15 @@ class mgw_dm_apb;
     vif.pprot   <= 3'd0;
     @(posedge vif.clk);
     vif.penable <= 1'b1;
-    do @(posedge vif.clk); while (!vif.pready);
-    rdata = vif.prdata;
-    error = vif.pslverr;
+    // Sample the response at the falling edge before the edge that ends the access, so that
+    // both simulators see pready, prdata and pslverr as the register file drives them then.
+    do begin
+      @(negedge vif.clk);
+      ready = vif.pready;
+      rdata = vif.prdata;
+      error = vif.pslverr;
+      @(posedge vif.clk);
+    end while (!ready);
     vif.psel    <= 1'b0;
     vif.penable <= 1'b0;
     vif.pwrite  <= 1'b0;
