@@ -459,6 +459,100 @@ Test plan
        the results must not depend on the soft settings.
      - Iterations, early stop, slot phase
 
+Demapper tests
+~~~~~~~~~~~~~~
+
+The demapper has its own testbench in ``dv/tb_dm`` (top ``tb_dm``). Tests
+named ``dm_*`` run on ``mgw_demap`` alone and ``rx_*`` on ``mgw_rx``; every
+test in the list runs in both builds. The scoreboard follows groups,
+resynchronisations and commits as the specification gives them, predicts
+every LLR (or hard bit) from the C model with the table in force at the
+group start, and compares every beat on ``m_axis_llr`` bit for bit,
+``tuser`` and ``tlast`` included. In ``mgw_rx`` a checker predicts each
+frame's LLRs the same way, decodes them with the decoder model and the
+settings in force at the frame's start, and compares every information bit
+and status word. The symbol unit also has a unit testbench
+(``make unit-dm_sym``) that runs a soft and a hard unit side by side on
+200,000 symbols a seed against the model, with every table field driven at
+its own stage and tables that change between single symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - What it checks
+   * - ``dm_smoke``, ``dm_random_tables``
+     - Random tables (random magnitudes, signs, indices and shift) and
+       random symbols over several groups, bit-exact.
+   * - ``dm_ties``
+     - Equal metrics at the global minimum and inside one half, so that the
+       hard build's lowest-label rule and the soft minima are both reached.
+   * - ``dm_zero_symbols``, ``dm_full_scale``, ``dm_zero_magnitude``
+     - All-zero symbols, components of -128 and 127, and a magnitude of 0.
+   * - ``dm_saturation``
+     - LLRs saturated both ways at small shifts, SAT_LLRS and its interrupt
+       bit.
+   * - ``dm_sync``, ``dm_sync_backpressure``
+     - Group starts marked at the flywheel position, unmarked, early, late
+       and missing, with and without LLR backpressure. RESYNCS counts, and
+       only the cut group is discarded.
+   * - ``dm_no_table``
+     - Groups before any commit leave no frame and count in DISCARDED.
+   * - ``dm_presetn``, ``dm_rst_n``, ``dm_rst_n_backpressure``
+     - Each reset alone in mid-group, with an APB access and a symbol beat
+       in the first cycle after it ends. After ``presetn`` the group in
+       flight stays bit-exact and the next one is discarded, and after
+       ``rst_n`` the block recovers at the next group start.
+   * - ``dm_commit_every_group``, ``dm_commit_resync``
+     - A new random table committed for every group, and applied at
+       resynchronisations in every position of the word cut.
+   * - ``dm_shadow_pending``, ``dm_commit_stopped``, ``dm_collisions``
+     - A magnitude written while a commit is pending, a commit pending
+       while the stream stops, and the collisions of the specification's
+       table.
+   * - ``dm_system_commit``
+     - A system commit pulses ``dec_commit`` once, at a fixed delay after
+       it is applied.
+   * - ``dm_backpressure``
+     - Random backpressure on ``m_axis_llr``, nothing lost or repeated.
+   * - ``dm_line_rate``, ``dm_line_rate_gaps``
+     - Symbol beats at the line rate over 66 frames, then with beats left
+       out. ``s_axis_sym_tready`` never falls, and the latency of each
+       frame position is constant and at most 16 cycles.
+   * - ``dm_full_rate``
+     - Beats offered in every cycle are taken 256 in 384 cycles, nothing
+       lost.
+   * - ``dm_regs``, ``dm_irq``
+     - Every field and reset value, ``pslverr``, the three-one-bit rule of
+       the magnitudes, the snapshot, and each interrupt source and mask.
+   * - ``rx_loop``
+     - Encoder, mapper, 4D AWGN channel, demapper and decoder with
+       PM-8QAM and the ring-switched format at high SNR: every frame leaves
+       and every information bit is right.
+   * - ``rx_sys_commit``, ``rx_commit_every_group``
+     - System commits at random times, and one cycle before, with and after
+       a group start: every frame is decoded with a table and a decoder
+       configuration from the same commit.
+   * - ``rx_regs``
+     - The two windows of the 13-bit address, ``pslverr`` outside them, and
+       ``irq`` as the OR of both interrupts.
+   * - ``rx_resets``
+     - Each reset in mid-group at system level, with a system commit
+       pending across ``rst_n``.
+   * - ``rx_line_rate``
+     - 66 frames at the line rate with four iterations: the decoder counts
+       66 frames in and out, no drop and no framing error.
+
+``mgw_dm_in_chk``, ``mgw_dm_out_chk``, ``mgw_dm_regs_chk`` and
+``mgw_dm_sym_chk`` are bound in the demapper testbench and check the
+handshakes, the hold of stage 0 and of the tags on held edges, the
+gearboxes' fill bounds, commit timing, energies, counters and interrupts,
+and the range of every LLR. ``make formal-dm_gearbox`` proves, without a
+depth bound, that both gearboxes pass every item once and in order at a
+group of 4 beats and 6 words, with the real buffer sizes, group starts,
+flushes and backpressure.
+
 Targets
 -------
 
