@@ -688,13 +688,19 @@ The routed netlists were proved equal to their RTL with
    * - ``mgw_dm_regs``
      - 36,903
      - 221a281
-     - no answer within the budget of 3,600 s, with 640 compare points of
-       the energy registers undecided
+     - no answer in either of two runs: 3,600 s on one thread left 640
+       compare points of the energy registers undecided, and 1,000 s on
+       three threads left 556
    * - ``mgw_dm_slice4``
      - 244,089
      - 221a281
      - not run, because the layout of a later commit was started in its place,
        and that layout did not finish
+
+The synthesized netlist of the register file of commit d82b811, whose RTL is
+that of commit 221a281, was proved equal to it in 110 s
+(``make equiv-mgw_dm_regs``), so the open points are those of the routed
+netlist only.
 
 Not laid out
 ------------
