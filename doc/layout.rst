@@ -638,8 +638,9 @@ hold at both corners, so the total negative slack is 0 in each.
      - ``make pnr-mgw_dm_slice4``
 
 The RTL of the demapper changed while these blocks were laid out. The input
-and output stages are from commit d82b811. The register file has not changed
-since commit 221a281. The symbol unit has changed since commit 221a281
+and output stages are from commit d82b811. The register file of commit
+d82b811 is that of commit 221a281, and commit 39c7e61 changed it after these
+runs, so it has not been laid out at its latest RTL. The symbol unit has changed since commit 221a281
 (commit 4ccbf9a and others), so the slice in the table is not the slice of
 the latest RTL. The input stage of commit 221a281 and the output
 stage of commit 2663f02 also passed, with +6.8 ps and +14.6 ps of BC hold.
