@@ -534,8 +534,9 @@ Demapper
 
 The demapper is laid out as four blocks at 533 MHz, with the settings and constraints of the
 decoder's blocks. Its input stage, output stage and register file are laid out whole. The
-demapper holds its 96 symbol units in 12 slices of 8, each slice with its own table copy and
-clock gate, and one slice is laid out at half size, with 4 units.
+demapper holds its 96 symbol units in 24 slices of 4, each slice with its own table copy and
+clock gate, and one slice is laid out whole. When the runs below were made the demapper had 12
+slices of 8, so the same block was then a slice at half size.
 
 .. list-table::
    :header-rows: 1
@@ -559,7 +560,7 @@ clock gate, and one slice is laid out at half size, with 4 units.
    * - ``mgw_dm_slice4``
      - ``mgw_dm_slice``, HARD=0, UNITS=4
      - 175,377
-     - One slice at half size (4 of 8 units), with its table copy and clock gate
+     - One slice of 4 units, with its table copy and clock gate
 
 The input and output stages place their pins on M4 to M7, as the ingress does, because each
 has over 6,500 ports. Every register of a slice sits behind the slice's clock gate, so the

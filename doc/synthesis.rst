@@ -530,9 +530,9 @@ any endpoint of the netlist has a negative slack.
 Results of the demapper
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below are from the RTL of commit d82b811, with
-``make synth-demap SYNTH_THREADS=2 SYNTH_PATHS=50``. The run took 8 min 24 s,
-of which 2 min were synthesis and the rest the reports and the unit count.
+The figures below are from the RTL of commit 39c7e61, with
+``make synth-demap SYNTH_THREADS=3 SYNTH_PATHS=50``. The demapper holds its 96
+symbol units in 24 slices of four, each slice with its own table copy.
 
 .. list-table::
    :header-rows: 1
@@ -541,89 +541,76 @@ of which 2 min were synthesis and the rest the reports and the unit count.
    * - Figure (``make synth-demap``)
      - Soft build
    * - Cells
-     - 4,633,898
+     - 4,752,670
    * - Registers
-     - 344,029
+     - 375,981
    * - Area (um²)
-     - 621,597
+     - 630,711
    * - Cells of one symbol unit (target at most 30,000)
-     - 45,222
-   * - Cells of the 12 slices
-     - 4,417,980, of which 6,389 a slice outside its units
+     - 45,868
+   * - Cells of the 24 slices
+     - 4,556,760, of which 153,432 outside the units
    * - Cells outside the slices (input, output, registers)
-     - 215,918
+     - 195,910
    * - Worst slack, estimate (ps)
-     - -5.8
+     - -7
    * - Worst slack, netlist (ps)
-     - -660.5
+     - +29.1
    * - Total negative slack, netlist (ps)
-     - -3,325,496
-   * - Failing endpoints, netlist
-     - 29,048
-   * - Nets over the slew limit, netlist
-     - 45,027
-   * - Nets over the capacitance limit, netlist
-     - 2,353
+     - 0
    * - Peak memory
-     - 6.5 GB
+     - 6.4 GB
 
-The target fails on both of its checks. Every symbol unit has the same
-45,222 cells, because synthesis builds the unit once. By the run's rough
-count, a third of all gates of the demapper are the selections of one product
-out of eight for each table entry and dimension (``choice[j]`` in
-``mgw_dm_sym.v``). The carry-save sums of the metrics and the shift-and-add
-products come next, with about a tenth each.
+The target fails on the cell count of a symbol unit only, and the timing
+meets. Every symbol unit has the same 45,868 cells, because synthesis builds
+the unit once. By the rough count of an earlier run, a third of all gates of
+the demapper are the selections of one product out of eight for each table
+entry and dimension (``choice[j]`` in ``mgw_dm_sym.v``). The carry-save sums
+of the metrics and the shift-and-add products come next, with about a tenth
+each. Two rounds of reduction in the unit took it from 46,120 to 43,492 cells
+at one stage, and the pipelining for timing added some back; the 30,000-cell
+cap is not reached (see the known issues in ``verification.rst``).
 
-The miss of the estimate is on the ports of the symbol units inside the
-slice, from ``syms`` to a unit's ``sym``, where synthesis gives each side of
-the border a share of the period that it guesses. The netlist fails on three
-groups of paths.
+The estimate misses by 7 ps on the ports of the symbol units inside a slice,
+from the input's ``word_reg`` to a unit's ``sym``, where synthesis gives each
+side of a module border a share of the period that it guesses. The flat
+netlist has no failing endpoint on that path or any other.
+
+The first run of the target, on the RTL of commit d82b811 with 12 slices of
+eight units, failed by -660.5 ps in the netlist, with 29,048 failing
+endpoints in three groups. The fixes were made in the RTL, with the latency
+and the clock kept.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 34 12 13 15
+   :widths: 26 26 12 36
 
    * - Start
      - End
-     - Endpoints
-     - Worst (ps)
-     - Source
+     - Worst at d82b811 (ps)
+     - Fix
    * - ``rst_n``
-     - Table copy ``mag_reg`` and ``first_reg`` of all 12 slices
-     - 2,316
+     - Table copy ``mag_reg``
      - -660.5
-     - ``mgw_dm_in.v``, ``mgw_dm_table.v``
+     - No RTL change was aimed at it. In the run above it meets with
+       +477.6 ps, because synthesis buffers the load enable inside each of
+       the 24 table copies (``BUFx12`` and ``INVx11`` cells on the path).
    * - Register file, ``act_tab_reg``
      - Register file, ``energy_reg``
-     - 428
      - -415.9
-     - ``mgw_dm_regs.v``
+     - The magnitudes are squared as a commit is applied, so that the
+       energy stage only selects and adds.
    * - Table copy, ``u_table/tab_reg``
      - Unit stage 1, ``metric_reg``
-     - 26,304
      - -180.8
-     - ``mgw_dm_table.v``, ``mgw_dm_sym.v``
+     - Four units a table copy instead of eight halves the fan-out of a
+       table bit, and stage 1 keeps the lower carry of each metric for
+       stage 2.
 
-The first group is the load of a group's magnitudes into the 12 table copies
-(``first_next``), which depends on ``rst_n`` since a word is no longer loaded
-in a reset cycle. The reset arrives with its input budget of 562.8 ps, and the
-load enable then fans out to 2,304 magnitude registers through one ``AND3x1``
-that drives 48 pins with a slew of 1.6 ns. The second group is the energy sum
-of the register file, which meets with +0.4 ps in the estimate and +167.9 ps
-after layout of the register file alone. The third is the fan-out of each
-table copy to its eight units, where a table bit leaves its register through
-one ``INVx1`` that drives 41 pins across the borders of the units. Synthesis
-leaves the nets that cross the borders of a module built once to layout, so
-the netlist slack of the first and third groups says little about the laid-out
-demapper. The 4-unit slice of commit 221a281 routes with +31.2 ps at WC
-(``layout.rst``).
-
-Earlier runs of the same target differ as follows. At commit 221a281 the
-unit had 44,337 cells, the table fan-out failed by -1334.2 ps, the first
-comparison stage of the minima by -99.5 ps, and the load of the magnitudes met
-with +182.9 ps. At commit 24a9b76 the load of the magnitudes failed from
-``s_axis_sym_tvalid`` by -416.3 ps. Commit 4ccbf9a, which splits the metric
-comparisons, took the minima off the list and the table fan-out to -180.8 ps.
+A second run (commit 5389ae9) still failed by -70.2 ps, from ``paddr`` to
+``prdata`` through the register file's read selection and on the squares of
+the magnitudes. Commit 39c7e61 decodes the register pages side by side and
+sums each square as a balanced tree, and the run above meets.
 
 The hard build of commit d82b811 (``make synth-demap-hard``, run with the
 soft build's file list, which holds the same demapper files) has 3,938,193

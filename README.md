@@ -37,6 +37,25 @@ store, one lane, a 4-lane engine and parts of the frame store are laid out and
 proved equal to their RTL. What is not met or not run is listed in the known
 issues of [doc/verification.rst](doc/verification.rst).
 
+## 4D demapper
+
+The demapper `mgw_demap` turns received 4D symbols into the decoder's LLR
+stream: 128 symbols of four 8-bit components a beat in, 512 six-bit LLRs (or,
+in the hard build, 512 hard bits) a beat out, three frames to a group of 256
+beats. Any 64-point format whose dimensions use at most eight magnitudes each
+loads as a table through its own APB window, with a commit that lands at a
+group start. Its 96 symbol units compute exact max-log LLRs by shifts and
+adds. The system top `mgw_rx` joins it to `mgw_top` on one APB space, and a
+system commit changes the table and the decoder's configuration at frame 0
+of the same group.
+
+```
+ s_axis_sym ──► mgw_dm_in ──► 24 x mgw_dm_slice: table copy + 4 x mgw_dm_sym ──► mgw_dm_out ──► mgw_top
+ (128 symbols/beat) groups,      96 symbols a cycle, exact metrics, shared minima   576 to 512     (s_axis_llr)
+                    3:4 cut                                                          frames
+ APB (0x1000) ◄──► mgw_dm_regs: shadow and applied table, energies, commit, counters, interrupt
+```
+
 ## Features
 
 - SABM-SR as in "30% Reach Increase via Low-complexity Hybrid HD/SD FEC and
