@@ -1318,3 +1318,57 @@ testing, with its reason.
   This limits the power saving of the early stop, not its correctness.
 * The channel generators of the model use the C library's ``log`` and
   ``cos``, so the exact LLRs of a seed may differ on another C library.
+* The demapper's symbol unit has 45,868 cells in the soft build against a
+  cap of 30,000 (``make synth-demap``, commit 39c7e61), and the whole
+  demapper has 4,752,670. About a third of the gates are the 256 selections
+  of a product by table index, and the exact per-bit minima take about
+  9,200 cells a unit. Two rounds of reduction (unsigned product magnitudes
+  and metrics, fewer compare stages) brought a unit from 46,120 to 43,492
+  cells before the pipelining for timing added some back. The cap cannot be
+  met with exact selections, so ``make synth-demap`` fails its unit check
+  while its timing meets (+29.1 ps in the netlist).
+* The synthesis estimate of the demapper misses by 7 ps on the border of a
+  symbol unit inside a slice, a path the flat netlist meets. The estimate
+  cannot time paths across the borders of a module that synthesis builds
+  once.
+* The 4-unit slice (``make pnr-mgw_dm_slice4``) passed at commit 221a281
+  (+31.2 ps WC setup, +3.9 ps BC hold) but failed at commit d82b811 with
+  hold violations at 3,804 endpoints (-349.3 ps) after clock tree
+  synthesis, because every register of the slice sits behind its clock gate
+  and the port delays then count from the ideal clock. The slice was not
+  laid out again after two attempts, so the symbol unit and table copy of
+  the latest RTL have no layout. The register file was changed after its
+  layout (commit 39c7e61), the hard build of the demapper has no layout,
+  and the routed slice was not proved equal to its RTL.
+* ``make equiv-routed-mgw_dm_regs`` gave no answer in two runs (640 and then
+  556 compare points of the energy sums undecided, after 3,600 s and
+  1,000 s). The synthesized register file is proved equal
+  (``make equiv-mgw_dm_regs``).
+* The gate-level runs of the demapper (``make gate-demap``,
+  ``make gate-demap-hard``) were made on the netlists of commit d82b811,
+  before the timing fixes, and were not repeated on the final RTL.
+* No demapper test reaches the saturation of a 48-bit counter or interrupt
+  bit 3, so two branches of ``mgw_dm_regs.v`` are not taken, and no test
+  starts or cuts a group while the symbol units stand still under
+  backpressure, so two branches of ``mgw_dm_in_gear.v`` are not taken.
+* At the line rate a frame's LLRs take about 139 cycles to reach the
+  decoder, within its limit of 143 cycles from start of frame to last beat,
+  so in ``mgw_rx`` the symbol stream can leave out only about two line-rate
+  beats inside a frame before the decoder aborts it. ``mgw_demap`` alone
+  takes any gaps. No ``rx_*`` test leaves beats out inside a frame.
+* The system tests do not write the decoder's settings or assert
+  ``presetn`` within 20 cycles after a frame starts, and do not stall
+  ``m_axis_info`` or resynchronise, so those cases rest on the decoder's
+  and the demapper's own tests. A fault that made the demapper window also
+  decode ``paddr[11]`` is not caught, because offsets 0x800 to 0xFFF are
+  unmapped in both windows.
+* The constant frame latency of the demapper (14 cycles soft, 12 hard) is
+  shown by simulation only. The gearbox proof runs at a group of 4 beats and
+  6 words and assumes at most two groups upstream of the output gearbox.
+* The demapper's applied table and energies have no reset, because
+  ``presetn`` must not change them for a group in flight. They are unknown
+  until the first commit, and the table-valid flag discards every group
+  before it.
+* Synthesis lint warns that ``advance_reg`` in ``mgw_dm_out.v`` drives the
+  slices' clock gates and registers of the same edge, as it does for the
+  lane and the frame store.
