@@ -612,13 +612,26 @@ A second run (commit 5389ae9) still failed by -70.2 ps, from ``paddr`` to
 the magnitudes. Commit 39c7e61 decodes the register pages side by side and
 sums each square as a balanced tree, and the run above meets.
 
-The hard build of commit d82b811 (``make synth-demap-hard``, run with the
-soft build's file list, which holds the same demapper files) has 3,938,193
-cells, 258,215 registers and an area of 528,471 um². Each symbol unit has
-38,811 cells. The estimate misses by 305 ps on the energy sum of the register
-file (``act_tab_reg`` to ``energy_reg``), and the netlist fails at 27,496
-endpoints, by -369.9 ps on the energy sum and by -159.4 ps on the table
-fan-out.
+The hard build of commit 39c7e61 (``make synth-demap-hard``) has 4,017,583
+cells, 290,047 registers and an area of 539,025 um². Each symbol unit has
+39,003 cells, over the cap as in the soft build. The estimate misses by 7 ps
+on the same unit border as the soft build, but the netlist fails by
+-551.7 ps at 5,028 endpoints. Of these, 4,608 are the magnitude registers of
+the 24 table copies, on the path from ``s_axis_sym_tuser`` through the
+resynchronisation test of the input stage to the load enable of the copies,
+which synthesis left unbuffered at 192 loads a copy. The soft build's run
+buffers the same net inside each copy and meets by +477.6 ps. The other
+endpoints are 384 metric registers of stage 1 (the table fan-out), 24
+first-word flags of the table copies, eight bits of ``prdata`` and four
+output-stage registers. The fix to make is in the RTL: the magnitudes of a
+copy can be loaded whenever the word at the head of the input buffer is a
+group's first word and the units advance, without the resynchronisation and
+reset terms, because a load in a cycle that then loads no word is harmless.
+That takes the input port off the path. It was not made in time.
+
+At commit d82b811 the hard build had 3,938,193 cells and 38,811 a unit, and
+its netlist failed by -369.9 ps on the energy sum and by -159.4 ps on the
+table fan-out.
 
 Gate level of the demapper
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

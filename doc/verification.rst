@@ -1327,6 +1327,12 @@ testing, with its reason.
   cells before the pipelining for timing added some back. The cap cannot be
   met with exact selections, so ``make synth-demap`` fails its unit check
   while its timing meets (+29.1 ps in the netlist).
+* ``make synth-demap-hard`` fails by -551.7 ps in the netlist (commit
+  39c7e61), from ``s_axis_sym_tuser`` through the resynchronisation test to
+  the magnitude load enable of the 24 table copies, which synthesis left
+  unbuffered, so the hard build does not meet 533 MHz in synthesis. The soft
+  build buffers the same net and meets. The fix (a load enable made from
+  registers only) is described in ``synthesis.rst`` and was not made.
 * The synthesis estimate of the demapper misses by 7 ps on the border of a
   symbol unit inside a slice, a path the flat netlist meets. The estimate
   cannot time paths across the borders of a module that synthesis builds
