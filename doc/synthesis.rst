@@ -671,6 +671,14 @@ model's.
      - Make target
      - RTL commit
      - Result
+   * - Reset from x and one group, soft netlist (4,752,670 cells)
+     - ``make gate-demap``
+     - 39c7e61
+     - pass
+   * - Reset from x and one group, hard netlist (4,017,583 cells)
+     - ``make gate-demap-hard``
+     - 39c7e61
+     - pass
    * - Reset from x, soft netlist (4,633,898 cells)
      - ``make gate-demap-reset-soft``
      - d82b811

@@ -1351,8 +1351,8 @@ testing, with its reason.
   1,000 s). The synthesized register file is proved equal
   (``make equiv-mgw_dm_regs``).
 * The gate-level runs of the demapper (``make gate-demap``,
-  ``make gate-demap-hard``) were made on the netlists of commit d82b811,
-  before the timing fixes, and were not repeated on the final RTL.
+  ``make gate-demap-hard``, both passing on the netlists of commit 39c7e61)
+  have no delays and cover one group per build.
 * No demapper test reaches the saturation of a 48-bit counter or interrupt
   bit 3, so two branches of ``mgw_dm_regs.v`` are not taken, and no test
   starts or cuts a group while the symbol units stand still under
