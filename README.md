@@ -56,6 +56,10 @@ of the same group.
  APB (0x1000) ◄──► mgw_dm_regs: shadow and applied table, energies, commit, counters, interrupt
 ```
 
+The demapper is the first feature after release 1.0. It is built and tested
+in both builds, and its closure figures and misses are in the table of
+measured results and the known issues.
+
 ## Features
 
 - SABM-SR as in "30% Reach Increase via Low-complexity Hybrid HD/SD FEC and
@@ -100,6 +104,7 @@ Software uses [include/mgw_regs.h](include/mgw_regs.h).
 | `rtl/` | Design sources, `soft.f` and `hard.f` file lists, `mgw_defs.vh` shared definitions |
 | `dv/model/` | C reference model (DPI-C), channel generators and the BER program |
 | `dv/tb/`, `dv/tests/` | Top-level testbench and test list |
+| `dv/tb_dm/` | Testbench of the demapper and the system top (`dm_*` and `rx_*` tests) |
 | `dv/unit/` | Unit testbenches for the decoder, lane, frame store, scheduler, ingress, egress, encoder and registers |
 | `dv/checkers/` | Bound SystemVerilog assertion checkers and cover properties |
 | `dv/formal/` | SymbiYosys proofs of the bank skew, allocator, egress queue, scheduler and encoder (`make formal`) |
@@ -124,7 +129,10 @@ and ends with a line `N passed, N failed`. Single runs are `make unit-lane`
 or `make top TEST=smoke SEED=1` (add `VARIANT=hard` for the hard build).
 `make coverage` runs the whole suite again in Verilator for line, branch and
 cover-point coverage. `make ber` measures the decoder against floating-point
-SABM-SR. Outside continuous integration, `make synth` and `make synth-hard`
+SABM-SR, and `make ber-dm` the demapper and decoder against floating-point
+max-log demapping and SABM-SR on a 4D channel. `make synth-demap` and
+`make synth-demap-hard` synthesize the whole demapper, and `make gate-demap`
+runs its netlist. Outside continuous integration, `make synth` and `make synth-hard`
 synthesize the full-size design (`SYNTH_PERIOD` sets the period), `make pnr`
 lays out each block,
 `make equiv-routed-<block>` proves a routed netlist equal to its RTL, and
@@ -145,6 +153,14 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 96.9% of lines, 99.2% of branches, 135 of 135 cover points hit | `make coverage` |
 | Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 108 rows: 105 killed, 72 of them by top-level tests alone, 3 proved equivalent, none survived or waived | `make mutants` |
 | Full-size netlists of both builds | smoke test passes, every control output known out of reset from x | both pass, latency 441 | `make gate`, `make gate-hard` |
+
+| Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 14 cycles soft, 12 hard, for frames 0, 1 and 2 | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
+| `s_axis_sym_tready` at the line rate (49 beats in 80 cycles), 66 frames | never low, no frame lost | never low; through `mgw_rx` 66 frames in and out, no drop or framing error | `make top TEST=dm_line_rate SEED=937`, `make top TEST=rx_line_rate SEED=961` |
+| Demapper with symbol beats offered every cycle | two beats in three cycles, nothing lost | 3,072 beats in 4,603 cycles, nothing lost | `make top TEST=dm_full_rate SEED=941` |
+| Loss of the bit-exact demapper and decoder against floating-point max-log and SABM-SR at post-FEC BER 1e-4, 4D AWGN, 500 frames a point | at most 0.2 dB | 0.035 dB PM-8QAM, 0.028 dB ring-switched format | `make ber-dm` |
+| Cells of one demapper symbol unit, soft build | at most 30,000 | 45,868 (missed) | `make synth-demap` |
+| Slack of the whole demapper at 533 MHz | at least 0 | soft: netlist +29.1 ps, estimate -7 ps on a unit border; hard: netlist -551.7 ps (missed) | `make synth-demap`, `make synth-demap-hard` |
+| Demapper layout at 533 MHz | as the decoder's blocks | input, output and register file pass; the 4-unit slice passed at an earlier RTL and failed hold at a later one | `make pnr-mgw_dm_<block>` |
 
 The synthesis figures and the worst path of each unit are in
 [doc/synthesis.rst](doc/synthesis.rst), and every laid-out block with its
