@@ -626,66 +626,31 @@ defaults that a checker asserts are never taken may be excluded. A figure
 below 90% is raised with new tests, never with new exclusions.
 
 The demapper's testbench ``tb_dm`` is built four times for coverage, for the
-``dm_*`` and ``rx_*`` tests in each build. Its RTL was measured with
-
-.. code-block:: sh
-
-   make coverage BUILD=build/cov COVERAGE_JOBS=2 COVERAGE_SELECT='top-dm_.*-soft|unit-dm'
-
-which runs the 25 ``dm_*`` tests of the soft build and the symbol unit's test.
-The hard build and ``mgw_rx`` were not measured. One build of ``tb_dm`` takes
-about 15 minutes on two cores, and the one build for ``mgw_rx`` that was
-started (``COVERAGE_SELECT='top-rx_.*-soft'``) failed when the disk ran out of
-space. The run of
-``dm_presetn`` (seed 921) failed in this build although it passes in the
-simulator, so the figures below lack its data and the target failed.
+``dm_*`` and ``rx_*`` tests in each build (``mgw_demap`` alone and in
+``mgw_rx``), and its runs are merged with the decoder's. In the run of
+``make coverage`` in continuous integration (commit 658607a) the whole of
+``rtl/`` reached 97.8% of lines and 99.1% of branches, with 135 of 135 cover
+points, and the demapper's files left these points not taken:
 
 .. list-table::
    :header-rows: 1
 
-   * - File
-     - Lines
-     - Branches
-   * - ``mgw_dm_sym.v``
-     - 7 of 7
-     - 14 of 14
-   * - ``mgw_dm_minima.v``
-     - 12 of 12
-     - 6 of 6
-   * - ``mgw_dm_argmin.v``
-     - 2 of 2
-     - 14 of 14
-   * - ``mgw_dm_table.v``
-     - 2 of 2
-     - 8 of 8
-   * - ``mgw_dm_regs.v``
-     - 40 of 40
-     - 44 of 46
-   * - ``mgw_dm_in.v``
-     - 2 of 2
-     - 4 of 4
-   * - ``mgw_dm_in_gear.v``
-     - 11 of 11
-     - 28 of 30
-   * - ``mgw_dm_out.v``
-     - 7 of 7
-     - 16 of 16
-   * - ``mgw_dm_out_gear.v``
-     - 9 of 9
-     - 18 of 18
-   * - ``mgw_demap.v``
-     - 5 of 5
-     - 2 of 2
-   * - Demapper
-     - 97 of 97 (100%)
-     - 154 of 158 (97.5%)
+   * - File and line
+     - Not taken
+   * - ``mgw_dm_in_gear.v`` 141, 144
+     - A resynchronisation and a group start in a cycle where the symbol
+       units stand still
+   * - ``mgw_dm_out.v`` 144
+     - A resynchronisation while the output is inside a cut frame and the
+       beat count restarts
+   * - ``mgw_dm_regs.v`` 284
+     - A write to a DM_POINT register with byte lane 1 off
+   * - ``mgw_dm_regs.v`` 419, 430
+     - The saturated state of a 48-bit counter, which no demapper test
+       reaches
 
-Four branches were never taken. In ``mgw_dm_regs.v`` they are the saturated
-state of the 48-bit counters, which no demapper test reaches yet. In
-``mgw_dm_in_gear.v`` they are a resynchronisation and a group start in a cycle
-where the symbol units stand still. All four can be reached, so none is
-excluded. ``mgw_dm_slice.v`` holds no line or branch point, and ``mgw_rx.v``
-was not measured.
+All of them can be reached, so none is excluded. ``mgw_dm_slice.v`` holds no
+line or branch point.
 
 The lane is built once per build as a Verilator library and its wrapper
 replaces ``rtl/mgw_lane.v`` in the top-level build, so that its code is
@@ -1354,9 +1319,10 @@ testing, with its reason.
   ``make gate-demap-hard``, both passing on the netlists of commit 39c7e61)
   have no delays and cover one group per build.
 * No demapper test reaches the saturation of a 48-bit counter or interrupt
-  bit 3, so two branches of ``mgw_dm_regs.v`` are not taken, and no test
-  starts or cuts a group while the symbol units stand still under
-  backpressure, so two branches of ``mgw_dm_in_gear.v`` are not taken.
+  bit 3, starts or cuts a group while the symbol units stand still under
+  backpressure, resynchronises inside a cut output frame, or writes a
+  DM_POINT register with byte lane 1 off. Those six points of the demapper's
+  RTL are not taken (see Coverage).
 * At the line rate a frame's LLRs take about 139 cycles to reach the
   decoder, within its limit of 143 cycles from start of frame to last beat,
   so in ``mgw_rx`` the symbol stream can leave out only about two line-rate
