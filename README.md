@@ -105,9 +105,9 @@ Software uses [include/mgw_regs.h](include/mgw_regs.h).
 | `dv/model/` | C reference model (DPI-C), channel generators and the BER program |
 | `dv/tb/`, `dv/tests/` | Top-level testbench and test list |
 | `dv/tb_dm/` | Testbench of the demapper and the system top (`dm_*` and `rx_*` tests) |
-| `dv/unit/` | Unit testbenches for the decoder, lane, frame store, scheduler, ingress, egress, encoder and registers |
+| `dv/unit/` | Unit testbenches for the decoder, lane, frame store, scheduler, ingress, egress, encoder, registers and the demapper's symbol unit |
 | `dv/checkers/` | Bound SystemVerilog assertion checkers and cover properties |
-| `dv/formal/` | SymbiYosys proofs of the bank skew, allocator, egress queue, scheduler and encoder (`make formal`) |
+| `dv/formal/` | SymbiYosys proofs of the bank skew, allocator, egress queue, scheduler, encoder and the demapper's gearboxes (`make formal`) |
 | `dv/coverage/` | Coverage exclusions, each with its reason |
 | `dv/models/`, `dv/gate/` | Simulation model of the RAM macro, gate-level reset test |
 | `syn/` | Synthesis constraints, and the layout's `config.mk` and SDC in `syn/pnr/` |
@@ -121,9 +121,9 @@ make lint test elab coverage formal mutants
 ```
 
 This is the test command that continuous integration runs. On a clean clone
-with eight cores, `.ci/run` took 37 minutes (91 passed, 0 failed), most of it in
-`make coverage` (11 minutes), `make test` (10 minutes) and `make mutants`
-(8 minutes). `make test` runs
+with eight cores, `.ci/run` took 57 minutes (154 passed, 0 failed), most of it
+in `make coverage` (24 minutes), `make mutants` (8 minutes), `make lint`
+(7 minutes) and `make test`. `make test` runs
 every unit test and every top-level test in `dv/tests/tests.txt` side by side
 and ends with a line `N passed, N failed`. Single runs are `make unit-lane`
 or `make top TEST=smoke SEED=1` (add `VARIANT=hard` for the hard build).
@@ -150,8 +150,8 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Slack at 533 MHz, slow corner, full-size design | at least 0 | estimate of the layout +22.5 ps soft, +5.7 ps hard; netlist as written +19.7 ps soft, +64.8 ps hard | `make synth`, `make synth-hard` |
 | Slack at 95% of the period (1782 ps), full-size design | margin run | estimate +27.1 ps soft, +14.8 ps hard; netlist +51.4 ps soft, +29.4 ps hard; no failing endpoint | `make synth SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
 | Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in 19 blocks, among them one lane and the 4-lane engine in both builds and the frame-store write network (the closest figure is +1.2 ps of hold at the fast corner); the hard-build frame store does not route, the frame-store read network has -1468.8 ps of setup slack after global routing, and the banks of a whole frame set do not finish placement | `make pnr-<block>` |
-| Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 96.9% of lines, 99.2% of branches, 135 of 135 cover points hit | `make coverage` |
-| Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 108 rows: 105 killed, 72 of them by top-level tests alone, 3 proved equivalent, none survived or waived | `make mutants` |
+| Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 97.8% of lines, 99.1% of branches, 135 of 135 cover points hit | `make coverage` |
+| Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 137 rows: 132 killed, 93 of them by top-level tests alone, 5 proved equivalent, none survived or waived; the demapper's 29 rows: 27 killed, 13 by `mgw_rx` tests alone, 2 proved equivalent | `make mutants` |
 | Full-size netlists of both builds | smoke test passes, every control output known out of reset from x | both pass, latency 441 | `make gate`, `make gate-hard` |
 
 | Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 14 cycles soft, 12 hard, for frames 0, 1 and 2 | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
