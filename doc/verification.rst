@@ -946,7 +946,7 @@ following.
        and the shared interrupt.
 
 The figures below are from ``make mutants JOBS=8`` on the whole table, in the
-continuous-integration run of commit 049ce72 (505 s on eight cores).
+continuous-integration run of commit 658607a (474 s on eight cores).
 
 .. list-table::
    :header-rows: 1
@@ -958,10 +958,10 @@ continuous-integration run of commit 049ce72 (505 s on eight cores).
      - Survived
      - Timed out
      - Did not build
-   * - 108
-     - 105
-     - 72
-     - 3 (m22, m25, m27)
+   * - 137
+     - 132
+     - 93
+     - 5 (m22, m25, m27, m112, m122)
      - 0
      - 0
      - 0
@@ -976,15 +976,12 @@ m103 (the due flag of a frame pushed as it falls due) by
 due flag) by ``launch_deadline``. Row m21 (the saturation compare of the
 ingress scaler) left the table because its line is gone.
 
-Rows m110 to m140 cover the demapper and the receive top, in the units
+Rows m110 to m141 cover the demapper and the receive top, in the units
 ``dm_sym``, ``dm_in``, ``dm_out``, ``dm_regs`` and ``rx``. Twenty-one of the 29
 rows are in control logic, and 13 name only system tests of ``mgw_rx``
-(``rx_*``). Every row was committed before its first run. They are not yet in
-the whole-table figures above, and were run in parts with
-
-.. code-block:: sh
-
-   make mutants JOBS=2 MUTANTS_ARGS="--ids m110,m111,...,m140"
+(``rx_*``). Every row was committed before its first run. The table below
+gives them alone, from the same run, in which all 13 of those rows were
+killed by an ``rx_*`` test.
 
 .. list-table::
    :header-rows: 1
@@ -1013,8 +1010,11 @@ resynchronisation. The group after the cut is then cut into words from another
 index, which leaves its LLRs unchanged while the table stays the same, but
 delays the slices' copy of a newly committed table. It survived ``dm_sync`` and
 ``dm_sync_backpressure``, and is killed by ``dm_commit_resync``, which applies
-a new table at every resynchronisation. Rows m121 and m126 left the table
-because their lines changed, and m139 and m140 took their places.
+a new table at every resynchronisation. Rows m121, m126 and m133 left the
+table because their lines changed, and m139, m140 and m141 took their places.
+The runner proves an equivalent row by matching the module's ports and
+register outputs only, because matching every named net of the minima tree
+made a partition of each and took about 85 minutes for m112.
 
 Gate level and equivalence
 --------------------------
