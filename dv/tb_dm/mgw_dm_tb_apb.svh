@@ -4,6 +4,7 @@ class mgw_dm_apb;
   virtual mgw_dm_tb_if vif;
   semaphore            bus_lock;
   bit                  last_error;
+  int                  last_wait;
 
   function new(virtual mgw_dm_tb_if vif);
     this.vif = vif;
@@ -25,8 +26,10 @@ class mgw_dm_apb;
     vif.penable <= 1'b1;
     // Sample the response at the falling edge before the edge that ends the access, so that
     // both simulators see pready, prdata and pslverr as the register file drives them then.
+    last_wait = -1;
     do begin
       @(negedge vif.clk);
+      last_wait++;
       ready = vif.pready;
       rdata = vif.prdata;
       error = vif.pslverr;

@@ -1,14 +1,9 @@
 // APB master of the system tests
 
-class mgw_rx_apb;
-  virtual mgw_dm_tb_if vif;
-  semaphore            bus_lock;
-  bit                  last_error;
-  int                  last_wait;
+class mgw_rx_apb extends mgw_dm_apb;
 
   function new(virtual mgw_dm_tb_if vif);
-    this.vif = vif;
-    bus_lock = new(1);
+    super.new(vif);
   endfunction
 
   function void idle();
@@ -20,45 +15,6 @@ class mgw_rx_apb;
     vif.pstrb   <= '0;
     vif.pprot   <= '0;
   endfunction
-
-  // Run one transfer with its setup phase in the cycle after the current edge
-  task transfer(bit write, bit [12:0] address, bit [31:0] wdata, bit [3:0] strobe,
-                output bit [31:0] rdata, output bit error);
-    vif.psel    <= 1'b1;
-    vif.penable <= 1'b0;
-    vif.pwrite  <= write;
-    vif.paddr   <= address;
-    vif.pwdata  <= write ? wdata : 32'd0;
-    vif.pstrb   <= write ? strobe : 4'd0;
-    vif.pprot   <= 3'd0;
-    @(posedge vif.clk);
-    vif.penable <= 1'b1;
-    last_wait = -1;
-    do begin
-      @(posedge vif.clk);
-      last_wait++;
-    end while (!vif.pready);
-    rdata = vif.prdata;
-    error = vif.pslverr;
-    vif.psel    <= 1'b0;
-    vif.penable <= 1'b0;
-    vif.pwrite  <= 1'b0;
-  endtask
-
-  task write(bit [12:0] address, bit [31:0] data, bit [3:0] strobe = 4'hF);
-    bit [31:0] unused;
-    bus_lock.get();
-    @(posedge vif.clk);
-    transfer(1'b1, address, data, strobe, unused, last_error);
-    bus_lock.put();
-  endtask
-
-  task read(bit [12:0] address, output bit [31:0] data);
-    bus_lock.get();
-    @(posedge vif.clk);
-    transfer(1'b0, address, 32'd0, 4'd0, data, last_error);
-    bus_lock.put();
-  endtask
 
   // Write and require an error-free response
   task write_ok(bit [12:0] address, bit [31:0] data);
