@@ -25,10 +25,12 @@ rtl/mgw_ingress.v
 rtl/mgw_lane.v
 rtl/mgw_lr_search.v
 rtl/mgw_min_tree.v
+rtl/mgw_keep_ones.v
 rtl/mgw_mon.v
 rtl/mgw_popcount.v
 rtl/mgw_ram_sp.v
 rtl/mgw_regs.v
+rtl/mgw_sat_counters.v
 rtl/mgw_sabm.v
 rtl/mgw_sched.v
 rtl/mgw_sched_chan.v
