@@ -25,6 +25,7 @@ set path_count [setting SYNTH_PATHS 10]
 set memory_max_bits [setting SYNTH_MEMORY_MAX_BITS 4096]
 set by_module [setting SYNTH_BY_MODULE 0]
 set focus [setting SYNTH_FOCUS {}]
+set fanout_min [setting SYNTH_FANOUT_MIN 500]
 
 file mkdir $out_dir
 set start [clock seconds]
@@ -113,6 +114,62 @@ report_estimate -path_count 4 > $out_dir/estimate.txt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.txt
 report_memories > $out_dir/memories.txt
 write_register_record $out_dir/registers.txt
+
+# Count the loads of every register through buffers and inverters
+proc net_loads {net} {
+  if {[info exists ::net_load_count($net)]} {
+    return $::net_load_count($net)
+  }
+  set count 0
+  set pins [$net pin_iterator]
+  while {[$pins has_next]} {
+    set pin [$pins next]
+    if {![$pin is_load] || [$pin is_top_level_port]} {
+      if {[$pin is_load]} {
+        incr count
+      }
+      continue
+    }
+    set cell [$pin instance]
+    if {[get_property $cell is_buffer] || [get_property $cell is_inverter]} {
+      set outputs [$cell pin_iterator]
+      while {[$outputs has_next]} {
+        set output [$outputs next]
+        if {[$output is_driver]} {
+          set next [$output net]
+          if {$next ne ""} {
+            incr count [net_loads $next]
+          }
+        }
+      }
+      $outputs finish
+    } else {
+      incr count
+    }
+  }
+  $pins finish
+  set ::net_load_count($net) $count
+  return $count
+}
+
+progress "counting register loads"
+set fanout_rows {}
+foreach pin [all_registers -output_pins] {
+  set net [$pin net]
+  if {$net eq ""} {
+    continue
+  }
+  set count [net_loads $net]
+  if {$count >= $fanout_min} {
+    lappend fanout_rows [list $count [get_full_name $pin]]
+  }
+}
+set fanout_file [open $out_dir/fanout.txt w]
+puts $fanout_file "Register outputs with $fanout_min or more loads, counted through buffers and inverters"
+foreach row [lsort -integer -decreasing -index 0 $fanout_rows] {
+  puts $fanout_file [format "%8d  %s" {*}$row]
+}
+close $fanout_file
 
 # Worst paths from and to the registers of the focus pattern
 if {$focus ne ""} {
