@@ -4,29 +4,29 @@
 module mgw_dm_regs #(
     parameter HARD = 0
 ) (
-    input                                 clk,
-    input                                 presetn,
-    input                                 psel,
-    input                                 penable,
-    input                                 pwrite,
-    input      [    `MGW_DM_ADDR_W-1:0]   paddr,
-    input      [                  31:0]   pwdata,
-    input      [                   3:0]   pstrb,
-    input      [                   2:0]   pprot,
-    output reg [                  31:0]   prdata,
-    output                                pready,
-    output                                pslverr,
-    output                                irq,
-    input                                 group_start,
-    input                                 group_resync,
-    input                                 group_discard,
-    input      [`MGW_DM_SAT_COUNT_W-1:0]  sat_count,
-    output                                table_ready,
-    output     [    `MGW_DM_MAGS_W-1:0]   act_mag,
-    output     [     `MGW_DM_TAB_W-1:0]   act_tab,
-    output     [`MGW_DM_ENERGIES_W-1:0]   act_energy,
-    output     [   `MGW_DM_SHIFT_W-1:0]   act_shift,
-    output                                dec_commit
+    input                                clk,
+    input                                presetn,
+    input                                psel,
+    input                                penable,
+    input                                pwrite,
+    input      [     `MGW_DM_ADDR_W-1:0] paddr,
+    input      [                   31:0] pwdata,
+    input      [                    3:0] pstrb,
+    input      [                    2:0] pprot,
+    output reg [                   31:0] prdata,
+    output                               pready,
+    output                               pslverr,
+    output                               irq,
+    input                                group_start,
+    input                                group_resync,
+    input                                group_discard,
+    input      [`MGW_DM_SAT_COUNT_W-1:0] sat_count,
+    output                               table_ready,
+    output     [     `MGW_DM_MAGS_W-1:0] act_mag,
+    output     [      `MGW_DM_TAB_W-1:0] act_tab,
+    output     [ `MGW_DM_ENERGIES_W-1:0] act_energy,
+    output     [    `MGW_DM_SHIFT_W-1:0] act_shift,
+    output                               dec_commit
 );
 
   // Register addresses
@@ -52,13 +52,10 @@ module mgw_dm_regs #(
   localparam IDX_W = `MGW_DM_IDX_W;
   localparam POINTS = `MGW_DM_POINTS;
   localparam ENTRY_W = `MGW_DM_ENTRY_W;
-  localparam ENERGY_W = `MGW_DM_ENERGY_W;
-  localparam SQUARE_W = 2 * MAG_W;
   localparam SHIFT_W = `MGW_DM_SHIFT_W;
   localparam IRQ_W = `MGW_DM_IRQ_W;
   localparam COUNTERS = `MGW_DM_COUNTERS;
   localparam COUNT_W = `MGW_DM_COUNTER_W;
-  localparam HALF_W = COUNT_W / 2;
   localparam AMOUNT_W = `MGW_DM_SAT_COUNT_W;
   localparam KEEP_ONES = `MGW_DM_KEEP_ONES;
 
@@ -76,94 +73,56 @@ module mgw_dm_regs #(
   localparam CNT_SAT_LLRS = 3;
 
   // Shadow and applied table
-  reg  [    `MGW_DM_MAGS_W-1:0] mag_reg;
-  reg  [     `MGW_DM_TAB_W-1:0] tab_reg;
-  reg  [           SHIFT_W-1:0] shift_reg;
-  reg  [    `MGW_DM_MAGS_W-1:0] act_mag_reg;
-  reg  [     `MGW_DM_TAB_W-1:0] act_tab_reg;
-  reg  [           SHIFT_W-1:0] act_shift_reg;
-  reg  [  DIMS*MAGS*SQUARE_W-1:0] act_square_reg;
-  wire [  DIMS*MAGS*SQUARE_W-1:0] square_next;
-  reg  [`MGW_DM_ENERGIES_W-1:0] energy_reg;
-  wire [`MGW_DM_ENERGIES_W-1:0] energy_next;
+  reg  [   `MGW_DM_MAGS_W-1:0] mag_reg;
+  reg  [    `MGW_DM_TAB_W-1:0] tab_reg;
+  reg  [          SHIFT_W-1:0] shift_reg;
+  reg  [   `MGW_DM_MAGS_W-1:0] act_mag_reg;
+  reg  [    `MGW_DM_TAB_W-1:0] act_tab_reg;
+  reg  [          SHIFT_W-1:0] act_shift_reg;
+  wire [POINTS*DIMS*IDX_W-1:0] act_index;
 
   // Commit state
-  reg                           pending_reg;
-  reg                           system_reg;
-  reg                           valid_reg;
-  reg                           dec_commit_reg;
-  reg                           pending_next;
-  reg                           system_next;
-  wire                          apply;
+  reg                          pending_reg;
+  reg                          system_reg;
+  reg                          valid_reg;
+  reg                          dec_commit_reg;
+  reg                          pending_next;
+  reg                          system_next;
+  wire                         apply;
 
   // Interrupts
-  reg  [             IRQ_W-1:0] irq_status_reg;
-  reg  [             IRQ_W-1:0] irq_enable_reg;
-  reg  [             IRQ_W-1:0] irq_status_next;
-  reg  [             IRQ_W-1:0] irq_events;
+  reg  [            IRQ_W-1:0] irq_status_reg;
+  reg  [            IRQ_W-1:0] irq_enable_reg;
+  reg  [            IRQ_W-1:0] irq_status_next;
+  reg  [            IRQ_W-1:0] irq_events;
 
   // Counters
-  reg  [ COUNTERS*AMOUNT_W-1:0] amount_reg;
-  reg  [ COUNTERS*AMOUNT_W-1:0] amount_next;
-  reg                           snap_take_reg;
-  reg                           sat_event_reg;
-  wire [          COUNTERS-1:0] first_sat;
-  wire [  COUNTERS*COUNT_W-1:0] snap_counters;
+  reg  [COUNTERS*AMOUNT_W-1:0] amount;
+  wire                         sat_event;
+  wire [ COUNTERS*COUNT_W-1:0] snap_counters;
 
   // APB decode
-  reg                           ready_reg;
-  wire                          access;
-  wire                          write_access;
-  wire                          counter_hit;
-  wire                          mag_hit;
-  wire                          point_hit;
-  wire [                   1:0] counter_index;
-  wire [                   1:0] mag_dim;
-  wire [                   5:0] point_index;
-  wire [           COUNT_W-1:0] counter_value;
-  wire [         4*MAG_W-1:0] mag_word;
-  reg  [                  31:0] read_data;
-  reg  [                  31:0] fixed_data;
-  reg  [                  31:0] mag_data;
-  reg  [                  31:0] point_data;
-  reg  [                  31:0] counter_data;
-  reg                           fixed_hit;
-  reg                           mapped;
-  wire                          commit_write;
-  wire                          irq_clear_write;
-  wire                          snapshot_write;
-
-  // Keep the three most significant one bits of a magnitude
-  function [MAG_W-1:0] keep_mag_ones;
-    input [MAG_W-1:0] value;
-    integer bit_index;
-    integer ones;
-    begin
-      keep_mag_ones = {MAG_W{1'b0}};
-      ones = 0;
-      for (bit_index = MAG_W - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (value[bit_index] && ones < KEEP_ONES) begin
-          keep_mag_ones[bit_index] = 1'b1;
-          ones = ones + 1;
-        end
-      end
-    end
-  endfunction
-
-  // Square a magnitude by shifts and adds
-  // The six partial products are summed as a balanced tree, because the square sits in the
-  // cycle that applies a commit.
-  function [SQUARE_W-1:0] square;
-    input [MAG_W-1:0] value;
-    reg [SQUARE_W-1:0] term[0:MAG_W-1];
-    integer bit_index;
-    begin
-      for (bit_index = 0; bit_index < MAG_W; bit_index = bit_index + 1) begin
-        term[bit_index] = value[bit_index] ? ({{MAG_W{1'b0}}, value} << bit_index) : {SQUARE_W{1'b0}};
-      end
-      square = ((term[0] + term[1]) + (term[2] + term[3])) + (term[4] + term[5]);
-    end
-  endfunction
+  reg                          ready_reg;
+  wire                         access;
+  wire                         write_access;
+  wire                         counter_hit;
+  wire                         mag_hit;
+  wire                         point_hit;
+  wire [                  1:0] counter_index;
+  wire [                  1:0] mag_dim;
+  wire [                  5:0] point_index;
+  wire [          COUNT_W-1:0] counter_value;
+  wire [          4*MAG_W-1:0] mag_word;
+  reg  [                 31:0] read_data;
+  reg  [                 31:0] fixed_data;
+  reg  [                 31:0] mag_data;
+  reg  [                 31:0] point_data;
+  reg  [                 31:0] counter_data;
+  reg                          fixed_hit;
+  reg                          mapped;
+  wire                         commit_write;
+  wire                         irq_clear_write;
+  wire                         snapshot_write;
 
   // Decode the access
   assign access = psel && penable && ready_reg;
@@ -233,7 +192,7 @@ module mgw_dm_regs #(
     end
   end
 
-  assign pready  = ready_reg;
+  assign pready = ready_reg;
   assign pslverr = access && !mapped;
 
   // Decode the control writes
@@ -259,12 +218,22 @@ module mgw_dm_regs #(
       localparam integer WORD = mag_index / 4;
       localparam integer LANE = mag_index % 4;
       wire hit = write_access && mag_hit && ({mag_dim, paddr[2]} == WORD[2:0]) && pstrb[LANE];
+      wire [MAG_W-1:0] kept;
+
+      // Keep the three leading one bits
+      mgw_keep_ones #(
+          .WIDTH(MAG_W),
+          .ONES (KEEP_ONES)
+      ) u_keep (
+          .value(pwdata[8*LANE+:MAG_W]),
+          .kept (kept)
+      );
 
       always @(posedge clk) begin
         if (!presetn) begin
           mag_reg[mag_index*MAG_W+:MAG_W] <= {MAG_W{1'b0}};
         end else if (hit) begin
-          mag_reg[mag_index*MAG_W+:MAG_W] <= keep_mag_ones(pwdata[8*LANE+:MAG_W]);
+          mag_reg[mag_index*MAG_W+:MAG_W] <= kept;
         end
       end
     end
@@ -317,53 +286,40 @@ module mgw_dm_regs #(
     end
   end
 
-  // Copy the shadow table on an applied commit. The copy has no reset, because the datapath
-  // may still be taking it for the group in flight while presetn is asserted.
-  // Square the magnitudes as they are applied, so that the energy stage only selects and adds
+  // Copy the shadow table on an applied commit
+  // The copy has no reset, because the datapath may still be taking it for the group in flight
+  // while presetn is asserted.
   always @(posedge clk) begin
     if (apply) begin
-      act_mag_reg    <= mag_reg;
-      act_square_reg <= square_next;
-      act_tab_reg    <= tab_reg;
-      act_shift_reg  <= shift_reg;
+      act_mag_reg   <= mag_reg;
+      act_tab_reg   <= tab_reg;
+      act_shift_reg <= shift_reg;
     end
   end
 
-  genvar magnitude;
-  generate
-    for (magnitude = 0; magnitude < DIMS * MAGS; magnitude = magnitude + 1) begin : g_square
-      assign square_next[magnitude*SQUARE_W+:SQUARE_W] = square(mag_reg[magnitude*MAG_W+:MAG_W]);
-    end
-  endgenerate
-
-  // Sum the squared magnitudes of each point
+  // Gather the magnitude indexes of the applied points
   genvar entry;
+  genvar dim;
   generate
-    for (entry = 0; entry < POINTS; entry = entry + 1) begin : g_energy
-      wire [   IDX_W-1:0] index_xi = act_tab_reg[entry*ENTRY_W+0+:IDX_W];
-      wire [   IDX_W-1:0] index_xq = act_tab_reg[entry*ENTRY_W+4+:IDX_W];
-      wire [   IDX_W-1:0] index_yi = act_tab_reg[entry*ENTRY_W+8+:IDX_W];
-      wire [   IDX_W-1:0] index_yq = act_tab_reg[entry*ENTRY_W+12+:IDX_W];
-      wire [SQUARE_W-1:0] square_xi = act_square_reg[(0*MAGS+index_xi)*SQUARE_W+:SQUARE_W];
-      wire [SQUARE_W-1:0] square_xq = act_square_reg[(1*MAGS+index_xq)*SQUARE_W+:SQUARE_W];
-      wire [SQUARE_W-1:0] square_yi = act_square_reg[(2*MAGS+index_yi)*SQUARE_W+:SQUARE_W];
-      wire [SQUARE_W-1:0] square_yq = act_square_reg[(3*MAGS+index_yq)*SQUARE_W+:SQUARE_W];
-      wire [  SQUARE_W:0] sum_x = {1'b0, square_xi} + {1'b0, square_xq};
-      wire [  SQUARE_W:0] sum_y = {1'b0, square_yi} + {1'b0, square_yq};
-
-      assign energy_next[entry*ENERGY_W+:ENERGY_W] = {1'b0, sum_x} + {1'b0, sum_y};
+    for (entry = 0; entry < POINTS; entry = entry + 1) begin : g_index
+      for (dim = 0; dim < DIMS; dim = dim + 1) begin : g_dim
+        assign act_index[(entry*DIMS+dim)*IDX_W+:IDX_W] = act_tab_reg[entry*ENTRY_W+4*dim+:IDX_W];
+      end
     end
   endgenerate
 
-  // Register the energies one edge after the applied table
-  always @(posedge clk) begin
-    energy_reg <= energy_next;
-  end
+  // Square the magnitudes as they are applied and sum them for each point
+  mgw_dm_energy u_energy (
+      .clk       (clk),
+      .apply     (apply),
+      .mag       (mag_reg),
+      .act_index (act_index),
+      .act_energy(act_energy)
+  );
 
   assign act_mag = act_mag_reg;
   assign act_tab = act_tab_reg;
   assign act_shift = act_shift_reg;
-  assign act_energy = energy_reg;
   assign dec_commit = dec_commit_reg;
 
   // Report no table while presetn is low, so that a group starting then is discarded
@@ -371,89 +327,26 @@ module mgw_dm_regs #(
 
   // Route events to counter increments
   always @(*) begin
-    amount_next = {COUNTERS * AMOUNT_W{1'b0}};
-    amount_next[CNT_GROUPS*AMOUNT_W] = group_start && !group_discard;
-    amount_next[CNT_RESYNCS*AMOUNT_W] = group_start && group_resync;
-    amount_next[CNT_DISCARDED*AMOUNT_W] = group_start && group_discard;
-    amount_next[CNT_SAT_LLRS*AMOUNT_W+:AMOUNT_W] = sat_count;
+    amount = {COUNTERS * AMOUNT_W{1'b0}};
+    amount[CNT_GROUPS*AMOUNT_W] = group_start && !group_discard;
+    amount[CNT_RESYNCS*AMOUNT_W] = group_start && group_resync;
+    amount[CNT_DISCARDED*AMOUNT_W] = group_start && group_discard;
+    amount[CNT_SAT_LLRS*AMOUNT_W+:AMOUNT_W] = sat_count;
   end
 
-  // Register increments and the snapshot request. The request is delayed with the
-  // increments, so a snapshot leaves out an event of its own cycle and keeps the one before.
-  always @(posedge clk) begin
-    if (!presetn) begin
-      amount_reg <= {COUNTERS * AMOUNT_W{1'b0}};
-      snap_take_reg <= 1'b0;
-    end else begin
-      amount_reg <= amount_next;
-      snap_take_reg <= snapshot_write;
-    end
-  end
-
-  // Split-carry saturating counters
-  genvar i;
-  generate
-    for (i = 0; i < COUNTERS; i = i + 1) begin : g_counter
-      reg  [ HALF_W-1:0] low_reg;
-      reg                carry_reg;
-      reg  [ HALF_W-1:0] high_reg;
-      reg                sat_reg;
-      reg  [COUNT_W-1:0] snap_reg;
-      wire [   HALF_W:0] low_sum;
-      wire [ HALF_W-1:0] high_sum;
-      wire               at_max;
-      wire               saturated;
-      wire [COUNT_W-1:0] value;
-
-      // Add the increment to the low half
-      assign low_sum = {1'b0, low_reg} + {{(HALF_W + 1 - AMOUNT_W) {1'b0}}, amount_reg[i*AMOUNT_W+:AMOUNT_W]};
-
-      // Apply last cycle's carry to the high half
-      assign high_sum = high_reg + {{(HALF_W - 1) {1'b0}}, carry_reg};
-
-      // Detect a count of 2^48-1 or more, with the carry still pending. A pending carry
-      // with the low half full cannot occur, because an increment is far below 2^24.
-      assign at_max = (&high_reg) && (carry_reg || (&low_reg));
-      assign saturated = sat_reg || at_max;
-
-      assign value = saturated ? {COUNT_W{1'b1}} : {high_sum, low_reg};
-      assign first_sat[i] = at_max && !sat_reg;
-      assign snap_counters[i*COUNT_W+:COUNT_W] = snap_reg;
-
-      // Count until saturated
-      always @(posedge clk) begin
-        if (!presetn) begin
-          low_reg   <= {HALF_W{1'b0}};
-          carry_reg <= 1'b0;
-          high_reg  <= {HALF_W{1'b0}};
-          sat_reg   <= 1'b0;
-        end else if (!sat_reg) begin
-          low_reg   <= low_sum[HALF_W-1:0];
-          carry_reg <= low_sum[HALF_W];
-          high_reg  <= high_sum;
-          sat_reg   <= saturated;
-        end
-      end
-
-      // Capture the snapshot
-      always @(posedge clk) begin
-        if (!presetn) begin
-          snap_reg <= {COUNT_W{1'b0}};
-        end else if (snap_take_reg) begin
-          snap_reg <= value;
-        end
-      end
-    end
-  endgenerate
-
-  // Flag the first saturation of any counter
-  always @(posedge clk) begin
-    if (!presetn) begin
-      sat_event_reg <= 1'b0;
-    end else begin
-      sat_event_reg <= |first_sat;
-    end
-  end
+  // Count events and take snapshots
+  mgw_sat_counters #(
+      .COUNTERS(COUNTERS),
+      .COUNT_W (COUNT_W),
+      .AMOUNT_W(AMOUNT_W)
+  ) u_counters (
+      .clk          (clk),
+      .rst_n        (presetn),
+      .amount       (amount),
+      .snapshot     (snapshot_write),
+      .snap_counters(snap_counters),
+      .sat_event    (sat_event)
+  );
 
   // Collect interrupt events
   always @(*) begin
@@ -461,7 +354,7 @@ module mgw_dm_regs #(
     irq_events[IRQ_RESYNC] = group_start && group_resync;
     irq_events[IRQ_DISCARD] = group_start && group_discard;
     irq_events[IRQ_LLR_SAT] = |sat_count;
-    irq_events[IRQ_CNT_SAT] = sat_event_reg;
+    irq_events[IRQ_CNT_SAT] = sat_event;
     irq_events[IRQ_COMMIT] = apply;
   end
 

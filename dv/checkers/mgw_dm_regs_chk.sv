@@ -231,9 +231,9 @@ bind mgw_dm_regs mgw_dm_regs_chk u_dm_regs_chk (
     .valid_reg     (valid_reg),
     .irq_status_reg(irq_status_reg),
     .irq_enable_reg(irq_enable_reg),
-    .amount_reg    (amount_reg),
-    .count0        (g_counter[0].value),
-    .count1        (g_counter[1].value),
-    .count2        (g_counter[2].value),
-    .count3        (g_counter[3].value)
+    .amount_reg    (u_counters.amount_reg),
+    .count0        (u_counters.g_counter[0].value),
+    .count1        (u_counters.g_counter[1].value),
+    .count2        (u_counters.g_counter[2].value),
+    .count3        (u_counters.g_counter[3].value)
 );
