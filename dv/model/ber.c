@@ -240,47 +240,91 @@ static void run_frames(const struct options *opt, double snr, int job, struct ta
     }
 }
 
-/* Split one point over forked workers */
-static void run_point(const struct options *opt, double snr, struct tally *total)
+/* Fork one worker per job, each writing its part to a pipe, and merge the parts in job order */
+typedef void (*pool_work_fn)(const void *context, int job, void *part);
+typedef void (*pool_merge_fn)(void *total, const void *part);
+
+static void run_pool(const char *program, int jobs, size_t part_size, pool_work_fn work,
+                     pool_merge_fn merge, const void *context, void *total)
 {
     int   pipes[64][2];
     pid_t pids[64];
+    void *part = malloc(part_size);
 
-    memset(total, 0, sizeof *total);
-    for (int job = 0; job < opt->jobs; job++) {
+    if (!part) {
+        fprintf(stderr, "%s: out of memory\n", program);
+        exit(2);
+    }
+
+    /* Start the workers */
+    for (int job = 0; job < jobs; job++) {
         if (pipe(pipes[job]) != 0) {
-            perror("ber: pipe");
+            fprintf(stderr, "%s: ", program);
+            perror("pipe");
             exit(2);
         }
         pids[job] = fork();
+        if (pids[job] < 0) {
+            fprintf(stderr, "%s: ", program);
+            perror("fork");
+            exit(2);
+        }
         if (pids[job] == 0) {
-            struct tally part;
-
             close(pipes[job][0]);
-            run_frames(opt, snr, job, &part);
-            if (write(pipes[job][1], &part, sizeof part) != (ssize_t)sizeof part)
+            work(context, job, part);
+            if (write(pipes[job][1], part, part_size) != (ssize_t)part_size)
                 _exit(1);
             _exit(0);
         }
         close(pipes[job][1]);
     }
 
-    for (int job = 0; job < opt->jobs; job++) {
-        struct tally part;
-        int          status;
+    /* Collect and merge their parts */
+    for (int job = 0; job < jobs; job++) {
+        int status;
 
-        if (read(pipes[job][0], &part, sizeof part) != (ssize_t)sizeof part) {
-            fprintf(stderr, "ber: worker %d failed\n", job);
+        if (read(pipes[job][0], part, part_size) != (ssize_t)part_size) {
+            fprintf(stderr, "%s: worker %d failed\n", program, job);
             exit(2);
         }
         close(pipes[job][0]);
         waitpid(pids[job], &status, 0);
-        for (int d = 0; d < DEC_COUNT; d++) {
-            total->errors[d] += part.errors[d];
-            total->bad_frames[d] += part.bad_frames[d];
-            total->halves[d] += part.halves[d];
-        }
+        merge(total, part);
     }
+    free(part);
+}
+
+struct point_context {
+    const struct options *opt;
+    double                snr;
+};
+
+static void point_work(const void *context, int job, void *part)
+{
+    const struct point_context *point = context;
+
+    run_frames(point->opt, point->snr, job, part);
+}
+
+static void point_merge(void *total, const void *part)
+{
+    struct tally       *sum = total;
+    const struct tally *add = part;
+
+    for (int d = 0; d < DEC_COUNT; d++) {
+        sum->errors[d] += add->errors[d];
+        sum->bad_frames[d] += add->bad_frames[d];
+        sum->halves[d] += add->halves[d];
+    }
+}
+
+/* Split one point over forked workers */
+static void run_point(const struct options *opt, double snr, struct tally *total)
+{
+    struct point_context point = {opt, snr};
+
+    memset(total, 0, sizeof *total);
+    run_pool("ber", opt->jobs, sizeof *total, point_work, point_merge, &point, total);
 }
 
 /* Interpolate the first target crossing in log BER */

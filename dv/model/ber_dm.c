@@ -1,6 +1,6 @@
 /* Post-FEC BER behind the demapper */
 
-/* Take the float and iBDD decoders, defaults reader and crossing from the AWGN program */
+/* Take the float and iBDD decoders, defaults reader, worker pool and crossing from the AWGN program */
 #define main ber_awgn_main
 #include "ber.c"
 #undef main
@@ -130,53 +130,40 @@ static void run_groups(const struct dm_options *opt, const struct mgw_dm_table *
     }
 }
 
+struct dm_point_context {
+    const struct dm_options    *opt;
+    const struct mgw_dm_table *table;
+    double                      snr;
+};
+
+static void dm_point_work(const void *context, int job, void *part)
+{
+    const struct dm_point_context *point = context;
+
+    run_groups(point->opt, point->table, point->snr, job, part);
+}
+
+static void dm_point_merge(void *total, const void *part)
+{
+    struct dm_tally       *sum = total;
+    const struct dm_tally *add = part;
+
+    for (int p = 0; p < PATH_COUNT; p++) {
+        sum->errors[p] += add->errors[p];
+        sum->bad_frames[p] += add->bad_frames[p];
+        sum->halves[p] += add->halves[p];
+    }
+    sum->saturated += add->saturated;
+}
+
 /* Split one point over forked workers */
 static void run_dm_point(const struct dm_options *opt, const struct mgw_dm_table *table, double snr,
                          struct dm_tally *total)
 {
-    int   pipes[64][2];
-    pid_t pids[64];
+    struct dm_point_context point = {opt, table, snr};
 
     memset(total, 0, sizeof *total);
-    for (int job = 0; job < opt->jobs; job++) {
-        if (pipe(pipes[job]) != 0) {
-            perror("ber_dm: pipe");
-            exit(2);
-        }
-        pids[job] = fork();
-        if (pids[job] < 0) {
-            perror("ber_dm: fork");
-            exit(2);
-        }
-        if (pids[job] == 0) {
-            struct dm_tally part;
-
-            close(pipes[job][0]);
-            run_groups(opt, table, snr, job, &part);
-            if (write(pipes[job][1], &part, sizeof part) != (ssize_t)sizeof part)
-                _exit(1);
-            _exit(0);
-        }
-        close(pipes[job][1]);
-    }
-
-    for (int job = 0; job < opt->jobs; job++) {
-        struct dm_tally part;
-        int             status;
-
-        if (read(pipes[job][0], &part, sizeof part) != (ssize_t)sizeof part) {
-            fprintf(stderr, "ber_dm: worker %d failed\n", job);
-            exit(2);
-        }
-        close(pipes[job][0]);
-        waitpid(pids[job], &status, 0);
-        for (int p = 0; p < PATH_COUNT; p++) {
-            total->errors[p] += part.errors[p];
-            total->bad_frames[p] += part.bad_frames[p];
-            total->halves[p] += part.halves[p];
-        }
-        total->saturated += part.saturated;
-    }
+    run_pool("ber_dm", opt->jobs, sizeof *total, dm_point_work, dm_point_merge, &point, total);
 }
 
 /* Sweep one format and return 1 when its loss is measured and within the target */
