@@ -99,7 +99,6 @@ module mgw_fbuf #(
   ) u_wr (
       .clk           (clk),
       .rst_n         (rst_n),
-      .ch_wr_valid   (ch_wr_valid),
       .ch_wr_stripe  (ch_wr_stripe),
       .ch_wr_data    (ch_wr_data),
       .eng_out_valid (eng_out_valid),

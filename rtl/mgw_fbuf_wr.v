@@ -7,7 +7,6 @@ module mgw_fbuf_wr #(
 ) (
     input                                            clk,
     input                                            rst_n,
-    input                                            ch_wr_valid,
     input  [               $clog2(`MGW_STRIPES)-1:0] ch_wr_stripe,
     input  [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_wr_data,
     input                                            eng_out_valid,
@@ -33,6 +32,8 @@ module mgw_fbuf_wr #(
   wire [CH_STRIPE_W-1:0] ch_banks;
   wire [ST_STRIPE_W-1:0] st_tiles;
   wire [ST_STRIPE_W-1:0] st_banks;
+  wire [`MGW_BANKS-1:0] tile_columns;
+  wire [`MGW_BANKS*STRIPE_W-1:0] tile_stripes;
 
   reg tile_valid_reg;
   reg [`MGW_SET_W-1:0] tile_set_reg;
@@ -49,7 +50,8 @@ module mgw_fbuf_wr #(
   // Skew the ingress stripe
   mgw_fbuf_xpose #(
       .CELL_W  (CH_W),
-      .TO_LANES(0)
+      .TO_LANES(0),
+      .COLUMNS (1)
   ) u_ch_xpose (
       .column  (1'b0),
       .data_in (ch_wr_data),
@@ -58,7 +60,8 @@ module mgw_fbuf_wr #(
 
   mgw_fbuf_rot #(
       .WORD_W (`MGW_TILE * `MGW_TILE * CH_W),
-      .INVERSE(1)
+      .INVERSE(1),
+      .AMOUNTS(1)
   ) u_ch_rot (
       .amount  (ch_wr_stripe),
       .data_in (ch_tiles),
@@ -66,22 +69,14 @@ module mgw_fbuf_wr #(
   );
 
   // Register the ingress write
+  // Every data register of the write paths loads each cycle, because a RAM takes it only in the
+  // cycle after a valid write, with the write enable. A load enable would put one valid net on
+  // all of them.
   always @(posedge clk) begin
-    if (ch_wr_valid) begin
-      ch_data_reg <= ch_banks;
-    end
+    ch_data_reg <= ch_banks;
   end
 
-  // Regroup the write-back into tiles
-  mgw_fbuf_xpose #(
-      .CELL_W  (ST_W),
-      .TO_LANES(0)
-  ) u_st_xpose (
-      .column  (eng_out_column),
-      .data_in (eng_out_st),
-      .data_out(st_tiles)
-  );
-
+  // Track the write-back
   always @(posedge clk) begin
     if (!rst_n) begin
       tile_valid_reg  <= 1'b0;
@@ -97,25 +92,57 @@ module mgw_fbuf_wr #(
   end
 
   always @(posedge clk) begin
-    if (eng_out_valid) begin
-      tile_data_reg <= st_tiles;
-    end
+    tile_data_reg <= eng_out_st;
   end
+
+  // Copy the column flag and stripe into every bank
+  // Synthesis must not merge the copies, because a merged copy puts one select net back across
+  // the networks of all 16 banks.
+  genvar b;
+  generate
+    for (b = 0; b < `MGW_BANKS; b = b + 1) begin : g_bank
+      (* keep *) reg tile_column_copy_reg;
+      (* keep *) reg [STRIPE_W-1:0] tile_stripe_copy_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          tile_column_copy_reg <= 1'b0;
+          tile_stripe_copy_reg <= {STRIPE_W{1'b0}};
+        end else begin
+          tile_column_copy_reg <= eng_out_column;
+          tile_stripe_copy_reg <= eng_out_stripe;
+        end
+      end
+
+      assign tile_columns[b] = tile_column_copy_reg;
+      assign tile_stripes[b*STRIPE_W+:STRIPE_W] = tile_stripe_copy_reg;
+    end
+  endgenerate
+
+  // Regroup the write-back into tiles
+  mgw_fbuf_xpose #(
+      .CELL_W  (ST_W),
+      .TO_LANES(0),
+      .COLUMNS (`MGW_BANKS)
+  ) u_st_xpose (
+      .column  (tile_columns),
+      .data_in (tile_data_reg),
+      .data_out(st_tiles)
+  );
 
   // Skew the write-back
   mgw_fbuf_rot #(
       .WORD_W (`MGW_TILE * `MGW_TILE * ST_W),
-      .INVERSE(1)
+      .INVERSE(1),
+      .AMOUNTS(`MGW_BANKS)
   ) u_st_rot (
-      .amount  (tile_stripe_reg),
-      .data_in (tile_data_reg),
+      .amount  (tile_stripes),
+      .data_in (st_tiles),
       .data_out(st_banks)
   );
 
   always @(posedge clk) begin
-    if (tile_valid_reg) begin
-      st_data_reg <= st_banks;
-    end
+    st_data_reg <= st_banks;
   end
 
   // Hand the write-back to the RAM controls a cycle ahead of its data

@@ -4,9 +4,10 @@
 
 module mgw_fbuf_xpose #(
     parameter CELL_W   = 1,
-    parameter TO_LANES = 1
+    parameter TO_LANES = 1,
+    parameter COLUMNS  = 1
 ) (
-    input                                              column,
+    input  [                              COLUMNS-1:0] column,
     input  [`MGW_BANKS*`MGW_TILE*`MGW_TILE*CELL_W-1:0] data_in,
     output [`MGW_BANKS*`MGW_TILE*`MGW_TILE*CELL_W-1:0] data_out
 );
@@ -17,6 +18,7 @@ module mgw_fbuf_xpose #(
   // Map cells between tile order and lane order
   // Tile order holds cell (a, b) of tile k at k*256 + a*16 + b. Lane order holds lane a,
   // position 16k + b at a*256 + k*16 + b for rows, and swaps a and b inside the tile for columns.
+  // With one column flag per tile, every cell of tile k takes copy k.
   genvar a;
   genvar k;
   genvar b;
@@ -28,11 +30,12 @@ module mgw_fbuf_xpose #(
           localparam TILE_ROW = k * TILE * TILE + a * TILE + b;
           localparam TILE_COLUMN = k * TILE * TILE + b * TILE + a;
           localparam LANE_COLUMN = b * TILES * TILE + k * TILE + a;
+          localparam COPY = (COLUMNS == 1) ? 0 : k;
           if (TO_LANES) begin : g_lanes
-            assign data_out[LANE_ROW*CELL_W+:CELL_W] = column ?
+            assign data_out[LANE_ROW*CELL_W+:CELL_W] = column[COPY] ?
                 data_in[TILE_COLUMN*CELL_W+:CELL_W] : data_in[TILE_ROW*CELL_W+:CELL_W];
           end else begin : g_tiles
-            assign data_out[TILE_ROW*CELL_W+:CELL_W] = column ?
+            assign data_out[TILE_ROW*CELL_W+:CELL_W] = column[COPY] ?
                 data_in[LANE_COLUMN*CELL_W+:CELL_W] : data_in[LANE_ROW*CELL_W+:CELL_W];
           end
         end
