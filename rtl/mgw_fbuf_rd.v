@@ -34,6 +34,14 @@ module mgw_fbuf_rd #(
   localparam ST_STRIPE_W = BANKS * ST_WORD_W;
   localparam H_STRIPE_W = BANKS * CELLS;
 
+  // Slices of a bank word, each with its own copy of the controls
+  // Slice s of the lane order holds lanes s*TILE/SLICES to (s+1)*TILE/SLICES - 1 of one tile.
+  localparam SLICE_W = CELLS;
+  localparam CH_SLICES = CH_W;
+  localparam ST_SLICES = ST_W;
+  localparam CH_LANES = TILE / CH_SLICES;
+  localparam ST_LANES = TILE / ST_SLICES;
+
   // Engine request
   reg ram_valid_reg;
   reg [`MGW_TAG_W-1:0] ram_tag_reg;
@@ -44,19 +52,19 @@ module mgw_fbuf_rd #(
   reg out_valid_reg;
   reg [`MGW_TAG_W-1:0] out_tag_reg;
 
-  // Engine data, one word per bank
+  // Engine data, slice-major for the rotators and bank-major for the transposes
   wire [CH_STRIPE_W-1:0] select_ch;
   wire [ST_STRIPE_W-1:0] select_st;
-  wire [CH_STRIPE_W-1:0] rotate_ch;
-  wire [ST_STRIPE_W-1:0] rotate_st;
   wire [CH_STRIPE_W-1:0] ch_tiles;
   wire [ST_STRIPE_W-1:0] st_tiles;
+  wire [CH_STRIPE_W-1:0] rotate_ch;
+  wire [ST_STRIPE_W-1:0] rotate_st;
   wire [CH_STRIPE_W-1:0] ch_lanes;
   wire [ST_STRIPE_W-1:0] st_lanes;
-  wire [BANKS*STRIPE_W-1:0] select_ch_stripes;
-  wire [BANKS*STRIPE_W-1:0] select_st_stripes;
-  wire [BANKS-1:0] rotate_ch_columns;
-  wire [BANKS-1:0] rotate_st_columns;
+  wire [CH_SLICES*BANKS*STRIPE_W-1:0] select_ch_stripes;
+  wire [ST_SLICES*BANKS*STRIPE_W-1:0] select_st_stripes;
+  wire [BANKS*CH_SLICES-1:0] rotate_ch_columns;
+  wire [BANKS*ST_SLICES-1:0] rotate_st_columns;
 
   // Egress request
   reg eg_access_valid_reg;
@@ -118,187 +126,238 @@ module mgw_fbuf_rd #(
     end
   end
 
-  // Run every stage of a bank from its own copy of the controls
+  // Run every slice of every bank from its own copy of the controls
   // Bank b holds RAM word b, rotated word b and tile b of the lane order. Synthesis must not
   // merge the copies, because a merged copy puts one enable or select net back across all 16
   // banks.
   genvar b;
+  genvar s;
   genvar a;
   genvar i;
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
-      (* keep *) reg ram_ch_valid_reg;
-      (* keep *) reg ram_st_valid_reg;
-      (* keep *) reg [`MGW_SET_W-1:0] ram_ch_set_reg;
-      (* keep *) reg [`MGW_SET_W-1:0] ram_st_set_reg;
-      (* keep *) reg select_ch_valid_reg;
-      (* keep *) reg select_st_valid_reg;
-      (* keep *) reg [STRIPE_W-1:0] select_ch_stripe_reg;
-      (* keep *) reg [STRIPE_W-1:0] select_st_stripe_reg;
-      (* keep *) reg rotate_ch_valid_reg;
-      (* keep *) reg rotate_st_valid_reg;
-      (* keep *) reg rotate_ch_column_reg;
-      (* keep *) reg rotate_st_column_reg;
-      (* keep *) reg eg_ram_bank_valid_reg;
-      (* keep *) reg [`MGW_SET_W-1:0] eg_ram_bank_set_reg;
-      (* keep *) reg eg_select_bank_valid_reg;
-      (* keep *) reg [STRIPE_W-1:0] eg_select_bank_stripe_reg;
 
-      reg [CH_WORD_W-1:0] select_ch_reg;
-      reg [ST_WORD_W-1:0] select_st_reg;
-      reg [CH_WORD_W-1:0] rotate_ch_reg;
-      reg [ST_WORD_W-1:0] rotate_st_reg;
-      reg [CH_WORD_W-1:0] out_ch_reg;
-      reg [ST_WORD_W-1:0] out_st_reg;
+      // Channel slices
+      for (s = 0; s < CH_SLICES; s = s + 1) begin : g_ch
+        localparam WORD_BIT = b * CH_WORD_W + s * SLICE_W;
+        localparam SLICE_BIT = (s * BANKS + b) * SLICE_W;
+
+        (* keep *) reg ram_valid_copy_reg;
+        (* keep *) reg [`MGW_SET_W-1:0] ram_set_copy_reg;
+        (* keep *) reg select_valid_copy_reg;
+        (* keep *) reg [STRIPE_W-1:0] select_stripe_copy_reg;
+        (* keep *) reg rotate_valid_copy_reg;
+        (* keep *) reg rotate_column_copy_reg;
+
+        reg [SLICE_W-1:0] select_reg;
+        reg [SLICE_W-1:0] rotate_reg;
+        reg [SLICE_W-1:0] out_reg;
+        wire [SLICE_W-1:0] lane_group;
+
+        // Copy the controls
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            ram_valid_copy_reg     <= 1'b0;
+            ram_set_copy_reg       <= {`MGW_SET_W{1'b0}};
+            select_valid_copy_reg  <= 1'b0;
+            select_stripe_copy_reg <= {STRIPE_W{1'b0}};
+            rotate_valid_copy_reg  <= 1'b0;
+            rotate_column_copy_reg <= 1'b0;
+          end else begin
+            ram_valid_copy_reg     <= rd_valid;
+            ram_set_copy_reg       <= rd_tag[`MGW_TAG_SET];
+            select_valid_copy_reg  <= ram_valid_reg;
+            select_stripe_copy_reg <= ram_tag_reg[`MGW_TAG_STRIPE];
+            rotate_valid_copy_reg  <= select_valid_reg;
+            rotate_column_copy_reg <= select_tag_reg[`MGW_TAG_COL];
+          end
+        end
+
+        // Select the set, then register the rotated slice
+        always @(posedge clk) begin
+          if (ram_valid_copy_reg) begin
+            select_reg <= ch_rdata[ram_set_copy_reg*CH_STRIPE_W+WORD_BIT+:SLICE_W];
+          end
+          if (select_valid_copy_reg) begin
+            rotate_reg <= ch_tiles[SLICE_BIT+:SLICE_W];
+          end
+        end
+
+        assign select_ch[SLICE_BIT+:SLICE_W] = select_reg;
+        assign select_ch_stripes[(s*BANKS+b)*STRIPE_W+:STRIPE_W] = select_stripe_copy_reg;
+        assign rotate_ch[WORD_BIT+:SLICE_W] = rotate_reg;
+        assign rotate_ch_columns[b*CH_SLICES+s] = rotate_column_copy_reg;
+
+        // Gather tile b of the slice's lanes
+        for (a = 0; a < CH_LANES; a = a + 1) begin : g_lane
+          localparam LANE_CELL = (s * CH_LANES + a) * BANKS * TILE + b * TILE;
+
+          assign lane_group[a*TILE*CH_W+:TILE*CH_W]   = ch_lanes[LANE_CELL*CH_W+:TILE*CH_W];
+          assign eng_in_ch[LANE_CELL*CH_W+:TILE*CH_W] = out_reg[a*TILE*CH_W+:TILE*CH_W];
+        end
+
+        always @(posedge clk) begin
+          if (rotate_valid_copy_reg) begin
+            out_reg <= lane_group;
+          end
+        end
+      end
+
+      // State slices
+      for (s = 0; s < ST_SLICES; s = s + 1) begin : g_st
+        localparam WORD_BIT = b * ST_WORD_W + s * SLICE_W;
+        localparam SLICE_BIT = (s * BANKS + b) * SLICE_W;
+
+        (* keep *) reg ram_valid_copy_reg;
+        (* keep *) reg [`MGW_SET_W-1:0] ram_set_copy_reg;
+        (* keep *) reg select_valid_copy_reg;
+        (* keep *) reg [STRIPE_W-1:0] select_stripe_copy_reg;
+        (* keep *) reg rotate_valid_copy_reg;
+        (* keep *) reg rotate_column_copy_reg;
+
+        reg [SLICE_W-1:0] select_reg;
+        reg [SLICE_W-1:0] rotate_reg;
+        reg [SLICE_W-1:0] out_reg;
+        wire [SLICE_W-1:0] lane_group;
+
+        // Copy the controls
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            ram_valid_copy_reg     <= 1'b0;
+            ram_set_copy_reg       <= {`MGW_SET_W{1'b0}};
+            select_valid_copy_reg  <= 1'b0;
+            select_stripe_copy_reg <= {STRIPE_W{1'b0}};
+            rotate_valid_copy_reg  <= 1'b0;
+            rotate_column_copy_reg <= 1'b0;
+          end else begin
+            ram_valid_copy_reg     <= rd_valid;
+            ram_set_copy_reg       <= rd_tag[`MGW_TAG_SET];
+            select_valid_copy_reg  <= ram_valid_reg;
+            select_stripe_copy_reg <= ram_tag_reg[`MGW_TAG_STRIPE];
+            rotate_valid_copy_reg  <= select_valid_reg;
+            rotate_column_copy_reg <= select_tag_reg[`MGW_TAG_COL];
+          end
+        end
+
+        // Select the set, then register the rotated slice
+        always @(posedge clk) begin
+          if (ram_valid_copy_reg) begin
+            select_reg <= st_rdata[ram_set_copy_reg*ST_STRIPE_W+WORD_BIT+:SLICE_W];
+          end
+          if (select_valid_copy_reg) begin
+            rotate_reg <= st_tiles[SLICE_BIT+:SLICE_W];
+          end
+        end
+
+        assign select_st[SLICE_BIT+:SLICE_W] = select_reg;
+        assign select_st_stripes[(s*BANKS+b)*STRIPE_W+:STRIPE_W] = select_stripe_copy_reg;
+        assign rotate_st[WORD_BIT+:SLICE_W] = rotate_reg;
+        assign rotate_st_columns[b*ST_SLICES+s] = rotate_column_copy_reg;
+
+        // Gather tile b of the slice's lanes
+        for (a = 0; a < ST_LANES; a = a + 1) begin : g_lane
+          localparam LANE_CELL = (s * ST_LANES + a) * BANKS * TILE + b * TILE;
+
+          assign lane_group[a*TILE*ST_W+:TILE*ST_W]   = st_lanes[LANE_CELL*ST_W+:TILE*ST_W];
+          assign eng_in_st[LANE_CELL*ST_W+:TILE*ST_W] = out_reg[a*TILE*ST_W+:TILE*ST_W];
+        end
+
+        always @(posedge clk) begin
+          if (rotate_valid_copy_reg) begin
+            out_reg <= lane_group;
+          end
+        end
+      end
+
+      // Egress word
+      (* keep *) reg eg_ram_valid_copy_reg;
+      (* keep *) reg [`MGW_SET_W-1:0] eg_ram_set_copy_reg;
+      (* keep *) reg eg_select_valid_copy_reg;
+      (* keep *) reg [STRIPE_W-1:0] eg_select_stripe_copy_reg;
+
       reg [CELLS-1:0] eg_select_h_reg;
       reg [CELLS-1:0] eg_out_h_reg;
-
       wire [ST_WORD_W-1:0] eg_ram_st;
       wire [CELLS-1:0] eg_ram_h;
-      wire [CH_WORD_W-1:0] ch_lane_group;
-      wire [ST_WORD_W-1:0] st_lane_group;
       wire [CELLS-1:0] eg_row_group;
 
       // Copy the controls
       always @(posedge clk) begin
         if (!rst_n) begin
-          ram_ch_valid_reg          <= 1'b0;
-          ram_st_valid_reg          <= 1'b0;
-          ram_ch_set_reg            <= {`MGW_SET_W{1'b0}};
-          ram_st_set_reg            <= {`MGW_SET_W{1'b0}};
-          select_ch_valid_reg       <= 1'b0;
-          select_st_valid_reg       <= 1'b0;
-          select_ch_stripe_reg      <= {STRIPE_W{1'b0}};
-          select_st_stripe_reg      <= {STRIPE_W{1'b0}};
-          rotate_ch_valid_reg       <= 1'b0;
-          rotate_st_valid_reg       <= 1'b0;
-          rotate_ch_column_reg      <= 1'b0;
-          rotate_st_column_reg      <= 1'b0;
-          eg_ram_bank_valid_reg     <= 1'b0;
-          eg_ram_bank_set_reg       <= {`MGW_SET_W{1'b0}};
-          eg_select_bank_valid_reg  <= 1'b0;
-          eg_select_bank_stripe_reg <= {STRIPE_W{1'b0}};
+          eg_ram_valid_copy_reg     <= 1'b0;
+          eg_ram_set_copy_reg       <= {`MGW_SET_W{1'b0}};
+          eg_select_valid_copy_reg  <= 1'b0;
+          eg_select_stripe_copy_reg <= {STRIPE_W{1'b0}};
         end else begin
-          ram_ch_valid_reg          <= rd_valid;
-          ram_st_valid_reg          <= rd_valid;
-          ram_ch_set_reg            <= rd_tag[`MGW_TAG_SET];
-          ram_st_set_reg            <= rd_tag[`MGW_TAG_SET];
-          select_ch_valid_reg       <= ram_valid_reg;
-          select_st_valid_reg       <= ram_valid_reg;
-          select_ch_stripe_reg      <= ram_tag_reg[`MGW_TAG_STRIPE];
-          select_st_stripe_reg      <= ram_tag_reg[`MGW_TAG_STRIPE];
-          rotate_ch_valid_reg       <= select_valid_reg;
-          rotate_st_valid_reg       <= select_valid_reg;
-          rotate_ch_column_reg      <= select_tag_reg[`MGW_TAG_COL];
-          rotate_st_column_reg      <= select_tag_reg[`MGW_TAG_COL];
-          eg_ram_bank_valid_reg     <= eg_access_valid_reg;
-          eg_ram_bank_set_reg       <= eg_access_set_reg;
-          eg_select_bank_valid_reg  <= eg_ram_valid_reg;
-          eg_select_bank_stripe_reg <= eg_ram_stripe_reg;
-        end
-      end
-
-      // Select the set
-      always @(posedge clk) begin
-        if (ram_ch_valid_reg) begin
-          select_ch_reg <= ch_rdata[ram_ch_set_reg*CH_STRIPE_W+b*CH_WORD_W+:CH_WORD_W];
-        end
-        if (ram_st_valid_reg) begin
-          select_st_reg <= st_rdata[ram_st_set_reg*ST_STRIPE_W+b*ST_WORD_W+:ST_WORD_W];
-        end
-      end
-
-      assign select_ch[b*CH_WORD_W+:CH_WORD_W] = select_ch_reg;
-      assign select_st[b*ST_WORD_W+:ST_WORD_W] = select_st_reg;
-      assign select_ch_stripes[b*STRIPE_W+:STRIPE_W] = select_ch_stripe_reg;
-      assign select_st_stripes[b*STRIPE_W+:STRIPE_W] = select_st_stripe_reg;
-
-      // Register the rotated word
-      always @(posedge clk) begin
-        if (select_ch_valid_reg) begin
-          rotate_ch_reg <= ch_tiles[b*CH_WORD_W+:CH_WORD_W];
-        end
-        if (select_st_valid_reg) begin
-          rotate_st_reg <= st_tiles[b*ST_WORD_W+:ST_WORD_W];
-        end
-      end
-
-      assign rotate_ch[b*CH_WORD_W+:CH_WORD_W] = rotate_ch_reg;
-      assign rotate_st[b*ST_WORD_W+:ST_WORD_W] = rotate_st_reg;
-      assign rotate_ch_columns[b] = rotate_ch_column_reg;
-      assign rotate_st_columns[b] = rotate_st_column_reg;
-
-      // Gather tile b of every lane
-      for (a = 0; a < TILE; a = a + 1) begin : g_lane
-        localparam LANE_CELL = a * BANKS * TILE + b * TILE;
-
-        assign ch_lane_group[a*TILE*CH_W+:TILE*CH_W] = ch_lanes[LANE_CELL*CH_W+:TILE*CH_W];
-        assign st_lane_group[a*TILE*ST_W+:TILE*ST_W] = st_lanes[LANE_CELL*ST_W+:TILE*ST_W];
-        assign eg_row_group[a*TILE+:TILE] = eg_rows[LANE_CELL+:TILE];
-        assign eng_in_ch[LANE_CELL*CH_W+:TILE*CH_W] = out_ch_reg[a*TILE*CH_W+:TILE*CH_W];
-        assign eng_in_st[LANE_CELL*ST_W+:TILE*ST_W] = out_st_reg[a*TILE*ST_W+:TILE*ST_W];
-        assign eg_rd_h[LANE_CELL+:TILE] = eg_out_h_reg[a*TILE+:TILE];
-      end
-
-      always @(posedge clk) begin
-        if (rotate_ch_valid_reg) begin
-          out_ch_reg <= ch_lane_group;
-        end
-        if (rotate_st_valid_reg) begin
-          out_st_reg <= st_lane_group;
+          eg_ram_valid_copy_reg     <= eg_access_valid_reg;
+          eg_ram_set_copy_reg       <= eg_access_set_reg;
+          eg_select_valid_copy_reg  <= eg_ram_valid_reg;
+          eg_select_stripe_copy_reg <= eg_ram_stripe_reg;
         end
       end
 
       // Pick the decisions of the set
-      assign eg_ram_st = st_rdata[eg_ram_bank_set_reg*ST_STRIPE_W+b*ST_WORD_W+:ST_WORD_W];
+      assign eg_ram_st = st_rdata[eg_ram_set_copy_reg*ST_STRIPE_W+b*ST_WORD_W+:ST_WORD_W];
 
       for (i = 0; i < CELLS; i = i + 1) begin : g_cell
         assign eg_ram_h[i] = eg_ram_st[i*ST_W+`MGW_ST_H];
       end
 
       always @(posedge clk) begin
-        if (eg_ram_bank_valid_reg) begin
+        if (eg_ram_valid_copy_reg) begin
           eg_select_h_reg <= eg_ram_h;
         end
       end
 
       assign eg_select_h[b*CELLS+:CELLS] = eg_select_h_reg;
-      assign eg_select_stripes[b*STRIPE_W+:STRIPE_W] = eg_select_bank_stripe_reg;
+      assign eg_select_stripes[b*STRIPE_W+:STRIPE_W] = eg_select_stripe_copy_reg;
+
+      // Gather tile b of every row
+      for (a = 0; a < TILE; a = a + 1) begin : g_row
+        localparam ROW_CELL = a * BANKS * TILE + b * TILE;
+
+        assign eg_row_group[a*TILE+:TILE] = eg_rows[ROW_CELL+:TILE];
+        assign eg_rd_h[ROW_CELL+:TILE] = eg_out_h_reg[a*TILE+:TILE];
+      end
 
       always @(posedge clk) begin
-        if (eg_select_bank_valid_reg) begin
+        if (eg_select_valid_copy_reg) begin
           eg_out_h_reg <= eg_row_group;
         end
       end
     end
+
+    // Rotate banks into tile order, one rotator a slice
+    for (s = 0; s < CH_SLICES; s = s + 1) begin : g_ch_rot
+      mgw_fbuf_rot #(
+          .WORD_W (SLICE_W),
+          .INVERSE(0),
+          .AMOUNTS(BANKS)
+      ) u_rot (
+          .amount  (select_ch_stripes[s*BANKS*STRIPE_W+:BANKS*STRIPE_W]),
+          .data_in (select_ch[s*BANKS*SLICE_W+:BANKS*SLICE_W]),
+          .data_out(ch_tiles[s*BANKS*SLICE_W+:BANKS*SLICE_W])
+      );
+    end
+
+    for (s = 0; s < ST_SLICES; s = s + 1) begin : g_st_rot
+      mgw_fbuf_rot #(
+          .WORD_W (SLICE_W),
+          .INVERSE(0),
+          .AMOUNTS(BANKS)
+      ) u_rot (
+          .amount  (select_st_stripes[s*BANKS*STRIPE_W+:BANKS*STRIPE_W]),
+          .data_in (select_st[s*BANKS*SLICE_W+:BANKS*SLICE_W]),
+          .data_out(st_tiles[s*BANKS*SLICE_W+:BANKS*SLICE_W])
+      );
+    end
   endgenerate
-
-  // Rotate banks into tile order
-  mgw_fbuf_rot #(
-      .WORD_W (CH_WORD_W),
-      .INVERSE(0),
-      .AMOUNTS(BANKS)
-  ) u_ch_rot (
-      .amount  (select_ch_stripes),
-      .data_in (select_ch),
-      .data_out(ch_tiles)
-  );
-
-  mgw_fbuf_rot #(
-      .WORD_W (ST_WORD_W),
-      .INVERSE(0),
-      .AMOUNTS(BANKS)
-  ) u_st_rot (
-      .amount  (select_st_stripes),
-      .data_in (select_st),
-      .data_out(st_tiles)
-  );
 
   // Transpose column tiles into lanes
   mgw_fbuf_xpose #(
       .CELL_W  (CH_W),
       .TO_LANES(1),
-      .COLUMNS (BANKS)
+      .COLUMNS (BANKS * CH_SLICES)
   ) u_ch_xpose (
       .column  (rotate_ch_columns),
       .data_in (rotate_ch),
@@ -308,7 +367,7 @@ module mgw_fbuf_rd #(
   mgw_fbuf_xpose #(
       .CELL_W  (ST_W),
       .TO_LANES(1),
-      .COLUMNS (BANKS)
+      .COLUMNS (BANKS * ST_SLICES)
   ) u_st_xpose (
       .column  (rotate_st_columns),
       .data_in (rotate_st),

@@ -27,13 +27,17 @@ module mgw_fbuf_wr #(
   localparam ST_W = `MGW_ST_W(HARD);
   localparam CH_STRIPE_W = `MGW_STRIPES * `MGW_N * CH_W;
   localparam ST_STRIPE_W = `MGW_STRIPES * `MGW_N * ST_W;
+  localparam SLICE_W = `MGW_TILE * `MGW_TILE;
+  localparam ST_SLICES = ST_W;
 
   wire [CH_STRIPE_W-1:0] ch_tiles;
   wire [CH_STRIPE_W-1:0] ch_banks;
   wire [ST_STRIPE_W-1:0] st_tiles;
   wire [ST_STRIPE_W-1:0] st_banks;
-  wire [`MGW_BANKS-1:0] tile_columns;
-  wire [`MGW_BANKS*STRIPE_W-1:0] tile_stripes;
+  wire [ST_STRIPE_W-1:0] st_tile_slices;
+  wire [ST_STRIPE_W-1:0] st_bank_slices;
+  wire [`MGW_BANKS*ST_SLICES-1:0] tile_columns;
+  wire [ST_SLICES*`MGW_BANKS*STRIPE_W-1:0] tile_stripes;
 
   reg tile_valid_reg;
   reg [`MGW_SET_W-1:0] tile_set_reg;
@@ -95,51 +99,61 @@ module mgw_fbuf_wr #(
     tile_data_reg <= eng_out_st;
   end
 
-  // Copy the column flag and stripe into every bank
-  // Synthesis must not merge the copies, because a merged copy puts one select net back across
-  // the networks of all 16 banks.
-  genvar b;
-  generate
-    for (b = 0; b < `MGW_BANKS; b = b + 1) begin : g_bank
-      (* keep *) reg tile_column_copy_reg;
-      (* keep *) reg [STRIPE_W-1:0] tile_stripe_copy_reg;
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          tile_column_copy_reg <= 1'b0;
-          tile_stripe_copy_reg <= {STRIPE_W{1'b0}};
-        end else begin
-          tile_column_copy_reg <= eng_out_column;
-          tile_stripe_copy_reg <= eng_out_stripe;
-        end
-      end
-
-      assign tile_columns[b] = tile_column_copy_reg;
-      assign tile_stripes[b*STRIPE_W+:STRIPE_W] = tile_stripe_copy_reg;
-    end
-  endgenerate
-
   // Regroup the write-back into tiles
   mgw_fbuf_xpose #(
       .CELL_W  (ST_W),
       .TO_LANES(0),
-      .COLUMNS (`MGW_BANKS)
+      .COLUMNS (`MGW_BANKS * ST_SLICES)
   ) u_st_xpose (
       .column  (tile_columns),
       .data_in (tile_data_reg),
       .data_out(st_tiles)
   );
 
-  // Skew the write-back
-  mgw_fbuf_rot #(
-      .WORD_W (`MGW_TILE * `MGW_TILE * ST_W),
-      .INVERSE(1),
-      .AMOUNTS(`MGW_BANKS)
-  ) u_st_rot (
-      .amount  (tile_stripes),
-      .data_in (st_tiles),
-      .data_out(st_banks)
-  );
+  // Copy the column flag and stripe into every slice of every bank
+  // A slice is 256 bits of a tile or bank word. Synthesis must not merge the copies, because a
+  // merged copy puts one select net back across the networks of all 16 banks.
+  genvar b;
+  genvar s;
+  generate
+    for (b = 0; b < `MGW_BANKS; b = b + 1) begin : g_bank
+      for (s = 0; s < ST_SLICES; s = s + 1) begin : g_slice
+        localparam WORD_BIT = (b * ST_SLICES + s) * SLICE_W;
+        localparam SLICE_BIT = (s * `MGW_BANKS + b) * SLICE_W;
+
+        (* keep *) reg tile_column_copy_reg;
+        (* keep *) reg [STRIPE_W-1:0] tile_stripe_copy_reg;
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            tile_column_copy_reg <= 1'b0;
+            tile_stripe_copy_reg <= {STRIPE_W{1'b0}};
+          end else begin
+            tile_column_copy_reg <= eng_out_column;
+            tile_stripe_copy_reg <= eng_out_stripe;
+          end
+        end
+
+        assign tile_columns[b*ST_SLICES+s] = tile_column_copy_reg;
+        assign tile_stripes[(s*`MGW_BANKS+b)*STRIPE_W+:STRIPE_W] = tile_stripe_copy_reg;
+        assign st_tile_slices[SLICE_BIT+:SLICE_W] = st_tiles[WORD_BIT+:SLICE_W];
+        assign st_banks[WORD_BIT+:SLICE_W] = st_bank_slices[SLICE_BIT+:SLICE_W];
+      end
+    end
+
+    // Skew the write-back, one rotator a slice
+    for (s = 0; s < ST_SLICES; s = s + 1) begin : g_st_rot
+      mgw_fbuf_rot #(
+          .WORD_W (SLICE_W),
+          .INVERSE(1),
+          .AMOUNTS(`MGW_BANKS)
+      ) u_rot (
+          .amount  (tile_stripes[s*`MGW_BANKS*STRIPE_W+:`MGW_BANKS*STRIPE_W]),
+          .data_in (st_tile_slices[s*`MGW_BANKS*SLICE_W+:`MGW_BANKS*SLICE_W]),
+          .data_out(st_bank_slices[s*`MGW_BANKS*SLICE_W+:`MGW_BANKS*SLICE_W])
+      );
+    end
+  endgenerate
 
   always @(posedge clk) begin
     st_data_reg <= st_banks;

@@ -14,11 +14,13 @@ module mgw_fbuf_xpose #(
 
   localparam TILE = `MGW_TILE;
   localparam TILES = `MGW_BANKS;
+  localparam GROUPS = (COLUMNS == 1) ? 1 : COLUMNS / TILES;
 
   // Map cells between tile order and lane order
   // Tile order holds cell (a, b) of tile k at k*256 + a*16 + b. Lane order holds lane a,
   // position 16k + b at a*256 + k*16 + b for rows, and swaps a and b inside the tile for columns.
-  // With one column flag per tile, every cell of tile k takes copy k.
+  // With copies of the column flag, each tile has GROUPS of them, and copy k*GROUPS + g serves
+  // the major positions a of group g in tile k.
   genvar a;
   genvar k;
   genvar b;
@@ -30,7 +32,7 @@ module mgw_fbuf_xpose #(
           localparam TILE_ROW = k * TILE * TILE + a * TILE + b;
           localparam TILE_COLUMN = k * TILE * TILE + b * TILE + a;
           localparam LANE_COLUMN = b * TILES * TILE + k * TILE + a;
-          localparam COPY = (COLUMNS == 1) ? 0 : k;
+          localparam COPY = (COLUMNS == 1) ? 0 : k * GROUPS + a * GROUPS / TILE;
           if (TO_LANES) begin : g_lanes
             assign data_out[LANE_ROW*CELL_W+:CELL_W] = column[COPY] ?
                 data_in[TILE_COLUMN*CELL_W+:CELL_W] : data_in[TILE_ROW*CELL_W+:CELL_W];
