@@ -283,9 +283,6 @@ module mgw_sabm #(
       wire [N-1:0] b_mask0 = flip_mask(b_flip0_en, b_flip0_pos);
       wire [N-1:0] b_mask1 = flip_mask(b_flip1_en, b_flip1_pos);
       wire [N-1:0] net_b = lr_mask ^ b_mask0 ^ b_mask1;
-      wire lr_cancelled_0 = b_flip0_en && !b_flip1_en && (b_flip0_pos == lr_pipe[LAST_PASS_STAGE]);
-      wire lr_cancelled_1 = b_flip1_en && !b_flip0_en && (b_flip1_pos == lr_pipe[LAST_PASS_STAGE]);
-      wire b_moves = !lr_cancelled_0 && !lr_cancelled_1;
 
       // Reject an attempt that flips a marked bit
       wire veto_a = veto_en && |(net_a & last_hr);
@@ -298,7 +295,10 @@ module mgw_sabm #(
       assign flips = (use_a ? net_a : {N{1'b0}}) | (use_b ? net_b : {N{1'b0}});
       assign ok_next = use_a || use_b;
       assign vetoed_next = a_ok ? veto_a : (b_ok && veto_b);
-      assign changed_next = last_bundle[BUNDLE_CHANGED] || (use_a && a_moves) || (use_b && b_moves);
+
+      // A retry that is taken always moves a bit. If its flips undid the least reliable bit
+      // alone, the input would be a codeword, and attempt A would have succeeded.
+      assign changed_next = last_bundle[BUNDLE_CHANGED] || (use_a && a_moves) || use_b;
     end else begin : g_hard_choice
       assign flips = a_ok ? net_a : {N{1'b0}};
       assign ok_next = a_ok;
