@@ -35,6 +35,14 @@ localparam int WORD_SYMS = 96;
 // Cycles without stream traffic after which counters and interrupts are settled
 localparam int QUIET = 48;
 
+// Counter limit
+localparam longint unsigned COUNT_MAX = 48'hFFFF_FFFF_FFFF;
+
+// Counter placement, served by the module bound into the register file
+bit                         place_request = 0;
+longint unsigned            place_values[4];
+int                         place_served = 0;
+
 class mgw_dm_group;
   int          serial;
   bit          demapped;
@@ -102,6 +110,10 @@ class mgw_dm_env;
   bit [4:0]            edge_events = 0;
   longint unsigned     counters[4];
   longint unsigned     counters_before[4];
+  longint unsigned     sat_base = 0;
+  bit                  sat_count_flagged = 0;
+  bit                  sat_count_unknown = 0;
+  int                  counters_saturated = 0;
   longint unsigned     snapshot[4];
   bit                  snapshot_known[4];
   longint              last_reg_write = 0;
@@ -131,6 +143,9 @@ class mgw_dm_env;
   bit                  check_framing = 0;
   longint              frame_start = 0;
   int                  frame_cycles_max = 0;
+  longint              frame_in_start = 0;
+  int                  span_growth_min = 1000;
+  int                  span_growth_max = -1000;
   int                  lat_dm = -1;
   int                  lat_min[3] = '{1000, 1000, 1000};
   int                  lat_max[3] = '{-1, -1, -1};
@@ -141,6 +156,10 @@ class mgw_dm_env;
   int                  resyncs = 0;
   int                  cut_groups = 0;
   int                  resync_commits = 0;
+  int                  stalled_starts = 0;
+  int                  stalled_resyncs = 0;
+  int                  resyncs_in_cut_frame = 0;
+  mgw_dm_llr_beat      last_taken;
   int                  sat_positive = 0;
   int                  sat_negative = 0;
   int                  unsynced_beats = 0;
@@ -197,8 +216,40 @@ class mgw_dm_env;
     sat_high_done    = 0;
     sat_low_cleared  = 0;
     sat_high_cleared = 0;
+    sat_base          = 0;
+    sat_count_flagged = 0;
+    sat_count_unknown = 0;
     dec_commit_due.delete();
     if (group != null && group.demapped) group.sat_fuzzy = 1;
+  endfunction
+
+  // Count an event, holding at 2^48-1 and flagging the first time a counter gets there
+  function void count(int index);
+    if (counters[index] == COUNT_MAX) return;
+    counters[index]++;
+    if (counters[index] == COUNT_MAX) begin
+      edge_events[IRQ_CNT_SAT] = 1;
+      counters_saturated++;
+    end
+  endfunction
+
+  // SAT_LLRS from a count of saturated LLRs, above any placed value
+  function longint unsigned sat_count(longint amount);
+    longint unsigned total = sat_base + longint'(amount);
+    return total > COUNT_MAX || total < sat_base ? COUNT_MAX : total;
+  endfunction
+
+  // Flag SAT_LLRS reaching 2^48-1 once it must have, and leave the bit open while it may have
+  function void sat_count_step();
+    longint low, high;
+    if (sat_count_flagged || sat_base == 0) return;
+    sat_bounds(low, high);
+    sat_count_unknown = 0;
+    if (sat_count(low) == COUNT_MAX) begin
+      edge_events[IRQ_CNT_SAT] = 1;
+      sat_count_flagged = 1;
+      counters_saturated++;
+    end else if (sat_count(high) == COUNT_MAX) sat_count_unknown = 1;
   endfunction
 
   // Saturated LLRs of a group: those it must have counted and those it may have
@@ -260,6 +311,14 @@ class mgw_dm_env;
     bit          keep_front;
     bit          counting = vif.presetn;
 
+    // Note starts taken while the output is held, and resyncs inside a frame already cut
+    if (!rx && vif.llr_tvalid && !vif.llr_tready) begin
+      if (resync) stalled_resyncs++;
+      else stalled_starts++;
+    end
+    if (resync && !rx && last_taken != null && !last_taken.last() && last_taken.group.cut)
+      resyncs_in_cut_frame++;
+
     if (resync && group != null) begin
       keep_front = !rx && vif.llr_tvalid && !vif.llr_tready && expect_q.size() > 0 &&
                    expect_q[0].group == group;
@@ -295,13 +354,13 @@ class mgw_dm_env;
     end else discarded++;
     if (resync) resyncs++;
     if (counting) begin
-      if (g.demapped) counters[CNT_GROUPS]++;
+      if (g.demapped) count(CNT_GROUPS);
       else begin
-        counters[CNT_DISCARDED]++;
+        count(CNT_DISCARDED);
         edge_events[IRQ_DISCARD] = 1;
       end
       if (resync) begin
-        counters[CNT_RESYNCS]++;
+        count(CNT_RESYNCS);
         edge_events[IRQ_RESYNC] = 1;
       end
     end
@@ -416,13 +475,20 @@ class mgw_dm_env;
       $fatal(1, "scoreboard: group %0d beat %0d has %0d LLRs unlike the model", beat.group.serial,
              beat.index, mismatches);
     beat.group.taken++;
+    last_taken = beat;
     beats_out++;
     if (beat.last()) frames_out++;
 
     // Hold each frame to the decoder's idle allowance
-    if (beat.sof()) frame_start = cyc;
+    if (beat.sof()) begin
+      frame_start    = cyc;
+      frame_in_start = beat.t_complete;
+    end
     if (beat.last()) begin
       int frame_cycles = int'(cyc - frame_start);
+      int growth = frame_cycles - int'(beat.t_complete - frame_in_start);
+      if (growth < span_growth_min) span_growth_min = growth;
+      if (growth > span_growth_max) span_growth_max = growth;
       if (frame_cycles > frame_cycles_max) frame_cycles_max = frame_cycles;
       if (check_framing && frame_cycles > 127 + `MGW_IDLE_MAX)
         $fatal(1, "framing: group %0d frame %0d took %0d cycles from beat 0 to beat 127, above %0d",
@@ -464,6 +530,7 @@ class mgw_dm_env;
     if (expect_q.size() > 0 && verbose)
       $display("[%0d] scoreboard: %0d beats dropped by rst_n", cyc, expect_q.size());
     if (!rx) expect_q.delete();
+    last_taken  = null;
     synced      = 0;
     next_beat   = 0;
     out_waiting = 0;
@@ -492,7 +559,7 @@ class mgw_dm_env;
     longint   low, high;
     bit [4:0] status = irq_status;
     sat_bounds(low, high);
-    known = quiet();
+    known = quiet() && !sat_count_unknown;
     if (low > sat_high_cleared) status[IRQ_SAT] = 1;
     else if (high > sat_low_cleared) known = 0;
     return status;
@@ -579,8 +646,8 @@ class mgw_dm_env;
             snapshot[i]       = counters_before[i];
             snapshot_known[i] = 1;
           end
-          snapshot[CNT_SAT_LLRS]       = low;
-          snapshot_known[CNT_SAT_LLRS] = low == high && quiet();
+          snapshot[CNT_SAT_LLRS]       = sat_count(low);
+          snapshot_known[CNT_SAT_LLRS] = sat_count(low) == sat_count(high) && quiet();
         end
         default: ;
       endcase
@@ -639,6 +706,7 @@ class mgw_dm_env;
       if (vif.psel && vif.penable && vif.pready) last_apb_done = cyc;
 
       if (vif.presetn) begin
+        sat_count_step();
         irq_status |= edge_events;
         apb_write_step();
         irq_step();
@@ -778,7 +846,7 @@ class mgw_dm_env;
     $display("accounting: %0d beats in, %0d groups demapped, %0d discarded, %0d resyncs, %0d cut",
              beats_in, groups, discarded, resyncs, cut_groups);
     $display("accounting: counters GROUPS %0d RESYNCS %0d DISCARDED %0d SAT_LLRS %0d (model %0d to %0d)",
-             values[0], values[1], values[2], values[3], low, high);
+             values[0], values[1], values[2], values[3], sat_count(low), sat_count(high));
     if (!rx) begin
       $display("accounting: %0d LLR beats and %0d frames out", beats_out, frames_out);
       if (dec_commit_seen != dec_commit_expected)
@@ -788,12 +856,35 @@ class mgw_dm_env;
     for (int i = 0; i < 3; i++)
       if (values[i] != counters[i])
         $fatal(1, "accounting: counter %0d reads %0d, expected %0d", i, values[i], counters[i]);
-    if (values[CNT_SAT_LLRS] < low || values[CNT_SAT_LLRS] > high)
-      $fatal(1, "accounting: SAT_LLRS reads %0d, expected %0d to %0d", values[CNT_SAT_LLRS], low,
-             high);
+    if (values[CNT_SAT_LLRS] < sat_count(low) || values[CNT_SAT_LLRS] > sat_count(high))
+      $fatal(1, "accounting: SAT_LLRS reads %0d, expected %0d to %0d", values[CNT_SAT_LLRS],
+             sat_count(low), sat_count(high));
+  endtask
+
+  // Place values in the counters in the cycle after presetn is sampled low, where the register
+  // checker does not compare a counter with its previous value, and release presetn
+  task place_counters(longint unsigned values[4]);
+    int served = place_served;
+    @(posedge vif.clk);
+    vif.presetn <= 1'b0;
+    @(posedge vif.clk);
+    vif.presetn   <= 1'b1;
+    place_values  = values;
+    place_request = 1;
+    @(negedge vif.clk);
+    #10;
+    if (place_served != served + 1 || place_request)
+      $fatal(1, "counters: no placement module answered");
+    for (int i = 0; i < 3; i++) counters[i] = values[i];
+    sat_base        = values[CNT_SAT_LLRS];
+    counters_before = counters;
+    snapshot_known  = '{default: 0};
   endtask
 
   function void report_latency();
+    if (span_growth_max > -1000)
+      $display("latency: a frame takes %0d to %0d cycles more from first to last beat out than in",
+               span_growth_min, span_growth_max);
     for (int f = 0; f < 3; f++)
       if (lat_max[f] >= 0)
         $display("latency: frame %0d of a group, %0d to %0d cycles", f, lat_min[f], lat_max[f]);

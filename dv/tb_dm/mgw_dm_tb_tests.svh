@@ -69,6 +69,10 @@ class mgw_dm_tests;
       "dm_full_rate": test_full_rate();
       "dm_regs": test_regs();
       "dm_irq": test_irq();
+      "dm_counter_saturation": test_counter_saturation();
+      "dm_point_strobes": test_point_strobes();
+      "dm_stalled_starts": test_stalled_starts();
+      "dm_resync_cut_frame": test_resync_cut_frame();
       default: $fatal(1, "tb_dm: unknown test %s", name);
     endcase
     pass();
@@ -772,5 +776,189 @@ class mgw_dm_tests;
     expect_irq_bit(IRQ_COMMIT, 0);
     expect_irq_bit(IRQ_RESYNC, 0);
     expect_irq_bit(IRQ_CNT_SAT, 0);
+  endtask
+  // Counters placed near 2^48-1 saturate, hold, and raise interrupt bit 3 once each
+  task test_counter_saturation();
+    longint unsigned placed[4];
+    longint unsigned values[4];
+    mgw_dm_table     table_in = new();
+    env.watchdog = 30000;
+    placed = '{COUNT_MAX - 2, COUNT_MAX - 1, COUNT_MAX - 1, COUNT_MAX - 700};
+    env.place_counters(placed);
+    env.wait_quiet();
+    env.read_counters(values);
+    for (int i = 0; i < 4; i++)
+      if (values[i] != placed[i])
+        $fatal(1, "%s: counter %0d reads 0x%012h after placing 0x%012h", name, i, values[i],
+               placed[i]);
+    env.reg_write(REG_IRQ_ENABLE, 32'h08);
+    expect_irq_bit(IRQ_CNT_SAT, 0);
+    $display("%s: counters placed 2, 1, 1 and 700 below 2^48-1", name);
+
+    // Discard a group before any table, which saturates DISCARDED
+    push_groups(1, SYMS_RANDOM, 1);
+    env.wait_sent();
+    env.check_all();
+    expect_counter(CNT_DISCARDED, COUNT_MAX, "DISCARDED at its limit");
+    expect_irq_bit(IRQ_CNT_SAT, 1);
+    if (vif.irq !== 1'b1) $fatal(1, "%s: irq low with bit 3 set and enabled", name);
+    env.reg_write(REG_IRQ_STATUS, 32'h08);
+    env.wait_quiet();
+    expect_irq_bit(IRQ_CNT_SAT, 0);
+
+    // Discard another, which leaves DISCARDED and bit 3 as they are
+    push_groups(1, SYMS_RANDOM, 0);
+    env.wait_sent();
+    env.check_all();
+    expect_counter(CNT_DISCARDED, COUNT_MAX, "DISCARDED held at its limit");
+    expect_irq_bit(IRQ_CNT_SAT, 0);
+    if (vif.irq !== 1'b0) $fatal(1, "%s: irq high after a held counter counted again", name);
+    $display("%s: DISCARDED saturated and held, bit 3 set once", name);
+
+    // Demap three groups at shift 0, which saturate GROUPS and SAT_LLRS
+    for (int d = 0; d < 4; d++)
+      for (int j = 0; j < 8; j++) table_in.mag[d][j] = 6'(mgw_dm_dpi_keep_ones($urandom_range(63, 8)));
+    foreach (table_in.point[i]) table_in.point[i] = 16'($urandom);
+    table_in.shift = 0;
+    env.write_table(table_in);
+    push_groups(3, SYMS_RANDOM, 1);
+    env.wait_sent();
+    env.check_all();
+    expect_counter(CNT_GROUPS, COUNT_MAX, "GROUPS at its limit");
+    expect_counter(CNT_SAT_LLRS, hard ? placed[CNT_SAT_LLRS] : COUNT_MAX, "SAT_LLRS");
+    expect_irq_bit(IRQ_CNT_SAT, 1);
+    env.reg_write(REG_IRQ_STATUS, 32'h08);
+    env.wait_quiet();
+    expect_irq_bit(IRQ_CNT_SAT, 0);
+    $display("%s: GROUPS%s saturated", name, hard ? "" : " and SAT_LLRS");
+
+    // Resynchronise twice, which saturates RESYNCS at the first
+    push_beats(60, SYMS_RANDOM, 1);
+    push_beats(30, SYMS_RANDOM, 1);
+    push_groups(1, SYMS_RANDOM, 1);
+    env.wait_sent();
+    env.check_all();
+    expect_counter(CNT_RESYNCS, COUNT_MAX, "RESYNCS at its limit");
+    expect_irq_bit(IRQ_CNT_SAT, 1);
+    env.reg_write(REG_IRQ_STATUS, 32'h08);
+
+    // Count on every saturated counter, which must not raise bit 3 again
+    push_beats(40, SYMS_RANDOM, 1);
+    push_groups(1, SYMS_RANDOM, 1);
+    env.wait_sent();
+    env.check_all();
+    env.read_counters(values);
+    for (int i = 0; i < 4; i++)
+      if (values[i] != (hard && i == CNT_SAT_LLRS ? placed[i] : COUNT_MAX))
+        $fatal(1, "%s: counter %0d reads 0x%012h at the end", name, i, values[i]);
+    expect_irq_bit(IRQ_CNT_SAT, 0);
+    if (env.counters_saturated != (hard ? 3 : 4))
+      $fatal(1, "%s: the model saw %0d counters saturate", name, env.counters_saturated);
+    $display("%s: every counter held at 2^48-1, bit 3 raised %0d times", name,
+             env.counters_saturated);
+  endtask
+
+  // DM_POINT writes without byte lane 1 keep bits 15:8, read back and demap as merged
+  task test_point_strobes();
+    bit [3:0] strobes[7] = '{4'b0001, 4'b1101, 4'b0101, 4'b1001, 4'b1100, 4'b0100, 4'b1000};
+    int       written = 0;
+    env.watchdog = 15000;
+    for (int g = 0; g < 3; g++) begin
+      mgw_dm_table table_in = format_table(2);
+      env.write_table(table_in, mgw_dm_env::COMMIT_NONE);
+      for (int i = 0; i < 64; i++) begin
+        bit [3:0]  strobe = strobes[$urandom_range(6, 0)];
+        bit [31:0] data = $urandom;
+        env.reg_write(REG_POINT + 12'(4 * i), data, strobe);
+        written++;
+        if (env.shadow.point[i][15:8] !== table_in.point[i][15:8])
+          $fatal(1, "%s: the model changed bits 15:8 of entry %0d", name, i);
+        env.expect_reg(REG_POINT + 12'(4 * i), {16'd0, table_in.point[i][15:8],
+                       strobe[0] ? data[7:0] : table_in.point[i][7:0]},
+                       $sformatf("DM_POINT(%0d) after a write with pstrb %b", i, strobe));
+      end
+      env.commit();
+      push_groups(1, g == 1 ? SYMS_SMALL : SYMS_RANDOM, 1);
+      env.wait_sent();
+    end
+    $display("%s: %0d entries written without byte lane 1", name, written);
+    finish(3);
+  endtask
+
+  // Group starts and resyncs taken while the LLR output is held, so the symbol units stand still
+  task test_stalled_starts();
+    int lengths[$];
+    int rounds = 32;
+    env.watchdog = 100000;
+    env.write_table(format_table(2));
+    for (int r = 0; r < rounds; r++) lengths.push_back(r % 2 ? $urandom_range(250, 20) : GROUP_BEATS);
+
+    // Stop the source two beats before each start and let the input buffer drain, then hold
+    // the output and let the last beats and the start into the buffer
+    fork
+      begin
+        int served = -1;
+        forever begin
+          @(posedge vif.clk);
+          if (env.group == null || env.group.serial == served || env.group.serial >= rounds) continue;
+          if (env.next_beat == lengths[env.group.serial] - 2) begin
+            served = env.group.serial;
+            env.src.hold = 1;
+            repeat (6) @(posedge vif.clk);
+            env.sink.hold = 1;
+            for (int wait_cycles = 0; wait_cycles < 40 && !vif.llr_tvalid; wait_cycles++)
+              @(posedge vif.clk);
+            repeat ($urandom_range(4, 1)) @(posedge vif.clk);
+            env.src.hold = 0;
+            repeat ($urandom_range(30, 4)) @(posedge vif.clk);
+            env.sink.hold = 0;
+          end
+        end
+      end
+    join_none
+    for (int r = 0; r < rounds; r++) push_beats(lengths[r], SYMS_RANDOM, r % 4 != 1);
+    push_groups(1, SYMS_RANDOM, 1);
+    env.wait_sent();
+    env.check_all();
+    $display("%s: %0d group starts and %0d resyncs taken with the output held", name,
+             env.stalled_starts, env.stalled_resyncs);
+    if (env.stalled_starts < rounds / 4 || env.stalled_resyncs < rounds / 4)
+      $fatal(1, "%s: only %0d group starts and %0d resyncs met a held output", name,
+             env.stalled_starts, env.stalled_resyncs);
+    if (env.resyncs != rounds / 2) $fatal(1, "%s: %0d resyncs, sent %0d", name, env.resyncs, rounds / 2);
+    expect_counter(CNT_RESYNCS, rounds / 2, "RESYNCS");
+  endtask
+
+  // Resyncs in quick succession, so that a new one comes while the output is in a cut frame
+  task test_resync_cut_frame();
+    int rounds = 40;
+    int segments = 0;
+    env.watchdog = 80000;
+    env.write_table(format_table(2));
+    push_groups(1, SYMS_RANDOM, 1);
+    for (int r = 0; r < rounds; r++) begin
+      if (r == rounds / 2) begin
+        env.wait_sent();
+        env.sink.mode = SINK_RANDOM;
+        env.sink.ready_percent = 60;
+      end
+      push_beats($urandom_range(250, 2), SYMS_RANDOM, 1);
+      segments++;
+      for (int k = $urandom_range(3, 1); k > 0; k--) begin
+        push_beats($urandom_range(4, 1), SYMS_RANDOM, 1);
+        segments++;
+      end
+    end
+    push_groups(1, SYMS_RANDOM, 1);
+    env.wait_sent();
+    env.check_all();
+    $display("%s: %0d resyncs, %0d of them while the output was inside a cut frame", name,
+             env.resyncs, env.resyncs_in_cut_frame);
+    if (env.resyncs_in_cut_frame < 4)
+      $fatal(1, "%s: only %0d resyncs came inside a cut frame", name, env.resyncs_in_cut_frame);
+    if (env.resyncs != segments)
+      $fatal(1, "%s: %0d resyncs seen, %0d marked beats sent inside groups", name, env.resyncs,
+             segments);
+    expect_counter(CNT_RESYNCS, segments, "RESYNCS");
   endtask
 endclass
