@@ -26,7 +26,6 @@ module mgw_mon (
 
   localparam COUNTERS = `MGW_COUNTERS;
   localparam COUNT_W = `MGW_COUNTER_W;
-  localparam HALF_W = COUNT_W / 2;
   localparam AMOUNT_W = `MGW_CORR_W;
   localparam ITERATIONS = 4;
 
@@ -44,11 +43,7 @@ module mgw_mon (
   localparam CNT_ENC_FRAMES = 16;
   localparam CNT_ENC_FRAMING_ERR = 17;
 
-  reg  [COUNTERS*AMOUNT_W-1:0] amount_reg;
-  reg  [COUNTERS*AMOUNT_W-1:0] amount_next;
-  reg                          snap_take_reg;
-  reg                          sat_event_reg;
-  wire [         COUNTERS-1:0] first_sat;
+  reg [COUNTERS*AMOUNT_W-1:0] amount_next;
 
   // Route events to counter increments
   always @(*) begin : route_events
@@ -74,87 +69,18 @@ module mgw_mon (
     end
   end
 
-  // Register increments and the snapshot request. The request is delayed with the
-  // increments, so a snapshot leaves out an event of its own cycle and keeps the one before.
-  always @(posedge clk) begin
-    if (!presetn) begin
-      amount_reg <= {COUNTERS * AMOUNT_W{1'b0}};
-      snap_take_reg <= 1'b0;
-    end else begin
-      amount_reg <= amount_next;
-      snap_take_reg <= snapshot;
-    end
-  end
-
-  // Split-carry saturating counters
-  genvar i;
-  generate
-    for (i = 0; i < COUNTERS; i = i + 1) begin : g_counter
-      reg  [ HALF_W-1:0] low_reg;
-      reg                carry_reg;
-      reg  [ HALF_W-1:0] high_reg;
-      reg                sat_reg;
-      reg  [COUNT_W-1:0] snap_reg;
-      wire [   HALF_W:0] low_sum;
-      wire [ HALF_W-1:0] high_sum;
-      wire               high_full;
-      wire               low_full;
-      wire               at_max;
-      wire               saturated;
-      wire [COUNT_W-1:0] value;
-
-      // Add the increment to the low half
-      assign low_sum = {1'b0, low_reg} + {{(HALF_W + 1 - AMOUNT_W) {1'b0}}, amount_reg[i*AMOUNT_W+:AMOUNT_W]};
-
-      // Apply last cycle's carry to the high half
-      assign high_sum = high_reg + {{(HALF_W - 1) {1'b0}}, carry_reg};
-
-      // Detect a count of 2^48-1 or more, with the carry still pending. A pending carry
-      // with the low half full cannot occur, because an increment is far below 2^24.
-      assign high_full = &high_reg;
-      assign low_full = &low_reg;
-      assign at_max = high_full && (carry_reg || low_full);
-      assign saturated = sat_reg || at_max;
-
-      assign value = saturated ? {COUNT_W{1'b1}} : {high_sum, low_reg};
-      assign first_sat[i] = at_max && !sat_reg;
-      assign snap_counters[i*COUNT_W+:COUNT_W] = snap_reg;
-
-      // Count until saturated
-      always @(posedge clk) begin
-        if (!presetn) begin
-          low_reg   <= {HALF_W{1'b0}};
-          carry_reg <= 1'b0;
-          high_reg  <= {HALF_W{1'b0}};
-          sat_reg   <= 1'b0;
-        end else if (!sat_reg) begin
-          low_reg   <= low_sum[HALF_W-1:0];
-          carry_reg <= low_sum[HALF_W];
-          high_reg  <= high_sum;
-          sat_reg   <= saturated;
-        end
-      end
-
-      // Capture the snapshot
-      always @(posedge clk) begin
-        if (!presetn) begin
-          snap_reg <= {COUNT_W{1'b0}};
-        end else if (snap_take_reg) begin
-          snap_reg <= value;
-        end
-      end
-    end
-  endgenerate
-
-  // Flag the first saturation of any counter
-  always @(posedge clk) begin
-    if (!presetn) begin
-      sat_event_reg <= 1'b0;
-    end else begin
-      sat_event_reg <= |first_sat;
-    end
-  end
-
-  assign sat_event = sat_event_reg;
+  // Count, saturate and snapshot
+  mgw_sat_counters #(
+      .COUNTERS(COUNTERS),
+      .COUNT_W (COUNT_W),
+      .AMOUNT_W(AMOUNT_W)
+  ) u_counters (
+      .clk          (clk),
+      .rst_n        (presetn),
+      .amount       (amount_next),
+      .snapshot     (snapshot),
+      .snap_counters(snap_counters),
+      .sat_event    (sat_event)
+  );
 
 endmodule

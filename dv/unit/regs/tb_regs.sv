@@ -632,24 +632,24 @@ module tb_regs;
     high = carry ? value[47:24] - 24'd1 : value[47:24];
     case (index)
       0: begin
-        u_mon.g_counter[0].low_reg   = value[23:0];
-        u_mon.g_counter[0].high_reg  = high;
-        u_mon.g_counter[0].carry_reg = carry;
+        u_mon.u_counters.g_counter[0].low_reg   = value[23:0];
+        u_mon.u_counters.g_counter[0].high_reg  = high;
+        u_mon.u_counters.g_counter[0].carry_reg = carry;
       end
       6: begin
-        u_mon.g_counter[6].low_reg   = value[23:0];
-        u_mon.g_counter[6].high_reg  = high;
-        u_mon.g_counter[6].carry_reg = carry;
+        u_mon.u_counters.g_counter[6].low_reg   = value[23:0];
+        u_mon.u_counters.g_counter[6].high_reg  = high;
+        u_mon.u_counters.g_counter[6].carry_reg = carry;
       end
       9: begin
-        u_mon.g_counter[9].low_reg   = value[23:0];
-        u_mon.g_counter[9].high_reg  = high;
-        u_mon.g_counter[9].carry_reg = carry;
+        u_mon.u_counters.g_counter[9].low_reg   = value[23:0];
+        u_mon.u_counters.g_counter[9].high_reg  = high;
+        u_mon.u_counters.g_counter[9].carry_reg = carry;
       end
       17: begin
-        u_mon.g_counter[17].low_reg   = value[23:0];
-        u_mon.g_counter[17].high_reg  = high;
-        u_mon.g_counter[17].carry_reg = carry;
+        u_mon.u_counters.g_counter[17].low_reg   = value[23:0];
+        u_mon.u_counters.g_counter[17].high_reg  = high;
+        u_mon.u_counters.g_counter[17].carry_reg = carry;
       end
       default: $fatal(1, "no deposit path for counter %0d", index);
     endcase
