@@ -62,6 +62,9 @@ module mgw_regs #(
   localparam [ITERS_W-1:0] ITERS_MAX = 3'd4;
   localparam [WINDOW_W-1:0] WINDOW_MAX = 3'd4;
   localparam KEEP_ONES = 3;
+  localparam WEIGHTS = 4;
+  localparam WEIGHT_W = `MGW_WEIGHT_W;
+  localparam BYTE_W = 8;
 
   // IRQ bits
   localparam IRQ_DROP = 0;
@@ -100,40 +103,8 @@ module mgw_regs #(
   reg commit_write;
   reg irq_clear_write;
   reg [IRQ_W-1:0] irq_events;
-
-  // Keep the three most significant one bits of a scale
-  function [`MGW_SCALE_W-1:0] keep_scale_ones;
-    input [`MGW_SCALE_W-1:0] value;
-    integer bit_index;
-    integer ones;
-    begin
-      keep_scale_ones = {`MGW_SCALE_W{1'b0}};
-      ones = 0;
-      for (bit_index = `MGW_SCALE_W - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (value[bit_index] && ones < KEEP_ONES) begin
-          keep_scale_ones[bit_index] = 1'b1;
-          ones = ones + 1;
-        end
-      end
-    end
-  endfunction
-
-  // Keep the three most significant one bits of a weight
-  function [`MGW_WEIGHT_W-1:0] keep_weight_ones;
-    input [`MGW_WEIGHT_W-1:0] value;
-    integer bit_index;
-    integer ones;
-    begin
-      keep_weight_ones = {`MGW_WEIGHT_W{1'b0}};
-      ones = 0;
-      for (bit_index = `MGW_WEIGHT_W - 1; bit_index >= 0; bit_index = bit_index - 1) begin
-        if (value[bit_index] && ones < KEEP_ONES) begin
-          keep_weight_ones[bit_index] = 1'b1;
-          ones = ones + 1;
-        end
-      end
-    end
-  endfunction
+  wire [`MGW_SCALE_W-1:0] scale_kept;
+  wire [WEIGHTS*WEIGHT_W-1:0] weights_kept;
 
   // Clamp the iteration count to 1..4
   function [ITERS_W-1:0] clamp_iters;
@@ -167,6 +138,28 @@ module mgw_regs #(
   assign reset_cfg[`MGW_CFG_T2] = `MGW_RST_T2;
   assign reset_cfg[`MGW_CFG_T3] = `MGW_RST_T3;
   assign reset_cfg[`MGW_CFG_T4] = `MGW_RST_T4;
+
+  // Keep the leading one bits of written scale and weights
+  mgw_keep_ones #(
+      .WIDTH(`MGW_SCALE_W),
+      .ONES (KEEP_ONES)
+  ) u_scale_ones (
+      .value(pwdata[`MGW_SCALE_W-1:0]),
+      .kept (scale_kept)
+  );
+
+  genvar weight;
+  generate
+    for (weight = 0; weight < WEIGHTS; weight = weight + 1) begin : g_weight
+      mgw_keep_ones #(
+          .WIDTH(WEIGHT_W),
+          .ONES (KEEP_ONES)
+      ) u_weight_ones (
+          .value(pwdata[weight*BYTE_W+:WEIGHT_W]),
+          .kept (weights_kept[weight*WEIGHT_W+:WEIGHT_W])
+      );
+    end
+  endgenerate
 
   // Decode the access
   assign access = psel && penable && ready_reg;
@@ -276,13 +269,13 @@ module mgw_regs #(
           if (pstrb[1]) shadow_next[`MGW_CFG_ES] = pwdata[8];
         end
         ADDR_SCALE: begin
-          if (pstrb[0]) shadow_next[`MGW_CFG_SCALE] = keep_scale_ones(pwdata[7:0]);
+          if (pstrb[0]) shadow_next[`MGW_CFG_SCALE] = scale_kept;
         end
         ADDR_WEIGHTS: begin
-          if (pstrb[0]) shadow_next[`MGW_CFG_W1] = keep_weight_ones(pwdata[4:0]);
-          if (pstrb[1]) shadow_next[`MGW_CFG_W2] = keep_weight_ones(pwdata[12:8]);
-          if (pstrb[2]) shadow_next[`MGW_CFG_W3] = keep_weight_ones(pwdata[20:16]);
-          if (pstrb[3]) shadow_next[`MGW_CFG_W4] = keep_weight_ones(pwdata[28:24]);
+          if (pstrb[0]) shadow_next[`MGW_CFG_W1] = weights_kept[0*WEIGHT_W+:WEIGHT_W];
+          if (pstrb[1]) shadow_next[`MGW_CFG_W2] = weights_kept[1*WEIGHT_W+:WEIGHT_W];
+          if (pstrb[2]) shadow_next[`MGW_CFG_W3] = weights_kept[2*WEIGHT_W+:WEIGHT_W];
+          if (pstrb[3]) shadow_next[`MGW_CFG_W4] = weights_kept[3*WEIGHT_W+:WEIGHT_W];
         end
         ADDR_THRESH: begin
           if (pstrb[0]) shadow_next[`MGW_CFG_T1] = pwdata[5:0];
