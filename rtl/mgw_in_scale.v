@@ -21,6 +21,8 @@ module mgw_in_scale #(
   localparam integer ABS_W = 6;
   localparam integer MAG_W = 3;
   localparam integer PRODUCT_W = ABS_W + SCALE_W;
+  localparam integer SCALE_COPIES = `MGW_BANKS;
+  localparam integer COPY_LLRS = LLRS / SCALE_COPIES;
   localparam [PRODUCT_W-1:0] ROUND = 1 << (FRACTION - 1);
   localparam [PRODUCT_W-1:0] LIMIT = (`MGW_MAG_MAX + 1) << FRACTION;
   localparam [MAG_W-1:0] MAG_MAX = `MGW_MAG_MAX;
@@ -83,18 +85,30 @@ module mgw_in_scale #(
       wire [SCALE_W-1:0] first_one = top_one(scale);
       wire [SCALE_W-1:0] second_one = top_one(scale & ~first_one);
       wire [SCALE_W-1:0] third_one = top_one(scale & ~first_one & ~second_one);
-
-      reg  [SCALE_W-1:0] first_reg;
-      reg  [SCALE_W-1:0] second_reg;
-      reg  [SCALE_W-1:0] third_reg;
+      wire [SCALE_COPIES*SCALE_W-1:0] firsts;
+      wire [SCALE_COPIES*SCALE_W-1:0] seconds;
+      wire [SCALE_COPIES*SCALE_W-1:0] thirds;
 
       // Latch the frame's scale as three one-hot shifts
-      always @(posedge clk) begin
-        if (scale_load) begin
-          first_reg  <= first_one;
-          second_reg <= second_one;
-          third_reg  <= third_one;
+      // Every group of LLRs has its own copy, because one copy would drive the shifts of all
+      // 512 LLRs. Synthesis must not merge the copies.
+      genvar copy;
+      for (copy = 0; copy < SCALE_COPIES; copy = copy + 1) begin : g_copy
+        (* keep *)reg [SCALE_W-1:0] first_reg;
+        (* keep *)reg [SCALE_W-1:0] second_reg;
+        (* keep *)reg [SCALE_W-1:0] third_reg;
+
+        always @(posedge clk) begin
+          if (scale_load) begin
+            first_reg  <= first_one;
+            second_reg <= second_one;
+            third_reg  <= third_one;
+          end
         end
+
+        assign firsts[copy*SCALE_W+:SCALE_W]  = first_reg;
+        assign seconds[copy*SCALE_W+:SCALE_W] = second_reg;
+        assign thirds[copy*SCALE_W+:SCALE_W]  = third_reg;
       end
 
       genvar n;
@@ -120,12 +134,16 @@ module mgw_in_scale #(
         end
 
         // Add the shifted copies and round
+        wire [SCALE_W-1:0] first = firsts[(n/COPY_LLRS)*SCALE_W+:SCALE_W];
+        wire [SCALE_W-1:0] second = seconds[(n/COPY_LLRS)*SCALE_W+:SCALE_W];
+        wire [SCALE_W-1:0] third = thirds[(n/COPY_LLRS)*SCALE_W+:SCALE_W];
+
         assign sum = shifted(
-            abs_reg, first_reg
+            abs_reg, first
         ) + shifted(
-            abs_reg, second_reg
+            abs_reg, second
         ) + shifted(
-            abs_reg, third_reg
+            abs_reg, third
         ) + ROUND;
 
         // Register the rounded sum and its overflow

@@ -41,6 +41,8 @@ module mgw_ingress #(
   localparam integer PAIRS = 1 << PAIR_W;
   localparam integer STRIPE_W = 4;
   localparam integer AGE_W = 8;
+  localparam integer SLOT_COPIES = `MGW_BANKS;
+  localparam integer COPY_W = BEAT_W / SLOT_COPIES;
   localparam integer LAST_BEAT_N = `MGW_BEATS_IN - 1;
   localparam integer LAST_STRIPE_N = `MGW_STRIPES - 1;
   localparam integer AGE_LIMIT_N = `MGW_BEATS_IN - 1 + `MGW_IDLE_MAX;
@@ -70,8 +72,7 @@ module mgw_ingress #(
   reg stage_valid_reg;
   reg [INDEX_W-1:0] stage_beat_reg;
   reg [`MGW_SET_W-1:0] stage_set_reg;
-  reg [PAIRS-1:0] stage_slot_reg;
-  reg [STAGE_W-1:0] staging_reg;
+  wire [STAGE_W-1:0] staging;
   reg ch_wr_valid_reg;
   reg [`MGW_SET_W-1:0] ch_wr_set_reg;
   reg [STRIPE_W-1:0] ch_wr_stripe_reg;
@@ -194,11 +195,9 @@ module mgw_ingress #(
     if (!rst_n) begin
       scale_valid_reg <= 1'b0;
       stage_valid_reg <= 1'b0;
-      stage_slot_reg  <= {PAIRS{1'b0}};
     end else begin
       scale_valid_reg <= accept;
       stage_valid_reg <= scale_valid_reg && !drop_scale;
-      stage_slot_reg  <= {PAIRS{scale_valid_reg}} & scale_slot;
     end
   end
 
@@ -217,13 +216,32 @@ module mgw_ingress #(
   end
 
   // Stage two rows a beat
+  // Each slice of the beat has its own copy of the slot enables, because one enable per slot
+  // would load every bit of the beat. Synthesis must not merge the copies.
+  genvar copy;
   genvar pair;
   generate
-    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
+    for (copy = 0; copy < SLOT_COPIES; copy = copy + 1) begin : g_copy
+      (* keep *) reg [PAIRS-1:0] slot_reg;
+
       always @(posedge clk) begin
-        if (stage_slot_reg[pair]) begin
-          staging_reg[pair*BEAT_W+:BEAT_W] <= scaled;
+        if (!rst_n) begin
+          slot_reg <= {PAIRS{1'b0}};
+        end else begin
+          slot_reg <= {PAIRS{scale_valid_reg}} & scale_slot;
         end
+      end
+
+      for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
+        reg [COPY_W-1:0] slice_reg;
+
+        always @(posedge clk) begin
+          if (slot_reg[pair]) begin
+            slice_reg <= scaled[copy*COPY_W+:COPY_W];
+          end
+        end
+
+        assign staging[pair*BEAT_W+copy*COPY_W+:COPY_W] = slice_reg;
       end
     end
   endgenerate
@@ -259,7 +277,7 @@ module mgw_ingress #(
   assign ch_wr_valid = ch_wr_valid_reg;
   assign ch_wr_set = ch_wr_set_reg;
   assign ch_wr_stripe = ch_wr_stripe_reg;
-  assign ch_wr_data = staging_reg;
+  assign ch_wr_data = staging;
   assign fill_done = fill_done_reg;
   assign fill_rec_set = rec_set_reg;
   assign fill_rec_seq = rec_seq_reg;
