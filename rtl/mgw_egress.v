@@ -280,11 +280,32 @@ module mgw_egress #(
     end
   end
 
+  // Select the stripe to check
+  // Every row has its own copy of the buffer select, because one select would drive the
+  // multiplexers of all 4,096 bits. Synthesis must not merge the copies.
+  wire [STRIPE_BITS-1:0] check_rows;
+
+  genvar row;
+  generate
+    for (row = 0; row < `MGW_STRIPES; row = row + 1) begin : g_check_row
+      (* keep *) reg select_reg;
+
+      always @(posedge clk) begin
+        if (eg_rd_data_valid) begin
+          select_reg <= capture_stripe_reg[0];
+        end
+      end
+
+      assign check_rows[row*N+:N] = select_reg ? odd_buffer_reg[row*N+:N] :
+          even_buffer_reg[row*N+:N];
+    end
+  endgenerate
+
   // Check the rows of the stripe captured last
   // The row flags are registered before they are ORed, to keep the buffer select, the
   // syndromes and the reduction out of one cycle.
   mgw_eg_check u_check (
-      .rows(check_buffer_reg ? odd_buffer_reg : even_buffer_reg),
+      .rows(check_rows),
       .bad (stripe_flags)
   );
 
