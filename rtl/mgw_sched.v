@@ -384,6 +384,12 @@ module mgw_sched #(
   // cycle it arrives without comparing stamps.
   wire finish_chan = chan_finish[1];
   wire [STAMP_W-1:0] finish_stamp = chan_done_stamp[finish_chan*STAMP_W+:STAMP_W];
+
+  // Work out the due flag of both channels and select after the compare, so that the channel
+  // select does not lie in front of the subtraction.
+  wire due_0 = (time_next - chan_done_stamp[0+:STAMP_W] >= LAUNCH);
+  wire due_1 = (time_next - chan_done_stamp[STAMP_W+:STAMP_W] >= LAUNCH);
+  wire finish_due = finish_chan ? due_1 : due_0;
   reg done_valid_reg;
   reg [SET_W-1:0] done_set_reg;
   reg [SEQ_W-1:0] done_seq_reg;
@@ -414,7 +420,7 @@ module mgw_sched #(
       done_set_reg      <= chan_done_set[finish_chan*SET_W+:SET_W];
       done_seq_reg      <= chan_done_seq[finish_chan*SEQ_W+:SEQ_W];
       done_stamp_reg    <= finish_stamp;
-      done_due_reg      <= (time_next - finish_stamp >= LAUNCH);
+      done_due_reg      <= finish_due;
       done_halves_reg   <= chan_done_halves[finish_chan*HALVES_W+:HALVES_W];
       done_early_reg    <= chan_done_early[finish_chan];
       done_fails_reg    <= chan_done_fails[finish_chan*CNT_W+:CNT_W];
