@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import fcntl
 import fnmatch
 import os
 import re
@@ -28,6 +29,14 @@ COVER_FILE = "dv/checkers/mgw_cover.sv"
 EXCLUSIONS = "dv/coverage/exclusions.txt"
 LANE_FILE = "rtl/mgw_lane.v"
 LANE_CHECKER = "dv/checkers/mgw_lane_chk.sv"
+
+# Scheduling: slots a build takes, its compile jobs, top-level builds at once, and guesses of
+# the seconds of a task that has not run before
+BUILD_SLOTS = {True: 2, False: 1}
+BUILD_JOBS = 4
+LARGE_BUILDS = 2
+BUILD_GUESS = {True: 600.0, False: 120.0}
+RUN_GUESS = 60.0
 
 print_lock = threading.Lock()
 
@@ -68,77 +77,67 @@ def run_logged(command, log, cwd=ROOT):
 
 
 # Build one lane as a library, so that the top level compiles it once, not sixteen times
-def build_lane(variant, out, jobs, log, folder_name=None):
-    folder = out / (folder_name or f"lane-{variant}")
+# The decoder bench and the system top of each build link the same library.
+def build_lane(variant, out, jobs, log):
+    folder = out / f"lane-{variant}"
     name = f"mgw_lane_{variant}"
     sources = [entry for entry in expand("dv/tb/tb.f") if not entry.startswith("dv/tb/")]
     command = ["verilator", "--cc", *COMMON_FLAGS, "--lib-create", name, "--top-module", "mgw_lane",
                f"-GHARD={1 if variant == 'hard' else 0}", *sources, COVER_FILE,
                "--Mdir", str(folder)]
     if run_logged(command, log) != 0:
-        return None
+        return False
     if run_logged(["make", "-C", str(folder), "-f", "Vmgw_lane.mk", f"-j{jobs}", *OPTIMIZE], log) != 0:
-        return None
+        return False
 
     # Rename the library's wrapper to the lane it stands for
     wrapper = (folder / f"{name}.sv").read_text()
     header = f"module {name} ("
     final = f"final {name}_protectlib_final(handle__V);"
     if header not in wrapper or final not in wrapper:
-        return None
+        return False
     wrapper = wrapper.replace(header, "module mgw_lane #(\n    parameter HARD = 0\n) (", 1)
 
     # Keep every lane model to the end. Its final call deletes the model, and the coverage
     # file, written after the final blocks, would then read freed counters.
     wrapper = wrapper.replace(final, "", 1)
     (folder / "mgw_lane.sv").write_text(wrapper)
-    return folder / "mgw_lane.sv", folder / f"lib{name}.a"
+    return (folder / f"lib{name}.a").exists()
 
 
-def build_top(variant, out, jobs):
-    name = f"top-{variant}"
-    folder = out / name
-    log = out / "logs" / f"build-{name}.log"
-    log.write_text("")
-    lane = build_lane(variant, out, jobs, log)
-    if lane is None:
-        return False
-    wrapper, library = lane
+def lane_files(variant, out):
+    folder = out / f"lane-{variant}"
+    return [str(folder / "mgw_lane.sv"), str(folder / f"libmgw_lane_{variant}.a")]
+
+
+def build_top(variant, out, jobs, log):
+    folder = out / f"top-{variant}"
 
     # Swap the lane for its library and leave its checker inside the library
     sources = [entry for entry in expand("dv/tb/tb.f") if entry not in (LANE_FILE, LANE_CHECKER)]
-    command = ["verilator", "--binary", "--timing", *COMMON_FLAGS, *sources, str(wrapper),
-               str(library), COVER_FILE, *model_sources(), "--top-module", "tb",
+    command = ["verilator", "--binary", "--timing", *COMMON_FLAGS, *sources,
+               *lane_files(variant, out), COVER_FILE, *model_sources(), "--top-module", "tb",
                f"-GHARD={1 if variant == 'hard' else 0}", "--Mdir", str(folder), "-j", str(jobs)]
     return run_logged(command, log) == 0 and (folder / "Vtb").exists()
 
 
 # Build the demapper's testbench, with mgw_demap alone or inside mgw_rx
-# The system top takes its own copy of the lane library, so that it can build beside top-<build>.
-def build_dm(argument, out, jobs):
+def build_dm(argument, out, jobs, log):
     rx, variant = argument
-    name = f"{'rx' if rx else 'dm'}-{variant}"
-    folder = out / name
-    log = out / "logs" / f"build-{name}.log"
-    log.write_text("")
+    folder = out / f"{'rx' if rx else 'dm'}-{variant}"
     sources = expand("dv/tb_dm/tb.f")
     extra = []
     if rx:
-        lane = build_lane(variant, out, jobs, log, f"lane-rx-{variant}")
-        if lane is None:
-            return False
         sources = [entry for entry in sources if entry != LANE_FILE]
-        extra = [str(path) for path in lane]
+        extra = lane_files(variant, out)
     command = ["verilator", "--binary", "--timing", *COMMON_FLAGS, *sources, *extra, COVER_FILE,
                *model_sources(), "--top-module", "tb_dm", f"-GHARD={1 if variant == 'hard' else 0}",
                f"-GRX={1 if rx else 0}", "--Mdir", str(folder), "-j", str(jobs)]
     return run_logged(command, log) == 0 and (folder / "Vtb_dm").exists()
 
 
-def build_unit(unit, out, jobs):
-    name = f"unit-{unit}"
-    log = out / "logs" / f"build-{name}.log"
-    log.write_text("")
+def build_unit(unit, out, jobs, log):
+    folder = out / f"unit-{unit}"
     # Link the model only where the testbench calls it, because Verilator leaves out
     # its DPI runtime when nothing is imported
     calls_model = any("DPI-C" in (ROOT / entry).read_text(errors="replace")
@@ -146,27 +145,72 @@ def build_unit(unit, out, jobs):
     model = model_sources() if calls_model else []
     command = ["verilator", "--binary", "--timing", *COMMON_FLAGS, "-f", f"dv/unit/{unit}/tb.f",
                COVER_FILE, *model, "--top-module", f"tb_{unit}",
-               "--Mdir", str(out / name), "-j", str(jobs)]
-    return run_logged(command, log) == 0 and (out / name / f"Vtb_{unit}").exists()
+               "--Mdir", str(folder), "-j", str(jobs)]
+    return run_logged(command, log) == 0 and (folder / f"Vtb_{unit}").exists()
 
 
-def build_list():
-    return [(f"top-{variant}", build_top, variant) for variant in ("soft", "hard")] + \
-        [(f"{kind}-{variant}", build_dm, (kind == "rx", variant))
-         for kind in ("dm", "rx") for variant in ("soft", "hard")] + \
-        [(f"unit-{unit}", build_unit, unit) for unit in units()]
+class Slots:
+    """Job slots that the other steps of a run share (a folder named by JOB_SLOTS), if any."""
+
+    def __init__(self):
+        folder = os.environ.get("JOB_SLOTS", "")
+        self.files = sorted(Path(folder).glob("slot*")) if folder else []
+
+    # Wait for one free slot, then take up to most of them without waiting
+    def take(self, most, poll):
+        handles = []
+        while self.files:
+            for path in self.files:
+                if len(handles) == most:
+                    break
+                handle = open(path, "a")
+                try:
+                    fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                    handles.append(handle)
+                except BlockingIOError:
+                    handle.close()
+            if handles:
+                break
+            time.sleep(poll)
+        return handles
 
 
-def build_one(name, builder, argument, out, jobs):
-    say(f"build {name} started")
-    start = time.time()
-    passed = builder(argument, out, jobs)
-    seconds = time.time() - start
-    if not passed:
-        say(f"FAIL build {name} after {seconds:.0f} s (log in {out / 'logs'}/build-{name}.log)")
-        return False
-    say(f"build {name} done in {seconds:.0f} s")
-    return True
+class Task:
+    """A build or a run, started once the builds it needs have passed."""
+
+    def __init__(self, name, kind, needs, action, large=False):
+        self.name = name
+        self.kind = kind
+        self.needs = needs
+        self.action = action
+        self.large = large
+        self.estimate = 0.0
+
+
+# Describe every build: name, builds it needs, builder, argument, large
+def build_list(units_wanted):
+    builds = []
+    for variant in ("soft", "hard"):
+        builds.append((f"lane-{variant}", [], build_lane, variant, True))
+        builds.append((f"top-{variant}", [f"lane-{variant}"], build_top, variant, True))
+        builds.append((f"rx-{variant}", [f"lane-{variant}"], build_dm, (True, variant), True))
+        builds.append((f"dm-{variant}", [], build_dm, (False, variant), True))
+    builds += [(f"unit-{unit}", [], build_unit, unit, False) for unit in units_wanted]
+    return builds
+
+
+def build_task(name, needs, builder, argument, large, out):
+    def action(jobs):
+        log = out / "logs" / f"build-{name}.log"
+        log.write_text("")
+        say(f"build-{name} started with -j {jobs}")
+        start = time.time()
+        passed = builder(argument, out, jobs, log)
+        seconds = time.time() - start
+        if not passed:
+            return False, seconds, f"log in {log}"
+        return True, seconds, ""
+    return Task(f"build-{name}", "build", [f"build-{need}" for need in needs], action, large)
 
 
 # Describe every run: name, binary, arguments, line that marks a pass
@@ -199,9 +243,9 @@ def run_one(name, binary, arguments, marker, out, timeout):
     data = out / "data" / f"{name}.dat"
     log = out / "logs" / f"{name}.log"
     if binary is None:
-        return name, False, 0.0, "no seed in dv/tests/tests.txt"
+        return False, 0.0, "no seed in dv/tests/tests.txt"
     if not binary.exists():
-        return name, False, 0.0, "not built"
+        return False, 0.0, "not built"
     command = [str(binary), *arguments, f"+verilator+coverage+file+{data}"]
     start = time.time()
     reason = ""
@@ -223,7 +267,131 @@ def run_one(name, binary, arguments, marker, out, timeout):
             reason = "error reported"
         elif not data.exists():
             reason = "no coverage data"
-    return name, not reason, seconds, reason
+    return not reason, seconds, reason
+
+
+def run_task(name, binary, arguments, marker, out, timeout):
+    needs = [f"build-{binary.parent.name}"] if binary is not None else []
+    def action(jobs):
+        passed, seconds, reason = run_one(name, binary, arguments, marker, out, timeout)
+        if not passed:
+            reason += f", log in {out / 'logs' / name}.log"
+        return passed, seconds, reason
+    return Task(name, "run", needs, action)
+
+
+# Seconds of each build and run in the last coverage run, which order this one
+def read_times(path):
+    times = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if len(fields) == 2:
+                try:
+                    times[fields[0]] = float(fields[1])
+                except ValueError:
+                    pass
+    return times
+
+
+# Rank every task by the longest chain of builds and runs that it starts
+def rank(tasks, times):
+    for task in tasks.values():
+        guess = BUILD_GUESS[task.large] if task.kind == "build" else RUN_GUESS
+        task.estimate = times.get(task.name, guess)
+    chain = {}
+
+    def longest(task):
+        if task.name not in chain:
+            after = [longest(other) for other in tasks.values() if task.name in other.needs]
+            chain[task.name] = task.estimate + max(after, default=0.0)
+        return chain[task.name]
+
+    for task in tasks.values():
+        longest(task)
+    return chain
+
+
+# Run a task in shared slots when a run has them, a build in as many as it can get
+# Builds look for a free slot more often than runs, because most runs wait for a build.
+def in_slots(task, slots, shared):
+    handles = shared.take(slots, 0.2 if task.kind == "build" else 1.0)
+    try:
+        return task.action(BUILD_JOBS)
+    finally:
+        for handle in handles:
+            handle.close()
+
+
+# Start the ready task with the longest chain whenever a slot is free
+# A build takes BUILD_SLOTS slots, because it compiles on one core for most of its time and on
+# BUILD_JOBS for the rest, and no more than LARGE_BUILDS of the large builds run at once,
+# because each takes several gigabytes.
+def schedule(tasks, jobs, times_file):
+    times = read_times(times_file)
+    chain = rank(tasks, times)
+    finished = {}
+    failures = []
+    pending = dict(tasks)
+    running = {}
+    free = jobs
+    large = 0
+    done_runs = 0
+    total_runs = sum(1 for task in tasks.values() if task.kind == "run")
+    spent = {}
+    shared = Slots()
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        while pending or running:
+            # Fail every task whose build failed, without running it
+            for task in list(pending.values()):
+                if any(finished.get(need) is False for need in task.needs):
+                    del pending[task.name]
+                    finished[task.name] = False
+                    if task.kind == "run":
+                        done_runs += 1
+                    failures.append(task.name)
+                    say(f"FAIL {task.name} (needs {', '.join(task.needs)}, which failed)")
+            ready = sorted((task for task in pending.values()
+                            if all(finished.get(need) for need in task.needs)),
+                           key=lambda task: (-chain[task.name], task.name))
+            for task in ready:
+                slots = 1 if task.kind == "run" else min(BUILD_SLOTS[task.large], jobs)
+                if slots > free or (task.large and large >= LARGE_BUILDS):
+                    continue
+                free -= slots
+                large += task.large
+                del pending[task.name]
+                running[pool.submit(in_slots, task, slots, shared)] = (task, slots)
+            if not running:
+                break
+            complete, _ = concurrent.futures.wait(running,
+                                                  return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in complete:
+                task, slots = running.pop(future)
+                free += slots
+                large -= task.large
+                passed, seconds, reason = future.result()
+                finished[task.name] = passed
+                spent[task.name] = seconds
+                if task.kind == "run":
+                    done_runs += 1
+                    note = f"{seconds:.0f} s, {done_runs} of {total_runs}"
+                else:
+                    note = f"{seconds:.0f} s"
+                if passed:
+                    say(f"PASS {task.name} ({note})")
+                else:
+                    say(f"FAIL {task.name} ({reason})")
+                    failures.append(task.name)
+    for name in pending:
+        failures.append(f"{name} (not started)")
+
+    # Keep this run's times for the next one
+    merged = {name: seconds for name, seconds in times.items() if name in tasks}
+    merged.update(spent)
+    times_file.write_text("".join(f"{name} {seconds:.0f}\n" for name, seconds in
+                                  sorted(merged.items())))
+    return failures
 
 
 # Read and write coverage data
@@ -346,34 +514,28 @@ def main():
     started = time.time()
     failures = []
 
-    # Build both top-level builds and every unit testbench that a run needs
+    # Build every testbench that a run needs, and run each test as soon as its build passes
     runs = run_list(out, args.select)
-    needed = {run[1].parent.name for run in runs if run[1] is not None}
+    tasks = {}
+    for run in runs:
+        task = run_task(*run, out, args.timeout)
+        if args.no_build:
+            task.needs = []
+        tasks[task.name] = task
     if not args.no_build:
-        builds = [build for build in build_list() if build[0] in needed]
-        workers = max(1, min(len(builds), args.jobs // 4))
-        per_build = max(1, args.jobs // workers)
-        say(f"building {len(builds)} testbenches, {workers} at a time with -j {per_build}")
-        with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-            jobs = [pool.submit(build_one, *build, out, per_build) for build in builds]
-            for build, job in zip(builds, jobs):
-                if not job.result():
-                    failures.append(f"build {build[0]}")
-        say(f"builds finished after {time.time() - started:.0f} s")
-
-    # Run every listed test and every unit test
-    say(f"running {len(runs)} tests, {args.jobs} at a time")
-    done = 0
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        jobs = [pool.submit(run_one, *run, out, args.timeout) for run in runs]
-        for job in concurrent.futures.as_completed(jobs):
-            name, passed, seconds, reason = job.result()
-            done += 1
-            if passed:
-                say(f"PASS {name} ({seconds:.0f} s, {done} of {len(runs)})")
-            else:
-                say(f"FAIL {name} ({reason}, log in {out / 'logs' / name}.log)")
-                failures.append(name)
+        wanted = {need for task in tasks.values() for need in task.needs}
+        builds = build_list(sorted(units()))
+        wanted |= {f"build-{need}" for build in builds if f"build-{build[0]}" in wanted
+                   for need in build[1]}
+        for build in builds:
+            if f"build-{build[0]}" in wanted:
+                task = build_task(*build, out)
+                tasks[task.name] = task
+    build_count = sum(1 for task in tasks.values() if task.kind == "build")
+    say(f"building {build_count} testbenches and running {len(runs)} tests, "
+        f"{args.jobs} jobs at a time")
+    failures += schedule(tasks, args.jobs, out / "times.txt")
+    say(f"builds and runs finished after {time.time() - started:.0f} s")
 
     # Merge every run's data
     data = sorted((out / "data").glob("*.dat"))

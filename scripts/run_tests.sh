@@ -6,22 +6,34 @@ set -u
 make_cmd=${1:-make}
 jobs=${2:-$(nproc)}
 results=${TEST_RESULTS:-build/test-results}
+
+# Keep the last run's times, which order this run
+history=$(mktemp)
+trap 'rm -f "$history"' EXIT
+[ -f "$results/times.txt" ] && cp "$results/times.txt" "$history"
 rm -rf "$results"
 mkdir -p "$results"
 
-# Run one make target and leave its verdict in the results folder
+# Run one make target, leave its verdict in the results folder and note its seconds
 run_one() {
   local name=$1
   shift
-  local output status
-  output=$($make_cmd -s --no-print-directory "$@" 2>&1)
+  local log=$results/$name.out
+  local TIMEFORMAT='%R %U %S'
+  local status wall user system
+  { time $make_cmd -s --no-print-directory "$@" >"$log" 2>&1; } 2>"$results/$name.time"
   status=$?
+  read -r wall user system <"$results/$name.time"
+  awk -v name="$name" -v wall="${wall:-0}" -v cpu="${user:-0}+${system:-0}" \
+    'BEGIN { split(cpu, part, "+"); printf "%s %.0f %.0f\n", name, wall, part[1] + part[2] }' \
+    >>"$results/times.txt"
   if [ "$status" -eq 0 ]; then
-    echo "PASS $name" | tee "$results/$name.pass"
-  elif echo "$output" | grep -q "^FAIL "; then
-    echo "$output" | sed -n '/^FAIL /,$p' | grep -v '^make' | tee "$results/$name.fail"
+    echo "PASS $name" >"$results/$name.pass"
+    printf 'PASS %s (%.0f s)\n' "$name" "$wall"
+  elif grep -q "^FAIL " "$log"; then
+    sed -n '/^FAIL /,$p' "$log" | grep -v '^make' | tee "$results/$name.fail"
   else
-    { echo "FAIL $name (could not run)"; echo "$output" | tail -n 3 | sed 's/^/    /'; } \
+    { echo "FAIL $name (could not run)"; tail -n 3 "$log" | sed 's/^/    /'; } \
       | tee "$results/$name.fail"
   fi
 }
@@ -50,9 +62,14 @@ else
   echo "FAIL top (no test list in dv/tests/tests.txt)" | tee "$results/top.fail"
 fi
 
+# Start the longest tests of the last run first, so that no long test is left to run alone
+ordered=$results/order.txt
+awk 'FILENAME == ARGV[1] { seconds[$1] = $2; next } { print (($1 in seconds) ? seconds[$1] : 1e6), $0 }' \
+  "$history" "$list" | sort -s -k1,1nr | cut -d' ' -f2- >"$ordered"
+
 # Run them side by side
 echo "running $(wc -l <"$list") tests, $jobs at a time"
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$list"
+xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' _ <"$ordered"
 
 # Count, leaving known failures out of the verdict
 passed=$(find "$results" -name '*.pass' | wc -l)

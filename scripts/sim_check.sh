@@ -9,8 +9,8 @@ limit=$3
 shift 3
 mkdir -p "$(dirname "$log")"
 
-# Run with a time limit, keeping the whole transcript
-timeout "$limit" "$@" >"$log" 2>&1
+# Run with a time limit, once a job slot is free, keeping the whole transcript
+"$(dirname "$0")/slot.sh" timeout "$limit" "$@" >"$log" 2>&1
 status=$?
 
 # Pass only on a clean exit with the testbench's PASS line
