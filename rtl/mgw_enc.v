@@ -30,6 +30,8 @@ module mgw_enc (
   localparam [BEAT_W-1:0] LAST_INFO = LAST_INFO_N[BEAT_W-1:0];
   localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_N[BEAT_W-1:0];
   localparam [BEAT_W-1:0] ONE_BEAT = {{(BEAT_W - 1) {1'b0}}, 1'b1};
+  localparam integer GROUPS = 16;
+  localparam integer GROUP_W = N / GROUPS;
 
   // Track the input frame
   reg ready_reg;
@@ -64,8 +66,9 @@ module mgw_enc (
   reg out_last_reg;
   reg [OUT_W-1:0] out_data_reg;
 
-  wire [N-1:0] code_even;
-  wire [N-1:0] code_odd;
+  // Keep the coded rows apart from the load enable, which comes late from the output ready
+  (* keep *) wire [N-1:0] code_even;
+  (* keep *) wire [N-1:0] code_odd;
   wire [N-1:0] parity_even;
   wire [N-1:0] parity_odd;
 
@@ -213,40 +216,84 @@ module mgw_enc (
       .code(code_odd)
   );
 
-  always @(posedge clk) begin
-    if (advance && load_valid_reg) begin
-      code_data_reg <= {code_odd, code_even};
-    end
-  end
-
   // Decode the coded beat
-  wire code_take = advance && code_valid_reg;
   wire code_first = (code_beat_reg == FIRST_BEAT);
   wire code_single = (code_beat_reg == LAST_INFO);
   wire code_shift = (code_beat_reg > LAST_INFO);
   wire code_closing = (code_beat_reg == LAST_BEAT);
 
-  // Update the column states
-  mgw_enc_col u_col (
-      .clk        (clk),
-      .enable     (code_take),
-      .first      (code_first),
-      .single     (code_single),
-      .shift      (code_shift),
-      .closing    (code_closing),
-      .row_even   (code_data_reg[N-1:0]),
-      .row_odd    (code_data_reg[2*N-1:N]),
-      .parity_even(parity_even),
-      .parity_odd (parity_odd)
-  );
+  // Move the coded rows, column states and output beat by groups of columns
+  // Each group takes its load enables from its own copies of the stage flags, because one
+  // enable would carry the output ready to every column state. Synthesis must not merge the
+  // copies. They load the next value of the flags they copy, so that they agree with them from
+  // the first cycle after any state, which the framing proof relies on.
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      localparam integer EVEN = group * GROUP_W;
+      localparam integer ODD = N + group * GROUP_W;
 
-  // Form the output beat
-  always @(posedge clk) begin
-    if (code_take) begin
-      out_data_reg[N-1:0]   <= code_shift ? parity_even : code_data_reg[N-1:0];
-      out_data_reg[2*N-1:N] <= (code_shift || code_single) ? parity_odd : code_data_reg[2*N-1:N];
+      (* keep *)reg load_valid_copy_reg;
+      (* keep *)reg code_valid_copy_reg;
+      (* keep *)reg out_valid_copy_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          load_valid_copy_reg <= 1'b0;
+          code_valid_copy_reg <= 1'b0;
+          out_valid_copy_reg  <= 1'b0;
+        end else begin
+          load_valid_copy_reg <= advance ? inject : load_valid_reg;
+          code_valid_copy_reg <= advance ? load_valid_reg : code_valid_reg;
+          out_valid_copy_reg  <= advance ? code_valid_reg : out_valid_reg;
+        end
+      end
+
+      wire group_advance = !out_valid_copy_reg || m_axis_enc_tready;
+      wire group_load = group_advance && load_valid_copy_reg;
+      wire group_take = group_advance && code_valid_copy_reg;
+
+      // Register the coded rows
+      always @(posedge clk) begin
+        if (group_load) begin
+          code_data_reg[EVEN+:GROUP_W] <= code_even[EVEN+:GROUP_W];
+          code_data_reg[ODD+:GROUP_W]  <= code_odd[EVEN+:GROUP_W];
+        end
+      end
+
+      // Update the column states
+      mgw_enc_col #(
+          .COLUMNS(GROUP_W)
+      ) u_col (
+          .clk        (clk),
+          .enable     (group_take),
+          .first      (code_first),
+          .single     (code_single),
+          .shift      (code_shift),
+          .closing    (code_closing),
+          .row_even   (code_data_reg[EVEN+:GROUP_W]),
+          .row_odd    (code_data_reg[ODD+:GROUP_W]),
+          .parity_even(parity_even[EVEN+:GROUP_W]),
+          .parity_odd (parity_odd[EVEN+:GROUP_W])
+      );
+
+      // Form the output beat
+      // The rows are kept apart from the load enable, which comes late from the output ready.
+      (* keep *)
+      wire [GROUP_W-1:0] out_even = code_shift ? parity_even[EVEN+:GROUP_W] :
+          code_data_reg[EVEN+:GROUP_W];
+      (* keep *)
+      wire [GROUP_W-1:0] out_odd = (code_shift || code_single) ? parity_odd[EVEN+:GROUP_W] :
+          code_data_reg[ODD+:GROUP_W];
+
+      always @(posedge clk) begin
+        if (group_take) begin
+          out_data_reg[EVEN+:GROUP_W] <= out_even;
+          out_data_reg[ODD+:GROUP_W]  <= out_odd;
+        end
+      end
     end
-  end
+  endgenerate
 
   assign m_axis_enc_tvalid = out_valid_reg;
   assign m_axis_enc_tdata = out_data_reg;

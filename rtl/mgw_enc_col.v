@@ -2,20 +2,21 @@
 
 `include "mgw_defs.vh"
 
-module mgw_enc_col (
-    input               clk,
-    input               enable,
-    input               first,
-    input               single,
-    input               shift,
-    input               closing,
-    input  [`MGW_N-1:0] row_even,
-    input  [`MGW_N-1:0] row_odd,
-    output [`MGW_N-1:0] parity_even,
-    output [`MGW_N-1:0] parity_odd
+module mgw_enc_col #(
+    parameter integer COLUMNS = `MGW_N
+) (
+    input                clk,
+    input                enable,
+    input                first,
+    input                single,
+    input                shift,
+    input                closing,
+    input  [COLUMNS-1:0] row_even,
+    input  [COLUMNS-1:0] row_odd,
+    output [COLUMNS-1:0] parity_even,
+    output [COLUMNS-1:0] parity_odd
 );
 
-  localparam integer N = `MGW_N;
   localparam integer PARITY_W = `MGW_N - `MGW_K - 1;
 
   // Generator polynomial of the narrow-sense BCH(255,239) code without its x^16 term
@@ -33,11 +34,15 @@ module mgw_enc_col (
 
   genvar column;
   generate
-    for (column = 0; column < N; column = column + 1) begin : g_column
+    for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
       reg  [PARITY_W-1:0] remainder_reg;
       reg                 parity_reg;
-      reg  [PARITY_W-1:0] remainder_next;
-      reg                 parity_next;
+
+      // Keep the next state apart from the load enable
+      // Synthesis must not fold the enable into the update logic, because the enable comes late
+      // from the output ready and must reach the registers through one multiplexer.
+      (* keep *)reg  [PARITY_W-1:0] remainder_next;
+      (* keep *)reg                 parity_next;
       wire [PARITY_W-1:0] base = first ? {PARITY_W{1'b0}} : remainder_reg;
       wire                base_parity = first ? 1'b0 : parity_reg;
       wire [PARITY_W-1:0] after_even = divide_step(base, row_even[column]);
