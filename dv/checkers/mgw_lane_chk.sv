@@ -16,7 +16,8 @@ module mgw_lane_chk #(
     input logic [`MGW_N*`MGW_ST_W(HARD)-1:0] in_st,
     input logic                              out_valid,
     input logic [`MGW_N*`MGW_ST_W(HARD)-1:0] out_st,
-    input logic                              out_ok
+    input logic                              out_ok,
+    input logic                              out_changed
 );
 
   localparam int N = `MGW_N;
@@ -47,15 +48,17 @@ module mgw_lane_chk #(
     return s1 == 8'h00 && s3 == 8'h00 && !(^bits);
   endfunction
 
-  // Recompute the hard input and the marks of the input
+  // Recompute the hard input, its change and the marks of the input
   logic [N-1:0] y_now;
   logic [N-1:0] hr_now;
+  logic [N-1:0] moved_now;
 
   always_comb begin
     for (int pos = 0; pos < N; pos++) begin
       if (HARD != 0) begin
-        y_now[pos]  = in_first ? in_ch[pos*CH_W] : in_st[pos*ST_W];
+        y_now[pos] = in_first ? in_ch[pos*CH_W] : in_st[pos*ST_W];
         hr_now[pos] = 1'b0;
+        moved_now[pos] = 1'b0;
       end else begin
         int   sign;
         int   level;
@@ -69,23 +72,27 @@ module mgw_lane_chk #(
         sr = int'(in_weight) * mu + level;
         y_now[pos] = sr < 0 ? 1'b1 : sr > 0 ? 1'b0 : in_first ? sign[0] : stored_h;
         hr_now[pos] = (sr < 0 ? -sr : sr) >= int'(in_thresh);
+        moved_now[pos] = y_now[pos] != (in_first ? sign[0] : stored_h);
       end
     end
   end
 
   // Delay them to the output
-  logic [N-1:0] y_pipe   [1:LAT];
-  logic [N-1:0] hr_pipe  [1:LAT];
-  logic         veto_pipe[1:LAT];
+  logic [N-1:0] y_pipe    [1:LAT];
+  logic [N-1:0] hr_pipe   [1:LAT];
+  logic         veto_pipe [1:LAT];
+  logic         moved_pipe[1:LAT];
 
   always_ff @(posedge clk) begin
     y_pipe[1] <= y_now;
     hr_pipe[1] <= hr_now;
     veto_pipe[1] <= in_veto_en && HARD == 0;
+    moved_pipe[1] <= |moved_now;
     for (int stage = 2; stage <= LAT; stage++) begin
       y_pipe[stage] <= y_pipe[stage-1];
       hr_pipe[stage] <= hr_pipe[stage-1];
       veto_pipe[stage] <= veto_pipe[stage-1];
+      moved_pipe[stage] <= moved_pipe[stage-1];
     end
   end
 
@@ -122,6 +129,11 @@ module mgw_lane_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    out_valid && !out_ok |-> net_flips == '0 && out_f == '0);
 
+  // The change flag is an input change or any flip, so a retry that is taken moves a bit
+  a_changed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   out_valid |-> out_changed == (moved_pipe[LAT] || net_flips != '0));
+
   // No marked bit flips inside the window
   a_window :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -132,16 +144,17 @@ endmodule
 bind mgw_lane mgw_lane_chk #(
     .HARD(HARD)
 ) u_lane_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (in_valid),
-    .in_first  (in_first),
-    .in_weight (in_weight),
-    .in_thresh (in_thresh),
-    .in_veto_en(in_veto_en),
-    .in_ch     (in_ch),
-    .in_st     (in_st),
-    .out_valid (out_valid),
-    .out_st    (out_st),
-    .out_ok    (out_ok)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (in_valid),
+    .in_first   (in_first),
+    .in_weight  (in_weight),
+    .in_thresh  (in_thresh),
+    .in_veto_en (in_veto_en),
+    .in_ch      (in_ch),
+    .in_st      (in_st),
+    .out_valid  (out_valid),
+    .out_st     (out_st),
+    .out_ok     (out_ok),
+    .out_changed(out_changed)
 );
