@@ -1,9 +1,29 @@
 // Register reference and information checker
 
+// What the decoder does with a frame
+typedef enum {
+  RX_FRAME_KEPT,
+  RX_FRAME_ABORTED
+} mgw_rx_fate_e;
+
+// A frame from its first LLR beat on, with the edges where the decoder may take its start
+class mgw_rx_frame;
+  int            seq;
+  int            group;
+  int            frame;
+  longint        t_first;
+  longint        t_last = -1;
+  longint        sof_first;
+  longint        sof_last;
+  bit            started = 0;
+  mgw_rx_dec_cfg cfg;
+endclass
+
 class mgw_rx_expect;
   int            seq;
   int            group;
   int            frame;
+  mgw_rx_fate_e  fate = RX_FRAME_KEPT;
   mgw_rx_dec_cfg cfg;
   byte           info[RX_INFO_BITS];
   int            res[16];
@@ -19,6 +39,19 @@ class mgw_rx_checker;
   longint              watchdog = 400000;
   bit                  verbose = 0;
 
+  // Frame latency of the demapper, and how late a start of frame can reach the decoder when
+  // the symbols do not follow the line-rate pattern
+  int                  lat_dm;
+  int                  sof_slack = 40;
+
+  // Spans from a frame's first to its last completing symbol beat that the decoder surely
+  // keeps or surely aborts. The specification gives no latency for a frame's last beat, so a
+  // margin is left for it: two cycles at the line rate and five otherwise, against up to one
+  // and four measured in the demapper's own tests.
+  int                  keep_span_exact = 127 + `MGW_IDLE_MAX - 2;
+  int                  keep_span_other = 127 + `MGW_IDLE_MAX - 5;
+  int                  abort_span = 127 + `MGW_IDLE_MAX + 17;
+
   // Demapper registers
   bit                  dm_valid = 0;
   bit                  dm_pending = 0;
@@ -26,12 +59,16 @@ class mgw_rx_checker;
   int                  commits_applied = 0;
   int                  sys_commits_applied = 0;
   int                  table_id = 0;
+  longint              dec_commit_at[$];
 
   // Decoder registers
   mgw_rx_dec_cfg       dec_shadow = new();
   mgw_rx_dec_cfg       dec_active = new();
   bit                  dec_pending = 0;
-  longint              dec_apply_window = -1000;
+  int                  dec_writes = 0;
+  int                  dec_commit_writes = 0;
+  int                  dec_events_near_sof = 0;
+  int                  presetn_near_sof = 0;
 
   // Symbol stream
   bit                  synced = 0;
@@ -41,13 +78,15 @@ class mgw_rx_checker;
   int                  groups_demapped = 0;
   int                  groups_discarded = 0;
   int                  flywheel_starts = 0;
+  int                  resyncs = 0;
   int                  group_table[$];
   int                  group_syms[];
-  int                  frame_seq[3];
-  mgw_rx_dec_cfg       frame_cfg[3];
-  bit                  frame_open[3];
+  longint              beat_time[RX_GROUP_BEATS];
+  mgw_rx_frame         open_frame;
+  mgw_rx_frame         last_closed;
+  mgw_rx_frame         sof_q[$];
+  longint              sof_taken[$];
   int                  seq_next = 0;
-  longint              last_frame_start = -1000;
 
   // Output frames
   mgw_rx_expect        expect_q[$];
@@ -59,15 +98,27 @@ class mgw_rx_checker;
   int                  frames_flushed = 0;
   int                  frames_cut = 0;
   int                  frames_clean = 0;
+  int                  frames_aborted = 0;
+  int                  aborted_by_resync = 0;
+  int                  aborted_by_gap = 0;
+  int                  longest_kept_span = 0;
   bit                  check_sent = 0;
   int                  halves_seen[int];
   bit                  rst_n_prev = 0;
   bit                  presetn_prev = 0;
 
+  // Output hold
+  bit                  info_held = 0;
+  bit [477:0]          info_held_data;
+  bit [33:0]           info_held_user;
+  bit                  info_held_last;
+  int                  info_stalls = 0;
+
   function new(virtual mgw_dm_tb_if vif, bit hard, mgw_rx_source src);
     this.vif  = vif;
     this.hard = hard;
     this.src  = src;
+    lat_dm    = hard ? 12 : 14;
     group_syms = new[RX_GROUP_SYMS];
     out_info = new[RX_INFO_BITS];
     mgw_dm_dpi_clear(RX_SLOT_SHADOW);
@@ -83,6 +134,7 @@ class mgw_rx_checker;
     dec_shadow     = new();
     dec_active     = new();
     dec_pending    = 0;
+    dec_commit_at.delete();
   endfunction
 
   static function bit [31:0] merge(bit [31:0] old, bit [31:0] data, bit [3:0] strobe);
@@ -94,6 +146,25 @@ class mgw_rx_checker;
     bit [31:0] word = 0;
     for (int k = 0; k < 4; k++) word[8*k+:6] = mgw_dm_dpi_get_mag(slot, dim, 4 * half + k);
     return word;
+  endfunction
+
+  // Symbol beats follow the line-rate pattern, so a start of frame reaches the decoder exactly
+  // LAT_DM cycles after the beat that completes it
+  function bit exact();
+    return src != null && src.pace == RX_PACE_LINE && !src.off_pattern;
+  endfunction
+
+  // Refuse a decoder register event at an edge where a start of frame may or may not be taken,
+  // and count those that land within two cycles of one
+  function void decoder_event(string what);
+    foreach (sof_q[i]) begin
+      if (sof_q[i].sof_last > sof_q[i].sof_first && cyc >= sof_q[i].sof_first &&
+          cyc <= sof_q[i].sof_last)
+        $fatal(1, "checker: %s at cycle %0d, while the start of seq %0d may be taken, is not predicted",
+               what, cyc, sof_q[i].seq);
+      if (sof_q[i].sof_first - cyc <= 2) dec_events_near_sof++;
+    end
+    foreach (sof_taken[i]) if (cyc - sof_taken[i] <= 2) dec_events_near_sof++;
   endfunction
 
   // Track a completed APB write
@@ -121,24 +192,29 @@ class mgw_rx_checker;
       return;
     end
 
-    // Refuse a decoder shadow write near a commit, because the decoder takes the shadow when the
-    // start of frame reaches it, up to 16 cycles after the symbol beat that completed it
-    if (offset >= 12'h008 && offset <= 12'h014 && (dec_pending || cyc <= dec_apply_window))
-      $fatal(1, "checker: decoder shadow write at 0x%03h while the commit may be applied", offset);
+    // Decoder shadow registers and commit
     case (offset)
       12'h008: dec_shadow.write_ctrl(merge(dec_shadow.ctrl_word(), data, strobe));
       12'h00C: dec_shadow.write_scale(merge(dec_shadow.scale_word(), data, strobe));
       12'h010: dec_shadow.write_weights(merge(dec_shadow.weights_word(), data, strobe));
       12'h014: dec_shadow.write_thresh(merge(dec_shadow.thresh_word(), data, strobe));
-      12'h018: if (strobe[0] && data[0]) $fatal(1, "checker: direct decoder commits are not modelled");
-      default: ;
+      12'h018: if (strobe[0] && data[0]) begin
+        dec_pending = 1;
+        dec_commit_writes++;
+      end
+      default: return;
     endcase
+    dec_writes++;
+    decoder_event($sformatf("decoder write to 0x%03h", offset));
   endfunction
 
   // Apply a pending commit at a group start
   function void group_start(bit resync);
-    if (resync && verbose) $display("[%0d] checker: resynchronisation at beat %0d", cyc, beat);
-    for (int f = 0; f < 3; f++) frame_open[f] = 0;
+    if (resync) begin
+      resyncs++;
+      cut_group();
+    end
+    open_frame = null;
     if (dm_pending && presetn_prev) begin
       mgw_dm_dpi_copy(RX_SLOT_ACTIVE, RX_SLOT_SHADOW);
       dm_valid = 1;
@@ -146,7 +222,7 @@ class mgw_rx_checker;
       table_id++;
       if (dm_pending_sys) begin
         sys_commits_applied++;
-        dec_pending = 1;
+        dec_commit_at.push_back(cyc + 1);
       end
       dm_pending = 0;
       dm_pending_sys = 0;
@@ -154,36 +230,124 @@ class mgw_rx_checker;
     group_demapped = dm_valid && presetn_prev;
     groups_started++;
     if (group_demapped) groups_demapped++;
-    else if (presetn_prev) groups_discarded++;
+    else if (presetn_prev && vif.presetn) groups_discarded++;
     group_table.push_back(group_demapped ? table_id : -1);
     if (verbose)
-      $display("[%0d] checker: group %0d %s with table %0d", cyc, groups_started - 1,
-               group_demapped ? "demapped" : "discarded", table_id);
+      $display("[%0d] checker: group %0d %s with table %0d%s", cyc, groups_started - 1,
+               group_demapped ? "demapped" : "discarded", table_id, resync ? " (resync)" : "");
   endfunction
 
-  // Give a frame its sequence number and decoder configuration where its first LLR beat completes
-  function void frame_start(int f);
-    if (dec_pending) begin
-      dec_active       = dec_shadow.copy();
-      dec_pending      = 0;
-      dec_apply_window = cyc + 20;
+  // Decide what a resynchronisation leaves of the frames of the cut group
+  function void cut_group();
+    mgw_rx_frame frame = open_frame;
+    longint      first_edge;
+    longint      last_edge;
+    if (frame != null) begin
+      first_edge = frame.t_first + lat_dm - 1;
+      last_edge  = exact() ? frame.t_first + lat_dm : frame.sof_last;
+      if (cyc >= first_edge && cyc <= last_edge)
+        $fatal(1, "checker: resync at cycle %0d, while the first LLR beat of seq %0d may be on its way, is not predicted",
+               cyc, frame.seq);
+      if (cyc < first_edge) begin
+
+        // The first LLR beat is discarded, so the decoder never sees this frame
+        if (sof_q.size() == 0 || sof_q[$] != frame)
+          $fatal(1, "checker: cut frame seq %0d is not the last start of frame due", frame.seq);
+        void'(sof_q.pop_back());
+        seq_next = (seq_next - 1) & 16'hFFFF;
+        if (verbose) $display("[%0d] checker: seq %0d cut before it left", cyc, frame.seq);
+      end else begin
+        push_aborted(frame);
+        aborted_by_resync++;
+      end
     end
-    if (!presetn_prev) dec_active = new();
-    frame_seq[f]         = seq_next;
-    frame_cfg[f]         = dec_active.copy();
-    frame_open[f]        = 1;
-    last_frame_start     = cyc;
-    seq_next             = (seq_next + 1) & 16'hFFFF;
+    if (last_closed != null && last_closed.group == groups_started - 1 &&
+        cyc <= last_closed.t_last + lat_dm + 4)
+      $fatal(1, "checker: resync at cycle %0d, while the last LLR beats of seq %0d may be on their way, is not predicted",
+             cyc, last_closed.seq);
+  endfunction
+
+  // Give a frame its sequence number where its first LLR beat completes; the decoder takes its
+  // settings when the start of frame reaches it
+  function void frame_start(int f);
+    mgw_rx_frame frame = new();
+    frame.seq     = seq_next;
+    frame.group   = groups_started - 1;
+    frame.frame   = f;
+    frame.t_first = cyc;
+    frame.sof_first = cyc + lat_dm;
+    frame.sof_last  = exact() ? frame.sof_first : frame.sof_first + sof_slack;
+    open_frame = frame;
+    sof_q.push_back(frame);
+    seq_next = (seq_next + 1) & 16'hFFFF;
+  endfunction
+
+  // Take the decoder settings of every start of frame due at this edge
+  function void decoder_sof_step();
+    while (sof_q.size() > 0 && sof_q[0].sof_last <= cyc) begin
+      mgw_rx_frame frame = sof_q.pop_front();
+      if (dec_pending) begin
+        dec_active  = dec_shadow.copy();
+        dec_pending = 0;
+      end
+      frame.cfg     = dec_active.copy();
+      frame.started = 1;
+      sof_taken.push_back(cyc);
+      if (verbose)
+        $display("[%0d] checker: seq %0d starts with %s", cyc, frame.seq, frame.cfg.text());
+    end
+    while (sof_taken.size() > 0 && cyc - sof_taken[0] > 2) void'(sof_taken.pop_front());
+  endfunction
+
+  // Commit strobes of system commits reach the decoder as a write of 1 to COMMIT
+  function void commit_pulse_step();
+    while (dec_commit_at.size() > 0 && dec_commit_at[0] <= cyc) begin
+      void'(dec_commit_at.pop_front());
+      dec_pending = 1;
+      decoder_event("system commit strobe");
+    end
+  endfunction
+
+  function void push_aborted(mgw_rx_frame frame);
+    mgw_rx_expect record = new();
+    record.seq   = frame.seq;
+    record.group = frame.group;
+    record.frame = frame.frame;
+    record.fate  = RX_FRAME_ABORTED;
+    expect_q.push_back(record);
+    if (verbose) $display("[%0d] checker: seq %0d will be aborted", cyc, frame.seq);
   endfunction
 
   // Predict a frame from the symbols with the group's table
   function void frame_expect(int f);
-    mgw_rx_expect record = new();
+    mgw_rx_frame  frame = open_frame;
+    mgw_rx_expect record;
     byte          llr[RX_FRAME_BITS];
     byte          info[RX_INFO_BITS];
     int           model_cfg[16];
     int           first_sym = (RX_FRAME_BITS * f) / 6;
     int           last_sym = (RX_FRAME_BITS * f + RX_FRAME_BITS - 1) / 6;
+    int           span;
+    int           keep_span;
+    open_frame   = null;
+    frame.t_last = cyc;
+    last_closed  = frame;
+    if (!frame.started)
+      $fatal(1, "checker: seq %0d complete before its start of frame was taken", frame.seq);
+
+    // The decoder aborts a frame whose beats take longer than the idle allowance
+    span = int'(frame.t_last - frame.t_first);
+    keep_span = frame.sof_first == frame.sof_last ? keep_span_exact : keep_span_other;
+    if (span > keep_span && span < abort_span)
+      $fatal(1, "checker: seq %0d spans %0d cycles of symbol beats, between %0d (kept) and %0d (aborted), not predicted",
+             frame.seq, span, keep_span, abort_span);
+    if (span >= abort_span) begin
+      push_aborted(frame);
+      aborted_by_gap++;
+      return;
+    end
+    if (span > longest_kept_span) longest_kept_span = span;
+
     for (int s = first_sym; s <= last_sym; s++) begin
       int label = hard ? mgw_dm_dpi_label(RX_SLOT_ACTIVE, group_syms[s]) : 0;
       for (int b = 0; b < 6; b++) begin
@@ -192,10 +356,11 @@ class mgw_rx_checker;
         llr[n] = hard ? byte'((label >> b) & 1) : byte'(mgw_dm_dpi_llr(RX_SLOT_ACTIVE, group_syms[s], b));
       end
     end
-    record.seq   = frame_seq[f];
-    record.group = groups_started - 1;
+    record = new();
+    record.seq   = frame.seq;
+    record.group = frame.group;
     record.frame = f;
-    record.cfg   = frame_cfg[f];
+    record.cfg   = frame.cfg;
     record.cfg.to_model(hard, model_cfg);
     mgw_rx_model_decode(model_cfg, llr, info, record.res);
     record.info = info;
@@ -229,6 +394,7 @@ class mgw_rx_checker;
       group_start(1);
       beat = 0;
     end
+    beat_time[beat] = cyc;
     for (int k = 0; k < RX_SYMS_PER_BEAT; k++) group_syms[beat*RX_SYMS_PER_BEAT+k] = data[32*k+:32];
     if (group_demapped) begin
       case (beat)
@@ -238,9 +404,9 @@ class mgw_rx_checker;
         default: ;
       endcase
       case (beat)
-        85:  if (frame_open[0]) frame_expect(0);
-        170: if (frame_open[1]) frame_expect(1);
-        255: if (frame_open[2]) frame_expect(2);
+        85:  if (open_frame != null) frame_expect(0);
+        170: if (open_frame != null) frame_expect(1);
+        255: if (open_frame != null) frame_expect(2);
         default: ;
       endcase
     end
@@ -250,6 +416,19 @@ class mgw_rx_checker;
   // Check one output beat and a whole frame at its last beat
   function void output_step();
     bit [33:0] user;
+
+    // Hold a stalled beat to the AXI rules
+    if (info_held && (vif.info_tvalid !== 1'b1 || vif.info_tdata !== info_held_data ||
+                      vif.info_tuser !== info_held_user || vif.info_tlast !== info_held_last))
+      $fatal(1, "checker: output beat %0d changed or dropped while stalled", out_beat);
+    info_held = vif.info_tvalid === 1'b1 && vif.info_tready !== 1'b1;
+    if (info_held) begin
+      info_stalls++;
+      info_held_data = vif.info_tdata;
+      info_held_user = vif.info_tuser;
+      info_held_last = vif.info_tlast;
+    end
+
     if (!(vif.info_tvalid && vif.info_tready)) return;
     user = vif.info_tuser;
     if (user[0] && out_beat != 0) begin
@@ -274,18 +453,28 @@ class mgw_rx_checker;
     finish_frame(user[33:2]);
   endfunction
 
+  // Pass over frames that left no output: those predicted aborted, and any other as missing
+  function void skip_frame(mgw_rx_expect record);
+    if (record.fate == RX_FRAME_ABORTED) begin
+      frames_aborted++;
+      if (verbose) $display("[%0d] checker: seq %0d aborted as predicted", cyc, record.seq);
+    end else begin
+      $display("[%0d] checker: seq %0d (group %0d frame %0d) did not leave", cyc, record.seq,
+               record.group, record.frame);
+      frames_missing++;
+    end
+  endfunction
+
   function void finish_frame(bit [31:0] status);
     mgw_rx_expect record;
     int           seq = status[15:0];
     int           wrong = 0;
-    while (expect_q.size() > 0 && expect_q[0].seq != seq) begin
-      $display("[%0d] checker: seq %0d (group %0d frame %0d) did not leave", cyc, expect_q[0].seq,
-               expect_q[0].group, expect_q[0].frame);
-      void'(expect_q.pop_front());
-      frames_missing++;
-    end
+    while (expect_q.size() > 0 && expect_q[0].seq != seq) skip_frame(expect_q.pop_front());
     if (expect_q.size() == 0) $fatal(1, "checker: output frame seq %0d was not expected", seq);
     record = expect_q.pop_front();
+    if (record.fate == RX_FRAME_ABORTED)
+      $fatal(1, "checker: seq %0d (group %0d frame %0d) left, but the decoder should have aborted it",
+             seq, record.group, record.frame);
     if (status !== record.status)
       $fatal(1, "checker: seq %0d (group %0d frame %0d) status 0x%08h, model 0x%08h with %s", seq,
              record.group, record.frame, status, record.status, record.cfg.text());
@@ -316,15 +505,18 @@ class mgw_rx_checker;
 
   // Drop what the datapath held
   function void datapath_reset();
-    frames_flushed += expect_q.size();
+    frames_flushed += expect_q.size() + sof_q.size();
     expect_q.delete();
+    sof_q.delete();
     if (out_beat != 0) frames_cut++;
     out_beat = 0;
+    info_held = 0;
     synced = 0;
     beat = 0;
     group_demapped = 0;
     seq_next = 0;
-    for (int f = 0; f < 3; f++) frame_open[f] = 0;
+    open_frame = null;
+    last_closed = null;
   endfunction
 
   task monitor();
@@ -333,45 +525,65 @@ class mgw_rx_checker;
       cyc++;
       if (cyc > watchdog) $fatal(1, "watchdog: test still running after %0d cycles", watchdog);
 
-      // Take stream events with the registers as they stood in the cycle
+      // Take stream events with the registers as they stood in the cycle, so that a frame or
+      // group starting at the edge that first samples presetn low still takes the old values
       if (!vif.rst_n) begin
         if (rst_n_prev) output_step();
         datapath_reset();
       end else begin
+        decoder_sof_step();
         symbol_step();
         output_step();
       end
       rst_n_prev = vif.rst_n;
 
-      // Land register writes at the end of their access phase
-      if (vif.presetn && presetn_prev && vif.psel && vif.penable && vif.pready && vif.pwrite)
-        apb_write(vif.paddr, vif.pwdata, vif.pstrb);
-
-      // Refuse presetn near a frame start for the same reason
+      // Reset the registers at the end of the cycle
       if (!vif.presetn) begin
-        if (presetn_prev && cyc - last_frame_start < 20)
-          $fatal(1, "checker: presetn within 20 cycles of a frame start is not predicted");
+        if (presetn_prev) begin
+          bit near = 0;
+          decoder_event("presetn");
+          foreach (sof_q[i]) if (sof_q[i].sof_first - cyc <= 2) near = 1;
+          foreach (sof_taken[i]) if (cyc - sof_taken[i] <= 2) near = 1;
+          presetn_near_sof += near;
+          if (verbose) $display("[%0d] checker: presetn low", cyc);
+        end
         regs_reset();
+      end
+
+      // Land commit strobes and register writes at the end of their cycle
+      if (vif.presetn) begin
+        commit_pulse_step();
+        if (presetn_prev && vif.psel && vif.penable && vif.pready && vif.pwrite)
+          apb_write(vif.paddr, vif.pwdata, vif.pstrb);
       end
       presetn_prev = vif.presetn;
     end
   endtask
 
-  // Wait until every expected frame has left
+  function bit kept_waiting();
+    foreach (expect_q[i]) if (expect_q[i].fate == RX_FRAME_KEPT) return 1;
+    return 0;
+  endfunction
+
+  // Wait until every frame expected out has left
   task drain(int quiet = 1200);
     longint start = cyc;
-    while (expect_q.size() != 0 && cyc - start < 20000) @(posedge vif.clk);
+    while (kept_waiting() && cyc - start < 20000) @(posedge vif.clk);
     repeat (quiet) @(posedge vif.clk);
-    frames_missing += expect_q.size();
-    expect_q.delete();
+    while (expect_q.size() > 0) skip_frame(expect_q.pop_front());
   endtask
 
   function string summary();
-    return $sformatf({"%0d groups started (%0d unmarked), %0d demapped, %0d discarded, ",
-                      "%0d commits (%0d system), %0d frames expected, %0d checked, ",
-                      "%0d against the source, %0d missing, %0d flushed, %0d cut"},
-                     groups_started, flywheel_starts, groups_demapped, groups_discarded,
-                     commits_applied, sys_commits_applied, frames_expected, frames_checked,
-                     frames_clean, frames_missing, frames_flushed, frames_cut);
+    return $sformatf({"%0d groups started (%0d unmarked, %0d resyncs), %0d demapped, %0d discarded, ",
+                      "%0d commits (%0d system), %0d decoder writes (%0d commits), ",
+                      "%0d register events within two cycles of a start of frame, ",
+                      "%0d frames expected, %0d checked, %0d against the source, %0d aborted ",
+                      "(%0d by resync, %0d by gaps), %0d missing, %0d flushed, %0d cut, ",
+                      "output stalled in %0d cycles"},
+                     groups_started, flywheel_starts, resyncs, groups_demapped, groups_discarded,
+                     commits_applied, sys_commits_applied, dec_writes, dec_commit_writes,
+                     dec_events_near_sof + presetn_near_sof, frames_expected, frames_checked,
+                     frames_clean, frames_aborted, aborted_by_resync, aborted_by_gap,
+                     frames_missing, frames_flushed, frames_cut, info_stalls);
   endfunction
 endclass

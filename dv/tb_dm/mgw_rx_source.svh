@@ -86,6 +86,15 @@ class mgw_rx_source;
   longint              pattern_misses = 0;
   longint              sym_ready_low_count = 0;
   bit                  need_mark = 1;
+  bit                  off_pattern = 0;
+  int                  gaps[int];
+  int                  cut_at[int];
+  int                  beats_left_out = 0;
+
+  // Decoder output stalls: a stall of 1 to info_stall_max cycles starts with this chance
+  int                  info_stall_percent = 0;
+  int                  info_stall_max = 8;
+  int                  info_stall_left = 0;
   int                  first_after_reset_taken = 0;
   int                  first_after_reset_missed = 0;
 
@@ -199,6 +208,10 @@ class mgw_rx_source;
       cyc++;
       enc_step();
       vif.enc_out_tready <= $urandom_range(99, 0) < enc_ready_percent;
+      if (info_stall_left > 0) info_stall_left--;
+      else if ($urandom_range(99, 0) < info_stall_percent)
+        info_stall_left = $urandom_range(info_stall_max, 1);
+      vif.info_tready <= info_stall_left == 0;
     end
   endtask
 
@@ -224,6 +237,11 @@ class mgw_rx_source;
     return group;
   endfunction
 
+  // Leave out beats of the pattern before beat k of group g, one a cycle at full rate
+  function void leave_out(int g, int k, int beats);
+    gaps[RX_GROUP_BEATS*g+k] = beats;
+  endfunction
+
   function bit offer_now();
     if (pace == RX_PACE_LINE) return (49 * (pace_cycle + 1)) / 80 > (49 * pace_cycle) / 80;
     return 1;
@@ -238,9 +256,21 @@ class mgw_rx_source;
     bit          after_reset = 0;
     bit          rst_n_prev = 1;
     int          done = 0;
+    int          gap_left = 0;
+    off_pattern = 0;
     while (done < count) begin
       bit offer = after_reset || offer_now();
       if (group == null) group = next_group();
+      if (!holding && group != null && gap_left == 0 && gaps.exists(RX_GROUP_BEATS * group.index + beat)) begin
+        gap_left = gaps[RX_GROUP_BEATS*group.index+beat];
+        gaps.delete(RX_GROUP_BEATS * group.index + beat);
+      end
+      if (gap_left > 0 && offer && !holding) begin
+        offer = 0;
+        gap_left--;
+        beats_left_out++;
+      end
+      if (after_reset && offer && !holding) off_pattern = 1;
       if (!holding && offer && group == null) pattern_misses++;
       if (!holding && offer && group != null) begin
         vif.sym_tvalid <= 1'b1;
@@ -285,7 +315,15 @@ class mgw_rx_source;
           after_reset = 0;
           need_mark = 0;
         end
-        if (beat == RX_GROUP_BEATS - 1) begin
+        if (cut_at.exists(group.index) && beat == cut_at[group.index] - 1) begin
+
+          // End the group early, so that the next one starts with a resynchronisation
+          beat = 0;
+          done++;
+          groups_cut++;
+          need_mark = 1;
+          group = null;
+        end else if (beat == RX_GROUP_BEATS - 1) begin
           beat = 0;
           done++;
           groups_sent++;

@@ -36,7 +36,8 @@ class mgw_rx_tests;
     taken = 1'b1;
     case (name)
       "rx_loop", "rx_sys_commit", "rx_commit_every_group", "rx_regs", "rx_resets",
-      "rx_line_rate": ;
+      "rx_line_rate", "rx_dec_writes", "rx_presetn_sof", "rx_gaps_few", "rx_gaps_many",
+      "rx_info_stall", "rx_resync_line": ;
       default: begin
         taken = 1'b0;
         return;
@@ -52,6 +53,12 @@ class mgw_rx_tests;
       "rx_regs":               tests.test_regs();
       "rx_resets":             tests.test_resets();
       "rx_line_rate":          tests.test_line_rate();
+      "rx_dec_writes":         tests.test_dec_writes();
+      "rx_presetn_sof":        tests.test_presetn_sof();
+      "rx_gaps_few":           tests.test_gaps(0);
+      "rx_gaps_many":          tests.test_gaps(1);
+      "rx_info_stall":         tests.test_info_stall();
+      "rx_resync_line":        tests.test_resync_line();
       default: ;
     endcase
     $display("%s: %s", name, tests.chk.summary());
@@ -606,5 +613,310 @@ class mgw_rx_tests;
     if (chk.frames_checked != 3 * groups || chk.halves_seen[8] != 3 * groups)
       $fatal(1, "%s: %0d frames checked, %0d with eight halves", name, chk.frames_checked,
              chk.halves_seen.exists(8) ? chk.halves_seen[8] : 0);
+  endtask
+  // Wait for a start of frame due at least lead cycles ahead and give its edge, or -1 at the end
+  task next_sof(int lead, ref bit done, output longint due);
+    due = -1;
+    while (!done) begin
+      @(negedge vif.clk);
+      foreach (chk.sof_q[i])
+        if (chk.sof_q[i].sof_first - chk.cyc >= lead && chk.sof_q[i].sof_first == chk.sof_q[i].sof_last) begin
+          due = chk.sof_q[i].sof_first;
+          return;
+        end
+    end
+  endtask
+
+  // Run one write so that it lands at edge target, called between edges before target - 1
+  task write_at(longint target, bit [12:0] address, bit [31:0] data);
+    bit [31:0] unused;
+    apb.bus_lock.get();
+    @(negedge vif.clk);
+    while (chk.cyc < target - 2) @(negedge vif.clk);
+    if (chk.cyc != target - 2) begin
+      apb.bus_lock.put();
+      $fatal(1, "%s: write for edge %0d started too late, at edge %0d", name, target, chk.cyc + 2);
+    end
+    apb.transfer(1'b1, address, data, 4'hF, unused, apb.last_error);
+    apb.bus_lock.put();
+    if (apb.last_error) $fatal(1, "%s: write to 0x%04h raised pslverr", name, address);
+  endtask
+
+  // A random decoder register write: CTRL, SCALE, WEIGHTS, THRESH or COMMIT
+  function void random_dec_write(output bit [12:0] address, output bit [31:0] data);
+    case ($urandom_range(9, 0))
+      0, 1, 2: begin
+        address = 13'h0008;
+        data = {23'd0, 1'($urandom), 1'b0, 3'($urandom), 1'b0, 3'($urandom)};
+      end
+      3: begin
+        address = 13'h000C;
+        data = 32'($urandom_range(8'h40, 8'h04));
+      end
+      4, 5: begin
+        address = 13'h0010;
+        data = $urandom & 32'h0F0F0F0F;
+      end
+      6: begin
+        address = 13'h0014;
+        data = $urandom & 32'h0F0F0F0F;
+      end
+      default: begin
+        address = 13'h0018;
+        data = 32'd1;
+      end
+    endcase
+  endfunction
+
+  // Decoder settings written and committed at random edges, many of them next to a start of
+  // frame, under line-rate traffic
+  task test_dec_writes();
+    int groups = 12;
+    bit done = 0;
+    int targeted = 0;
+    int system = 0;
+    set_watchdog(100000);
+    src.default_plan = plan(RX_FORMAT_8QAM, 0, 1300);
+    write_table(RX_FORMAT_8QAM, 0);
+    commit(2'b01);
+    src.pace = RX_PACE_LINE;
+    fork
+      src.encode(3 * groups);
+      begin
+        src.send(groups);
+        done = 1;
+      end
+      while (!done) begin
+        bit [12:0] address;
+        bit [31:0] data;
+        longint    due;
+        int        choice = $urandom_range(9, 0);
+        random_dec_write(address, data);
+        if (choice < 4) begin
+
+          // Change the iteration count without early stop, so that the status word shows which
+          // frame the commit reached, and commit next to a start of frame
+          int iters = chk.dec_shadow.iters % 4 + 1;
+          next_sof(12, done, due);
+          if (due < 0) break;
+          apb.write_ok(13'h0008, {23'd0, 1'b0, 1'b0, 3'($urandom_range(4, 0)), 1'b0, 3'(iters)});
+          write_at(due + $urandom_range(3, 0) - 2, 13'h0018, 32'd1);
+          targeted++;
+        end else if (choice < 7) begin
+          int offset = $urandom_range(4, 0) - 2;
+          next_sof(6, done, due);
+          if (due < 0) break;
+          write_at(due + offset, address, data);
+          targeted++;
+        end else begin
+          repeat ($urandom_range(150, 0)) @(posedge vif.clk);
+          if (done) break;
+          if ($urandom_range(9, 0) == 0) begin
+            commit(2'b10);
+            system++;
+          end else apb.write_ok(address, data);
+        end
+      end
+    join
+    wait_out();
+    $display("%s: %0d writes timed to a start of frame, %0d system commits requested", name,
+             targeted, system);
+    if (chk.frames_checked != 3 * groups)
+      $fatal(1, "%s: %0d frames checked, expected %0d", name, chk.frames_checked, 3 * groups);
+    if (chk.dec_events_near_sof < 20 || chk.dec_commit_writes < 5)
+      $fatal(1, "%s: %0d decoder events next to a start of frame and %0d commit writes", name,
+             chk.dec_events_near_sof, chk.dec_commit_writes);
+    foreach (chk.halves_seen[h]) $display("%s: %0d frames ran %0d halves", name, chk.halves_seen[h], h);
+  endtask
+
+  // presetn pulses next to starts of frame under line-rate traffic, each followed by a new
+  // table and settings
+  task test_presetn_sof();
+    int            groups = 12;
+    int            pulses = 0;
+    bit            done = 0;
+    mgw_rx_dec_cfg cfg = new();
+    set_watchdog(100000);
+    chk.check_sent = 1;
+    src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard] + 150);
+    cfg.iters = 3;
+    cfg.early = 0;
+    write_table(RX_FORMAT_8QAM, 0);
+    write_dec(cfg);
+    commit(2'b10);
+    src.pace = RX_PACE_LINE;
+    fork
+      src.encode(3 * groups);
+      begin
+        src.send(groups);
+        done = 1;
+      end
+      while (!done) begin
+        longint due;
+        int     offset = $urandom_range(4, 0) - 2;
+        repeat ($urandom_range(900, 500)) @(posedge vif.clk);
+        next_sof(6, done, due);
+        if (due < 0) break;
+
+        // Drive presetn low so that the edge due + offset samples it first
+        apb.bus_lock.get();
+        @(negedge vif.clk);
+        while (chk.cyc < due + offset - 1) @(negedge vif.clk);
+        vif.presetn <= 1'b0;
+        repeat ($urandom_range(4, 1)) @(posedge vif.clk);
+        vif.presetn <= 1'b1;
+        apb.bus_lock.put();
+        pulses++;
+
+        // Bring the table and settings back, with a new iteration count
+        repeat (2) @(posedge vif.clk);
+        cfg.iters = cfg.iters % 3 + 2;
+        write_table(RX_FORMAT_8QAM, 0);
+        write_dec(cfg);
+        commit(2'b10);
+      end
+    join
+    wait_out();
+    $display("%s: %0d presetn pulses, %0d of them within two cycles of a start of frame", name,
+             pulses, chk.presetn_near_sof);
+    if (pulses < 4 || chk.presetn_near_sof < pulses - 1)
+      $fatal(1, "%s: %0d pulses, %0d next to a start of frame", name, pulses, chk.presetn_near_sof);
+    if (chk.frames_checked < 3 * (groups - pulses) || chk.frames_clean != chk.frames_checked)
+      $fatal(1, "%s: %0d frames checked, %0d equal to the source, from %0d groups demapped", name,
+             chk.frames_checked, chk.frames_clean, chk.groups_demapped);
+    foreach (chk.halves_seen[h]) $display("%s: %0d frames ran %0d halves", name, chk.halves_seen[h], h);
+  endtask
+
+  // Symbol beats left out inside frames: a few, which every frame survives, or many, which
+  // abort the frame as a framing error and leave every later frame exact
+  task test_gaps(bit many);
+    int              groups = 9;
+    int              planned = 0;
+    longint unsigned start_counts[18];
+    longint unsigned after[18];
+    set_watchdog(80000);
+    chk.check_sent = 1;
+    src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
+    write_table(RX_FORMAT_8QAM, 0);
+    commit(2'b01);
+
+    // Few: one line-rate beat left out inside each frame, which the idle allowance covers. Many:
+    // 20 to 40 beats left out inside one frame of each group, kept clear of the frame borders.
+    for (int g = 0; g < groups; g++) begin
+      int first[3] = '{8, 94, 180};
+      int last[3] = '{78, 162, 248};
+      if (many) begin
+        int f = g % 3;
+        src.leave_out(g, $urandom_range(last[f], first[f]), $urandom_range(40, 20));
+        planned++;
+      end else begin
+        for (int f = 0; f < 3; f++) begin
+          src.leave_out(g, $urandom_range(last[f], first[f]), 1);
+          planned++;
+        end
+      end
+    end
+    src.pace = RX_PACE_LINE;
+    apb.read_counters(0, start_counts);
+    fork
+      src.encode(3 * groups);
+    join_none
+    src.send(groups);
+    wait_out();
+    apb.read_counters(0, after);
+    $display("%s: %0d gaps, %0d beats left out, longest span of a kept frame %0d cycles", name,
+             planned, src.beats_left_out, chk.longest_kept_span);
+    $display("%s: decoder counters %s", name, dec_counter_text(after));
+    if (many) begin
+      if (chk.aborted_by_gap != planned || chk.frames_checked != 3 * groups - planned)
+        $fatal(1, "%s: %0d frames aborted by gaps and %0d checked, expected %0d and %0d", name,
+               chk.aborted_by_gap, chk.frames_checked, planned, 3 * groups - planned);
+    end else begin
+      if (chk.frames_checked != 3 * groups || chk.frames_aborted != 0)
+        $fatal(1, "%s: %0d frames checked and %0d aborted, expected %0d and 0", name,
+               chk.frames_checked, chk.frames_aborted, 3 * groups);
+      if (chk.longest_kept_span < 140)
+        $fatal(1, "%s: no frame took longer than %0d cycles, the gaps missed the frames", name,
+               chk.longest_kept_span);
+    end
+    if (after[3] - start_counts[3] != chk.frames_aborted || after[4] - start_counts[4] != chk.frames_checked ||
+        after[0] - start_counts[0] != chk.frames_checked || after[1] != start_counts[1] || after[2] != start_counts[2])
+      $fatal(1, "%s: decoder counted %0d framing errors, %0d frames in and %0d out, expected %0d, %0d, %0d",
+             name, after[3] - start_counts[3], after[0] - start_counts[0], after[4] - start_counts[4],
+             chk.frames_aborted, chk.frames_checked, chk.frames_checked);
+    if (chk.frames_clean != chk.frames_checked)
+      $fatal(1, "%s: %0d of %0d frames equal to the source", name, chk.frames_clean, chk.frames_checked);
+  endtask
+
+  // Random stalls of m_axis_info at the line rate
+  task test_info_stall();
+    int              groups = 16;
+    longint unsigned counts[18];
+    set_watchdog(100000);
+    chk.check_sent = 1;
+    src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
+    write_table(RX_FORMAT_8QAM, 0);
+    commit(2'b01);
+    src.info_stall_percent = 2;
+    src.info_stall_max = 10;
+    src.pace = RX_PACE_LINE;
+    fork
+      src.encode(3 * groups);
+    join_none
+    src.send(groups);
+    wait_out();
+    apb.read_counters(0, counts);
+    $display("%s: decoder counters %s", name, dec_counter_text(counts));
+    if (chk.info_stalls < 200) $fatal(1, "%s: output stalled in only %0d cycles", name, chk.info_stalls);
+    if (counts[1] != 0 || counts[2] != 0 || counts[3] != 0)
+      $fatal(1, "%s: frames dropped or aborted: %s", name, dec_counter_text(counts));
+    if (chk.frames_checked != 3 * groups || chk.frames_clean != chk.frames_checked)
+      $fatal(1, "%s: %0d frames checked, %0d equal to the source", name, chk.frames_checked,
+             chk.frames_clean);
+  endtask
+
+  // Resyncs under line-rate traffic: the frame cut at the decoder is aborted and counted, and
+  // every other frame is exact
+  task test_resync_line();
+    int              groups = 12;
+    int              cuts = 0;
+    longint unsigned start_counts[18];
+    longint unsigned after[18];
+    longint unsigned dm[18];
+    set_watchdog(80000);
+    chk.check_sent = 1;
+    src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
+    write_table(RX_FORMAT_8QAM, 0);
+    commit(2'b01);
+
+    // Cut every other group inside one of its frames, away from the frame borders
+    for (int g = 1; g < groups - 1; g += 2) begin
+      int f = (g / 2) % 3;
+      int first[3] = '{14, 101, 186};
+      int last[3] = '{84, 169, 254};
+      src.cut_at[g] = $urandom_range(last[f], first[f]);
+      cuts++;
+    end
+    src.pace = RX_PACE_LINE;
+    apb.read_counters(0, start_counts);
+    fork
+      src.encode(3 * groups);
+    join_none
+    src.send(groups);
+    wait_out();
+    apb.read_counters(0, after);
+    apb.read_counters(1, dm);
+    $display("%s: %0d groups cut, decoder counters %s", name, cuts, dec_counter_text(after));
+    if (dm[1] != cuts || chk.resyncs != cuts)
+      $fatal(1, "%s: RESYNCS %0d, checker %0d, sent %0d", name, dm[1], chk.resyncs, cuts);
+    if (chk.aborted_by_resync != cuts || chk.frames_aborted != cuts)
+      $fatal(1, "%s: %0d frames aborted by resyncs, %0d in all, expected %0d", name,
+             chk.aborted_by_resync, chk.frames_aborted, cuts);
+    if (after[3] - start_counts[3] != cuts || after[4] - start_counts[4] != chk.frames_checked)
+      $fatal(1, "%s: decoder counted %0d framing errors and %0d frames out, expected %0d and %0d",
+             name, after[3] - start_counts[3], after[4] - start_counts[4], cuts, chk.frames_checked);
+    if (chk.frames_checked != chk.frames_expected || chk.frames_clean != chk.frames_checked)
+      $fatal(1, "%s: %0d frames checked, %0d expected, %0d equal to the source", name,
+             chk.frames_checked, chk.frames_expected, chk.frames_clean);
   endtask
 endclass
