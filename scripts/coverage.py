@@ -30,9 +30,8 @@ EXCLUSIONS = "dv/coverage/exclusions.txt"
 LANE_FILE = "rtl/mgw_lane.v"
 LANE_CHECKER = "dv/checkers/mgw_lane_chk.sv"
 
-# Scheduling: slots a build takes, its compile jobs, top-level builds at once, and guesses of
-# the seconds of a task that has not run before
-BUILD_SLOTS = {True: 2, False: 1}
+# Scheduling: compile jobs of a build, large builds at once, and guesses of the seconds of a
+# task that has not run before
 BUILD_JOBS = 4
 LARGE_BUILDS = 2
 BUILD_GUESS = {True: 600.0, False: 120.0}
@@ -312,21 +311,20 @@ def rank(tasks, times):
     return chain
 
 
-# Run a task in shared slots when a run has them, a build in as many as it can get
-# Builds look for a free slot more often than runs, because most runs wait for a build.
+# Run a task in the shared slots when the run has them, a build in up to as many as it compiles
+# with. Builds look for a free slot more often than runs, because most runs wait for a build.
 def in_slots(task, slots, shared):
     handles = shared.take(slots, 0.2 if task.kind == "build" else 1.0)
     try:
-        return task.action(BUILD_JOBS)
+        return task.action(slots)
     finally:
         for handle in handles:
             handle.close()
 
 
 # Start the ready task with the longest chain whenever a slot is free
-# A build takes BUILD_SLOTS slots, because it compiles on one core for most of its time and on
-# BUILD_JOBS for the rest, and no more than LARGE_BUILDS of the large builds run at once,
-# because each takes several gigabytes.
+# A build takes BUILD_JOBS slots and compiles with as many jobs, and no more than LARGE_BUILDS
+# of the large builds run at once, because each takes several gigabytes.
 def schedule(tasks, jobs, times_file):
     times = read_times(times_file)
     chain = rank(tasks, times)
@@ -355,7 +353,7 @@ def schedule(tasks, jobs, times_file):
                             if all(finished.get(need) for need in task.needs)),
                            key=lambda task: (-chain[task.name], task.name))
             for task in ready:
-                slots = 1 if task.kind == "run" else min(BUILD_SLOTS[task.large], jobs)
+                slots = 1 if task.kind == "run" else min(BUILD_JOBS, jobs)
                 if slots > free or (task.large and large >= LARGE_BUILDS):
                     continue
                 free -= slots
