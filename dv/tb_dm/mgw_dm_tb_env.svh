@@ -176,6 +176,9 @@ class mgw_dm_env;
   longint              last_group_start = -1;
   longint              last_apb_done = -1;
   bit                  presetn_prev = 0;
+  bit                  valid_before = 0;
+  longint              presetn_first_low = -1;
+  int                  presetn_edge_starts = 0;
   int                  dec_commit_expected = 0;
   int                  dec_commit_seen = 0;
   int                  dec_commit_delay = -1;
@@ -343,6 +346,11 @@ class mgw_dm_env;
       pending_sys = 0;
     end
     g.demapped = valid && counting;
+    if (!counting && valid_before) begin
+      g.demapped  = 1;
+      g.sat_fuzzy = 1;
+      presetn_edge_starts++;
+    end
     if (g.demapped) begin
       g.table_used = applied.copy();
       g.slot       = SLOT_GROUP + g.serial % 2;
@@ -686,9 +694,12 @@ class mgw_dm_env;
       edge_events     = 0;
       counters_before = counters;
 
-      // Registers reset first, so that a group starting now finds no table
+      // Registers reset first, so that a group starting now finds no table, except at the edge
+      // that first samples presetn low, where a group start sees the registers as they stood
+      valid_before = valid && presetn_prev;
       if (!vif.presetn) regs_reset();
       else apb_read_step();
+      if (!vif.presetn && presetn_prev) presetn_first_low = cyc;
 
       // Take the output beat of this edge older the input, which may cut a group
       output_step();

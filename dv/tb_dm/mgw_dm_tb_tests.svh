@@ -73,6 +73,7 @@ class mgw_dm_tests;
       "dm_point_strobes": test_point_strobes();
       "dm_stalled_starts": test_stalled_starts();
       "dm_resync_cut_frame": test_resync_cut_frame();
+      "dm_presetn_group_edge": test_presetn_group_edge();
       default: $fatal(1, "tb_dm: unknown test %s", name);
     endcase
     pass();
@@ -960,5 +961,38 @@ class mgw_dm_tests;
       $fatal(1, "%s: %0d resyncs seen, %0d marked beats sent inside groups", name, env.resyncs,
              segments);
     expect_counter(CNT_RESYNCS, segments, "RESYNCS");
+  endtask
+  // A group start at the edge that first samples presetn low sees the table as it stood, so its
+  // group is demapped whole, and the next group is discarded
+  task test_presetn_group_edge();
+    env.watchdog = 15000;
+    env.write_table(format_table(2));
+    push_groups(1, SYMS_RANDOM, 1);
+    env.wait_quiet();
+
+    // Drive presetn low and a marked beat so that the same edge samples both
+    env.src.drive = 0;
+    repeat (4) @(posedge vif.clk);
+    vif.presetn    <= 1'b0;
+    vif.sym_tvalid <= 1'b1;
+    vif.sym_tuser  <= 1'b1;
+    vif.sym_tdata  <= beat(SYMS_RANDOM);
+    @(posedge vif.clk);
+    vif.sym_tvalid <= 1'b0;
+    vif.sym_tuser  <= 1'b0;
+    repeat (2) @(posedge vif.clk);
+    vif.presetn <= 1'b1;
+    env.src.drive = 1;
+    @(posedge vif.clk);
+    if (env.last_group_start != env.presetn_first_low || env.presetn_edge_starts != 1)
+      $fatal(1, "%s: group start at cycle %0d, presetn first low at %0d", name,
+             env.last_group_start, env.presetn_first_low);
+    push_beats(GROUP_BEATS - 1, SYMS_RANDOM, 0);
+    push_groups(1, SYMS_RANDOM, 0);
+    env.wait_sent();
+    env.check_all();
+    if (env.groups != 2 || env.discarded != 1 || env.frames_out != 6)
+      $fatal(1, "%s: %0d groups demapped, %0d discarded, %0d frames out, expected 2, 1 and 6",
+             name, env.groups, env.discarded, env.frames_out);
   endtask
 endclass
