@@ -80,11 +80,11 @@ module mgw_bdd_chk #(
 
   // Latency and valid
   a_latency_fwd :
-  assert property (in_valid |-> ##LAT out_valid)
+  assert property (rst_n && in_valid |-> ##LAT out_valid)
   else $error("mgw_bdd: valid input gave no output after %0d cycles", LAT);
 
   a_latency_back :
-  assert property (out_valid |-> $past(in_valid, LAT))
+  assert property (rst_n && out_valid |-> $past(in_valid, LAT))
   else $error("mgw_bdd: output without a valid input %0d cycles earlier", LAT);
 
   a_reset_clears :
@@ -93,15 +93,15 @@ module mgw_bdd_chk #(
 
   // Attempt A
   a_ok_is_codeword :
-  assert property (out_valid && a_ok |-> a_clean)
+  assert property (rst_n && out_valid && a_ok |-> a_clean)
   else $error("mgw_bdd: attempt A reported ok but its word is not a codeword");
 
   a_fail_no_flips :
-  assert property (out_valid && !a_ok |-> !a_flip0_en && !a_flip1_en)
+  assert property (rst_n && out_valid && !a_ok |-> !a_flip0_en && !a_flip1_en)
   else $error("mgw_bdd: attempt A failed but flips a position");
 
   a_flips_distinct :
-  assert property (out_valid && a_flip0_en && a_flip1_en |-> a_flip0_pos != a_flip1_pos)
+  assert property (rst_n && out_valid && a_flip0_en && a_flip1_en |-> a_flip0_pos != a_flip1_pos)
   else $error("mgw_bdd: attempt A flips position %0d twice", a_flip0_pos);
 
   // Attempt B
@@ -121,15 +121,15 @@ module mgw_bdd_chk #(
     always_comb b_clean = is_codeword(y_out ^ lr_mask ^ b_mask);
 
     b_ok_is_codeword :
-    assert property (out_valid && b_ok |-> b_clean)
+    assert property (rst_n && out_valid && b_ok |-> b_clean)
     else $error("mgw_bdd: attempt B reported ok but its word is not a codeword");
 
     b_fail_no_flips :
-    assert property (out_valid && !b_ok |-> !b_flip0_en && !b_flip1_en)
+    assert property (rst_n && out_valid && !b_ok |-> !b_flip0_en && !b_flip1_en)
     else $error("mgw_bdd: attempt B failed but flips a position");
 
     b_flips_distinct :
-    assert property (out_valid && b_flip0_en && b_flip1_en |-> b_flip0_pos != b_flip1_pos)
+    assert property (rst_n && out_valid && b_flip0_en && b_flip1_en |-> b_flip0_pos != b_flip1_pos)
     else $error("mgw_bdd: attempt B flips position %0d twice", b_flip0_pos);
   end else begin : g_hard
     // The hard build ignores the least reliable position

@@ -3,19 +3,19 @@
 `include "mgw_defs.vh"
 
 module mgw_eg_queue_chk (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic [      `MGW_STAMP_W-1:0] time_now,
-    input logic                          done_valid,
-    input logic [        `MGW_SET_W-1:0] done_set,
-    input logic [        `MGW_SEQ_W-1:0] done_seq,
-    input logic [      `MGW_STAMP_W-1:0] done_stamp,
-    input logic                          eg_launch,
-    input logic [        `MGW_SET_W-1:0] eg_launch_set,
-    input logic                          m_axis_info_tvalid,
-    input logic                          m_axis_info_tready,
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic [     `MGW_STAMP_W-1:0] time_now,
+    input logic                         done_valid,
+    input logic [       `MGW_SET_W-1:0] done_set,
+    input logic [       `MGW_SEQ_W-1:0] done_seq,
+    input logic [     `MGW_STAMP_W-1:0] done_stamp,
+    input logic                         eg_launch,
+    input logic [       `MGW_SET_W-1:0] eg_launch_set,
+    input logic                         m_axis_info_tvalid,
+    input logic                         m_axis_info_tready,
     input logic [`MGW_INFO_TUSER_W-1:0] m_axis_info_tuser,
-    input logic                          m_axis_info_tlast
+    input logic                         m_axis_info_tlast
 );
 
   localparam int SET_W = `MGW_SET_W;
@@ -91,38 +91,38 @@ module mgw_eg_queue_chk (
   // Hold at most one frame a set
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> waiting < INDEX_W'(`MGW_SETS))
+      rst_n && done_valid |-> waiting < INDEX_W'(`MGW_SETS))
   else $error("a fifth frame waits for launch");
 
   // Launch the head frame alone, exactly when it falls due
   a_launch_known :
-  assert property (@(posedge clk) disable iff (!rst_n) eg_launch |-> head_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && eg_launch |-> head_valid)
   else $error("launch with no frame waiting");
 
   a_launch_order :
-  assert property (@(posedge clk) disable iff (!rst_n) eg_launch |-> eg_launch_set == head_set)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && eg_launch |-> eg_launch_set == head_set)
   else $error("launch of a frame other than the oldest");
 
   a_launch_not_early :
-  assert property (@(posedge clk) disable iff (!rst_n) eg_launch |-> head_due)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && eg_launch |-> head_due)
   else $error("launch before the frame falls due");
 
   a_launch_one_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) eg_launch |-> !open_reg)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && eg_launch |-> !open_reg)
   else $error("launch while the previous frame is still leaving");
 
   a_launch_due :
-  assert property (@(posedge clk) disable iff (!rst_n) head_due && !open_reg |-> eg_launch)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && head_due && !open_reg |-> eg_launch)
   else $error("due frame not launched while egress is free");
 
   // Send every launched frame once, in order
   a_sent_once :
-  assert property (@(posedge clk) disable iff (!rst_n) last_handshake |-> open_reg)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && last_handshake |-> open_reg)
   else $error("last beat of a frame that was not launched");
 
   a_sent_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      last_handshake |-> out_seq == seq_reg[sent_reg])
+      rst_n && last_handshake |-> out_seq == seq_reg[sent_reg])
   else $error("frame left out of order");
 
 endmodule

@@ -53,7 +53,7 @@ module mgw_egress_chk (
 
   a_hold_under_backpressure :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_info_tvalid && !m_axis_info_tready |=>
+      rst_n && m_axis_info_tvalid && !m_axis_info_tready |=>
       m_axis_info_tvalid && $stable(
       m_axis_info_tdata
   ) && $stable(
@@ -65,30 +65,30 @@ module mgw_egress_chk (
 
   a_last_has_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_info_tvalid && !m_axis_info_tlast |->
+      rst_n && m_axis_info_tvalid && !m_axis_info_tlast |->
       m_axis_info_tuser[`MGW_TUSER_STATUS] == 0 && m_axis_info_tuser[`MGW_TUSER_UPPER])
   else $error("status or upper flag on a beat other than the last");
 
   a_last_lower_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_info_tvalid && m_axis_info_tlast |->
+      rst_n && m_axis_info_tvalid && m_axis_info_tlast |->
       !m_axis_info_tuser[`MGW_TUSER_UPPER] && !sof &&
       m_axis_info_tdata[`MGW_INFO_W-1:`MGW_K] == 0)
   else $error("last beat carries an upper row");
 
   // Never overflow the queue
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push && queue_full |-> queue_pop)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && queue_push && queue_full |-> queue_pop)
   else $error("frame queue overflow");
 
   // Check launch and read order
   a_launch_reads_stripe_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      eg_launch |-> eg_rd_valid && eg_rd_stripe == 0)
+      rst_n && eg_launch |-> eg_rd_valid && eg_rd_stripe == 0)
   else $error("launch without the read of stripe 0");
 
   a_launch_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) eg_launch |-> !open_reg)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && eg_launch |-> !open_reg)
   else $error("launch while a frame is still leaving");
 
   a_drain_with_stripe_15 :
@@ -98,11 +98,11 @@ module mgw_egress_chk (
 
   // Time the first beat exactly
   a_first_beat_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) eg_launch |-> ##OUT_LAT(new_beat && sof))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && eg_launch |-> ##OUT_LAT(new_beat && sof))
   else $error("first beat not valid MGW_EG_OUT_LAT cycles after launch");
 
   a_first_beat_launched :
-  assert property (@(posedge clk) disable iff (!rst_n) new_beat && sof |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && new_beat && sof |-> $past(
       eg_launch, OUT_LAT
   ))
   else $error("first beat without a launch MGW_EG_OUT_LAT cycles before");

@@ -94,11 +94,11 @@ module mgw_enc_chk (
 
   // Check the stream rules on both ports
   a_out_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) stall |=> m_tvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && stall |=> m_tvalid)
   else $error("m_axis_enc_tvalid dropped before its beat was taken");
 
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) stall |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && stall |=> $stable(
       m_tdata
   ) && $stable(
       m_tuser
@@ -108,11 +108,11 @@ module mgw_enc_chk (
   else $error("m_axis_enc payload changed while stalled");
 
   a_in_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) s_tvalid && !s_tready |=> s_tvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_tvalid && !s_tready |=> s_tvalid)
   else $error("s_axis_enc_tvalid dropped before its beat was taken");
 
   a_in_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) s_tvalid && !s_tready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && s_tvalid && !s_tready |=> $stable(
       s_tdata
   ) && $stable(
       s_tuser
@@ -123,11 +123,11 @@ module mgw_enc_chk (
 
   // Check the output frame
   a_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid |-> m_tuser == (out_beat == 7'd0))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && m_tvalid |-> m_tuser == (out_beat == 7'd0))
   else $error("m_axis_enc tuser[0] not on exactly beat 0");
 
   a_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid |-> m_tlast == (out_beat == LAST_BEAT))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && m_tvalid |-> m_tlast == (out_beat == LAST_BEAT))
   else $error("m_axis_enc tlast not on exactly beat 127");
 
   a_frame_event :
@@ -136,11 +136,11 @@ module mgw_enc_chk (
 
   // Check the framing error events
   a_error_on_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_enc_framing_err != 2'd0 |-> accept)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (ev_enc_framing_err != 2'd0) |-> accept)
   else $error("encoder framing error without an accepted beat");
 
   a_error_pair :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_enc_framing_err == 2'd2 |-> cut_beat && s_tlast)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (ev_enc_framing_err == 2'd2) |-> cut_beat && s_tlast)
   else $error("two encoder framing errors without a one-beat frame that cuts a frame");
 
   a_error_range :
@@ -150,16 +150,16 @@ module mgw_enc_chk (
   // Check the latency with the output ready
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      keep && !cut_beat && m_tready ##1 m_tready [* LAT-1] |=> m_tvalid && m_tuser == $past(
+      rst_n && keep && !cut_beat && m_tready ##1 m_tready [* LAT-1] |=> m_tvalid && m_tuser == $past(
       s_tuser, LAT
   ))
   else $error("information beat not on the output MGW_ENC_LAT cycles after it was accepted");
 
   // Check when the input is not ready
   a_ready_reason :
-  assert property (@(posedge clk) disable iff (!rst_n) !s_tready && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (!s_tready && $past(
       rst_n
-  ) |-> fill_valid || cut_held_reg || $past(
+  )) |-> fill_valid || cut_held_reg || $past(
       stall
   ))
   else
@@ -168,7 +168,7 @@ module mgw_enc_chk (
     );
 
   a_ready_stall :
-  assert property (@(posedge clk) disable iff (!rst_n) accept && stall |=> !s_tready)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && accept && stall |=> !s_tready)
   else $error("s_axis_enc_tready high after a beat was accepted during a stall");
 
   a_ready_resume :
@@ -177,20 +177,20 @@ module mgw_enc_chk (
   else $error("s_axis_enc_tready still low after the held beat could move on");
 
   a_ready_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_valid || fill_valid |-> !s_tready)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (hold_valid || fill_valid) |-> !s_tready)
   else $error("s_axis_enc_tready high while a beat is held or rows are filled");
 
   a_parity_gap :
-  assert property (@(posedge clk) disable iff (!rst_n) info_end || cut_beat |=> !s_tready [* PARITY_BEATS])
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (info_end || cut_beat) |=> !s_tready [* PARITY_BEATS])
   else $error("s_axis_enc_tready high within eight cycles of the end of a frame's information");
 
   a_parity_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      data_beat && at_last_info && advance ##1 m_tready [* PARITY_BEATS] |=> s_tready)
+      rst_n && data_beat && at_last_info && advance ##1 m_tready [* PARITY_BEATS] |=> s_tready)
   else $error("s_axis_enc_tready low more than eight cycles after beat 119 with the output ready");
 
   a_room_on_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !hold_valid && !fill_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && accept |-> !hold_valid && !fill_valid)
   else $error("beat accepted while another is held or rows are filled");
 
 endmodule

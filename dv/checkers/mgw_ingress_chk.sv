@@ -40,23 +40,23 @@ module mgw_ingress_chk (
 
   // Space stripe writes by 8 beats
   a_stripe_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) ch_wr_valid |=> !ch_wr_valid [* STRIPE_GAP])
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ch_wr_valid |=> !ch_wr_valid [* STRIPE_GAP])
   else $error("two stripe writes closer than 8 cycles");
 
   // Time the fill completion
   a_fill_done_after_last_stripe :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && fill_done |-> $past(
       ch_wr_valid && ch_wr_stripe == LAST_STRIPE, WRITE_LAT
   ))
   else $error("fill_done not in the RAM write cycle of stripe 15");
 
   a_last_stripe_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ch_wr_valid && ch_wr_stripe == LAST_STRIPE |-> ##WRITE_LAT fill_done)
+      rst_n && ch_wr_valid && ch_wr_stripe == LAST_STRIPE |-> ##WRITE_LAT fill_done)
   else $error("stripe 15 written without fill_done");
 
   a_fill_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) complete |-> ##[1:FILL_LAT] fill_done)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && complete |-> ##[1:FILL_LAT] fill_done)
   else $error("fill_done later than MGW_FILL_LAT after beat 127");
 
   a_frame_in :
@@ -65,23 +65,23 @@ module mgw_ingress_chk (
 
   // Check the allocator handshakes
   a_start_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_start |-> fill_free || fill_abort)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && fill_start |-> fill_free || fill_abort)
   else $error("fill_start on an occupied set");
 
   a_abort_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_abort |-> in_frame && ev_framing_err != 2'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && fill_abort |-> in_frame && ev_framing_err != 2'd0)
   else $error("fill_abort outside a frame or without a framing error");
 
   a_drop_no_start :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_drop_sof |-> !fill_start)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ev_drop_sof |-> !fill_start)
   else $error("dropped start of frame took a set");
 
   a_take_on_sof :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_take |-> sof_beat)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && cfg_take |-> sof_beat)
   else $error("cfg_take without a start-of-frame beat");
 
   a_sof_takes_cfg :
-  assert property (@(posedge clk) disable iff (!rst_n) sof_beat |-> cfg_take)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && sof_beat |-> cfg_take)
   else $error("start-of-frame beat without cfg_take");
 
 endmodule

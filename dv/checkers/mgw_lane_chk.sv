@@ -110,34 +110,36 @@ module mgw_lane_chk #(
 
   // Latency
   a_latency_in :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##LAT out_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && in_valid |-> ##LAT out_valid);
   a_latency_out :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> $past(in_valid, LAT));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_valid |-> $past(in_valid, LAT));
 
   // A success is a codeword
   a_ok_codeword :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_ok |-> is_codeword(out_h));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_valid && out_ok |-> is_codeword(
+      out_h
+  ));
 
   // A success flips at most three bits and sets every f
   a_ok_flips :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_ok |-> $countones(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_valid && out_ok |-> $countones(
       net_flips
   ) <= MAX_FLIPS && &out_f);
 
   // A failure keeps the hard input and clears every f
   a_fail_keeps :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid && !out_ok |-> net_flips == '0 && out_f == '0);
+                   rst_n && out_valid && !out_ok |-> net_flips == '0 && out_f == '0);
 
   // The change flag is an input change or any flip, so a retry that is taken moves a bit
   a_changed :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid |-> out_changed == (moved_pipe[LAT] || net_flips != '0));
+                   rst_n && out_valid |-> out_changed == (moved_pipe[LAT] || net_flips != '0));
 
   // No marked bit flips inside the window
   a_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_valid && veto_pipe[LAT] |-> (net_flips & hr_pipe[LAT]) == '0);
+                   rst_n && out_valid && veto_pipe[LAT] |-> (net_flips & hr_pipe[LAT]) == '0);
 
 endmodule
 
