@@ -96,12 +96,12 @@ module tb_sched;
 
   // Pulse fill_done for one frame in the current cycle
   task automatic send(logic [`MGW_CFG_W-1:0] cfg, logic [7:0] ok, logic [7:0] changed, int stripe,
-                      output int seq);
+                      output int seq, input int stamp = -1);
     seq = next_seq;
     fill_done = 1'b1;
     fill_rec_set = next_set;
     fill_rec_seq = seq;
-    fill_rec_stamp = 12'(cycle * 7);
+    fill_rec_stamp = (stamp < 0) ? 12'(cycle * 7) : 12'(stamp);
     fill_rec_cfg = cfg;
     plan_ok = ok;
     plan_changed = changed;
@@ -233,6 +233,32 @@ module tb_sched;
     early_case("small weight within N", make_cfg(3, 2, 1, 8, 8, 4, 4), 8'hFF, 8'h00, 15, 6, 0, 2,
                1);
     early_case("last weight smaller", make_cfg(4, 2, 1, 4, 6, 8, 7), 8'hFF, 8'h1E, 15, 8, 0, 6, 1);
+
+    // Due flag at the launch time in both channels
+    // A frame sent at the same place in the 32-cycle channel period as a first frame finishes
+    // after the same delay, so its stamp can put its age at decode end exactly at the launch time.
+    case_name = "due at the launch time";
+    for (int chan = 0; chan < 2; chan++) begin
+      int first_seq;
+      longint first_cycle;
+      longint delay;
+      wait_phase(5);
+      if (((cycle / SLOT) % 2) != chan) wait_phase(5);
+      first_cycle = cycle;
+      send(make_cfg(4, 2, 0), 8'hFF, 8'h00, 15, first_seq);
+      wait_cycles(SETTLE);
+      delay = u_soft.done_time[first_seq] - u_soft.fill_time[first_seq];
+      if (u_soft.done_time[first_seq] < 0) $fatal(1, "tb_sched %s: no decode end", case_name);
+      for (int age = `MGW_LAUNCH - 1; age <= `MGW_LAUNCH; age++) begin
+        do @(negedge clk); while ((cycle - first_cycle) % (2 * SLOT) != 0);
+        send(make_cfg(4, 2, 0), 8'hFF, 8'h00, 15, seq, int'((cycle + delay - age) % 4096));
+        wait_cycles(SETTLE);
+        if (u_soft.done_time[seq] - u_soft.fill_time[seq] != delay)
+          $fatal(1, "tb_sched %s: frame %0d took another path", case_name, seq);
+      end
+    end
+    $display("tb_sched: %s: ages %0d and %0d checked in both channels", case_name, `MGW_LAUNCH - 1,
+             `MGW_LAUNCH);
 
     // Drop when the set stays busy at both candidates
     case_name = "drop on busy set";

@@ -142,6 +142,7 @@ module tb_sched_env #(
   longint fill_time[MAX_SEQ];
   longint start_time[MAX_SEQ];
   longint drop_time[MAX_SEQ];
+  longint done_time[MAX_SEQ];
   int outcome_halves[MAX_SEQ];
   int outcome_early[MAX_SEQ];
 
@@ -366,6 +367,7 @@ module tb_sched_env #(
         fill_time[seq] = now;
         start_time[seq] = -1;
         drop_time[seq] = -1;
+        done_time[seq] = -1;
         outcome_halves[seq] = 0;
         outcome_early[seq] = 0;
         pend_valid = 1;
@@ -428,6 +430,7 @@ module tb_sched_env #(
       // Check decode end
       if (exp_done.exists(now)) begin
         done_t item;
+        logic [`MGW_STAMP_W-1:0] age;
         item = exp_done[now];
         if (done_valid !== 1'b1 || done_set !== item.set || done_seq !== item.seq ||
             done_stamp !== item.stamp[`MGW_STAMP_W-1:0] || done_halves !== item.halves ||
@@ -453,6 +456,11 @@ module tb_sched_env #(
                item.ones,
                item.zeros
                ));
+        // The frame is due once its age in this cycle reaches the launch time
+        age = `MGW_STAMP_W'(now - item.stamp);
+        if (done_due !== (age >= `MGW_LAUNCH))
+          fail($sformatf("due flag of frame %0d is %b at age %0d", item.seq, done_due, age));
+        done_time[item.seq]  = now;
         busy_clear[item.set] = now + DRAIN_DELAY;
         exp_done.delete(now);
       end else if (done_valid !== 1'b0 || ev_corr_valid !== 1'b0) begin
