@@ -55,62 +55,83 @@ module tb;
       .irq               (bus.irq)
   );
 
-  // Check stream and bus protocol
-  info_stable :
-  assert property (@(posedge clk) disable iff (!bus.rst_n)
-    bus.info_tvalid && !bus.info_tready |=>
-      bus.info_tvalid && $stable(bus.info_tdata) && $stable(bus.info_tuser) &&
-      $stable(bus.info_tlast))
-  else $error("m_axis_info changed or dropped tvalid under backpressure");
+  // Check the bus and stream rules at the ports
+  mgw_apb_chk u_apb_chk (
+      .clk    (clk),
+      .presetn(bus.presetn),
+      .psel   (bus.psel),
+      .penable(bus.penable),
+      .pwrite (bus.pwrite),
+      .paddr  (bus.paddr),
+      .pwdata (bus.pwdata),
+      .pstrb  (bus.pstrb),
+      .pprot  (bus.pprot),
+      .prdata (bus.prdata),
+      .pready (bus.pready),
+      .pslverr(bus.pslverr)
+  );
 
-  // Skip the first edge, where the registered flags are still unknown
-  logic checks_on = 1'b0;
-  always @(posedge clk) checks_on <= 1'b1;
+  mgw_axis_chk #(
+      .DATA_W(512 * IN_W),
+      .OUTPUT(0),
+      .NAME  ("s_axis_llr")
+  ) u_llr_chk (
+      .clk   (clk),
+      .rst_n (bus.rst_n),
+      .tvalid(bus.llr_tvalid),
+      .tready(bus.llr_tready),
+      .tdata (bus.llr_tdata[512*IN_W-1:0]),
+      .tuser (bus.llr_tuser),
+      .tlast (bus.llr_tlast)
+  );
 
-  info_quiet_in_reset :
-  assert property (@(posedge clk) checks_on && $past(!bus.rst_n) |-> !bus.info_tvalid)
-  else $error("m_axis_info_tvalid high in the cycle after rst_n was sampled low");
+  mgw_axis_chk #(
+      .DATA_W(`MGW_INFO_W),
+      .USER_W(`MGW_INFO_TUSER_W),
+      .OUTPUT(1),
+      .NAME  ("m_axis_info")
+  ) u_info_chk (
+      .clk   (clk),
+      .rst_n (bus.rst_n),
+      .tvalid(bus.info_tvalid),
+      .tready(bus.info_tready),
+      .tdata (bus.info_tdata),
+      .tuser (bus.info_tuser),
+      .tlast (bus.info_tlast)
+  );
 
-  llr_closed_in_reset :
-  assert property (@(posedge clk) checks_on && $past(!bus.rst_n) |-> !bus.llr_tready)
-  else $error("s_axis_llr_tready high in the cycle after rst_n was sampled low");
+  mgw_axis_chk #(
+      .DATA_W(`MGW_ENC_IN_W),
+      .OUTPUT(0),
+      .NAME  ("s_axis_enc")
+  ) u_enc_in_chk (
+      .clk   (clk),
+      .rst_n (bus.rst_n),
+      .tvalid(bus.enc_in_tvalid),
+      .tready(bus.enc_in_tready),
+      .tdata (bus.enc_in_tdata),
+      .tuser (bus.enc_in_tuser),
+      .tlast (bus.enc_in_tlast)
+  );
 
+  mgw_axis_chk #(
+      .DATA_W(`MGW_ENC_OUT_W),
+      .OUTPUT(1),
+      .NAME  ("m_axis_enc")
+  ) u_enc_out_chk (
+      .clk   (clk),
+      .rst_n (bus.rst_n),
+      .tvalid(bus.enc_out_tvalid),
+      .tready(bus.enc_out_tready),
+      .tdata (bus.enc_out_tdata),
+      .tuser (bus.enc_out_tuser),
+      .tlast (bus.enc_out_tlast)
+  );
+
+  // Keep the LLR input open outside datapath reset
   llr_open_after_reset :
   assert property (@(posedge clk) bus.rst_n && $past(bus.rst_n) |-> bus.llr_tready)
   else $error("s_axis_llr_tready low outside datapath reset");
-
-  outputs_known :
-  assert property (@(posedge clk) bus.rst_n && $past(bus.rst_n) |->
-    !$isunknown({bus.info_tvalid, bus.llr_tready}))
-  else $error("stream handshake outputs unknown");
-
-  // Check the encoder streams
-  enc_out_stable :
-  assert property (@(posedge clk) disable iff (!bus.rst_n)
-    bus.enc_out_tvalid && !bus.enc_out_tready |=>
-      bus.enc_out_tvalid && $stable(bus.enc_out_tdata) && $stable(bus.enc_out_tuser) &&
-      $stable(bus.enc_out_tlast))
-  else $error("m_axis_enc changed or dropped tvalid under backpressure");
-
-  enc_quiet_in_reset :
-  assert property (@(posedge clk) checks_on && $past(!bus.rst_n) |->
-    !bus.enc_out_tvalid && !bus.enc_in_tready)
-  else $error("m_axis_enc_tvalid or s_axis_enc_tready high in the cycle after rst_n was sampled low");
-
-  enc_outputs_known :
-  assert property (@(posedge clk) bus.rst_n && $past(bus.rst_n) |->
-    !$isunknown({bus.enc_out_tvalid, bus.enc_in_tready}) &&
-    (!bus.enc_out_tvalid || !$isunknown({bus.enc_out_tdata, bus.enc_out_tuser, bus.enc_out_tlast})))
-  else $error("encoder stream outputs unknown");
-
-  apb_ready :
-  assert property (@(posedge clk) ##1 bus.pready == $past(bus.presetn))
-  else $error("pready does not follow the presetn release");
-
-  apb_known :
-  assert property (@(posedge clk) bus.presetn && bus.psel && bus.penable |->
-    !$isunknown({bus.prdata, bus.pslverr}))
-  else $error("APB read data unknown");
 
   // Pick the test and start it
   initial begin

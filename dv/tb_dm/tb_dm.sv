@@ -110,48 +110,108 @@ module tb_dm;
   logic checks_on = 1'b0;
   always @(posedge clk) checks_on <= 1'b1;
 
-  // Check the symbol and LLR streams
-  // Qualify with rst_n instead of a disable. A beat held at an edge that samples rst_n high
-  // must still be valid at the next edge, even when rst_n falls in between.
-  llr_stable :
-  assert property (@(posedge clk)
-    bus.rst_n && bus.llr_tvalid && !bus.llr_tready |=>
-      bus.llr_tvalid && $stable(bus.llr_tdata[512*LLR_W-1:0]) && $stable(bus.llr_tuser) &&
-      $stable(bus.llr_tlast))
-  else $error("m_axis_llr changed or dropped tvalid under backpressure");
+  // Check the bus and stream rules at the ports
+  mgw_apb_chk #(
+      .ADDR_W(13)
+  ) u_apb_chk (
+      .clk    (clk),
+      .presetn(bus.presetn),
+      .psel   (bus.psel),
+      .penable(bus.penable),
+      .pwrite (bus.pwrite),
+      .paddr  (bus.paddr),
+      .pwdata (bus.pwdata),
+      .pstrb  (bus.pstrb),
+      .pprot  (bus.pprot),
+      .prdata (bus.prdata),
+      .pready (bus.pready),
+      .pslverr(bus.pslverr)
+  );
 
-  llr_quiet_in_reset :
-  assert property (@(posedge clk) checks_on && $past(!bus.rst_n) |-> !bus.llr_tvalid)
-  else $error("m_axis_llr_tvalid high in the cycle after rst_n was sampled low");
+  mgw_axis_chk #(
+      .DATA_W(4096),
+      .OUTPUT(0),
+      .NAME  ("s_axis_sym")
+  ) u_sym_chk (
+      .clk   (clk),
+      .rst_n (bus.rst_n),
+      .tvalid(bus.sym_tvalid),
+      .tready(bus.sym_tready),
+      .tdata (bus.sym_tdata),
+      .tuser (bus.sym_tuser),
+      .tlast (1'b0)
+  );
 
-  sym_closed_in_reset :
-  assert property (@(posedge clk) checks_on && $past(!bus.rst_n) |-> !bus.sym_tready)
-  else $error("s_axis_sym_tready high in the cycle after rst_n was sampled low");
+  mgw_axis_chk #(
+      .DATA_W(512 * LLR_W),
+      .OUTPUT(1),
+      .NAME  ("m_axis_llr")
+  ) u_llr_chk (
+      .clk   (clk),
+      .rst_n (bus.rst_n),
+      .tvalid(bus.llr_tvalid),
+      .tready(bus.llr_tready),
+      .tdata (bus.llr_tdata[512*LLR_W-1:0]),
+      .tuser (bus.llr_tuser),
+      .tlast (bus.llr_tlast)
+  );
 
+  mgw_axis_chk #(
+      .DATA_W(`MGW_INFO_W),
+      .USER_W(`MGW_INFO_TUSER_W),
+      .OUTPUT(1),
+      .NAME  ("m_axis_info")
+  ) u_info_chk (
+      .clk   (clk),
+      .rst_n (bus.rst_n),
+      .tvalid(bus.info_tvalid),
+      .tready(bus.info_tready),
+      .tdata (bus.info_tdata),
+      .tuser (bus.info_tuser),
+      .tlast (bus.info_tlast)
+  );
+
+  mgw_axis_chk #(
+      .DATA_W(`MGW_ENC_IN_W),
+      .OUTPUT(0),
+      .NAME  ("s_axis_enc")
+  ) u_enc_in_chk (
+      .clk   (clk),
+      .rst_n (bus.rst_n),
+      .tvalid(bus.enc_in_tvalid),
+      .tready(bus.enc_in_tready),
+      .tdata (bus.enc_in_tdata),
+      .tuser (bus.enc_in_tuser),
+      .tlast (bus.enc_in_tlast)
+  );
+
+  mgw_axis_chk #(
+      .DATA_W(`MGW_ENC_OUT_W),
+      .OUTPUT(1),
+      .NAME  ("m_axis_enc")
+  ) u_enc_out_chk (
+      .clk   (clk),
+      .rst_n (bus.rst_n),
+      .tvalid(bus.enc_out_tvalid),
+      .tready(bus.enc_out_tready),
+      .tdata (bus.enc_out_tdata),
+      .tuser (bus.enc_out_tuser),
+      .tlast (bus.enc_out_tlast)
+  );
+
+  // Open the symbol input in the first cycle after rst_n is released
   sym_open_after_reset :
   assert property (@(posedge clk) checks_on && $past(bus.rst_n) && $past(!bus.rst_n, 2) |->
     bus.sym_tready)
   else $error("s_axis_sym_tready low in the first cycle after rst_n was released");
 
-  stream_outputs_known :
-  assert property (@(posedge clk) bus.rst_n && $past(bus.rst_n) |->
-    !$isunknown({bus.sym_tready, bus.llr_tvalid, bus.dec_commit}) &&
-    (!bus.llr_tvalid || !$isunknown({bus.llr_tdata[512*LLR_W-1:0], bus.llr_tuser, bus.llr_tlast})))
-  else $error("stream outputs unknown");
+  dec_commit_known :
+  assert property (@(posedge clk) bus.rst_n && $past(bus.rst_n) |-> !$isunknown(bus.dec_commit))
+  else $error("dec_commit unknown");
 
   dec_commit_single :
   assert property (@(posedge clk) checks_on && bus.dec_commit |=> !bus.dec_commit)
   else $error("dec_commit high for more than one cycle");
-
-  // Check the APB response and the interrupt
-  apb_ready :
-  assert property (@(posedge clk) ##1 bus.pready == $past(bus.presetn))
-  else $error("pready does not follow the presetn release");
-
-  apb_known :
-  assert property (@(posedge clk) bus.presetn && bus.psel && bus.penable |->
-    !$isunknown({bus.prdata, bus.pslverr}))
-  else $error("APB read data unknown");
 
   irq_known :
   assert property (@(posedge clk) checks_on && $past(bus.presetn) |-> !$isunknown(bus.irq))
