@@ -2,58 +2,30 @@
 
 `include "mgw_defs.vh"
 
-module mgw_sched_chan_chk (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic [`MGW_STAMP_W-1:0] time_now,
-    input logic                    fill_done,
-    input logic [  `MGW_SET_W-1:0] fill_rec_set,
-    input logic                    dec_start,
-    input logic [  `MGW_SET_W-1:0] dec_start_set,
-    input logic                    dec_drop,
-    input logic [  `MGW_SET_W-1:0] dec_drop_set,
-    input logic                    rd_valid,
-    input logic [  `MGW_TAG_W-1:0] rd_tag,
-    input logic                    done_valid,
-    input logic [  `MGW_SET_W-1:0] done_set
+module mgw_sched_chan_chk #(
+    parameter int WAIT_W = 6
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  dec_start,
+    input logic [`MGW_SET_W-1:0]                 dec_start_set,
+    input logic                                  dec_drop,
+    input logic [`MGW_SET_W-1:0]                 dec_drop_set,
+    input logic                                  rd_valid,
+    input logic [`MGW_TAG_W-1:0]                 rd_tag,
+    input logic                                  done_valid,
+    input logic [`MGW_SET_W-1:0]                 done_set,
+    input logic                                  chan_now,
+    input logic                                  slot_start,
+    input logic                                  pend,
+    input logic [`MGW_SET_W-1:0]                 pend_set,
+    input logic [    WAIT_W-1:0]                 wait_count,
+    input logic [           1:0]                 live,
+    input logic [           1:0][`MGW_SET_W-1:0] chan_set,
+    input logic [           1:0]                 ending
 );
 
-  localparam int AGE_W = 9;
-  localparam int WAIT_W = 6;
   localparam logic [WAIT_W-1:0] WAIT_MAX = WAIT_W'(`MGW_WAIT_MAX);
-
-  // Follow the pending frame and each channel
-  logic chan_now;
-  logic slot_start;
-  logic pend;
-  logic [`MGW_SET_W-1:0] pend_set;
-  logic [WAIT_W-1:0] wait_count;
-  logic [1:0] live;
-  logic [1:0][`MGW_SET_W-1:0] chan_set;
-  logic [1:0] ending;
-
-  mgw_sched_track #(
-      .AGE_W (AGE_W),
-      .WAIT_W(WAIT_W)
-  ) u_track (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .time_now     (time_now),
-      .fill_done    (fill_done),
-      .fill_rec_set (fill_rec_set),
-      .dec_start    (dec_start),
-      .dec_start_set(dec_start_set),
-      .dec_drop     (dec_drop),
-      .chan_now     (chan_now),
-      .slot_start   (slot_start),
-      .pend         (pend),
-      .pend_set     (pend_set),
-      .wait_count   (wait_count),
-      .live         (live),
-      .age          (),
-      .chan_set     (chan_set),
-      .ending       (ending)
-  );
 
   // Match each read to its channel frame
   logic read_chan;
@@ -67,58 +39,42 @@ module mgw_sched_chan_chk (
 
   // Start or drop the pending frame within the wait bound
   a_start_or_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) !(dec_start && dec_drop))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !(dec_start && dec_drop))
   else $error("frame started and dropped together");
 
   a_start_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_start |-> pend && dec_start_set == pend_set && slot_start)
+      rst_n && dec_start |-> pend && dec_start_set == pend_set && slot_start)
   else $error("start of a frame that is not pending");
 
   a_drop_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_drop |-> pend && dec_drop_set == pend_set)
+      rst_n && dec_drop |-> pend && dec_drop_set == pend_set)
   else $error("drop of a frame that is not pending");
 
   a_wait_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pend && wait_count >= WAIT_MAX |-> dec_start || dec_drop)
+      rst_n && pend && wait_count >= WAIT_MAX |-> dec_start || dec_drop)
   else $error("frame waited past the wait bound");
 
   // Decode one frame a channel for its full run
   a_channel_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dec_start |-> !live[chan_now] || ending[chan_now])
+      rst_n && dec_start |-> !live[chan_now] || ending[chan_now])
   else $error("start on a channel that holds a frame");
 
   a_channel_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> ending[chan_now] && done_set == chan_set[chan_now])
+      rst_n && done_valid |-> ending[chan_now] && done_set == chan_set[chan_now])
   else $error("done without a frame at its decode end");
 
   a_channel_ends :
   assert property (@(posedge clk) disable iff (!rst_n)
-      |ending |-> done_valid && ending[chan_now])
+      rst_n && |ending |-> done_valid && ending[chan_now])
   else $error("frame reached its decode end without done");
 
   a_channel_reads :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> read_live)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && rd_valid |-> read_live)
   else $error("read of a set that its channel does not hold");
 
 endmodule
-
-bind mgw_sched mgw_sched_chan_chk u_sched_chan_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .time_now     (time_now),
-    .fill_done    (fill_done),
-    .fill_rec_set (fill_rec_set),
-    .dec_start    (dec_start),
-    .dec_start_set(dec_start_set),
-    .dec_drop     (dec_drop),
-    .dec_drop_set (dec_drop_set),
-    .rd_valid     (rd_valid),
-    .rd_tag       (rd_tag),
-    .done_valid   (done_valid),
-    .done_set     (done_set)
-);

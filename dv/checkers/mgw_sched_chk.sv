@@ -32,19 +32,22 @@ module mgw_sched_chk (
   localparam int WRITE_LAT = RETURN_LAT + `MGW_FB_WR_LAT;
   localparam int HALF_CYCLES = 2 * `MGW_SLOT;
   localparam int AGE_W = 9;
+  localparam int WAIT_W = 6;
 
-  // Follow the pending frame and each channel
+  // Follow the pending frame and each channel with one model for both checkers
   logic slot_start;
   logic chan_now;
   logic pend;
   logic [SET_W-1:0] pend_set;
+  logic [WAIT_W-1:0] wait_count;
   logic [1:0] live;
   logic [1:0][AGE_W-1:0] age;
   logic [1:0][SET_W-1:0] chan_set;
   logic [1:0] ending;
 
   mgw_sched_track #(
-      .AGE_W(AGE_W)
+      .AGE_W (AGE_W),
+      .WAIT_W(WAIT_W)
   ) u_track (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -58,9 +61,33 @@ module mgw_sched_chk (
       .slot_start   (slot_start),
       .pend         (pend),
       .pend_set     (pend_set),
-      .wait_count   (),
+      .wait_count   (wait_count),
       .live         (live),
       .age          (age),
+      .chan_set     (chan_set),
+      .ending       (ending)
+  );
+
+  // Check starts, drops and channels on the same model
+  mgw_sched_chan_chk #(
+      .WAIT_W(WAIT_W)
+  ) u_chan_chk (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dec_start    (dec_start),
+      .dec_start_set(dec_start_set),
+      .dec_drop     (dec_drop),
+      .dec_drop_set (dec_drop_set),
+      .rd_valid     (rd_valid),
+      .rd_tag       (rd_tag),
+      .done_valid   (done_valid),
+      .done_set     (done_set),
+      .chan_now     (chan_now),
+      .slot_start   (slot_start),
+      .pend         (pend),
+      .pend_set     (pend_set),
+      .wait_count   (wait_count),
+      .live         (live),
       .chan_set     (chan_set),
       .ending       (ending)
   );
@@ -137,31 +164,33 @@ module mgw_sched_chk (
   // Reads
   a_read_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rd_valid |-> rd_chan == chan_now && rd_stripe == time_now[3:0])
+    rst_n && rd_valid |-> rd_chan == chan_now && rd_stripe == time_now[3:0])
   else $error("read outside its channel slot or stripe cycle");
 
   a_read_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rd_valid |-> active_now[rd_chan] && rd_tag[`MGW_TAG_SET] == set_now[rd_chan] &&
+    rst_n && rd_valid |-> active_now[rd_chan] && rd_tag[`MGW_TAG_SET] == set_now[rd_chan] &&
       age_now[rd_chan] == STAMP_W'(HALF_CYCLES * rd_half + rd_stripe))
   else $error("read not at its frame slot");
 
   a_read_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rd_valid && read_seen_reg[rd_chan] && rd_half != read_half_reg[rd_chan] && !dec_start |->
+    rst_n && rd_valid && read_seen_reg[rd_chan] && rd_half != read_half_reg[rd_chan] && !dec_start |->
       rd_half == read_half_reg[rd_chan] + 3'd1 && since_read > STAMP_W'(WRITE_LAT))
   else $error("half read before the previous half was written back");
 
   a_read_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> rd_valid == ($past(
       rd_next_valid
-  ) && (!rd_valid || rd_tag == $past(
+  ) && $past(
+      rst_n
+  )) && (!rd_valid || rd_tag == $past(
       rd_next_tag
   )))
   else $error("read differs from the request given a cycle ahead");
 
   a_result :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && res_valid |-> $past(
       rd_valid, RETURN_LAT
   ) && res_tag == $past(
       rd_tag, RETURN_LAT
@@ -171,54 +200,53 @@ module mgw_sched_chk (
   // Start and drop
   a_one_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fill_done |-> !pend || dec_start || dec_drop)
+    rst_n && fill_done |-> !pend || dec_start || dec_drop)
   else $error("second frame while one is pending");
 
   a_config :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fill_done |-> fill_rec_cfg[`MGW_CFG_ITERS] inside {[3'd1 : 3'd4]} &&
+    rst_n && fill_done |-> fill_rec_cfg[`MGW_CFG_ITERS] inside {[3'd1 : 3'd4]} &&
       fill_rec_cfg[`MGW_CFG_WINDOW] <= 3'd4)
   else $error("frame configuration out of range");
 
   a_start_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dec_start |-> pend && slot_start && cands_now inside {2'd1, 2'd2} &&
+    rst_n && dec_start |-> pend && slot_start && cands_now inside {2'd1, 2'd2} &&
       dec_start_set == pend_set)
   else $error("start outside a candidate slot");
 
   a_start_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dec_start |-> (!live[chan_now] || ending[chan_now]) && !st_busy_last_reg[dec_start_set])
+    rst_n && dec_start |-> (!live[chan_now] || ending[chan_now]) && !st_busy_last_reg[dec_start_set])
   else $error("start on a busy channel or set");
 
   a_drop_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dec_drop |-> pend && slot_start && cands_now == 2'd2 && dec_drop_set == pend_set)
+    rst_n && dec_drop |-> pend && slot_start && cands_now == 2'd2 && dec_drop_set == pend_set)
   else $error("drop outside the second candidate slot");
 
   a_exclusive :
-  assert property (@(posedge clk) disable iff (!rst_n) !(dec_start && dec_drop))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !(dec_start && dec_drop))
   else $error("start and drop together");
 
   a_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fill_done |-> ##[1:`MGW_WAIT_MAX] (dec_start || dec_drop))
+    rst_n && fill_done |-> ##[1:`MGW_WAIT_MAX] (dec_start || dec_drop))
   else $error("frame neither started nor dropped in time");
 
   // Decode end
   a_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-    done_valid |-> ending[chan_now] && done_set == chan_set[chan_now])
+    rst_n && done_valid |-> ending[chan_now] && done_set == chan_set[chan_now])
   else $error("done without a frame at its decode end");
 
   a_done_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
-    done_valid |-> done_due == (STAMP_W'(time_now - done_stamp) >= STAMP_W'(`MGW_LAUNCH)))
+    rst_n && done_valid |-> done_due == (STAMP_W'(time_now - done_stamp) >= STAMP_W'(`MGW_LAUNCH)))
   else $error("done_due disagrees with the age of the frame");
 
   a_done_due :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ending[chan_now] |-> done_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ending[chan_now] |-> done_valid)
   else $error("frame reached its decode end without done");
 
 endmodule
