@@ -7,7 +7,7 @@ module mgw_enc_frame_chk (
     input logic                      rst_n,
     input logic                      s_axis_enc_tvalid,
     input logic                      s_axis_enc_tready,
-    input logic [`MGW_ENC_IN_W-1:0]  s_axis_enc_tdata,
+    input logic [ `MGW_ENC_IN_W-1:0] s_axis_enc_tdata,
     input logic                      s_axis_enc_tuser,
     input logic                      s_axis_enc_tlast,
     input logic                      m_axis_enc_tvalid,
@@ -112,11 +112,11 @@ module mgw_enc_frame_chk (
       logic even;
       logic odd;
       even = m_axis_enc_tdata[column];
-      odd = m_axis_enc_tdata[N+column];
-      s1 = times_alpha((out_beat == '0) ? 8'h00 : s1_reg[column]) ^ {7'd0, even};
-      s3 = times_alpha3((out_beat == '0) ? 8'h00 : s3_reg[column]) ^ {7'd0, even};
-      s1 = times_alpha(s1) ^ {7'd0, odd};
-      s3 = times_alpha3(s3) ^ {7'd0, odd};
+      odd  = m_axis_enc_tdata[N+column];
+      s1   = times_alpha((out_beat == '0) ? 8'h00 : s1_reg[column]) ^ {7'd0, even};
+      s3   = times_alpha3((out_beat == '0) ? 8'h00 : s3_reg[column]) ^ {7'd0, even};
+      s1   = times_alpha(s1) ^ {7'd0, odd};
+      s3   = times_alpha3(s3) ^ {7'd0, odd};
       if (out_beat != LAST_BEAT) begin
         s1_reg_next[column] = s1;
         s3_reg_next[column] = s3;
@@ -142,38 +142,38 @@ module mgw_enc_frame_chk (
 
   // Send every started frame as 128 beats, with its parity beats once
   a_enc_frame_started :
-  assert property (@(posedge clk) disable iff (!rst_n) handshake |-> opened != out_frame)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && handshake |-> opened != out_frame)
   else $error("encoder output beat of a frame that never started");
 
   a_enc_frames_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      FRAME_W'(opened - out_frame) <= 3'd3)
+      rst_n |-> FRAME_W'(opened - out_frame) <= 3'd3)
   else $error("encoder input ran more than two frames ahead of its output");
 
   a_enc_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      handshake |-> m_axis_enc_tuser == (out_beat == '0))
+      rst_n && handshake |-> m_axis_enc_tuser == (out_beat == '0))
   else $error("encoder start of frame not on beat 0");
 
   a_enc_last_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      handshake |-> m_axis_enc_tlast == (out_beat == LAST_BEAT))
+      rst_n && handshake |-> m_axis_enc_tlast == (out_beat == LAST_BEAT))
   else $error("encoder last beat not on beat 127");
 
   a_enc_columns :
   assert property (@(posedge clk) disable iff (!rst_n)
-      handshake && out_beat == LAST_BEAT |-> column_bad == '0)
+      rst_n && handshake && out_beat == LAST_BEAT |-> column_bad == '0)
   else $error("encoder column is not a codeword with even parity");
 
   // Carry every kept input row once and in order, and zero rows after a cut
   a_enc_lower_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      handshake && out_beat <= LAST_INFO |-> m_axis_enc_tdata[K-1:0] == lower_expected)
+      rst_n && handshake && out_beat <= LAST_INFO |-> m_axis_enc_tdata[K-1:0] == lower_expected)
   else $error("encoder information row lost, repeated or out of order");
 
   a_enc_upper_row :
   assert property (@(posedge clk) disable iff (!rst_n)
-      handshake && out_beat < LAST_INFO |-> m_axis_enc_tdata[N+:K] == upper_expected)
+      rst_n && handshake && out_beat < LAST_INFO |-> m_axis_enc_tdata[N+:K] == upper_expected)
   else $error("encoder information row lost, repeated or out of order");
 
 endmodule

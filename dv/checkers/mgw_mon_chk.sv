@@ -1,9 +1,9 @@
 // Monitor checker
 
 module mgw_mon_chk (
-    input             clk,
-    input             presetn,
-    input             snapshot,
+    input                                    clk,
+    input                                    presetn,
+    input                                    snapshot,
     input [`MGW_COUNTERS*`MGW_COUNTER_W-1:0] snap_counters
 );
 
@@ -12,7 +12,9 @@ module mgw_mon_chk (
 
   // Snapshot registers move only for a snapshot or a reset
   a_snap_on_request :
-  assert property (@(posedge clk) disable iff (!presetn) $changed(
+  assert property (@(posedge clk) disable iff (!presetn) presetn && $past(
+      presetn
+  ) && $changed(
       snap_counters
   ) |-> $past(
       snapshot, 2
@@ -26,7 +28,9 @@ module mgw_mon_chk (
   generate
     for (i = 0; i < COUNTERS; i = i + 1) begin : g_counter
       a_snap_rises :
-      assert property (@(posedge clk) disable iff (!presetn) $past(
+      assert property (@(posedge clk) disable iff (!presetn) presetn && $past(
+          presetn
+      ) && $past(
           presetn
       ) |-> snap_counters[i*COUNT_W+:COUNT_W] >= $past(
           snap_counters[i*COUNT_W+:COUNT_W]

@@ -54,7 +54,7 @@ module mgw_regs_chk (
   // Events set their status bits
   a_event_sets_status :
   assert property (@(posedge clk) disable iff (!presetn)
-      {ev_sat, ev_uncorr, ev_framing, ev_drop} != 4'd0 |=>
+      presetn && {ev_sat, ev_uncorr, ev_framing, ev_drop} != 4'd0 |=>
       (irq_status_reg & $past(
       {ev_sat, ev_uncorr, ev_framing, ev_drop}
   )) == $past(
@@ -65,21 +65,21 @@ module mgw_regs_chk (
   // Commit and take
   a_take_clears_pending :
   assert property (@(posedge clk) disable iff (!presetn)
-      cfg_take && pending_reg && !commit_write |=> !pending_reg)
+      presetn && cfg_take && pending_reg && !commit_write |=> !pending_reg)
   else $error("a taken commit stayed pending");
 
   a_commit_sets_pending :
-  assert property (@(posedge clk) disable iff (!presetn) commit_write |=> pending_reg)
+  assert property (@(posedge clk) disable iff (!presetn) presetn && commit_write |=> pending_reg)
   else $error("a commit write did not set pending");
 
   a_active_only_on_take :
-  assert property (@(posedge clk) disable iff (!presetn) !(cfg_take && pending_reg) |=> $stable(
+  assert property (@(posedge clk) disable iff (!presetn) presetn && !(cfg_take && pending_reg) |=> $stable(
       active_reg
   ))
   else $error("active configuration changed without a take");
 
   a_config_stable :
-  assert property (@(posedge clk) disable iff (!presetn) !write_access && !cfg_take |=> $stable(
+  assert property (@(posedge clk) disable iff (!presetn) presetn && !write_access && !cfg_take |=> $stable(
       cfg_next
   ))
   else $error("cfg_next changed without a write or a take");

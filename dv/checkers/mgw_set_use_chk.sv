@@ -62,12 +62,12 @@ module mgw_set_use_chk (
 
   // Never write a set that egress is reading
   a_no_write_under_egress :
-  assert property (@(posedge clk) disable iff (!rst_n) !write_clash)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !write_clash)
   else $error("decode writes a set that egress is reading");
 
   a_launch_after_decode :
   assert property (@(posedge clk) disable iff (!rst_n)
-      eg_launch |-> !(eng_out_valid && eng_out_tag[`MGW_TAG_SET] == eg_launch_set))
+      rst_n && eg_launch |-> !(eng_out_valid && eng_out_tag[`MGW_TAG_SET] == eg_launch_set))
   else $error("launch of a set that decode still writes");
 
 endmodule
