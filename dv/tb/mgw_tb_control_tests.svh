@@ -13,21 +13,15 @@ class mgw_control_tests;
     env      = top.env;
   endfunction
 
-  // Tests of this class
-  function bit holds(string name);
-    case (name)
-      "irq_sources", "scale_saturation", "scale_rounding", "launch_deadline": return 1;
-      default: return 0;
-    endcase
-  endfunction
-
-  task run(string name);
+  // Run a test of this class, leaving taken low for any other name
+  task run(string name, output bit taken);
+    taken = 1;
     case (name)
       "irq_sources": test_irq_sources();
       "scale_saturation": test_scale_saturation();
       "scale_rounding": test_scale_rounding();
       "launch_deadline": test_launch_deadline();
-      default: $fatal(1, "tb: unknown test %s", name);
+      default: taken = 0;
     endcase
   endtask
 

@@ -32,19 +32,13 @@ class mgw_datapath_tests;
     env      = top.env;
   endfunction
 
-  // Tests of this class
-  function bit holds(string name);
-    case (name)
-      "degree_cases", "hard_degree_cases", "hidden_rows", "hard_hidden_rows": return 1;
-      default: return 0;
-    endcase
-  endfunction
-
-  task run(string name);
+  // Run a test of this class, leaving taken low for any other name
+  task run(string name, output bit taken);
+    taken = 1;
     case (name)
       "degree_cases", "hard_degree_cases": test_degree_cases();
       "hidden_rows", "hard_hidden_rows": test_hidden_rows();
-      default: $fatal(1, "tb: unknown test %s", name);
+      default: taken = 0;
     endcase
   endtask
 

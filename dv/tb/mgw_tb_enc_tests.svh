@@ -29,6 +29,7 @@ class mgw_enc_tests;
       "enc_framing": test_framing();
       "enc_reset": test_reset();
       "enc_reset_held": test_reset_held();
+      "reset_pulse": test_reset_pulse();
       "enc_loopback", "enc_loopback_hard": test_loopback();
       default: $fatal(1, "tb: unknown encoder test %s", name);
     endcase
@@ -351,6 +352,70 @@ class mgw_enc_tests;
     env.expect_all_out(2);
     expect_all_out("enc reset", started_before);
     env.apb.write(12'h034, 32'h0);
+  endtask
+
+  // Pulse rst_n for one cycle in mid-traffic on both datapaths
+  // Rounds 0 to 2 pulse during input, decoding and output, round 3 while both outputs hold a
+  // beat under backpressure. Every frame out is compared with the models.
+  task test_reset_pulse();
+    int started_before;
+    int seq_first;
+    env.watchdog = 400000;
+    set_sink(int'(SINK_RANDOM));
+    env.sink.mode          = SINK_RANDOM;
+    env.sink.ready_percent = $urandom_range(90, 40);
+
+    for (int round = 0; round < 4; round++) begin
+      int delay = round == 0 ? $urandom_range(150, 20) :
+          round == 1 ? $urandom_range(420, 250) : $urandom_range(700, 480);
+      int flushed_before = env.frames_flushed + enc.frames_flushed;
+      fork
+        for (int i = 0; i < 3; i++) env.src.send(top.channel_frame(0, 700));
+        for (int i = 0; i < 3; i++) enc.src.send(clean_frame("reset pulse"));
+        begin
+          if (round < 3) begin
+            repeat (delay) @(posedge vif.clk);
+          end else begin
+            while (!vif.info_tvalid) @(posedge vif.clk);
+            env.sink.hold = 1;
+            enc.sink.hold = 1;
+            repeat (4) @(posedge vif.clk);
+            if (!vif.info_tvalid || vif.info_tready)
+              $fatal(1, "reset pulse: no information beat held before the pulse");
+          end
+          $display("reset pulse: round %0d, rst_n low for one cycle at cycle %0d%s", round,
+                   env.cyc + 1, round == 3 ? ", information beat held" : "");
+          top.pulse_rst_n(1);
+          env.sink.hold = 0;
+          enc.sink.hold = 0;
+        end
+      join
+      enc.drain();
+      env.drain();
+      $display("reset pulse: round %0d, %0d frames discarded in flight", round,
+               env.frames_flushed + enc.frames_flushed - flushed_before);
+    end
+    if (env.frames_flushed + enc.frames_flushed == 0)
+      $fatal(1, "reset pulse: no frame was in flight at any pulse");
+
+    // Carry on with both streams from fresh counts
+    env.baseline();
+    enc.baseline();
+    started_before = enc.started;
+    fork
+      for (int i = 0; i < 4; i++) env.src.send(top.channel_frame(0, 700));
+      for (int i = 0; i < 3; i++) enc.src.send(clean_frame("after pulses"));
+    join
+    env.expect_all_out(4);
+    expect_all_out("reset pulse", started_before);
+    if (enc.frames_out != 3) $fatal(1, "reset pulse: %0d encoder frames out, expected 3", enc.frames_out);
+    seq_first = env.results[0].expected.seq;
+    foreach (env.results[i])
+      if (env.results[i].expected.seq != seq_first + i)
+        $fatal(1, "reset pulse: sequence number %0d out of order after the pulses",
+               env.results[i].expected.seq);
+    $display("reset pulse: %0d decoder and %0d encoder frames out after the pulses",
+             env.results.size(), enc.frames_out);
   endtask
 
   // Reset with a beat held or a frame in flight

@@ -19,33 +19,47 @@ class mgw_spec_tests;
     env      = top.env;
   endfunction
 
-  // Tests of this class
-  function bit holds(string name);
+  // Run a test of this class, leaving taken low for any other name
+  task run(string name, output bit taken);
+    taken = 1;
     case (name)
-      "spec_lr_search", "spec_thresholds", "spec_veto_window", "spec_scale_one_two",
-      "spec_scale_three_even", "spec_scale_three_odd", "spec_status", "spec_regs_monitor",
-      "spec_iters_early":
-      return 1;
-      default: return 0;
-    endcase
-  endfunction
-
-  task run(string name);
-    if (hard && name != "spec_status" && name != "spec_iters_early")
-      $fatal(1, "%s: soft build only", name);
-    case (name)
-      "spec_lr_search": test_lr_search();
-      "spec_thresholds": test_thresholds();
-      "spec_veto_window": test_veto_window();
-      "spec_scale_one_two": test_scale(0);
-      "spec_scale_three_even": test_scale(1);
-      "spec_scale_three_odd": test_scale(2);
+      "spec_lr_search": begin
+        soft_only(name);
+        test_lr_search();
+      end
+      "spec_thresholds": begin
+        soft_only(name);
+        test_thresholds();
+      end
+      "spec_veto_window": begin
+        soft_only(name);
+        test_veto_window();
+      end
+      "spec_scale_one_two": begin
+        soft_only(name);
+        test_scale(0);
+      end
+      "spec_scale_three_even": begin
+        soft_only(name);
+        test_scale(1);
+      end
+      "spec_scale_three_odd": begin
+        soft_only(name);
+        test_scale(2);
+      end
+      "spec_regs_monitor": begin
+        soft_only(name);
+        test_regs_monitor();
+      end
       "spec_status": test_status();
-      "spec_regs_monitor": test_regs_monitor();
       "spec_iters_early": test_iters_early();
-      default: $fatal(1, "tb: unknown test %s", name);
+      default: taken = 0;
     endcase
   endtask
+
+  function void soft_only(string name);
+    if (hard) $fatal(1, "%s: soft build only", name);
+  endfunction
 
   // Specification rules
 

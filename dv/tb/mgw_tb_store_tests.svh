@@ -13,20 +13,14 @@ class mgw_store_tests;
     env      = top.env;
   endfunction
 
-  // Tests of this class
-  function bit holds(string name);
-    case (name)
-      "store_row_check_pairs", "store_queue_status", "store_late_decode": return 1;
-      default: return 0;
-    endcase
-  endfunction
-
-  task run(string name);
+  // Run a test of this class, leaving taken low for any other name
+  task run(string name, output bit taken);
+    taken = 1;
     case (name)
       "store_row_check_pairs": test_row_check_pairs();
       "store_queue_status": test_queue_status();
       "store_late_decode": test_late_decode();
-      default: $fatal(1, "tb: unknown test %s", name);
+      default: taken = 0;
     endcase
   endtask
 

@@ -162,7 +162,7 @@ class mgw_tests;
       "seq_wrap": test_seq_wrap();
       "regs_strobes": test_regs_strobes();
       "enc_random", "enc_random_hard", "enc_throughput", "enc_codeword", "enc_framing",
-      "enc_reset", "enc_reset_held", "enc_loopback", "enc_loopback_hard": begin
+      "enc_reset", "enc_reset_held", "enc_loopback", "enc_loopback_hard", "reset_pulse": begin
         mgw_enc_tests encoder = new(this);
         encoder.run(name);
       end
@@ -177,12 +177,13 @@ class mgw_tests;
     mgw_store_tests    store = new(this);
     mgw_control_tests  control = new(this);
     mgw_spec_tests     spec = new(this);
+    bit                taken;
 
-    if (datapath.holds(test_name)) datapath.run(test_name);
-    else if (store.holds(test_name)) store.run(test_name);
-    else if (control.holds(test_name)) control.run(test_name);
-    else if (spec.holds(test_name)) spec.run(test_name);
-    else $fatal(1, "tb: unknown test %s", test_name);
+    datapath.run(test_name, taken);
+    if (!taken) store.run(test_name, taken);
+    if (!taken) control.run(test_name, taken);
+    if (!taken) spec.run(test_name, taken);
+    if (!taken) $fatal(1, "tb: unknown test %s", test_name);
   endtask
 
   // Send one low-noise frame
