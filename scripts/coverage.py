@@ -104,6 +104,19 @@ def build_lane(variant, out, jobs, log):
     return (folder / f"lib{name}.a").exists()
 
 
+# Verilate a testbench into a binary, then compile it in a second step
+# Verilator's own build keeps its process, often 4 GB, for the whole compile, so the compile
+# runs after it has ended.
+def build_binary(arguments, top, folder, jobs, log):
+    command = ["verilator", "--cc", "--exe", "--main", "--timing", *COMMON_FLAGS, *arguments,
+               "--top-module", top, "--Mdir", str(folder)]
+    if run_logged(command, log) != 0:
+        return False
+    if run_logged(["make", "-C", str(folder), "-f", f"V{top}.mk", f"-j{jobs}", *OPTIMIZE], log) != 0:
+        return False
+    return (folder / f"V{top}").exists()
+
+
 def lane_files(variant, out):
     folder = out / f"lane-{variant}"
     return [str(folder / "mgw_lane.sv"), str(folder / f"libmgw_lane_{variant}.a")]
@@ -114,10 +127,9 @@ def build_top(variant, out, jobs, log):
 
     # Swap the lane for its library and leave its checker inside the library
     sources = [entry for entry in expand("dv/tb/tb.f") if entry not in (LANE_FILE, LANE_CHECKER)]
-    command = ["verilator", "--binary", "--timing", *COMMON_FLAGS, *sources,
-               *lane_files(variant, out), COVER_FILE, *model_sources(), "--top-module", "tb",
-               f"-GHARD={1 if variant == 'hard' else 0}", "--Mdir", str(folder), "-j", str(jobs)]
-    return run_logged(command, log) == 0 and (folder / "Vtb").exists()
+    arguments = [*sources, *lane_files(variant, out), COVER_FILE, *model_sources(),
+                 f"-GHARD={1 if variant == 'hard' else 0}"]
+    return build_binary(arguments, "tb", folder, jobs, log)
 
 
 # Build the demapper's testbench, with mgw_demap alone or inside mgw_rx
@@ -129,10 +141,9 @@ def build_dm(argument, out, jobs, log):
     if rx:
         sources = [entry for entry in sources if entry != LANE_FILE]
         extra = lane_files(variant, out)
-    command = ["verilator", "--binary", "--timing", *COMMON_FLAGS, *sources, *extra, COVER_FILE,
-               *model_sources(), "--top-module", "tb_dm", f"-GHARD={1 if variant == 'hard' else 0}",
-               f"-GRX={1 if rx else 0}", "--Mdir", str(folder), "-j", str(jobs)]
-    return run_logged(command, log) == 0 and (folder / "Vtb_dm").exists()
+    arguments = [*sources, *extra, COVER_FILE, *model_sources(),
+                 f"-GHARD={1 if variant == 'hard' else 0}", f"-GRX={1 if rx else 0}"]
+    return build_binary(arguments, "tb_dm", folder, jobs, log)
 
 
 def build_unit(unit, out, jobs, log):
@@ -142,10 +153,8 @@ def build_unit(unit, out, jobs, log):
     calls_model = any("DPI-C" in (ROOT / entry).read_text(errors="replace")
                       for entry in expand(f"dv/unit/{unit}/tb.f") if entry.endswith(".sv"))
     model = model_sources() if calls_model else []
-    command = ["verilator", "--binary", "--timing", *COMMON_FLAGS, "-f", f"dv/unit/{unit}/tb.f",
-               COVER_FILE, *model, "--top-module", f"tb_{unit}",
-               "--Mdir", str(folder), "-j", str(jobs)]
-    return run_logged(command, log) == 0 and (folder / f"Vtb_{unit}").exists()
+    arguments = ["-f", f"dv/unit/{unit}/tb.f", COVER_FILE, *model]
+    return build_binary(arguments, f"tb_{unit}", folder, jobs, log)
 
 
 class Slots:
@@ -155,9 +164,10 @@ class Slots:
         folder = os.environ.get("JOB_SLOTS", "")
         self.files = sorted(Path(folder).glob("slot*")) if folder else []
 
-    # Wait for one free slot, then take up to most of them without waiting
-    def take(self, most, poll):
+    # Wait for least free slots, then take up to most of them without waiting
+    def take(self, least, most, poll):
         handles = []
+        least = min(least, len(self.files))
         while self.files:
             for path in self.files:
                 if len(handles) == most:
@@ -168,7 +178,7 @@ class Slots:
                     handles.append(handle)
                 except BlockingIOError:
                     handle.close()
-            if handles:
+            if len(handles) >= least:
                 break
             time.sleep(poll)
         return handles
@@ -311,20 +321,26 @@ def rank(tasks, times):
     return chain
 
 
-# Run a task in the shared slots when the run has them, a build in up to as many as it compiles
-# with. Builds look for a free slot more often than runs, because most runs wait for a build.
+# Run a task in the shared slots when the run has them. A large build waits for two, because its
+# verilation can take 4 GB, a build takes up to as many as it may compile with, and it compiles
+# with the slots it holds. Builds look for free slots more often than runs, because most runs wait for a
+# build.
 def in_slots(task, slots, shared):
-    handles = shared.take(slots, 0.2 if task.kind == "build" else 1.0)
+    if task.kind == "build":
+        handles = shared.take(2 if task.large else 1, slots, 0.2)
+    else:
+        handles = shared.take(1, 1, 1.0)
     try:
-        return task.action(slots)
+        return task.action(len(handles) if handles else slots)
     finally:
         for handle in handles:
             handle.close()
 
 
 # Start the ready task with the longest chain whenever a slot is free
-# A build takes BUILD_JOBS slots and compiles with as many jobs, and no more than LARGE_BUILDS
-# of the large builds run at once, because each takes several gigabytes.
+# A large build takes BUILD_JOBS slots and a unit build two, each compiling with as many jobs,
+# and no more than LARGE_BUILDS of the large builds run at once, because each takes several
+# gigabytes.
 def schedule(tasks, jobs, times_file):
     times = read_times(times_file)
     chain = rank(tasks, times)
@@ -353,7 +369,7 @@ def schedule(tasks, jobs, times_file):
                             if all(finished.get(need) for need in task.needs)),
                            key=lambda task: (-chain[task.name], task.name))
             for task in ready:
-                slots = 1 if task.kind == "run" else min(BUILD_JOBS, jobs)
+                slots = 1 if task.kind == "run" else min(BUILD_JOBS if task.large else 2, jobs)
                 if slots > free or (task.large and large >= LARGE_BUILDS):
                     continue
                 free -= slots
