@@ -1051,17 +1051,25 @@ three-bit index ``j(i,d)`` into that dimension's list of eight magnitudes
 ``x(i,d) = -a(d,j(i,d))`` when ``s(i,d)`` is 1 and ``+a(d,j(i,d))``
 otherwise. Magnitudes and received components are in the same units.
 
-For a received symbol ``y`` the demapper computes, exactly and with no
-rounding:
+For a received symbol ``y`` the demapper works on products and energies cut
+to a coarser scale, and computes:
 
-- the products ``P(d,j) = y_d * a(d,j)``,
-- the energies ``e_i = sum_d a(d,j(i,d))^2``,
-- the metrics ``m_i = e_i - 2 * sum_d c(i,d) * P(d,j(i,d))`` with
-  ``c(i,d) = -1`` when ``s(i,d)`` is 1 and ``+1`` otherwise, which is
-  ``e_i - 2 * sum_d y_d * x(i,d)`` and orders the points as their squared
-  distances from ``y`` do,
-- for each label bit ``b``, ``D_b = min(m_i over i with b_b = 1) - min(m_i
-  over i with b_b = 0)``.
+- the cut products ``P(d,j) = sgn(y_d) * floor(|y_d| * a(d,j) / 32)``, where
+  ``sgn(y_d)`` is -1 for a negative ``y_d`` and +1 otherwise. The exact
+  magnitude ``|y_d| * a(d,j)`` is at most 128 * 56 = 7,168 (13 bits), and
+  its five low bits are dropped, which leaves 8 bits. The cut is taken on the
+  magnitude, so ``P(d,j)`` is truncated towards zero.
+- the cut energies ``E_i = floor(e_i / 64)`` of the energies ``e_i = sum_d
+  a(d,j(i,d))^2``. The six low bits of the 14-bit energy are dropped, which
+  leaves 8 bits.
+- the metrics ``m_i = E_i - sum_d c(i,d) * P(d,j(i,d))`` with ``c(i,d) = -1``
+  when ``s(i,d)`` is 1 and ``+1`` otherwise, exactly from the cut values.
+  Without the cuts, ``64 * m_i`` would be ``e_i - 2 * sum_d y_d * x(i,d)``,
+  which orders the points as their squared distances from ``y`` do.
+- for each label bit ``b``, ``D_b = 64 * (min(m_i over i with b_b = 1) -
+  min(m_i over i with b_b = 0))``. The factor 64 puts ``D_b`` back on the
+  scale of the squared distances, so the output shift below keeps its
+  meaning. ``|D_b|`` is at most 64 * 1,988 = 127,232.
 
 In the soft build, LLR ``b`` of the symbol is computed from ``D_b`` and the
 output shift ``sh`` (0 to 15). The magnitude ``|D_b|`` is rounded to the
@@ -1070,12 +1078,13 @@ nearest multiple of ``2^sh``, halves upwards, and divided by it:
 ``h = 0`` for ``sh = 0``. When ``r`` exceeds 31 it is set to 31 and the LLR
 counts as saturated. The LLR is ``r`` for ``D_b >= 0`` and ``-r`` otherwise,
 so the LLRs lie in -31 to +31, positive for bit 0, and a zero LLR is never
-negative.
+negative. Note that ``D_b`` is a multiple of 64, so for ``sh`` of 6 or less
+the rounding adds nothing and ``r = |D_b| / 2^sh``.
 
 In the hard build, hard bit ``b`` of the symbol is label bit ``b`` of the
-point with the smallest metric. When several points share the smallest
-metric, the lowest label wins. The hard build has no output shift in use and
-never saturates.
+point with the smallest metric ``m_i``, cut as above. When several points
+share the smallest metric, the lowest label wins. The hard build has no
+output shift in use and never saturates.
 
 The products and energies need no multiplier, because every magnitude has at
 most three one bits (see Demapper registers).
