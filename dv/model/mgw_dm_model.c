@@ -147,6 +147,19 @@ int mgw_dm_energy(const struct mgw_dm_table *table, int label)
     return energy;
 }
 
+int mgw_dm_cut_energy(const struct mgw_dm_table *table, int label)
+{
+    return mgw_dm_energy(table, label) >> MGW_DM_ENERGY_CUT;
+}
+
+/* Drop the low bits of the product's magnitude, so the cut truncates towards zero */
+int mgw_dm_cut_product(int y, int mag)
+{
+    int cut = (abs(y) * mag) >> MGW_DM_PRODUCT_CUT;
+
+    return y < 0 ? -cut : cut;
+}
+
 double mgw_dm_mean_energy(const struct mgw_dm_table *table)
 {
     double sum = 0.0;
@@ -156,18 +169,18 @@ double mgw_dm_mean_energy(const struct mgw_dm_table *table)
     return sum / MGW_DM_POINTS;
 }
 
-/* Form the metric from products and signs */
+/* Form the metric from the cut products and energy */
 int mgw_dm_metric(const struct mgw_dm_table *table, const int *y, int label)
 {
     int entry = table->point[label & 63];
     int sum = 0;
 
     for (int dim = 0; dim < MGW_DM_DIMS; dim++) {
-        int product = y[dim] * table->mag[dim][entry_index(entry, dim)];
+        int product = mgw_dm_cut_product(y[dim], table->mag[dim][entry_index(entry, dim)]);
 
         sum += entry_sign(entry, dim) ? -product : product;
     }
-    return mgw_dm_energy(table, label) - 2 * sum;
+    return mgw_dm_cut_energy(table, label) - sum;
 }
 
 int mgw_dm_diff(const struct mgw_dm_table *table, const int *y, int bit)
@@ -181,7 +194,7 @@ int mgw_dm_diff(const struct mgw_dm_table *table, const int *y, int bit)
         if (metric < best[side])
             best[side] = metric;
     }
-    return best[1] - best[0];
+    return MGW_DM_DIFF_SCALE * (best[1] - best[0]);
 }
 
 int mgw_dm_round_llr(int diff, int shift, int *saturated)
@@ -214,7 +227,7 @@ int mgw_dm_demap(const struct mgw_dm_table *table, const int *y, int *llr)
             if (metric[label] < best[side])
                 best[side] = metric[label];
         }
-        llr[bit] = mgw_dm_round_llr(best[1] - best[0], table->shift, &saturated);
+        llr[bit] = mgw_dm_round_llr(MGW_DM_DIFF_SCALE * (best[1] - best[0]), table->shift, &saturated);
         mask |= saturated << bit;
     }
     return mask;

@@ -17,6 +17,11 @@ extern "C" {
 #define MGW_DM_COMP_MIN (-128)
 #define MGW_DM_COMP_MAX 127
 
+/* Low bits dropped from a product magnitude and from an energy, and the scale of D_b */
+#define MGW_DM_PRODUCT_CUT 5
+#define MGW_DM_ENERGY_CUT  6
+#define MGW_DM_DIFF_SCALE  64
+
 enum { MGW_DM_PM8QAM, MGW_DM_RING, MGW_DM_RANDOM, MGW_DM_FORMATS };
 
 /* Magnitudes as kept, entries as in DM_POINT */
@@ -32,9 +37,11 @@ void mgw_dm_clear(struct mgw_dm_table *table);
 void mgw_dm_load(struct mgw_dm_table *table, int format, int seed);
 int  mgw_dm_coord(const struct mgw_dm_table *table, int label, int dim);
 int  mgw_dm_energy(const struct mgw_dm_table *table, int label);
+int  mgw_dm_cut_energy(const struct mgw_dm_table *table, int label);
+int  mgw_dm_cut_product(int y, int mag);
 double mgw_dm_mean_energy(const struct mgw_dm_table *table);
 
-/* Bit-exact demapping of one symbol, components in y[0..3] */
+/* Bit-exact demapping of one symbol, components in y[0..3], on the cut products and energies */
 int  mgw_dm_metric(const struct mgw_dm_table *table, const int *y, int label);
 int  mgw_dm_diff(const struct mgw_dm_table *table, const int *y, int bit);
 int  mgw_dm_round_llr(int diff, int shift, int *saturated);

@@ -71,10 +71,19 @@ def coordinates(mags, entries):
     return x
 
 
+def cut_metrics(x, y):
+    """Metrics of each symbol row of y from the products and energies cut as the specification gives"""
+    y = y.astype(np.int64)
+    cut = (np.abs(y)[:, None, :] * np.abs(x)[None, :, :]) // 32
+    product = np.where(y[:, None, :] < 0, -cut, cut)
+    energy = (x ** 2).sum(axis=1) // 64
+    return energy[None, :] - (np.sign(x)[None, :, :] * product).sum(axis=2)
+
+
 def expect(x, y, shift):
-    """Distances, LLRs, saturation mask and argmin label of each symbol row of y"""
-    dist = ((y[:, None, :].astype(np.int64) - x[None, :, :]) ** 2).sum(axis=2)
-    diff = np.stack([dist[:, LABEL_BITS[:, b] == 1].min(axis=1) - dist[:, LABEL_BITS[:, b] == 0].min(axis=1)
+    """Cut metrics, LLRs, saturation mask and argmin label of each symbol row of y"""
+    dist = cut_metrics(x, y)
+    diff = np.stack([64 * (dist[:, LABEL_BITS[:, b] == 1].min(axis=1) - dist[:, LABEL_BITS[:, b] == 0].min(axis=1))
                      for b in range(BITS)], axis=1)
     rounded = np.floor(np.abs(diff) / 2.0 ** shift + 0.5).astype(np.int64)
     sat = rounded > LLR_MAX
@@ -147,10 +156,9 @@ def check_symbols(lib, rng, name, tables, mag_limit, comp_limit, symbols, shifts
                 counts["saturation masks"][0] += lib.mgw_dm_dpi_sat(slot, sym) != mask[s]
                 counts["saturation masks"][1] += 1
             if shift == shifts[0]:
-                norm = (y.astype(np.int64) ** 2).sum(axis=1)
                 for s, sym in enumerate(syms):
                     got = np.array([lib.mgw_dm_dpi_metric(slot, sym, i) for i in range(POINTS)])
-                    counts["metrics"][0] += int((got != dist[s] - norm[s]).sum())
+                    counts["metrics"][0] += int((got != dist[s]).sum())
                     counts["metrics"][1] += POINTS
                     counts["labels"][0] += lib.mgw_dm_dpi_label(slot, sym) != label[s]
                     counts["labels"][1] += 1
@@ -290,7 +298,7 @@ def main():
     print("check_dm_model: registers", flush=True)
     check_keep_ones(lib)
     check_registers(lib, rng)
-    print("check_dm_model: exact demapping of random tables", flush=True)
+    print("check_dm_model: demapping of random tables", flush=True)
     check_symbols(lib, rng, "full range", tables=16, mag_limit=64, comp_limit=128, symbols=200,
                   shifts=list(range(16)))
     check_symbols(lib, rng, "small values at shift 0", tables=16, mag_limit=4, comp_limit=4, symbols=300,
