@@ -116,8 +116,6 @@ module mgw_sched #(
   wire rec_valid = fill_done || pend_valid_reg;
   wire rec_second = !fill_done && pend_second_reg;
   wire [SET_W-1:0] rec_set = fill_done ? fill_rec_set : pend_set_reg;
-  wire [SEQ_W-1:0] rec_seq = fill_done ? fill_rec_seq : pend_seq_reg;
-  wire [STAMP_W-1:0] rec_stamp = fill_done ? fill_rec_stamp : pend_stamp_reg;
   wire [CFG_W-1:0] rec_cfg = fill_done ? fill_rec_cfg : pend_cfg_reg;
 
   // Start or drop at a slot edge
@@ -174,8 +172,11 @@ module mgw_sched #(
   assign ev_drop_decode = ev_drop_decode_reg;
 
   // Latch the new frame record
+  // The record registers follow the ingress record while no frame is pending, so that they load
+  // without the fill flag, which stays off the many enables. A new frame only comes once the last
+  // one has started or been dropped, and a started frame finds its record here a cycle later.
   always @(posedge clk) begin
-    if (fill_done) begin
+    if (!pend_valid_reg) begin
       pend_set_reg   <= fill_rec_set;
       pend_seq_reg   <= fill_rec_seq;
       pend_stamp_reg <= fill_rec_stamp;
@@ -294,9 +295,10 @@ module mgw_sched #(
           .slot_edge   (slot_edge && (next_chan == chan)),
           .start       (chan_start[chan]),
           .start_set   (rec_set),
-          .start_seq   (rec_seq),
-          .start_stamp (rec_stamp),
           .start_cfg   (rec_cfg),
+          .late_seq    (pend_seq_reg),
+          .late_stamp  (pend_stamp_reg),
+          .late_cfg    (pend_cfg_reg),
           .free        (chan_free[chan]),
           .read_valid  (chan_read[chan]),
           .read_tag    (chan_tag[chan*TAG_W+:TAG_W]),

@@ -14,9 +14,13 @@ module mgw_sched_chan #(
     input wire slot_edge,
     input wire start,
     input wire [`MGW_SET_W-1:0] start_set,
-    input wire [`MGW_SEQ_W-1:0] start_seq,
-    input wire [`MGW_STAMP_W-1:0] start_stamp,
+    // A start reads only the window, weight and threshold of half 0.
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`MGW_CFG_W-1:0] start_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`MGW_SEQ_W-1:0] late_seq,
+    input wire [`MGW_STAMP_W-1:0] late_stamp,
+    input wire [`MGW_CFG_W-1:0] late_cfg,
     output wire free,
 
     output wire read_valid,
@@ -73,12 +77,12 @@ module mgw_sched_chan #(
   reg [SET_W-1:0] set_reg;
   reg [SEQ_W-1:0] seq_reg;
   reg [STAMP_W-1:0] stamp_reg;
-  reg [CFG_W-1:0] cfg_reg;
-  wire [SET_W-1:0] set_next;
-  // The tag takes only the weights, thresholds and window of the configuration.
+  // The scale of the configuration has no reader here.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [CFG_W-1:0] cfg_next;
+  reg [CFG_W-1:0] cfg_reg;
   /* verilator lint_on UNUSEDSIGNAL */
+  reg late_reg;
+  wire [SET_W-1:0] set_next;
 
   // Result state
   reg ok_reg;
@@ -184,7 +188,6 @@ module mgw_sched_chan #(
   end
 
   assign set_next = start ? start_set : set_reg;
-  assign cfg_next = start ? start_cfg : cfg_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -202,12 +205,29 @@ module mgw_sched_chan #(
     end
   end
 
+  // Take the rest of the record a cycle after the start
+  // Only the set and the first half's window, weight and threshold are read in the start cycle
+  // and the next, so the start decision loads nothing else. The scheduler still holds the whole
+  // record in the cycle after the start.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      late_reg <= 1'b0;
+    end else begin
+      late_reg <= start;
+    end
+  end
+
   always @(posedge clk) begin
     if (start) begin
-      set_reg   <= start_set;
-      seq_reg   <= start_seq;
-      stamp_reg <= start_stamp;
-      cfg_reg   <= start_cfg;
+      set_reg                  <= start_set;
+      cfg_reg[`MGW_CFG_WINDOW] <= start_cfg[`MGW_CFG_WINDOW];
+      cfg_reg[`MGW_CFG_W1]     <= start_cfg[`MGW_CFG_W1];
+      cfg_reg[`MGW_CFG_T1]     <= start_cfg[`MGW_CFG_T1];
+    end
+    if (late_reg) begin
+      seq_reg   <= late_seq;
+      stamp_reg <= late_stamp;
+      cfg_reg   <= late_cfg;
     end
   end
 
@@ -226,19 +246,26 @@ module mgw_sched_chan #(
     read_tag[`MGW_TAG_CHAN]  = CHAN[0];
     read_tag[`MGW_TAG_HALF]  = half_next;
     read_tag[`MGW_TAG_FIRST] = (half_next == {HALF_W{1'b0}});
-    read_tag[`MGW_TAG_VETO]  = ({1'b0, half_next[2:1]} < cfg_next[`MGW_CFG_WINDOW]);
+    read_tag[`MGW_TAG_VETO]  = ({1'b0, half_next[2:1]} < cfg_reg[`MGW_CFG_WINDOW]);
     case (half_next)
-      3'd0, 3'd1, 3'd2: read_tag[`MGW_TAG_WEIGHT] = cfg_next[`MGW_CFG_W1];
-      3'd3, 3'd4:       read_tag[`MGW_TAG_WEIGHT] = cfg_next[`MGW_CFG_W2];
-      3'd5, 3'd6:       read_tag[`MGW_TAG_WEIGHT] = cfg_next[`MGW_CFG_W3];
-      default:          read_tag[`MGW_TAG_WEIGHT] = cfg_next[`MGW_CFG_W4];
+      3'd0, 3'd1, 3'd2: read_tag[`MGW_TAG_WEIGHT] = cfg_reg[`MGW_CFG_W1];
+      3'd3, 3'd4:       read_tag[`MGW_TAG_WEIGHT] = cfg_reg[`MGW_CFG_W2];
+      3'd5, 3'd6:       read_tag[`MGW_TAG_WEIGHT] = cfg_reg[`MGW_CFG_W3];
+      default:          read_tag[`MGW_TAG_WEIGHT] = cfg_reg[`MGW_CFG_W4];
     endcase
     case (half_next[2:1])
-      2'd0:    read_tag[`MGW_TAG_THRESH] = cfg_next[`MGW_CFG_T1];
-      2'd1:    read_tag[`MGW_TAG_THRESH] = cfg_next[`MGW_CFG_T2];
-      2'd2:    read_tag[`MGW_TAG_THRESH] = cfg_next[`MGW_CFG_T3];
-      default: read_tag[`MGW_TAG_THRESH] = cfg_next[`MGW_CFG_T4];
+      2'd0:    read_tag[`MGW_TAG_THRESH] = cfg_reg[`MGW_CFG_T1];
+      2'd1:    read_tag[`MGW_TAG_THRESH] = cfg_reg[`MGW_CFG_T2];
+      2'd2:    read_tag[`MGW_TAG_THRESH] = cfg_reg[`MGW_CFG_T3];
+      default: read_tag[`MGW_TAG_THRESH] = cfg_reg[`MGW_CFG_T4];
     endcase
+
+    // A start reads half 0 of its own record
+    if (start) begin
+      read_tag[`MGW_TAG_VETO]   = (start_cfg[`MGW_CFG_WINDOW] != 3'd0);
+      read_tag[`MGW_TAG_WEIGHT] = start_cfg[`MGW_CFG_W1];
+      read_tag[`MGW_TAG_THRESH] = start_cfg[`MGW_CFG_T1];
+    end
   end
 
   // Collect the success and change flags of a half
