@@ -21,7 +21,7 @@ module mgw_in_scale #(
   localparam integer ABS_W = 6;
   localparam integer MAG_W = 3;
   localparam integer PRODUCT_W = ABS_W + SCALE_W;
-  localparam integer SCALE_COPIES = `MGW_BANKS;
+  localparam integer SCALE_COPIES = 32;
   localparam integer COPY_LLRS = LLRS / SCALE_COPIES;
   localparam [PRODUCT_W-1:0] ROUND = 1 << (FRACTION - 1);
   localparam [PRODUCT_W-1:0] LIMIT = (`MGW_MAG_MAX + 1) << FRACTION;
@@ -90,7 +90,7 @@ module mgw_in_scale #(
       wire [SCALE_COPIES*SCALE_W-1:0] thirds;
 
       // Latch the frame's scale as three one-hot shifts
-      // Every group of LLRs has its own copy, because one copy would drive the shifts of all
+      // Every group of 16 LLRs has its own copy, because one copy would drive the shifts of all
       // 512 LLRs. Synthesis must not merge the copies.
       genvar copy;
       for (copy = 0; copy < SCALE_COPIES; copy = copy + 1) begin : g_copy
