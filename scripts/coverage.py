@@ -31,10 +31,11 @@ LANE_FILE = "rtl/mgw_lane.v"
 LANE_CHECKER = "dv/checkers/mgw_lane_chk.sv"
 
 # Scheduling: compile jobs of a build, large builds at once, and guesses of the seconds of a
-# task that has not run before
+# task that has not run before. The system top's bench holds both the demapper and the decoder,
+# so its build is guessed the longest.
 BUILD_JOBS = 4
 LARGE_BUILDS = 2
-BUILD_GUESS = {True: 600.0, False: 120.0}
+BUILD_GUESS = {"lane": 300.0, "top": 600.0, "dm": 600.0, "rx": 900.0, "unit": 120.0}
 RUN_GUESS = 60.0
 
 print_lock = threading.Lock()
@@ -306,7 +307,8 @@ def read_times(path):
 # Rank every task by the longest chain of builds and runs that it starts
 def rank(tasks, times):
     for task in tasks.values():
-        guess = BUILD_GUESS[task.large] if task.kind == "build" else RUN_GUESS
+        kind = task.name.split("-")[1]
+        guess = BUILD_GUESS.get(kind, RUN_GUESS) if task.kind == "build" else RUN_GUESS
         task.estimate = times.get(task.name, guess)
     chain = {}
 
