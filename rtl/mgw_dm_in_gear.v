@@ -17,6 +17,7 @@ module mgw_dm_in_gear #(
     input  wire                   advance_next,
     output wire                   room_next,
     output wire                   load_first,
+    output wire                   head_first,
     output wire [3*QUARTER_W-1:0] word_data,
     output wire                   word_valid,
     output wire                   word_first,
@@ -42,6 +43,7 @@ module mgw_dm_in_gear #(
   reg [FILL_W-1:0] old_reg;
   reg [INDEX_W-1:0] index_reg;
   reg fresh_reg;
+  reg head_first_reg;
   reg [3*QUARTER_W-1:0] word_reg;
   reg valid_reg;
   reg first_reg;
@@ -78,12 +80,19 @@ module mgw_dm_in_gear #(
   wire load_next = advance_next && (fill_next >= need_next) && !(key_next && recent_next);
   wire [FILL_W-1:0] left_next = fill_next - (load_next ? need_next : {FILL_W{1'b0}});
 
-  assign room_next = (left_next <= SLOTS_ROOM);
+  // Flag a complete first word at the head for the next edge
+  // The table copies load on this flag alone, which keeps the input ports off their load enables.
+  // It also rises at edges that load no word (a hold, a flush or a frame's waiting first word),
+  // and a copy loaded then is harmless, because stage 0 then takes no word.
+  wire head_first_next = (index_next == {INDEX_W{1'b0}}) && (fill_next >= WORD_Q);
+
+  assign room_next  = (left_next <= SLOTS_ROOM);
   assign load_first = load && (index_reg == {INDEX_W{1'b0}});
-  assign word_data = word_reg;
+  assign head_first = head_first_reg;
+  assign word_data  = word_reg;
   assign word_valid = valid_reg;
   assign word_first = first_reg;
-  assign word_last = last_reg;
+  assign word_last  = last_reg;
   assign word_young = young_reg;
 
   // Shift out the word and append the beat
@@ -112,11 +121,13 @@ module mgw_dm_in_gear #(
       old_reg <= {FILL_W{1'b0}};
       index_reg <= {INDEX_W{1'b0}};
       fresh_reg <= 1'b0;
+      head_first_reg <= 1'b0;
     end else begin
       fill_reg <= fill_next;
       old_reg <= old_next;
       index_reg <= index_next;
       fresh_reg <= in_valid;
+      head_first_reg <= head_first_next;
     end
   end
 
@@ -130,12 +141,12 @@ module mgw_dm_in_gear #(
     if (!rst_n) begin
       valid_reg <= 1'b0;
       first_reg <= 1'b0;
-      last_reg <= 1'b0;
+      last_reg  <= 1'b0;
       young_reg <= 1'b0;
     end else if (advance) begin
       valid_reg <= load;
       first_reg <= load_first;
-      last_reg <= load && at_last;
+      last_reg  <= load && at_last;
       young_reg <= load && !load_old && !start;
     end else begin
       if (flush && young_reg) begin
