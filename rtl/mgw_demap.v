@@ -44,6 +44,16 @@ module mgw_demap #(
   localparam integer SAT_W = UNITS * BITS;
   localparam integer SHORT_SAT_W = `MGW_DM_LAST_SYMS * BITS;
   localparam integer COUNT_W = `MGW_DM_SAT_COUNT_W;
+  localparam integer POINTS = `MGW_DM_POINTS;
+  localparam integer DIMS = `MGW_DM_DIMS;
+  localparam integer ENTRY_W = `MGW_DM_ENTRY_W;
+  localparam integer IDX_W = `MGW_DM_IDX_W;
+  localparam integer FIELD_W = ENTRY_W / DIMS;
+  localparam integer PICK_W = `MGW_DM_PICK_W;
+  localparam integer MAGS = `MGW_DM_MAGS;
+  localparam integer ENERGY_W = `MGW_DM_ENERGY_W;
+  localparam integer PART_E_W = `MGW_DM_PART_E_W;
+  localparam integer CUT = `MGW_DM_CUT;
 
   wire table_ready;
   wire group_start;
@@ -52,6 +62,8 @@ module mgw_demap #(
   wire [`MGW_DM_MAGS_W-1:0] act_mag;
   wire [`MGW_DM_TAB_W-1:0] act_tab;
   wire [`MGW_DM_ENERGIES_W-1:0] act_energy;
+  wire [`MGW_DM_PICKS_W-1:0] act_pick;
+  wire [`MGW_DM_PART_ES_W-1:0] act_part_energy;
   wire [`MGW_DM_SHIFT_W-1:0] act_shift;
 
   wire advance;
@@ -59,7 +71,7 @@ module mgw_demap #(
   wire word_valid;
   wire word_first;
   wire word_last;
-  wire word_first_next;
+  wire word_head_first;
   wire word_young;
   wire flow_start;
   wire flow_flush;
@@ -120,12 +132,36 @@ module mgw_demap #(
       .word_valid       (word_valid),
       .word_first       (word_first),
       .word_last        (word_last),
-      .word_first_next  (word_first_next),
+      .word_head_first  (word_head_first),
       .word_young       (word_young),
       .flow_start       (flow_start),
       .flow_flush       (flow_flush),
       .flow_advance_next(flow_advance_next)
   );
+
+  // Decode the applied table into picks and cut the energies to the metric's scale
+  // Decoding once here lets all 24 table copies hold ready selects for their units.
+  genvar point;
+  genvar dim;
+  generate
+    for (point = 0; point < POINTS; point = point + 1) begin : g_pick
+      // The energy bits below the metric's scale are dropped.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [ENERGY_W-1:0] energy = act_energy[point*ENERGY_W+:ENERGY_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      for (dim = 0; dim < DIMS; dim = dim + 1) begin : g_dim
+        wire [IDX_W-1:0] index = act_tab[point*ENTRY_W+FIELD_W*dim+:IDX_W];
+        wire sign = act_tab[point*ENTRY_W+FIELD_W*dim+IDX_W];
+
+        assign act_pick[(point*DIMS+dim)*PICK_W+:PICK_W] = {
+          sign, {{(MAGS - 1) {1'b0}}, 1'b1} << index
+        };
+      end
+
+      assign act_part_energy[point*PART_E_W+:PART_E_W] = energy[CUT+1+:PART_E_W];
+    end
+  endgenerate
 
   // Symbol units
   genvar slice;
@@ -138,11 +174,11 @@ module mgw_demap #(
           .clk       (clk),
           .rst_n     (rst_n),
           .advance   (advance),
-          .first_next(word_first_next),
+          .head_first(word_head_first),
           .syms      (word_data[slice*SLICE_UNITS*SYM_W+:SLICE_UNITS*SYM_W]),
           .act_mag   (act_mag),
-          .act_tab   (act_tab),
-          .act_energy(act_energy),
+          .act_pick  (act_pick),
+          .act_energy(act_part_energy),
           .act_shift (act_shift),
           .results   (results[slice*SLICE_UNITS*OUT_W+:SLICE_UNITS*OUT_W]),
           .sats      (sats[slice*SLICE_UNITS*BITS+:SLICE_UNITS*BITS])

@@ -12,7 +12,6 @@ module mgw_dm_argmin (
 
   localparam integer W = `MGW_DM_METRIC_W;
   localparam integer BITS = `MGW_DM_BITS;
-  localparam integer HALF = W / 2;
 
   // The first stage takes two levels of the binary tree, 64 to 16, and every later stage one.
   // The lower label sits on the left of every node and wins a tie, so the lowest label of the
@@ -28,17 +27,6 @@ module mgw_dm_argmin (
   wire [    BITS-1:0] label_next;
   reg  [    BITS-1:0] label_reg;
 
-  // Compare the two halves side by side, the upper half deciding unless it is equal
-  // This keeps two levels of the tree within the first stage.
-  function below;
-    input [W-1:0] a;
-    input [W-1:0] b;
-    begin
-      below = (a[W-1:HALF] < b[W-1:HALF])
-          || ((a[W-1:HALF] == b[W-1:HALF]) && (a[HALF-1:0] < b[HALF-1:0]));
-    end
-  endfunction
-
   // Reduce four metrics to one
   genvar node;
   generate
@@ -47,11 +35,11 @@ module mgw_dm_argmin (
       wire [W-1:0] m1 = in_metric[(4*node+1)*W+:W];
       wire [W-1:0] m2 = in_metric[(4*node+2)*W+:W];
       wire [W-1:0] m3 = in_metric[(4*node+3)*W+:W];
-      wire         right_low = below(m1, m0);
-      wire         right_high = below(m3, m2);
+      wire         right_low = m1 < m0;
+      wire         right_high = m3 < m2;
       wire [W-1:0] low = right_low ? m1 : m0;
       wire [W-1:0] high = right_high ? m3 : m2;
-      wire         take_high = below(high, low);
+      wire         take_high = high < low;
 
       assign sixteen_next[node*(W+2)+:W+2] = take_high ? {1'b1, right_high, high}
                                                        : {1'b0, right_low, low};

@@ -45,10 +45,19 @@
 `define MGW_DM_SHIFT_W        4
 `define MGW_DM_KEEP_ONES      3
 
-// Exact arithmetic of one symbol
-`define MGW_DM_PROD_W         14
-`define MGW_DM_METRIC_W       18
-`define MGW_DM_DIFF_W         18
+// Picks of the table copies: per point and dimension a one-hot index [7:0] and the sign [8]
+`define MGW_DM_PICK_W         9
+`define MGW_DM_PICK_SIGN      8
+`define MGW_DM_PICKS_W        2304
+
+// Arithmetic of one symbol, with CUT low bits dropped from every product and CUT + 1 from
+// every energy
+`define MGW_DM_CUT            5
+`define MGW_DM_PROD_W         9
+`define MGW_DM_PART_E_W       8
+`define MGW_DM_PART_ES_W      512
+`define MGW_DM_METRIC_W       12
+`define MGW_DM_DIFF_W         12
 
 // Symbol unit pipeline: the stage at which each table field is read, and the latency
 // Stage 0 is the unit's input register. A field read at stage s must change exactly when a

@@ -3,26 +3,26 @@
 `include "mgw_dm_defs.vh"
 
 module mgw_dm_in (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        s_axis_sym_tvalid,
-    output wire                        s_axis_sym_tready,
-    input  wire [  `MGW_DM_BEAT_W-1:0] s_axis_sym_tdata,
-    input  wire [                 0:0] s_axis_sym_tuser,
-    input  wire                        table_ready,
-    output wire                        group_start,
-    output wire                        group_resync,
-    output wire                        group_discard,
-    input  wire                        advance,
-    output wire [  `MGW_DM_WORD_W-1:0] word_data,
-    output wire                        word_valid,
-    output wire                        word_first,
-    output wire                        word_last,
-    output wire                        word_first_next,
-    output wire                        word_young,
-    output wire                        flow_start,
-    output wire                        flow_flush,
-    input  wire                        flow_advance_next
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      s_axis_sym_tvalid,
+    output wire                      s_axis_sym_tready,
+    input  wire [`MGW_DM_BEAT_W-1:0] s_axis_sym_tdata,
+    input  wire [               0:0] s_axis_sym_tuser,
+    input  wire                      table_ready,
+    output wire                      group_start,
+    output wire                      group_resync,
+    output wire                      group_discard,
+    input  wire                      advance,
+    output wire [`MGW_DM_WORD_W-1:0] word_data,
+    output wire                      word_valid,
+    output wire                      word_first,
+    output wire                      word_last,
+    output wire                      word_head_first,
+    output wire                      word_young,
+    output wire                      flow_start,
+    output wire                      flow_flush,
+    input  wire                      flow_advance_next
 );
 
   localparam integer QUARTER_W = `MGW_DM_LAST_SYMS * `MGW_DM_SYM_W;
@@ -37,6 +37,11 @@ module mgw_dm_in (
   reg [POS_W-1:0] pos_reg;
 
   wire room_next;
+
+  // The first-word load is read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire load_first;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Classify the beat
   // Discard a beat on the edge that samples the reset.
@@ -91,7 +96,8 @@ module mgw_dm_in (
       .advance     (advance),
       .advance_next(flow_advance_next),
       .room_next   (room_next),
-      .load_first  (word_first_next),
+      .load_first  (load_first),
+      .head_first  (word_head_first),
       .word_data   (word_data),
       .word_valid  (word_valid),
       .word_first  (word_first),

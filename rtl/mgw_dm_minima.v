@@ -21,34 +21,11 @@ module mgw_dm_minima (
   localparam integer LOW = 0;
   localparam integer HIGH = 1;
 
-  // Compare the two halves side by side, the upper half deciding unless it is equal
-  // Two ripple compares of half the width take about half the time of one, which lets two
-  // levels of the tree share a stage.
-  localparam integer HALF = W / 2;
-
-  function below;
-    input [W-1:0] a;
-    input [W-1:0] b;
-    begin
-      below = (a[W-1:HALF] < b[W-1:HALF])
-          || ((a[W-1:HALF] == b[W-1:HALF]) && (a[HALF-1:0] < b[HALF-1:0]));
-    end
-  endfunction
-
   function [W-1:0] smaller;
     input [W-1:0] a;
     input [W-1:0] b;
     begin
-      smaller = below(b, a) ? b : a;
-    end
-  endfunction
-
-  // Keep a plain compare in the last level, which has a stage of its own, to save cells
-  function [W-1:0] smaller_ripple;
-    input [W-1:0] a;
-    input [W-1:0] b;
-    begin
-      smaller_ripple = (b < a) ? b : a;
+      smaller = (b < a) ? b : a;
     end
   endfunction
 
@@ -128,12 +105,12 @@ module mgw_dm_minima (
         assign pm[line] = pair_reg[(part*SIDE+line)*W+:W];
       end
 
-      assign bit_min_next[((3*part+0)*2+0)*W+:W] = smaller_ripple(pm[4], pm[5]);
-      assign bit_min_next[((3*part+0)*2+1)*W+:W] = smaller_ripple(pm[6], pm[7]);
-      assign bit_min_next[((3*part+1)*2+0)*W+:W] = smaller_ripple(pm[0], pm[2]);
-      assign bit_min_next[((3*part+1)*2+1)*W+:W] = smaller_ripple(pm[1], pm[3]);
-      assign bit_min_next[((3*part+2)*2+0)*W+:W] = smaller_ripple(pm[0], pm[1]);
-      assign bit_min_next[((3*part+2)*2+1)*W+:W] = smaller_ripple(pm[2], pm[3]);
+      assign bit_min_next[((3*part+0)*2+0)*W+:W] = smaller(pm[4], pm[5]);
+      assign bit_min_next[((3*part+0)*2+1)*W+:W] = smaller(pm[6], pm[7]);
+      assign bit_min_next[((3*part+1)*2+0)*W+:W] = smaller(pm[0], pm[2]);
+      assign bit_min_next[((3*part+1)*2+1)*W+:W] = smaller(pm[1], pm[3]);
+      assign bit_min_next[((3*part+2)*2+0)*W+:W] = smaller(pm[0], pm[1]);
+      assign bit_min_next[((3*part+2)*2+1)*W+:W] = smaller(pm[2], pm[3]);
     end
   endgenerate
 

@@ -4,17 +4,17 @@
 module mgw_dm_table #(
     parameter HARD = 0
 ) (
-    input                                 clk,
-    input                                 rst_n,
-    input                                 first_next,
-    input      [    `MGW_DM_MAGS_W-1:0]   act_mag,
-    input      [     `MGW_DM_TAB_W-1:0]   act_tab,
-    input      [`MGW_DM_ENERGIES_W-1:0]   act_energy,
-    input      [   `MGW_DM_SHIFT_W-1:0]   act_shift,
-    output     [    `MGW_DM_MAGS_W-1:0]   mag,
-    output     [     `MGW_DM_TAB_W-1:0]   tab,
-    output     [`MGW_DM_ENERGIES_W-1:0]   energy,
-    output     [   `MGW_DM_SHIFT_W-1:0]   shift
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         head_first,
+    input  wire [   `MGW_DM_MAGS_W-1:0] act_mag,
+    input  wire [  `MGW_DM_PICKS_W-1:0] act_pick,
+    input  wire [`MGW_DM_PART_ES_W-1:0] act_energy,
+    input  wire [  `MGW_DM_SHIFT_W-1:0] act_shift,
+    output wire [   `MGW_DM_MAGS_W-1:0] mag,
+    output wire [  `MGW_DM_PICKS_W-1:0] pick,
+    output wire [`MGW_DM_PART_ES_W-1:0] energy,
+    output wire [  `MGW_DM_SHIFT_W-1:0] shift
 );
 
   localparam MAG_STAGE = `MGW_DM_STAGE_MAG;
@@ -23,16 +23,17 @@ module mgw_dm_table #(
   localparam LAST_STAGE = (SHIFT_STAGE > TAB_STAGE) ? SHIFT_STAGE : TAB_STAGE;
   localparam DEPTH = (LAST_STAGE > 0) ? LAST_STAGE : 1;
 
-  reg  [             DEPTH-1:0] first_reg;
-  wire [               DEPTH:0] first_at;
-  reg  [    `MGW_DM_MAGS_W-1:0] mag_reg;
-  reg  [     `MGW_DM_TAB_W-1:0] tab_reg;
-  reg  [`MGW_DM_ENERGIES_W-1:0] energy_reg;
-  reg  [   `MGW_DM_SHIFT_W-1:0] shift_reg;
+  reg  [            DEPTH-1:0] first_reg;
+  wire [              DEPTH:0] first_at;
+  reg  [   `MGW_DM_MAGS_W-1:0] mag_reg;
+  reg  [  `MGW_DM_PICKS_W-1:0] pick_reg;
+  reg  [`MGW_DM_PART_ES_W-1:0] energy_reg;
+  reg  [  `MGW_DM_SHIFT_W-1:0] shift_reg;
 
-  // Track the group's first word down the stages. Bit s is high in the cycle whose edge
-  // moves the first word into stage s.
-  assign first_at = {first_reg, first_next};
+  // Track the group's first word down the stages
+  // Bit s is high in a cycle whose edge can move the first word into stage s. The flag for stage 0
+  // comes from a register of the input, so every load enable here is a register output.
+  assign first_at = {first_reg, head_first};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -46,14 +47,14 @@ module mgw_dm_table #(
   always @(posedge clk) begin
     if (first_at[MAG_STAGE]) mag_reg <= act_mag;
     if (first_at[TAB_STAGE]) begin
-      tab_reg <= act_tab;
+      pick_reg   <= act_pick;
       energy_reg <= act_energy;
     end
     if (first_at[SHIFT_STAGE]) shift_reg <= act_shift;
   end
 
   assign mag = mag_reg;
-  assign tab = tab_reg;
+  assign pick = pick_reg;
   assign energy = energy_reg;
   assign shift = shift_reg;
 

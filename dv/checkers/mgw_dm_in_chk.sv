@@ -22,11 +22,11 @@ module mgw_dm_in_chk (
     input        word_first,
     input        word_last,
     input        word_young,
-    input        word_first_next,
+    input        word_head_first,
     input        flow_flush,
-    input  [4:0] fill,
-    input  [4:0] old,
-    input  [4:0] removed
+    input [ 4:0] fill,
+    input [ 4:0] old,
+    input [ 4:0] removed
 );
 
   localparam integer SLOTS = 12;
@@ -46,8 +46,11 @@ module mgw_dm_in_chk (
   // Hold an offered beat until it is taken
   a_sym_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && s_axis_sym_tvalid && !s_axis_sym_tready |=> s_axis_sym_tvalid && $stable(s_axis_sym_tuser)
-      && $stable(tdata_hash))
+      rst_n && s_axis_sym_tvalid && !s_axis_sym_tready |=> s_axis_sym_tvalid && $stable(
+      s_axis_sym_tuser
+  ) && $stable(
+      tdata_hash
+  ))
   else $error("symbol beat withdrawn or changed before it was taken");
 
   // Tie the group events to accepted beats
@@ -95,45 +98,58 @@ module mgw_dm_in_chk (
   else $error("word loaded without advance");
 
   a_stage0_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && !advance |=> $stable(word_first) && $stable(word_last) && (word_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !advance |=> $stable(
+      word_first
+  ) && $stable(
+      word_last
+  ) && (word_valid == $past(
       word_valid && !(flow_flush && word_young)
   )))
   else $error("stage 0 changed on a held edge");
 
   a_stage0_load :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && advance |=> word_valid == $past(load) && word_first == $past(load_first)
-      && word_last == $past(load && load_last))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && advance |=> word_valid == $past(
+      load
+  ) && word_first == $past(
+      load_first
+  ) && word_last == $past(
+      load && load_last
+  ))
   else $error("stage 0 differs from the word loaded");
 
   a_flush_young :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && flow_flush |=> !(word_valid && word_young))
   else $error("young word kept over a flush");
 
-  a_first_next :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> word_first_next == (load && load_first))
-  else $error("word_first_next differs from a first-word load");
+  // Raise the table copies' load flag for every first-word load, and only where a load would be
+  // a first-word load
+  a_head_first :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && load && load_first |-> word_head_first)
+  else $error("first word loaded without the table copies' load flag");
+
+  a_head_first_only :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && load && word_head_first |-> load_first)
+  else $error("table copies' load flag with a later word loaded");
 
   // Load a group's first word no earlier than the edge after its start
   a_first_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && group_start |-> !word_first_next)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && group_start |-> !(load && load_first))
   else $error("first word loaded on its group-start edge");
 
   // Count the words of each group
   integer words_seen;
-  logic cut_seen;
+  logic   cut_seen;
   always @(posedge clk) begin
     if (!rst_n) begin
       words_seen <= 0;
-      cut_seen <= 1'b1;
+      cut_seen   <= 1'b1;
     end else begin
       if (load && load_first) begin
         if (!cut_seen && words_seen != WORDS) begin
           $error("group of %0d words", words_seen);
         end
         words_seen <= 1;
-        cut_seen <= flow_flush;
+        cut_seen   <= flow_flush;
       end else begin
         if (load) words_seen <= words_seen + 1;
         if (flow_flush) cut_seen <= 1'b1;
@@ -166,7 +182,7 @@ bind mgw_dm_in mgw_dm_in_chk u_dm_in_chk (
     .word_first       (word_first),
     .word_last        (word_last),
     .word_young       (word_young),
-    .word_first_next  (word_first_next),
+    .word_head_first  (word_head_first),
     .flow_flush       (flow_flush),
     .fill             (u_gear.fill_reg),
     .old              (u_gear.old_reg),

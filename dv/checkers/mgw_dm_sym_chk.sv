@@ -8,8 +8,8 @@ module mgw_dm_sym_chk #(
     input logic                                clk,
     input logic [           `MGW_DM_SYM_W-1:0] sym,
     input logic [          `MGW_DM_MAGS_W-1:0] mag,
-    input logic [           `MGW_DM_TAB_W-1:0] tab,
-    input logic [      `MGW_DM_ENERGIES_W-1:0] energy,
+    input logic [         `MGW_DM_PICKS_W-1:0] pick,
+    input logic [       `MGW_DM_PART_ES_W-1:0] energy,
     input logic [         `MGW_DM_SHIFT_W-1:0] shift,
     input logic [`MGW_DM_UNIT_OUT_W(HARD)-1:0] result,
     input logic [            `MGW_DM_BITS-1:0] sat
@@ -30,7 +30,7 @@ module mgw_dm_sym_chk #(
     bit ok = 1'b1;
     if (stage == 0) ok &= !$isunknown(sym);
     if (stage == MAG_STAGE) ok &= !$isunknown(mag);
-    if (stage == TAB_STAGE) ok &= !$isunknown({tab, energy});
+    if (stage == TAB_STAGE) ok &= !$isunknown({pick, energy});
     if (HARD == 0 && stage == SHIFT_STAGE) ok &= !$isunknown(shift);
     return ok;
   endfunction
@@ -72,7 +72,7 @@ bind mgw_dm_sym mgw_dm_sym_chk #(
     .clk   (clk),
     .sym   (sym),
     .mag   (mag),
-    .tab   (tab),
+    .pick  (pick),
     .energy(energy),
     .shift (shift),
     .result(result),

@@ -13,6 +13,9 @@ module tb_dm_sym;
   localparam int MAG_W = `MGW_DM_MAG_W;
   localparam int ENTRY_W = `MGW_DM_ENTRY_W;
   localparam int ENERGY_W = `MGW_DM_ENERGY_W;
+  localparam int PICK_W = `MGW_DM_PICK_W;
+  localparam int PART_E_W = `MGW_DM_PART_E_W;
+  localparam int CUT = `MGW_DM_CUT;
   localparam int SOFT_LAT = `MGW_DM_SYM_LAT(0);
   localparam int HARD_LAT = `MGW_DM_SYM_LAT(1);
   localparam int MAG_STAGE = `MGW_DM_STAGE_MAG;
@@ -118,8 +121,8 @@ module tb_dm_sym;
   // Units under test, fed the same symbols and table fields
   logic [        `MGW_DM_SYM_W-1:0] sym;
   logic [       `MGW_DM_MAGS_W-1:0] mag;
-  logic [        `MGW_DM_TAB_W-1:0] tab;
-  logic [   `MGW_DM_ENERGIES_W-1:0] energy;
+  logic [      `MGW_DM_PICKS_W-1:0] pick;
+  logic [    `MGW_DM_PART_ES_W-1:0] energy;
   logic [      `MGW_DM_SHIFT_W-1:0] soft_shift;
   logic [      `MGW_DM_SHIFT_W-1:0] hard_shift;
   wire  [`MGW_DM_UNIT_OUT_W(0)-1:0] soft_result;
@@ -133,7 +136,7 @@ module tb_dm_sym;
       .clk   (clk),
       .sym   (sym),
       .mag   (mag),
-      .tab   (tab),
+      .pick  (pick),
       .energy(energy),
       .shift (soft_shift),
       .result(soft_result),
@@ -146,7 +149,7 @@ module tb_dm_sym;
       .clk   (clk),
       .sym   (sym),
       .mag   (mag),
-      .tab   (tab),
+      .pick  (pick),
       .energy(energy),
       .shift (hard_shift),
       .result(hard_result),
@@ -187,6 +190,27 @@ module tb_dm_sym;
 
   function automatic int component(int packed_sym, int dim);
     return int'($signed(packed_sym[8*dim+:8]));
+  endfunction
+
+  // Decode a table copy into the one-hot picks and the cut energies that the units take
+  function automatic logic [`MGW_DM_PICKS_W-1:0] picks(logic [`MGW_DM_TAB_W-1:0] table_bits);
+    logic [`MGW_DM_PICKS_W-1:0] value = '0;
+    for (int point = 0; point < POINTS; point++) begin
+      for (int dim = 0; dim < DIMS; dim++) begin
+        int entry = table_bits[point*ENTRY_W+:ENTRY_W];
+        value[(point*DIMS+dim)*PICK_W+((entry>>(4*dim))&7)] = 1'b1;
+        value[(point*DIMS+dim)*PICK_W+MAGS] = (entry >> (4 * dim + 3)) & 1;
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic logic [`MGW_DM_PART_ES_W-1:0] part_energies(
+      logic [`MGW_DM_ENERGIES_W-1:0] energies);
+    logic [`MGW_DM_PART_ES_W-1:0] value;
+    for (int point = 0; point < POINTS; point++)
+    value[point*PART_E_W+:PART_E_W] = PART_E_W'(energies[point*ENERGY_W+:ENERGY_W] >> (CUT + 1));
+    return value;
   endfunction
 
   // Load the next table into a model slot and the copy ring
@@ -260,16 +284,19 @@ module tb_dm_sym;
       for (int dim = 0; dim < DIMS; dim++) begin
         int index = (entry >> (4 * dim)) & 7;
         int a = copy_mag[copy][(dim*MAGS+index)*MAG_W+:MAG_W];
-        int x = ((entry >> (4 * dim + 3)) & 1) ? -a : a;
+        int y = component(packed_sym, dim);
+        int cut = ((y < 0 ? -y : y) * a) >> CUT;
+        int signed_cut = (y < 0) ? -cut : cut;
         energy_sum += a * a;
-        dot += x * component(packed_sym, dim);
+        dot += ((entry >> (4 * dim + 3)) & 1) ? -signed_cut : signed_cut;
       end
       if (energy_sum != copy_energy[copy][point*ENERGY_W+:ENERGY_W]) begin
         $error("tb_dm_sym: model energy %0d of point %0d, expected %0d",
                copy_energy[copy][point*ENERGY_W+:ENERGY_W], point, energy_sum);
         errors++;
       end
-      metric[point] = energy_sum - 2 * dot;
+      // Keep the metric at the full scale, cut as the units cut it
+      metric[point] = ((energy_sum >> (CUT + 1)) - dot) * (1 << (CUT + 1));
       if (point == 0 || metric[point] < global_min) begin
         global_min = metric[point];
         global_count = 1;
@@ -414,8 +441,8 @@ module tb_dm_sym;
   // Drive the symbol at stage 0 and every field from the symbol at its stage
   task automatic drive(int cycle);
     mag = copy_mag[ring_copy[(cycle-MAG_STAGE+RING)%RING]];
-    tab = copy_tab[ring_copy[(cycle-TAB_STAGE+RING)%RING]];
-    energy = copy_energy[ring_copy[(cycle-TAB_STAGE+RING)%RING]];
+    pick = picks(copy_tab[ring_copy[(cycle-TAB_STAGE+RING)%RING]]);
+    energy = part_energies(copy_energy[ring_copy[(cycle-TAB_STAGE+RING)%RING]]);
     soft_shift = 4'(copy_shift[ring_copy[(cycle-SOFT_SHIFT_STAGE+RING)%RING]]);
     hard_shift = 4'(copy_shift[ring_copy[(cycle-HARD_SHIFT_STAGE+RING)%RING]]);
     sym = ring_sym[cycle%RING];
