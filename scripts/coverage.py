@@ -25,6 +25,10 @@ COMMON_FLAGS = [
     "lint/verilator.vlt",
 ]
 OPTIMIZE = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
+
+# Compile the unit testbenches without optimization, because each runs for about a second and
+# its compile takes a third less CPU time. The coverage data is the same.
+UNIT_OPTIMIZE = ["OPT_FAST=-O0", "OPT_GLOBAL=-O0"]
 COVER_FILE = "dv/checkers/mgw_cover.sv"
 EXCLUSIONS = "dv/coverage/exclusions.txt"
 LANE_FILE = "rtl/mgw_lane.v"
@@ -108,12 +112,13 @@ def build_lane(variant, out, jobs, log):
 # Verilate a testbench into a binary, then compile it in a second step
 # Verilator's own build keeps its process, often 4 GB, for the whole compile, so the compile
 # runs after it has ended.
-def build_binary(arguments, top, folder, jobs, log):
+def build_binary(arguments, top, folder, jobs, log, optimize=OPTIMIZE):
     command = ["verilator", "--cc", "--exe", "--main", "--timing", *COMMON_FLAGS, *arguments,
                "--top-module", top, "--Mdir", str(folder)]
     if run_logged(command, log) != 0:
         return False
-    if run_logged(["make", "-C", str(folder), "-f", f"V{top}.mk", f"-j{jobs}", *OPTIMIZE], log) != 0:
+    if run_logged(["make", "-C", str(folder), "-f", f"V{top}.mk", f"-j{jobs}", *optimize],
+                  log) != 0:
         return False
     return (folder / f"V{top}").exists()
 
@@ -155,7 +160,7 @@ def build_unit(unit, out, jobs, log):
                       for entry in expand(f"dv/unit/{unit}/tb.f") if entry.endswith(".sv"))
     model = model_sources() if calls_model else []
     arguments = ["-f", f"dv/unit/{unit}/tb.f", COVER_FILE, *model]
-    return build_binary(arguments, f"tb_{unit}", folder, jobs, log)
+    return build_binary(arguments, f"tb_{unit}", folder, jobs, log, UNIT_OPTIMIZE)
 
 
 class Slots:
