@@ -14,22 +14,22 @@ trap 'rm -f "$history"' EXIT
 rm -rf "$results"
 mkdir -p "$results"
 
-# Run one make target, leave its verdict in the results folder and note its seconds
+# Run one make target, leave its verdict in the results folder and note its CPU seconds
+# CPU time leaves out any wait for a shared job slot.
 run_one() {
   local name=$1
   shift
   local log=$results/$name.out
-  local TIMEFORMAT='%R %U %S'
-  local status wall user system
+  local TIMEFORMAT='%U %S'
+  local status user system cpu
   { time $make_cmd -s --no-print-directory "$@" >"$log" 2>&1; } 2>"$results/$name.time"
   status=$?
-  read -r wall user system <"$results/$name.time"
-  awk -v name="$name" -v wall="${wall:-0}" -v cpu="${user:-0}+${system:-0}" \
-    'BEGIN { split(cpu, part, "+"); printf "%s %.0f %.0f\n", name, wall, part[1] + part[2] }' \
-    >>"$results/times.txt"
+  read -r user system <"$results/$name.time"
+  cpu=$(awk -v user="${user:-0}" -v system="${system:-0}" 'BEGIN { printf "%.0f", user + system }')
+  echo "$name $cpu" >>"$results/times.txt"
   if [ "$status" -eq 0 ]; then
     echo "PASS $name" >"$results/$name.pass"
-    printf 'PASS %s (%.0f s)\n' "$name" "$wall"
+    echo "PASS $name ($cpu s CPU)"
   elif grep -q "^FAIL " "$log"; then
     sed -n '/^FAIL /,$p' "$log" | grep -v '^make' | tee "$results/$name.fail"
   else
@@ -62,7 +62,8 @@ else
   echo "FAIL top (no test list in dv/tests/tests.txt)" | tee "$results/top.fail"
 fi
 
-# Start the longest tests of the last run first, so that no long test is left to run alone
+# Start the tests that took the most CPU time in the last run first, so that no long test is left
+# to run alone
 ordered=$results/order.txt
 awk 'FILENAME == ARGV[1] { seconds[$1] = $2; next } { print (($1 in seconds) ? seconds[$1] : 1e6), $0 }' \
   "$history" "$list" | sort -s -k1,1nr | cut -d' ' -f2- >"$ordered"
