@@ -25,7 +25,7 @@ run_one() {
   { time $make_cmd -s --no-print-directory "$@" >"$log" 2>&1; } 2>"$results/$name.time"
   status=$?
   read -r user system <"$results/$name.time"
-  cpu=$(awk -v user="${user:-0}" -v system="${system:-0}" 'BEGIN { printf "%.0f", user + system }')
+  cpu=$(awk -v user="${user:-0}" -v kernel="${system:-0}" 'BEGIN { printf "%.0f", user + kernel }')
   echo "$name $cpu" >>"$results/times.txt"
   if [ "$status" -eq 0 ]; then
     echo "PASS $name" >"$results/$name.pass"
