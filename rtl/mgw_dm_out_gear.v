@@ -55,7 +55,9 @@ module mgw_dm_out_gear #(
   // Slots past the fill hold nothing, so this keeps the take, the flush and the word's size
   // off the placement of every slot. A shift at a flush that keeps no beat drops the cut
   // group's beat, and the fill then ends at old_reg.
-  wire [FILL_W-1:0] base = fill_reg - (shift ? BEAT_C : {FILL_W{1'b0}});
+  // Both outcomes of the shift are formed from registers alone and the shift picks one at the
+  // end, because the shift follows out_ready and reaches every slot.
+  wire [FILL_W-1:0] base_move = fill_reg - BEAT_C;
 
   assign room_full_next = (fill_next <= FULL_ROOM);
   assign room_short_next = (fill_next <= SHORT_ROOM);
@@ -63,30 +65,37 @@ module mgw_dm_out_gear #(
   assign out_data = out_data_reg;
 
   // Shift out the beat and append the word
+  reg [SLOTS*CHUNK_W-1:0] slot_stay;
+  reg [SLOTS*CHUNK_W-1:0] slot_move;
   integer slot;
   integer part;
   always @* begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_next[slot*CHUNK_W+:CHUNK_W] = slot_reg[slot*CHUNK_W+:CHUNK_W];
-      if (shift && slot + 8 < SLOTS) begin
-        slot_next[slot*CHUNK_W+:CHUNK_W] = slot_reg[(slot+8)*CHUNK_W+:CHUNK_W];
+      slot_stay[slot*CHUNK_W+:CHUNK_W] = slot_reg[slot*CHUNK_W+:CHUNK_W];
+      slot_move[slot*CHUNK_W+:CHUNK_W] = slot_reg[slot*CHUNK_W+:CHUNK_W];
+      if (slot + 8 < SLOTS) begin
+        slot_move[slot*CHUNK_W+:CHUNK_W] = slot_reg[(slot+8)*CHUNK_W+:CHUNK_W];
       end
       for (part = 0; part < 9; part = part + 1) begin
-        if ({{(32 - FILL_W) {1'b0}}, base} + part == slot) begin
-          slot_next[slot*CHUNK_W+:CHUNK_W] = wr_data[part*CHUNK_W+:CHUNK_W];
+        if ({{(32 - FILL_W) {1'b0}}, fill_reg} + part == slot) begin
+          slot_stay[slot*CHUNK_W+:CHUNK_W] = wr_data[part*CHUNK_W+:CHUNK_W];
+        end
+        if ({{(32 - FILL_W) {1'b0}}, base_move} + part == slot) begin
+          slot_move[slot*CHUNK_W+:CHUNK_W] = wr_data[part*CHUNK_W+:CHUNK_W];
         end
       end
     end
+    slot_next = shift ? slot_move : slot_stay;
   end
 
   // Update the buffer state
   always @(posedge clk) begin
     if (!rst_n) begin
       fill_reg <= {FILL_W{1'b0}};
-      old_reg <= {FILL_W{1'b0}};
+      old_reg  <= {FILL_W{1'b0}};
     end else begin
       fill_reg <= fill_next;
-      old_reg <= old_next;
+      old_reg  <= old_next;
     end
   end
 
