@@ -24,7 +24,8 @@ module mgw_in_scale #(
   localparam integer SCALE_COPIES = 32;
   localparam integer COPY_LLRS = LLRS / SCALE_COPIES;
   localparam [PRODUCT_W-1:0] ROUND = 1 << (FRACTION - 1);
-  localparam [PRODUCT_W-1:0] LIMIT = (`MGW_MAG_MAX + 1) << FRACTION;
+  localparam integer LOW_W = FRACTION + MAG_W;
+  localparam integer SUM_W = LOW_W + 2;
   localparam [MAG_W-1:0] MAG_MAX = `MGW_MAG_MAX;
 
   // Keep the most significant one bit
@@ -122,7 +123,6 @@ module mgw_in_scale #(
         reg sum_sign_reg;
         reg sum_over_reg;
         reg [MAG_W-1:0] sum_mag_reg;
-        wire [PRODUCT_W-1:0] sum;
         wire [MAG_W-1:0] magnitude;
 
         // Register sign and magnitude
@@ -138,19 +138,26 @@ module mgw_in_scale #(
         wire [SCALE_W-1:0] second = seconds[(n/COPY_LLRS)*SCALE_W+:SCALE_W];
         wire [SCALE_W-1:0] third = thirds[(n/COPY_LLRS)*SCALE_W+:SCALE_W];
 
-        assign sum = shifted(
-            abs_reg, first
-        ) + shifted(
-            abs_reg, second
-        ) + shifted(
-            abs_reg, third
-        ) + ROUND;
+        wire [PRODUCT_W-1:0] term_first = shifted(abs_reg, first);
+        wire [PRODUCT_W-1:0] term_second = shifted(abs_reg, second);
+        wire [PRODUCT_W-1:0] term_third = shifted(abs_reg, third);
+
+        // Add only the parts below the limit, because the magnitude is 7 at the most and any
+        // part above the limit saturates it. This keeps the carry chain to 9 bits. The fraction
+        // bits only carry into the magnitude.
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire [SUM_W-1:0] low_sum = {2'b00, term_first[LOW_W-1:0]} + {2'b00, term_second[LOW_W-1:0]} +
+            {2'b00, term_third[LOW_W-1:0]} + ROUND[SUM_W-1:0];
+        /* verilator lint_on UNUSEDSIGNAL */
+        wire high = |{
+          term_first[PRODUCT_W-1:LOW_W], term_second[PRODUCT_W-1:LOW_W], term_third[PRODUCT_W-1:LOW_W]
+        };
 
         // Register the rounded sum and its overflow
         always @(posedge clk) begin
           sum_sign_reg <= sign_reg;
-          sum_over_reg <= (sum >= LIMIT);
-          sum_mag_reg  <= sum[FRACTION+:MAG_W];
+          sum_over_reg <= high || (|low_sum[SUM_W-1:LOW_W]);
+          sum_mag_reg  <= low_sum[FRACTION+:MAG_W];
         end
 
         // Saturate to the largest magnitude
