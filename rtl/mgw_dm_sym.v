@@ -41,6 +41,8 @@ module mgw_dm_sym #(
   localparam integer FULL_W = 13;
   localparam integer SIZE_W = PROD_W - 1;
 
+  localparam integer CARRY_TOP = METRIC_W - 2;
+
   // Reduce three words to a sum word and a carry word, the carry word in the upper half
   // The carry word leaves out its lowest bit, which is always 0, for the caller to fill.
   function [2*METRIC_W-2:0] compress;
@@ -49,8 +51,8 @@ module mgw_dm_sym #(
     input [METRIC_W-1:0] z;
     begin
       compress[METRIC_W-1:0] = x ^ y ^ z;
-      compress[2*METRIC_W-2:METRIC_W] = (x[METRIC_W-2:0] & y[METRIC_W-2:0]) | (x[METRIC_W-2:0] & z[METRIC_W-2:0])
-          | (y[METRIC_W-2:0] & z[METRIC_W-2:0]);
+      compress[2*METRIC_W-2:METRIC_W] = (x[CARRY_TOP:0] & y[CARRY_TOP:0])
+          | (x[CARRY_TOP:0] & z[CARRY_TOP:0]) | (y[CARRY_TOP:0] & z[CARRY_TOP:0]);
     end
   endfunction
 
@@ -110,6 +112,7 @@ module mgw_dm_sym #(
         wire [PICK_W-1:0] field = pick[(point*DIMS+dim)*PICK_W+:PICK_W];
         wire [SIZE_W-1:0] taken[0:MAGS];
 
+        // Take the picked product, the pick being one-hot
         assign taken[0] = {SIZE_W{1'b0}};
         for (index = 0; index < MAGS; index = index + 1) begin : g_choice
           assign taken[index+1] = taken[index]
@@ -128,18 +131,13 @@ module mgw_dm_sym #(
       wire [METRIC_W-1:0] minus_word = {{(METRIC_W - 1) {1'b0}}, minus[1]};
       wire [2*METRIC_W-2:0] first = compress(term[0], term[1], term[2]);
       wire [2*METRIC_W-2:0] second = compress(term[3], energy_word, minus_word);
+      wire [METRIC_W-1:0] first_carry = {first[2*METRIC_W-2:METRIC_W], minus[0]};
+      wire [METRIC_W-1:0] second_carry = {second[2*METRIC_W-2:METRIC_W], minus[3]};
       wire [2*METRIC_W-2:0] third = compress(
-          first[METRIC_W-1:0], {first[2*METRIC_W-2:METRIC_W], minus[0]}, second[METRIC_W-1:0]
+          first[METRIC_W-1:0], first_carry, second[METRIC_W-1:0]
       );
-      wire [2*METRIC_W-2:0] fourth = compress(
-          third[METRIC_W-1:0],
-          {
-            third[2*METRIC_W-2:METRIC_W], minus[2]
-          },
-          {
-            second[2*METRIC_W-2:METRIC_W], minus[3]
-          }
-      );
+      wire [METRIC_W-1:0] third_carry = {third[2*METRIC_W-2:METRIC_W], minus[2]};
+      wire [2*METRIC_W-2:0] fourth = compress(third[METRIC_W-1:0], third_carry, second_carry);
       wire [METRIC_W-1:0] left = fourth[METRIC_W-1:0];
       wire [METRIC_W-1:0] right = {fourth[2*METRIC_W-2:METRIC_W], 1'b0};
 
