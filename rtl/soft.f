@@ -41,6 +41,7 @@ rtl/mgw_dm_minima.v
 rtl/mgw_dm_sym.v
 rtl/mgw_dm_table.v
 rtl/mgw_dm_slice.v
+rtl/mgw_dm_energy.v
 rtl/mgw_dm_regs.v
 rtl/mgw_dm_in_gear.v
 rtl/mgw_dm_in.v
