@@ -29,7 +29,9 @@ BUILD_DIR := $(abspath $(BUILD))
 all: lint test elab
 
 # Lint each shipped build with both readers, from the receive top that holds the whole design
-lint: $(addprefix lint-,$(VARIANTS))
+# Both builds run side by side, in about 4 GB each.
+lint:
+	@$(MAKE) --no-print-directory -k -j2 $(addprefix lint-,$(VARIANTS))
 
 $(addprefix lint-,$(VARIANTS)): lint-%:
 	@mkdir -p $(BUILD_DIR)/lint-$*
@@ -39,8 +41,9 @@ $(addprefix lint-,$(VARIANTS)): lint-%:
 	slang --quiet --std 1364-2005 -Werror --top $(LINT_TOP) -G $(PARAMS_$*) -f rtl/$*.f
 	@echo "PASS lint-$*"
 
-# Read each build as synthesis does
-elab: $(addprefix elab-,$(VARIANTS))
+# Read each build as synthesis does, both side by side
+elab:
+	@$(MAKE) --no-print-directory -k -j2 $(addprefix elab-,$(VARIANTS))
 
 $(addprefix elab-,$(VARIANTS)): elab-%:
 	@echo "elab $* build"
@@ -135,13 +138,15 @@ $(addprefix gate-,$(VARIANTS)): gate-%:
 gate_netlist = $(or $(GATE_NETLIST),$(BUILD_DIR)/synth-$(1)/$(TOP).v)
 
 # Copy the netlist, synthesizing the build first if it has none yet
-# The bound checkers name RTL modules that the flat netlist lacks, so the testbench list leaves them out.
+# The bound checkers name RTL modules that the flat netlist lacks, so the testbench list leaves them
+# out. The port checkers see only the top's ports and stay.
 $(addprefix gate-netlist-,$(VARIANTS)): gate-netlist-%:
 	@if [ ! -f "$(call gate_netlist,$*)" ] && [ -z "$(GATE_NETLIST)" ]; then \
 	  $(MAKE) --no-print-directory synth-$* BUILD=$(BUILD) || exit 1; fi
 	@test -f "$(call gate_netlist,$*)" || { echo "FAIL gate-$* (no netlist at $(call gate_netlist,$*))"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/gate-$*
-	@grep -v -e '^dv/checkers/' -e '^-f rtl/' dv/tb/tb.f > $(BUILD_DIR)/gate-$*/tb.f
+	@sed -e '/^-f rtl\//d' -e '/^dv\/checkers\/mgw_port_chk\.sv$$/b' -e '/^dv\/checkers\//d' dv/tb/tb.f \
+	  > $(BUILD_DIR)/gate-$*/tb.f
 	@echo "gate $*: netlist $(call gate_netlist,$*)"
 	@$(call gate_netlist_cmd,$(call gate_netlist,$*),$(BUILD_DIR)/gate-$*/$(TOP).v,$(if $(filter hard,$*),1,0))
 
@@ -267,18 +272,20 @@ equiv-routed-%:
 # whole, though the networks are far past 40,000 cells. The banks are also laid out as one
 # channel bank and one state bank of the RAM wrapper, because the whole bank set stalls in
 # global placement. The hard build's frame store is laid out whole as the soft one's reduced
-# size, with every bank and set but one bit plane each for channel and state.
+# size, with every bank and set but one bit plane each for channel and state, and its read
+# network is also laid out alone.
 # Ingress and egress are past 40,000 cells too, but have no reduced size and no sub-units that
 # cover them, so they are laid out whole.
 # The hard build adds the blocks that differ from the soft build: ingress, engine, lane and
 # frame store.
 # The demapper is laid out as its input and output stages and register file, whole, and as a
-# slice of 4 symbol units with its table copy, the reduced size of the 12 slices of 8.
+# slice of 4 symbol units with its table copy and clock gate, one of the 24 slices, in both builds.
 # The largest blocks come first, so that they run beside all the others.
-PNR_BLOCKS  := mgw_fbuf_rd mgw_fbuf_hard mgw_fbuf_wr mgw_engine mgw_ingress mgw_dm_slice4 mgw_regs \
-               mgw_mon mgw_sched mgw_sabm mgw_bdd mgw_egress mgw_enc mgw_alloc mgw_fbuf_bank \
-               mgw_ram_ch mgw_ram_st mgw_ingress_hard mgw_sabm_hard mgw_bdd_hard mgw_engine_hard \
-               mgw_lane mgw_lane_hard mgw_dm_in mgw_dm_out mgw_dm_regs
+PNR_BLOCKS  := mgw_fbuf_rd mgw_fbuf_hard mgw_fbuf_wr mgw_fbuf_rd_hard mgw_engine mgw_ingress \
+               mgw_dm_slice4 mgw_regs mgw_mon mgw_sched mgw_sabm mgw_bdd mgw_egress mgw_enc \
+               mgw_alloc mgw_fbuf_bank mgw_ram_ch mgw_ram_st mgw_ingress_hard mgw_sabm_hard \
+               mgw_bdd_hard mgw_engine_hard mgw_lane mgw_lane_hard mgw_dm_in mgw_dm_out \
+               mgw_dm_regs mgw_dm_slice4_hard
 PNR_JOBS    ?= 2
 PNR_CORES   ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) )))
 PNR_PERIOD  ?= 1876
@@ -342,13 +349,20 @@ PNR_LIST_mgw_fbuf_hard    := hard.f
 PNR_MACROS_mgw_fbuf_hard  := $(SYNTH_MACROS)
 PNR_PARAMS_mgw_fbuf_wr    := HARD=0
 PNR_PARAMS_mgw_fbuf_rd    := HARD=0
+PNR_TOP_mgw_fbuf_rd_hard    := mgw_fbuf_rd
+PNR_PARAMS_mgw_fbuf_rd_hard := HARD=1
+PNR_LIST_mgw_fbuf_rd_hard   := hard.f
 
 # Place the 128 macros of the hard frame store in bank columns with channels between them,
 # because the networks need room beside every macro edge with pins. Size the core for 20%,
 # because at 40% global routing ran short of tracks between the die edge and the macros.
+# Bring the ingress data in at the bottom edge, below the channel stores, so that it runs up
+# the channels between the bank columns, because the earlier runs ran short of tracks between
+# the die edge and the macros where it entered.
 # Place without timing-driven passes, because with them global placement took 41 minutes.
 PNR_FLOW_mgw_fbuf_hard    := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' \
                              MACRO_PLACEMENT_TCL=$(abspath syn/pnr/place_fbuf_macros.tcl) \
+                             PRE_IO_PLACEMENT_TCL=$(abspath syn/pnr/place_fbuf_pins.tcl) \
                              POST_CTS_TCL=$(abspath syn/pnr/repair_hold.tcl) \
                              CORE_UTILIZATION=20 GPL_TIMING_DRIVEN=0
 
@@ -359,6 +373,7 @@ PNR_FLOW_mgw_fbuf_wr      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' CORE_UTILIZ
                              GPL_TIMING_DRIVEN=0
 PNR_FLOW_mgw_fbuf_rd      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' CORE_UTILIZATION=3 \
                              GPL_TIMING_DRIVEN=0
+PNR_FLOW_mgw_fbuf_rd_hard := $(PNR_FLOW_mgw_fbuf_rd)
 
 # Repair egress hold to 10 ps, because its 4,096 read-data inputs ended up to 2 ps short at the
 # fast corner once the routed wires were extracted.
@@ -370,6 +385,9 @@ PNR_PARAMS_mgw_dm_out     := HARD=0
 PNR_PARAMS_mgw_dm_regs    := HARD=0
 PNR_TOP_mgw_dm_slice4     := mgw_dm_slice
 PNR_PARAMS_mgw_dm_slice4  := HARD=0 UNITS=4
+PNR_TOP_mgw_dm_slice4_hard    := mgw_dm_slice
+PNR_PARAMS_mgw_dm_slice4_hard := HARD=1 UNITS=4
+PNR_LIST_mgw_dm_slice4_hard   := hard.f
 
 # Give the demapper's input and output stages two more pin layers, because each has over 6,500
 # ports (4,096 symbol bits in and 3,072 word bits out, or 3,456 result bits in and 3,072 LLR
@@ -419,7 +437,8 @@ $(PNR_TARGETS): pnr-%:
 
 # Proofs of the bank skew, allocator order, egress queue and launch, scheduler starts,
 # encoder column state and framing, and the demapper's gearboxes
-FORMAL_JOBS := fbuf_skew alloc_order eg_queue sched enc_col enc_frame dm_gearbox
+# The longest proofs come first, so that they start first under make -j.
+FORMAL_JOBS := sched eg_queue fbuf_skew alloc_order enc_col enc_frame dm_gearbox
 
 .PHONY: $(addprefix formal-,$(FORMAL_JOBS))
 
@@ -429,7 +448,8 @@ formal: $(addprefix formal-,$(FORMAL_JOBS))
 $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	@mkdir -p $(BUILD_DIR)/formal
 	@echo "formal $*"
-	@( cd dv/formal && sby -f -d $(BUILD_DIR)/formal/$* $*.sby > $(BUILD_DIR)/formal-$*.log 2>&1 ) \
+	@( cd dv/formal && $(CURDIR)/scripts/slot.sh sby -f -d $(BUILD_DIR)/formal/$* $*.sby \
+	  > $(BUILD_DIR)/formal-$*.log 2>&1 ) \
 	  && grep -q "DONE (PASS" $(BUILD_DIR)/formal-$*.log \
 	  || { echo "FAIL formal-$* (log in $(BUILD_DIR)/formal-$*.log)"; exit 1; }
 	@echo "PASS formal-$*"
