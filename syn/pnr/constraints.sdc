@@ -8,12 +8,23 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Port delays are measured from the clock at one register of this block, so a neighbour is
 # taken to sit on a clock tree like this one at each corner, and an input need not be held for
 # the whole insertion delay. The register is one that the clock reaches without a clock gate.
+# A block whose every register sits behind its own clock gate (a demapper slice) takes one of
+# the gated registers instead. In the demapper the registers on the far side of its ports are
+# on the same clock tree, which clock tree synthesis balances against the gated registers, so
+# their clock arrives with the slice's insertion delay and not with the ideal clock's.
 set reference_option {}
+set gated_pin {}
 foreach pin [all_registers -edge_triggered -clock_pins] {
   if {[get_full_name [get_nets -of_objects $pin]] eq "clk"} {
     set reference_option [list -reference_pin $pin]
     break
   }
+  if {$gated_pin eq ""} {
+    set gated_pin $pin
+  }
+}
+if {$reference_option eq "" && $gated_pin ne ""} {
+  set reference_option [list -reference_pin $gated_pin]
 }
 
 # Port budgets
