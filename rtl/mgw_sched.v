@@ -171,12 +171,25 @@ module mgw_sched #(
   assign dec_drop_set   = dec_drop_set_reg;
   assign ev_drop_decode = ev_drop_decode_reg;
 
+  // Copy the pending flag for the record loads
+  // The record registers take their enable from a copy, so that the flag in the start decision
+  // drives few loads. Synthesis must not merge the copy.
+  (* keep *) reg pend_hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_hold_reg <= 1'b0;
+    end else begin
+      pend_hold_reg <= pend_valid_next;
+    end
+  end
+
   // Latch the new frame record
   // The record registers follow the ingress record while no frame is pending, so that they load
   // without the fill flag, which stays off the many enables. A new frame only comes once the last
   // one has started or been dropped, and a started frame finds its record here a cycle later.
   always @(posedge clk) begin
-    if (!pend_valid_reg) begin
+    if (!pend_hold_reg) begin
       pend_set_reg   <= fill_rec_set;
       pend_seq_reg   <= fill_rec_seq;
       pend_stamp_reg <= fill_rec_stamp;
