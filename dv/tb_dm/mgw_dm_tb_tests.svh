@@ -909,9 +909,15 @@ class mgw_dm_tests;
             env.sink.hold = 1;
             for (int wait_cycles = 0; wait_cycles < 40 && !vif.llr_tvalid; wait_cycles++)
               @(posedge vif.clk);
-            repeat ($urandom_range(4, 1)) @(posedge vif.clk);
+
+            // Let the start in from the first cycle of the stall on, and end the stall at
+            // random, sometimes in the cycle the start is taken
+            repeat ($urandom_range(4, 0)) @(posedge vif.clk);
             env.src.hold = 0;
-            repeat ($urandom_range(30, 4)) @(posedge vif.clk);
+            if (served % 3 == 2) begin
+              while (env.group.serial == served) @(posedge vif.clk);
+              repeat ($urandom_range(1, 0)) @(posedge vif.clk);
+            end else repeat ($urandom_range(30, 1)) @(posedge vif.clk);
             env.sink.hold = 0;
           end
         end
