@@ -43,7 +43,7 @@ module mgw_dm_out_gear #(
   wire write = wr_en && !(flush && wr_young);
   wire [FILL_W-1:0] written = write ? (wr_short ? SHORT_C : WORD_C) : {FILL_W{1'b0}};
   wire head_old = (old_reg != {FILL_W{1'b0}});
-  wire shift = (fill_reg >= BEAT_C) && (!out_valid_reg || out_ready);
+  (* keep *) wire shift = (fill_reg >= BEAT_C) && (!out_valid_reg || out_ready);
   assign emit = shift && (head_old || !flush);
   assign emit_young = emit && !head_old;
   wire [FILL_W-1:0] removed = emit ? BEAT_C : {FILL_W{1'b0}};
@@ -55,8 +55,6 @@ module mgw_dm_out_gear #(
   // Slots past the fill hold nothing, so this keeps the take, the flush and the word's size
   // off the placement of every slot. A shift at a flush that keeps no beat drops the cut
   // group's beat, and the fill then ends at old_reg.
-  // Both outcomes of the shift are formed from registers alone and the shift picks one at the
-  // end, because the shift follows out_ready and reaches every slot.
   wire [FILL_W-1:0] base_move = fill_reg - BEAT_C;
 
   assign room_full_next = (fill_next <= FULL_ROOM);
@@ -65,26 +63,34 @@ module mgw_dm_out_gear #(
   assign out_data = out_data_reg;
 
   // Shift out the beat and append the word
-  reg [SLOTS*CHUNK_W-1:0] slot_stay;
-  reg [SLOTS*CHUNK_W-1:0] slot_move;
+  // The shift and both outcomes are kept as nets of their own, so that synthesis leaves the shift
+  // as the select of the last multiplexer of every slot bit instead of folding it into the
+  // placement.
+  reg [SLOTS*CHUNK_W-1:0] slot_stay_value;
+  reg [SLOTS*CHUNK_W-1:0] slot_move_value;
+  (* keep *) wire [SLOTS*CHUNK_W-1:0] slot_stay = slot_stay_value;
+  (* keep *) wire [SLOTS*CHUNK_W-1:0] slot_move = slot_move_value;
   integer slot;
   integer part;
   always @* begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_stay[slot*CHUNK_W+:CHUNK_W] = slot_reg[slot*CHUNK_W+:CHUNK_W];
-      slot_move[slot*CHUNK_W+:CHUNK_W] = slot_reg[slot*CHUNK_W+:CHUNK_W];
+      slot_stay_value[slot*CHUNK_W+:CHUNK_W] = slot_reg[slot*CHUNK_W+:CHUNK_W];
+      slot_move_value[slot*CHUNK_W+:CHUNK_W] = slot_reg[slot*CHUNK_W+:CHUNK_W];
       if (slot + 8 < SLOTS) begin
-        slot_move[slot*CHUNK_W+:CHUNK_W] = slot_reg[(slot+8)*CHUNK_W+:CHUNK_W];
+        slot_move_value[slot*CHUNK_W+:CHUNK_W] = slot_reg[(slot+8)*CHUNK_W+:CHUNK_W];
       end
       for (part = 0; part < 9; part = part + 1) begin
         if ({{(32 - FILL_W) {1'b0}}, fill_reg} + part == slot) begin
-          slot_stay[slot*CHUNK_W+:CHUNK_W] = wr_data[part*CHUNK_W+:CHUNK_W];
+          slot_stay_value[slot*CHUNK_W+:CHUNK_W] = wr_data[part*CHUNK_W+:CHUNK_W];
         end
         if ({{(32 - FILL_W) {1'b0}}, base_move} + part == slot) begin
-          slot_move[slot*CHUNK_W+:CHUNK_W] = wr_data[part*CHUNK_W+:CHUNK_W];
+          slot_move_value[slot*CHUNK_W+:CHUNK_W] = wr_data[part*CHUNK_W+:CHUNK_W];
         end
       end
     end
+  end
+
+  always @* begin
     slot_next = shift ? slot_move : slot_stay;
   end
 
