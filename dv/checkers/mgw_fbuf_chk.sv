@@ -183,9 +183,11 @@ module mgw_fbuf_chk (
 
   // Check that the engine read was announced a cycle ahead
   a_read_announced :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> rd_valid == ($past(
       rd_next_valid
-  ) && (!rd_valid || rd_tag == $past(
+  ) && $past(
+      rst_n
+  )) && (!rd_valid || rd_tag == $past(
       rd_next_tag
   )))
   else $error("engine read differs from the request of the cycle before");
@@ -234,7 +236,7 @@ module mgw_fbuf_chk (
 
   a_ring_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_start == fill_abort |=> fill_set == $past(
+      rst_n && fill_start == fill_abort |=> fill_set == $past(
       fill_set
   ))
   else $error("ring moved from set %0d with no net fill event", $past(fill_set));
