@@ -6,6 +6,7 @@ module mgw_eg_queue (
     input                     clk,
     input                     rst_n,
     input  [`MGW_STAMP_W-1:0] time_now,
+    input                     store,
     input                     push,
     input                     push_due,
     input  [  `MGW_SET_W-1:0] push_set,
@@ -73,8 +74,11 @@ module mgw_eg_queue (
   end
 
   // Store the record
+  // Every offered record is stored in the tail slot, also one that bypasses an empty queue,
+  // because only push marks the slot valid. This keeps the launch decision off the enables of
+  // the record bits.
   always @(posedge clk) begin
-    if (push) begin
+    if (store) begin
       record_reg[tail_reg] <= {push_set, push_seq, push_halves, push_early, push_fails};
       target_reg[tail_reg] <= push_target;
     end

@@ -117,6 +117,7 @@ module mgw_egress #(
       .clk        (clk),
       .rst_n      (rst_n),
       .time_now   (time_now),
+      .store      (done_valid),
       .push       (done_valid && !(launch && bypass)),
       .push_due   (done_due),
       .push_set   (done_set),
