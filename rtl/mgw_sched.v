@@ -400,11 +400,19 @@ module mgw_sched #(
   wire finish_chan = chan_finish[1];
   wire [STAMP_W-1:0] finish_stamp = chan_done_stamp[finish_chan*STAMP_W+:STAMP_W];
 
-  // Work out the due flag of both channels and select after the compare, so that the channel
-  // select does not lie in front of the subtraction.
-  wire due_0 = (time_next - chan_done_stamp[0+:STAMP_W] >= LAUNCH);
-  wire due_1 = (time_next - chan_done_stamp[STAMP_W+:STAMP_W] >= LAUNCH);
-  wire finish_due = finish_chan ? due_1 : due_0;
+  // Work out each channel's due flag a cycle ahead
+  // The flags come from the counter and the stamps alone, so that the channel that finishes
+  // only selects between two registers. The stamp of a running frame is stable long before
+  // its finish.
+  wire [STAMP_W-1:0] time_after_next = time_next + 1'b1;
+  reg [1:0] due_ahead_reg;
+
+  always @(posedge clk) begin
+    due_ahead_reg[0] <= (time_after_next - chan_done_stamp[0+:STAMP_W] >= LAUNCH);
+    due_ahead_reg[1] <= (time_after_next - chan_done_stamp[STAMP_W+:STAMP_W] >= LAUNCH);
+  end
+
+  wire finish_due = finish_chan ? due_ahead_reg[1] : due_ahead_reg[0];
   reg done_valid_reg;
   reg [SET_W-1:0] done_set_reg;
   reg [SEQ_W-1:0] done_seq_reg;
