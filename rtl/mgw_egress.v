@@ -318,9 +318,13 @@ module mgw_egress #(
   end
 
   // Load the output registers
+  // The next beat is kept apart from the load enable, which comes late from the output ready,
+  // so that synthesis does not fold the enable into the row selection.
+  (* keep *) wire [`MGW_INFO_W-1:0] out_next = {upper_row, lower_row};
+
   always @(posedge clk) begin
     if (load) begin
-      out_data_reg <= {upper_row, lower_row};
+      out_data_reg <= out_next;
       out_user_reg <= beat_user;
       out_uncorrectable_reg <= last_beat && uncorrectable;
     end
