@@ -369,10 +369,14 @@ PNR_FLOW_mgw_fbuf_hard    := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' \
 # Size the cores of the write and read networks for their 49,175 and 127,036 ports, because at
 # 40% utilization the die edge has too few pin tracks for them. Place both without
 # timing-driven passes, because each pass repairs every cell and their paths are short.
+# Give each bank of the read network its own stretch of the die edge, because with its ports
+# spread over the whole edge the registers of one bank, and the loads of each control copy,
+# were placed up to a die width apart.
 PNR_FLOW_mgw_fbuf_wr      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' CORE_UTILIZATION=10 \
                              GPL_TIMING_DRIVEN=0
 PNR_FLOW_mgw_fbuf_rd      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' CORE_UTILIZATION=3 \
-                             GPL_TIMING_DRIVEN=0
+                             GPL_TIMING_DRIVEN=0 \
+                             PRE_IO_PLACEMENT_TCL=$(abspath syn/pnr/place_fbuf_rd_pins.tcl)
 PNR_FLOW_mgw_fbuf_rd_hard := $(PNR_FLOW_mgw_fbuf_rd)
 
 # Repair egress hold to 10 ps, because its 4,096 read-data inputs ended up to 2 ps short at the
