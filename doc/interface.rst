@@ -1334,7 +1334,11 @@ DM_IRQ_STATUS and DM_IRQ_ENABLE.
      - A normal group start, not a resynchronisation.
    * - Group start in the first cycle after ``rst_n`` is released
      - Accepted, and the group starts.
-   * - Group start while ``presetn`` is low
+   * - Group start at the edge that first samples ``presetn`` low
+     - The group is demapped with the table applied before that edge. A
+       commit still pending at that edge is cleared, not applied, so with
+       no table applied before it the group is discarded. It is not counted.
+   * - Group start while ``presetn`` is low, after that edge
      - No valid table, so the group is discarded. It is not counted.
 
 System top

@@ -322,8 +322,10 @@ module mgw_dm_regs #(
   assign act_shift = act_shift_reg;
   assign dec_commit = dec_commit_reg;
 
-  // Report no table while presetn is low, so that a group starting then is discarded
-  assign table_ready = presetn && (valid_reg || pending_reg);
+  // Report the table of the edge before a reset
+  // A group that starts at the edge that first samples presetn low keeps an applied table, but a
+  // commit still pending there is cleared, not applied. Later starts find no valid table.
+  assign table_ready = valid_reg || (pending_reg && presetn);
 
   // Route events to counter increments
   always @(*) begin

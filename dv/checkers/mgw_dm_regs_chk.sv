@@ -137,8 +137,15 @@ module mgw_dm_regs_chk (
   assert property (@(posedge clk) presetn && valid_reg |=> valid_reg)
   else $error("table-valid flag cleared without presetn");
 
+  // Note the first reset, before which the table-valid flag is unknown
+  bit presetn_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!presetn) presetn_seen <= 1'b1;
+  end
+
   a_table_ready :
-  assert property (@(posedge clk) table_ready == (presetn && (valid_reg || pending_reg)))
+  assert property (@(posedge clk) presetn_seen |-> table_ready == (valid_reg || (pending_reg && presetn)))
   else $error("table_ready differs from the table-valid flag and pending commit");
 
   a_discard_without_table :
