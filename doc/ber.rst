@@ -225,7 +225,7 @@ Run ``make ber-dm JOBS=3`` from the repository root, with any options below in `
 Measured results
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured with ``make ber-dm JOBS=3`` at the default settings, 500 frames per point and steps of 0.05 dB. The run took 812 s of wall time on a shared 8-core machine. The decoder-alone row is the bit-exact decoder fed with the float path's max-log LLRs, quantized at 2 LSB per LLR unit as in the decoder's own measurement. It was measured by a second run with ``BER_DM_ARGS="--decoders exact,float,model --snr8 14.1:14.5 --snr64 13.2:13.6"``, which gave the same bit-exact and float results point for point.
+The figures below were measured with ``make ber-dm JOBS=3`` at the default settings, 500 frames per point and steps of 0.05 dB, with the bit-exact model of the cut products and energies (see the specification). The run took 1,116 s of wall time on a shared 8-core machine.
 
 .. list-table:: Es/N0 per 4D symbol at post-FEC BER 1e-4
    :header-rows: 1
@@ -234,21 +234,18 @@ The figures below were measured with ``make ber-dm JOBS=3`` at the default setti
      - PM-8QAM (dB)
      - Ring-switched 4D-64 (dB)
    * - bit-exact
-     - 14.340
-     - 13.457
+     - 14.399
+     - 13.502
    * - float
      - 14.306
      - 13.429
    * - iBDD
      - 14.983
      - 14.117
-   * - decoder alone
-     - 14.336
-     - 13.452
    * - loss of the bit-exact path
-     - 0.035
-     - 0.028
+     - 0.093
+     - 0.074
 
-The bit-exact path meets the 0.2 dB target for both formats, with a margin of at least 0.16 dB. A third run on independent frames, with ``BER_DM_ARGS="--seed 1001 --decoders exact,float --snr8 14.1:14.5 --snr64 13.2:13.6"``, gave losses of 0.035 dB (PM-8QAM) and 0.030 dB (ring-switched). Nearly all of the loss is the decoder's own, and the demapper adds 0.004 dB (PM-8QAM) and 0.005 dB (ring-switched). The ring-switched format needs 0.88 dB less Es/N0 than PM-8QAM at the same rate. The bit-exact path gains 0.64 dB (PM-8QAM) and 0.66 dB (ring-switched) over plain iBDD.
+The bit-exact path meets the 0.2 dB target for both formats, with a margin of at least 0.10 dB. Before the products and energies were cut, the same measurement gave losses of 0.035 dB (PM-8QAM) and 0.028 dB (ring-switched), of which the decoder alone, fed with the float path's max-log LLRs, accounted for 0.030 dB and 0.023 dB. The cuts therefore cost about 0.06 dB (PM-8QAM) and 0.05 dB (ring-switched). The decoder-alone row and the run on independent frames were not repeated with the cut model. The ring-switched format needs 0.90 dB less Es/N0 than PM-8QAM at the same rate. The bit-exact path gains 0.58 dB (PM-8QAM) and 0.62 dB (ring-switched) over plain iBDD.
 
 About 18% of the bit-exact path's LLRs saturate at shift 6 near the crossings. This costs nothing, because at the default scale the decoder's ingress stores every input of magnitude 15 or more as its largest stored magnitude. Other shifts were not measured.

@@ -159,7 +159,8 @@ changes, and against the budgets. The rows continue the numbering above.
      - A table-valid flag, set by an applied commit and cleared by
        ``presetn``. A group that starts with no valid table is discarded and
        counted. The datapath copies the table at each group start.
-     - ``dm_no_table``, ``dm_presetn``, ``dm_rst_n``, ``rx_resets``
+     - ``dm_no_table``, ``dm_presetn``, ``dm_rst_n``, ``rx_resets``,
+       ``rx_presetn_sof``
    * - 18
      - A cap of 25,000 cells a symbol unit could not hold, because the 256
        signed-product selections alone are about 15,000 cells.
@@ -178,7 +179,7 @@ changes, and against the budgets. The rows continue the numbering above.
        latency is measured from the input beat that completes a frame's
        first LLR beat and is constant for each frame position.
      - ``dm_commit_every_group``, ``dm_commit_resync``, ``dm_line_rate_gaps``,
-       ``make formal-dm_gearbox``
+       ``dm_stalled_starts``, ``dm_resync_cut_frame``, ``make formal-dm_gearbox``
    * - 20
      - The demapper's commit lands at a group start and the decoder's at a
        start of frame, so a format change committed to both could decode

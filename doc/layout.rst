@@ -83,7 +83,11 @@ The clock ``clk`` has a period of 1876 ps. Every input and output has a maximum 
 of the period (562.8 ps) and a minimum delay of 0. The delays are measured from the clock at
 one register of the block that the clock reaches without a clock gate (``-reference_pin``), so
 a neighbour is taken to sit on a clock tree like this one at each corner, and an input need
-not be held for the whole insertion delay of the tree.
+not be held for the whole insertion delay of the tree. A block whose every register sits
+behind its own clock gate, such as a demapper slice, measures them from one of its gated
+registers instead. In the demapper the registers on the other side of the slice's ports are on
+the same clock tree, which clock tree synthesis balances against the gated registers, so the
+ideal clock would ask every input to be held for the whole insertion delay of the gated tree.
 
 The resets (``rst_n``, ``presetn``) are synchronous, but until placement each one is a single
 unbuffered net to every control register. Their paths are therefore false paths during
@@ -95,19 +99,32 @@ The hard frame store places its 128 macros with ``syn/pnr/place_fbuf_macros.tcl`
 16 banks gets a column of eight macros, with the channel macros of the four frame sets in the
 lower half and the state macros in the upper half, so that the macros that share a bank's write
 data sit one above the other. The columns are placed in pairs, back to back with the pins facing
-outward, and the eight pairs and eight rows are spread evenly over the core. The core is sized
-for 20% utilization (1,077 um square), which leaves a channel of about 67 um beside every edge
-with pins and about 88 um between rows, because at 40% (761 um) global routing ran short of
-tracks. The block is placed without the timing-driven passes of global placement, which took
-41 minutes at 40%. The script stops with an error if it cannot read the set,
-bank and store from a macro's name, or if two macros would take the same place. Hold is
-repaired after clock tree synthesis as in the RAM banks.
+outward. The channels between the eight pairs, and between the eight rows, are all of one
+width, and so are the channels between the outer macros and the core edge. The core is sized
+for 20% utilization (1,077 um square), which gives channels of about 60 um beside the columns
+and about 78 um beside the rows, because at 40% (761 um) global routing ran short of tracks.
+The ingress data (``ch_wr_data``) enters at the bottom edge
+(``syn/pnr/place_fbuf_pins.tcl``, run before pin placement), below the channel macros, so that
+it runs up the channels between the columns. The block is placed without the timing-driven
+passes of global placement, which took 41 minutes at 40%. The macro script stops with an error
+if it cannot read the set, bank and store from a macro's name, if two macros would take the
+same place, or if a channel would be narrower than 10 um. Hold is repaired after clock tree
+synthesis as in the RAM banks.
 
 The write and read networks of the frame store have 49,175 and 127,036 ports. Their cores are
 sized for 10% and 3% utilization, so that the die edge has enough pin tracks on M4 to M7 for
 them (74,316 places for the 49,175 ports of the write network). Both are placed without the
 timing-driven passes of global placement (``GPL_TIMING_DRIVEN``), because each pass repairs
 every cell of the block and their paths are short.
+
+The read networks (``mgw_fbuf_rd``, ``mgw_fbuf_rd_hard``) give each bank a sixteenth of the die
+edge (``syn/pnr/place_fbuf_rd_pins.tcl``, run before pin placement). Bank b takes the RAM words
+of bank b in all four sets and tile b of every output lane and row, and the banks go round the
+die in order from the left end of the bottom edge. Without these regions the pin placer spread
+the ports of each bank over the whole edge, and the registers of one slice, which sit beside
+their ports, ended up a die width apart. The script stops with an error if a bus is missing or
+its width is not that of 16 banks. The hard read network's routed results below are from a
+run without the regions.
 
 Blocks and sizes
 ----------------
@@ -184,7 +201,7 @@ port, hold and repair buffers.
      - One state bank of a frame set, reduced size
    * - ``mgw_fbuf_hard``
      - ``mgw_fbuf``, HARD=1
-     - 222,803 and 128 RAM macros
+     - 227,603 and 128 RAM macros
      - Whole unit, hard build, the soft frame store's reduced size
    * - ``mgw_fbuf_wr``
      - ``mgw_fbuf_wr``, HARD=0
@@ -192,8 +209,12 @@ port, hold and repair buffers.
      - Frame-store sub-unit, whole, past 40,000 cells
    * - ``mgw_fbuf_rd``
      - ``mgw_fbuf_rd``, HARD=0
-     - 382,196
-     - Frame-store sub-unit, whole, past 40,000 cells (does not finish)
+     - 391,254
+     - Frame-store sub-unit, whole, past 40,000 cells (does not pass)
+   * - ``mgw_fbuf_rd_hard``
+     - ``mgw_fbuf_rd``, HARD=1
+     - 159,258
+     - Frame-store sub-unit, whole, hard build, past 40,000 cells
    * - ``mgw_ingress_hard``
      - ``mgw_ingress``, HARD=1
      - 15,712
@@ -219,9 +240,12 @@ The engine is laid out at its reduced size of four lanes (``mgw_engine`` with LA
 synthesizes to 177,078 cells. One lane (``mgw_lane``) is also laid out whole, and its two
 halves on their own. The frame store
 (``mgw_fbuf``) synthesizes to 565,051 cells, and its read and write networks alone to 382,206
-(``mgw_fbuf_rd``) and 182,174 (``mgw_fbuf_wr``). Their rotators and transposes are
-combinational and span every bank, so each network is laid out whole, past 40,000 cells, beside
-the allocator and the RAM banks. The banks
+(``mgw_fbuf_rd``) and 182,174 (``mgw_fbuf_wr``), both at the RTL of release 1.0. Their rotators
+and transposes are combinational and span every bank, so each network is laid out whole, past
+40,000 cells, beside the allocator and the RAM banks. Since commit 184aea2 every slice of 256
+bits of a bank word has its own copy of the network's controls (doc/synthesis.rst), and the
+read network synthesizes to 391,254 cells for the layout. The write network was laid out at
+commit bf82bef, before that change, and has not been laid out since. The banks
 contain 96 ``fakeram7_64x256`` macros and have 49,152 ports.
 The ingress and egress have no reduced size, because the beat width is a fixed definition in
 ``mgw_defs.vh``, and their sub-units do not cover them, so both are laid out whole. Note that
@@ -232,7 +256,8 @@ frame store (``mgw_fbuf_hard``) is laid out whole, as the reduced size of the so
 Its rotators and transposes are those of the soft build, at the full count of 16 banks and four
 frame sets, but with one bit plane for the channel and one for the state where the soft build
 has four and two. A bank therefore holds one channel macro and one state macro (128 macros in
-all, against 384), and the networks span the whole macro array as in the soft build.
+all, against 384), and the networks span the whole macro array as in the soft build. Its read
+network is also laid out alone (``mgw_fbuf_rd_hard``), with the settings of ``mgw_fbuf_rd``.
 
 Results
 -------
@@ -483,7 +508,7 @@ tap cells, and area is the area of those cells.
      - Not known
      - Not known
      - Not known
-     - f7a4b9f, 90e6cc8
+     - f7a4b9f, 90e6cc8, 4b73663
      - ``make pnr-mgw_fbuf_hard``
    * - ``mgw_fbuf_wr``
      - +284.1
@@ -507,11 +532,25 @@ tap cells, and area is the area of those cells.
      - Not known
      - Not known
      - 3% before layout
-     - 634959a
+     - 634959a, a989e57, 294373a
      - ``make pnr-mgw_fbuf_rd``
+   * - ``mgw_fbuf_rd_hard``
+     - -774.7 (-983,788.2)
+     - -5.0 (-51.4)
+     - +299.1
+     - -8.0 (-244.1)
+     - 0
+     - 0
+     - 276,552
+     - 35,868
+     - 5%
+     - c94b6d5
+     - ``make pnr-mgw_fbuf_rd_hard``
 
-Every block in the table but ``mgw_fbuf_hard`` and ``mgw_fbuf_rd`` routes with no unrouted net and no DRC
-violation, and meets setup and hold at both corners, so the total negative slack is 0 in each. The fast-corner hold
+Every block in the table but ``mgw_fbuf_hard``, ``mgw_fbuf_rd`` and ``mgw_fbuf_rd_hard`` routes with no
+unrouted net and no DRC violation, and meets setup and hold at both corners, so the total negative slack is 0
+in each. The hard read network routes with no unrouted net and no DRC violation, but misses setup at WC on
+5,130 endpoints and hold on 25 (WC) and 92 (BC), so it does not pass (see Not laid out). The fast-corner hold
 slack is the closest figure in every block but the 4-lane engine, because each input port has a
 minimum delay of 0. In the engine the closest figure is the slow-corner hold of +2.7 ps, from
 ``in_valid`` to the enable latch of a lane's first clock gate. The egress is repaired with a hold margin of 10 ps
@@ -532,11 +571,10 @@ and a port with a minimum delay of 0 gives about 17 ps.
 Demapper
 --------
 
-The demapper is laid out as four blocks at 533 MHz, with the settings and constraints of the
+The demapper is laid out as five blocks at 533 MHz, with the settings and constraints of the
 decoder's blocks. Its input stage, output stage and register file are laid out whole. The
 demapper holds its 96 symbol units in 24 slices of 4, each slice with its own table copy and
-clock gate, and one slice is laid out whole. When the runs below were made the demapper had 12
-slices of 8, so the same block was then a slice at half size.
+clock gate, and one slice is laid out whole in each build.
 
 .. list-table::
    :header-rows: 1
@@ -555,19 +593,25 @@ slices of 8, so the same block was then a slice at half size.
      - Whole unit
    * - ``mgw_dm_regs``
      - ``mgw_dm_regs``, HARD=0
-     - 32,904
+     - 31,187
      - Whole unit
    * - ``mgw_dm_slice4``
      - ``mgw_dm_slice``, HARD=0, UNITS=4
-     - 175,377
+     - 123,516
      - One slice of 4 units, with its table copy and clock gate
+   * - ``mgw_dm_slice4_hard``
+     - ``mgw_dm_slice``, HARD=1, UNITS=4
+     - 108,427
+     - One slice of 4 units, with its table copy and clock gate, hard build
 
 The input and output stages place their pins on M4 to M7, as the ingress does, because each
-has over 6,500 ports. Every register of a slice sits behind the slice's clock gate, so the
-constraints find no register on the free-running clock to measure the port delays from, and the
-delays count from the ideal clock. Hold repair then holds every input of the slice for the
-whole insertion delay of the gated clock tree, which is pessimistic, because in the demapper the
-registers that drive the slice sit on a clock tree of their own.
+has over 6,500 ports. Every register of a slice sits behind the slice's clock gate, so its port
+delays are measured from one of its gated registers (see Settings). While they were measured
+from the ideal clock, hold repair had to hold every input of the slice for the whole insertion
+delay of the gated tree. The slice of commit d82b811 then failed hold at 3,804 endpoints after
+clock tree synthesis (worst -349.3 ps, at the sign registers of the units' first stage), and
+27,570 hold buffers filled the rows. With the gated reference the slice of commit ef963aa had
+445 endpoints to repair after clock tree synthesis, which took 1,057 hold buffers.
 
 The table gives the routed figures, as ``make pnr-<block>`` measured them and
 ``scripts/pnr_report.py`` read them, in the form of the table above. Every
@@ -614,52 +658,54 @@ hold at both corners, so the total negative slack is 0 in each.
      - d82b811
      - ``make pnr-mgw_dm_out``
    * - ``mgw_dm_regs``
-     - +167.9
-     - +40.1
-     - +462.2
-     - +15.4
+     - +132.4
+     - +43.0
+     - +442.3
+     - +15.9
      - 0
      - 0
-     - 36,903
-     - 4,766
-     - 44%
-     - 221a281
+     - 36,557
+     - 4,792
+     - 45%
+     - 8d7567e
      - ``make pnr-mgw_dm_regs``
    * - ``mgw_dm_slice4``
-     - +31.2
-     - +22.6
-     - +298.6
-     - +3.9
+     - +258.9
+     - +15.3
+     - +311.3
+     - +6.3
      - 0
      - 0
-     - 244,089
-     - 30,676
-     - 51%
-     - 221a281
+     - 136,372
+     - 18,226
+     - 43%
+     - 8d7567e
      - ``make pnr-mgw_dm_slice4``
+   * - ``mgw_dm_slice4_hard``
+     - +256.4
+     - +23.4
+     - +326.4
+     - +8.3
+     - 0
+     - 0
+     - 119,382
+     - 16,076
+     - 43%
+     - 8d7567e
+     - ``make pnr-mgw_dm_slice4_hard``
 
-The RTL of the demapper changed while these blocks were laid out. The input
-and output stages are from commit d82b811. The register file of commit
-d82b811 is that of commit 221a281, and commit 39c7e61 changed it after these
-runs, so it has not been laid out at its latest RTL. The symbol unit has changed since commit 221a281
-(commit 4ccbf9a and others), so the slice in the table is not the slice of
-the latest RTL. The input stage of commit 221a281 and the output
-stage of commit 2663f02 also passed, with +6.8 ps and +14.6 ps of BC hold.
+The input stage of commit 221a281 and the output stage of commit 2663f02 also passed, with
++6.8 ps and +14.6 ps of BC hold. Both stages have changed since (commits c522521 and 9e4e62d,
+d067efb and b1b52e7), so their latest RTL has no layout. The register file's RTL has not
+changed since commit 9b2d762, whose layout, run with ``mgw_dm_energy.v`` added to that
+commit's file lists, gave the same figures.
 
-Hold repair of the slice of commit 221a281 inserted 36,139 buffers after
-clock tree synthesis, which is why it has 244,089 cells against 175,377 from
-synthesis. The setup repair after clock tree synthesis started from -26.3 ps,
-on the product registers of a unit, and ended at +111.2 ps. The closest figure
-of the routed slice is the WC setup slack of +31.2 ps.
-
-The slice of commit d82b811 does not pass. Its run of
-``make pnr-mgw_dm_slice4`` left hold violations at 3,804 endpoints after
-clock tree synthesis, the worst -349.3 ps at the sign registers of the units'
-first stage (``negative_y_reg``), which take a symbol input port with no logic
-between. Hold repair inserted 27,570 buffers and stopped where the rows were
-full. The run was then stopped by a full disk while it saved the clock tree,
-so it has no routed figures. A lower placement density for the slice, or
-port delays measured from the slice's gated clock, are the fixes to try.
+Both slices were laid out from commit 8d7567e, whose slice RTL is that of commit fd31daf.
+Hold repair after clock tree synthesis inserted 2,645 buffers at 1,698 endpoints of the soft
+slice and 2,894 at 969 endpoints of the hard slice. With the same constraints the slice RTL
+of commit 2d72a18 also passed in both builds (layouts of commits ef963aa and 488a1fd), with
++230.0 ps WC setup and +10.0 ps BC hold in the soft build and +188.3 ps and +6.9 ps in the
+hard build.
 
 The routed netlists were proved equal to their RTL with
 ``make equiv-routed-<block>``.
@@ -693,16 +739,29 @@ The routed netlists were proved equal to their RTL with
      - no answer in either of two runs: 3,600 s on one thread left 640
        compare points of the energy registers undecided, and 1,000 s on
        three threads left 556
+   * - ``mgw_dm_regs``
+     - 36,557
+     - 9b2d762
+     - equivalent (29 s)
+   * - ``mgw_dm_regs``
+     - 36,557
+     - 8d7567e
+     - equivalent (65 s)
    * - ``mgw_dm_slice4``
-     - 244,089
-     - 221a281
-     - not run, because the layout of a later commit was started in its place,
-       and that layout did not finish
+     - 136,372
+     - 8d7567e
+     - equivalent (189 s)
+   * - ``mgw_dm_slice4_hard``
+     - 119,382
+     - 8d7567e
+     - equivalent (240 s)
 
-The synthesized netlist of the register file of commit d82b811, whose RTL is
-that of commit 221a281, was proved equal to it in 110 s
-(``make equiv-mgw_dm_regs``), so the open points are those of the routed
-netlist only.
+In the register file of commit 221a281 each energy register took the squares of
+the applied magnitudes within its own cone. Since commit 46330f3 the squares are
+registered as a commit is applied, and since commit 9b2d762 the selection and
+sums of the energies sit in a module of their own (``mgw_dm_energy``). The
+routed register file was then proved equal at the first attempt. Which of the
+two changes made the proof decide was not tested.
 
 Not laid out
 ------------
@@ -714,8 +773,8 @@ The following blocks have not been laid out, so their figures are not known:
   on the die edge and cross the macro array. ``make pnr`` fails on this block. One channel bank
   and one state bank, the units that a frame set repeats 16 times, pass at reduced size
   (``mgw_ram_ch``, ``mgw_ram_st``).
-* The hard-build frame store (``mgw_fbuf_hard``) does not finish in either of its two runs of
-  ``make pnr-mgw_fbuf_hard``. The frame-store RTL is the same in both.
+* The hard-build frame store (``mgw_fbuf_hard``) does not finish in any of its three runs of
+  ``make pnr-mgw_fbuf_hard``. The frame-store RTL is the same in the first two.
 
   The first run, at 40% utilization with timing-driven placement (RTL of f7a4b9f), stopped in
   global routing with congestion 78 minutes after the start of layout, of which global
@@ -731,16 +790,66 @@ The following blocks have not been laid out, so their figures are not known:
   read network and its net crosses the die of 1,081 um through a chain of buffers. Global
   routing still had about 700 gcell edges short of tracks after its 30 extra iterations, and the
   run was stopped there, 45 minutes after its start.
-* The frame-store read network (``mgw_fbuf_rd``) does not finish in its one run of ``make pnr-
-  mgw_fbuf_rd`` (RTL of 634959a, the RTL of release 1.0). Placement took 10 minutes and clock
-  tree synthesis with its repair 14. After clock tree synthesis the worst setup slack at WC was
-  -2465.85 ps, from ``ram_valid_reg`` to ``select_ch_reg[5]``, because that one register enables
-  all 16,384 select registers of the channel data and its net crosses a die of about 1.26 mm.
+
+  The third run (RTL of 4b73663, whose frame-store files are those of 184aea2, with a copy of
+  every network control per slice) used the macro channels and ingress pin region described
+  under Settings. The die was 1,080 um square, with channels of 59.5 um beside the columns and
+  77.9 um beside the rows, and placement took 36 minutes on a loaded machine. After placement
+  the worst setup slack at WC was -461.39 ps. The repair after clock tree synthesis started from
+  -1211.9 ps with 1,488 failing endpoints and ended at -549.4 ps with 258, its worst endpoint
+  throughout being a stripe copy of the read network
+  (``u_rd.g_bank[8].g_ch[0].select_stripe_copy_reg[2]``). That copy, like every select-stage
+  copy, loads from the one register ``u_rd.ram_tag_reg``, whose net crosses the die, and its
+  worst path at the end ran from ``rst_n``. Hold was repaired to +12.4 ps with 17,671 buffers. The run then stopped,
+  44 minutes after its start, because the disk was full when it wrote the clock tree's
+  database, so global routing, where the first two runs ran short of tracks, was not reached.
+* The frame-store read network (``mgw_fbuf_rd``) does not pass in any of its three runs of
+  ``make pnr-mgw_fbuf_rd``. None of them finished.
+
+  The first run (RTL of 634959a, the RTL of release 1.0) placed in 10 minutes, and clock tree
+  synthesis with its repair took 14. After clock tree synthesis the worst setup slack at WC was
+  -2465.85 ps, from ``ram_valid_reg`` to ``select_ch_reg[5]``, because that one register enabled
+  all 16,384 select registers of the channel data and its net crossed a die of about 1.26 mm.
   Global routing finished with every gcell edge within its free tracks, and the worst setup
   slack after it was -1468.8 ps on the same path (peak memory 16.9 GB). The run was stopped in
-  detailed routing, 51 minutes after the start of layout, because it could not meet setup. A
-  second run has not been made. A copy of the valid register per bank, as the channel enables
-  already have, is the fix to try first.
+  detailed routing, 51 minutes after the start of layout, because it could not meet setup.
+
+  The second run (RTL of a989e57, whose frame-store files are those of 184aea2) has a copy of
+  every control per slice of 256 bits, so no register drives more than 768 loads. The die is
+  1,383 um square, and placement took 23 minutes. After placement the worst setup slack at WC
+  was -5415.66 ps, from ``g_bank[11].g_st[0].ram_set_copy_reg[0]`` to
+  ``g_bank[11].g_st[0].select_reg[169]``. The repair after clock tree synthesis started from
+  -5439.8 ps with 63,837 failing endpoints and reached -2779.6 ps after eight passes. The run was
+  stopped there, 30 minutes after the start of layout. The pin placer had spread the ports of
+  each bank over the whole die edge, and each register is placed beside its own ports, so the
+  256 registers that one copy drives lay up to a die width apart.
+
+  The third run (RTL of 294373a, frame-store files of 184aea2) added the pin regions per bank.
+  Placement took 56 minutes on a loaded machine. After placement the worst setup slack at WC
+  was -2523.80 ps on the same kind of path (``g_bank[15].g_st[0].ram_set_copy_reg[0]`` to
+  ``select_reg[131]``). The repair after clock tree synthesis started from -2628.97 ps with
+  15,935 failing endpoints and ended at -1085.07 ps with 25,200, the worst endpoints being the
+  first-stage copies (``ram_valid_copy_reg``, ``ram_set_copy_reg``), which load from the ports
+  ``rd_valid`` and ``rd_tag`` and from ``rst_n`` across the die. The run was stopped at the hold
+  repair, 73 minutes after the start of layout, because it could not finish in the time left.
+  Every request and reset enters at a port with 30% of the period as input delay and must reach
+  all 16 banks in one cycle. The changes still to make are copies that pass the controls down
+  their own slice from stage to stage, first-stage copies taken a cycle earlier from the
+  request that already addresses the RAMs (``rd_next_valid``, ``rd_next_tag``), and a reset
+  registered per bank.
+* The hard build's read network (``mgw_fbuf_rd_hard``, RTL of c94b6d5, whose frame-store files
+  are those of 184aea2) routes with no unrouted net and no DRC violation on a die of 885 um
+  (``make pnr-mgw_fbuf_rd_hard``, 22 minutes with synthesis), but misses setup at WC by
+  -774.7 ps and hold by -5.0 ps (WC) and -8.0 ps (BC). The worst setup path runs from
+  ``g_bank[14].eg_ram_valid_copy_reg`` to ``g_bank[14].eg_select_h_reg[149]``, an enable of 256
+  registers that were placed beside the state ports of bank 14 in four sets, which the pin
+  placer had spread over the die edge. After clock tree synthesis the worst path ran from
+  ``rst_n`` to a column copy, at -749.4 ps. This run was made without the pin regions per bank.
+  A second run with them (``BUILD=build/pnr2``) was -602.17 ps after placement (against
+  -2716.07 ps) and -871.5 ps after the repair after clock tree synthesis, with 199 failing
+  endpoints (against 2,497), the worst from ``rst_n`` to an egress set copy. Hold was repaired
+  to +5.5 ps. Global routing still had about 50 gcell edges short of tracks after 30 passes,
+  and the run was stopped there for time, 30 minutes after its start.
 * The soft frame store as a whole.
 * The full-size top level.
 

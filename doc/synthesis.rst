@@ -47,6 +47,9 @@ run prints its progress and leaves its results in ``build/synth-soft/`` or
      - Slew, capacitance and fan-out violations
    * - ``memories.txt``, ``registers.txt``
      - Arrays built from flip-flops, and the cell of every register bit
+   * - ``fanout.txt``
+     - Every register output with ``SYNTH_FANOUT_MIN`` or more loads,
+       counted through buffers and inverters, most loads first
    * - ``synth.log``
      - The run's messages
 
@@ -77,6 +80,9 @@ The following variables change a run.
    * - ``SYNTH_MEMORY_MAX_BITS``
      - 4096
      - Largest array that may be built from flip-flops
+   * - ``SYNTH_FANOUT_MIN``
+     - 500
+     - Fewest loads of a register listed in ``fanout.txt``
    * - ``SYNTH_LIST``, ``SYNTH_TOP``
      - ``rtl/<build>.f``, ``mgw_top``
      - Another file list or top module, for example to time one unit
@@ -108,7 +114,110 @@ written, with an ideal clock, wire loads by fan-out and no buffers on nets of
 moderate fan-out. The slew and capacitance violations are on the same
 unbuffered nets, and the layout's repair step is expected to remove them.
 
-The figures below are from commit 4632b37. A synthesis of the released RTL
+The table gives the runs of commit 216b222, which holds the fan-out copies of
+the decoder and the frame store (see Register fan-out). Both builds were
+synthesized at 1876 ps and at 95% of the period, 1782 ps (see Margin at 95%
+of the period), with ``SYNTH_PATHS`` of 5000 (soft) and 3000 (hard).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Figure, commit 216b222
+     - Soft, 1876 ps
+     - Hard, 1876 ps
+     - Soft, 1782 ps
+     - Hard, 1782 ps
+   * - Cells
+     - 1,442,468
+     - 542,182
+     - 1,450,349
+     - 542,950
+   * - Registers
+     - 298,349
+     - 150,671
+     - 298,349
+     - 150,671
+   * - Macros
+     - 384
+     - 128
+     - 384
+     - 128
+   * - Area (um²)
+     - 786,144
+     - 276,928
+     - 786,710
+     - 276,955
+   * - Worst slack, estimate (ps)
+     - +43.7
+     - +9.7
+     - +10.5
+     - +16.8
+   * - Worst slack, netlist (ps)
+     - +3.1
+     - +61.4
+     - +117.0
+     - +88.0
+   * - Failing endpoints, netlist
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Nets over the slew limit, netlist
+     - 27,828
+     - 9,364
+     - 27,916
+     - 9,371
+   * - Nets over the capacitance limit, netlist
+     - 42
+     - 11
+     - 33
+     - 6
+   * - Peak memory
+     - 4.2 GB
+     - 1.7 GB
+     - 4.1 GB
+     - 1.7 GB
+
+The first runs of this work, of commit 155b08b, failed in the soft netlist.
+At 1876 ps 32 endpoints missed by up to -10.1 ps, from
+``u_ingress.fill_done_reg`` through the start decision to the frame store's
+channel enables (``ch_en_reg``), because the fill flag and the start decision
+each drove about 85 loads. At 1782 ps 6 endpoints missed by up to -36.4 ps,
+from a copy of the scale shifts through the ingress sum to
+``sum_over_reg``. Both estimates met (+24 ps and +4 ps), and the hard build
+met at both periods. The scheduler now latches its record without the fill
+flag and a channel takes all but the first half's fields a cycle after its
+start. The scale shifts are copied for every 16 LLRs, and the sum adds only
+the parts below the saturation limit. Commit 8130eb5 then met at 1782 ps
+(+47.2 ps in the netlist, +9.6 ps in the estimate) but missed at 1876 ps by
+-6.6 ps at 35 endpoints, from the scheduler's ``pend_valid_reg``, which now
+also enabled the 70 record bits, to the frame store's state addresses
+(``st_addr_reg``). The record loads now take a copy of that flag
+(``pend_hold_reg``). With that copy (commit 4b73663) the hard build missed at
+1782 ps by -94.9 ps at 15 endpoints, from the egress queue's ``head_reg``
+through the launch decision and the push to the queue's ``due_reg`` and
+record enables. The queue now stores every offered record in its tail slot
+and only the push marks the slot valid, so the launch decision no longer
+enables the 44 record bits of a slot. That run (commit 5849592) missed in the
+hard build at 1782 ps by -52.6 ps at one endpoint, from the scheduler's
+``next_chan_reg`` through the finishing channel's stamp to ``done_due_reg``,
+because synthesis shared one subtractor between the two channels' due
+compares. Each channel's due flag is now registered a cycle ahead from the
+counter and its stamp (``due_ahead_reg``). That run (commit d65d00c) missed
+in the hard build by -175.7 ps at 468 endpoints at 1876 ps, from
+``m_axis_info_tready`` to the egress ``out_data_reg``, and by -44.9 ps at 377
+endpoints at 1782 ps, from the egress ``beat_reg`` to the same registers,
+because synthesis folded the load enable into the row selection. The next
+output beat is now a kept net (``out_next``), as the encoder's rows are, and
+the table gives the runs of commit 216b222.
+
+Netlist slacks behind a register with many loads move by tens of
+picoseconds from one run to the next, because synthesis leaves the buffer
+trees of those nets to layout and times the netlist with whatever driver it
+chose, so a copy stays in the RTL even where one run met without it.
+
+The older figures below are from commit 4632b37. A synthesis of the released RTL
 (commit 6879c0b, which adds a reset to the egress last-beat flag and pads the
 counter words of the register file) gave 1,453,392 cells, +14.8 ps in the
 estimate and +96.1 ps in the netlist for the soft build, and 550,366 cells,
@@ -265,8 +374,23 @@ that an input bit differs from its stored decision is reduced to 16 groups in
 stage 1 and finished on the way to stage 2, because the weight from the frame
 store's ``out_tag_reg`` reaches every position of the 16 lanes through a large
 buffer tree. The changed report of the choice stage is taken from the flip
-positions instead of an OR over the 256 flips, which came late behind the
-veto.
+positions of attempt A instead of an OR over the 256 flips, which came late
+behind the veto. A retry that is taken always flips a bit, because a retry
+that only undid its own flip of the least reliable bit would mean the input
+was a codeword, so attempt A would have been taken. It therefore counts as a
+change without a check, and the lane checker asserts that the changed report
+equals an input change or any flip.
+
+The encoder moves its coded rows, column states and output beat in 16 groups
+of 16 columns. Each group takes its load enables from its own copies of the
+three stage flags, and the next state of each column and the two output rows
+are kept as nets of their own (``(* keep *)``), so that the output ready
+reaches every register through its enable multiplexer alone. The first run of
+commit ef963aa had failed in the soft netlist by -219.0 ps at 408 endpoints
+from ``m_axis_enc_tready`` to the column and output registers. With the
+copies alone the same path failed by -228.1 ps, because synthesis folded the
+enable into the update logic, and with the kept next states it meets (see
+the runs below).
 
 No endpoint of either netlist fails. The estimate also times the lane on its
 own, with port times that synthesis derives from the design around it. There
@@ -350,7 +474,9 @@ and ``enc_random`` pass with the change. The table gives the runs of commit
      - 1.7 GB
 
 The first soft run took 2 min 53 s. The one in the table took 19 min 10 s,
-because the machine was far more heavily loaded then.
+because the machine was far more heavily loaded then. The runs of commit
+216b222 at 1782 ps are in the table under Results, and both builds meet
+there.
 
 The worst path of the estimate is the egress check in both builds, as at
 1876 ps. The table lists the worst netlist path of each unit at 1782 ps, as
@@ -439,6 +565,142 @@ build 10 a lane (160 latches). Note that the gated clock
 drives up to 277 flip-flops from the AND gate, so the clock tree must be
 built behind it.
 
+Register fan-out
+----------------
+
+Every run writes ``fanout.txt``, which counts the loads of each register
+output through buffers and inverters. A register with more than about 1,000
+loads puts one net across a large part of the die, so it is copied beside its
+loads, or its loads are taken away where they only saved power. The table
+lists every register that had more than 1,000 loads in the first runs of
+``make synth`` and ``make synth-hard`` (decoder RTL of commit ef963aa, with
+the frame store's networks part way through their rework) and its loads in
+the runs of commit 216b222.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 14 14 45
+
+   * - Register
+     - First run, soft / hard
+     - Commit 216b222, soft / hard
+     - Fix or reason
+   * - ``u_ingress.stage_slot_reg`` (8 bits)
+     - 4,096 / 1,024 each
+     - below 500
+     - The slot enables of the staging register are copied for each of 16
+       slices of the beat (``g_copy[*].slot_reg``).
+   * - ``u_ingress.u_scale`` ``first_reg``, ``second_reg``, ``third_reg``
+     - 2,563 to 3,097 / none
+     - below 500
+     - The scale shifts are copied for each group of 16 LLRs
+       (``g_copy[*]``). With one copy for 32 LLRs the path from a copy
+       through the sum to ``sum_over_reg`` still missed by 36.4 ps at
+       1782 ps.
+   * - ``u_egress.check_buffer_reg``
+     - 8,296 / 8,377
+     - 517 / 528 at most
+     - The stripe buffer select is copied for each of the 16 rows of the
+       check (``g_check_row[*].select_reg``). The original only releases the
+       buffers.
+   * - ``u_engine.g_lane[0].u_lane.u_sabm.out_valid_reg``
+     - 8,720 / 4,365
+     - below 500
+     - Synthesis joins the equal valid registers of the 16 lanes. The loads
+       were the load enables of the frame store's write-back data, which now
+       loads every cycle.
+   * - ``u_sched.count_valid_reg``
+     - 8,204 / 4,115
+     - below 500
+     - Joined with the write network's valid register of the same cycle, with
+       the same loads as above.
+   * - ``u_ingress.ch_wr_valid_reg``
+     - 16,404 / 4,108
+     - below 500
+     - The loads were the load enables of the frame store's channel data
+       registers, which now load every cycle.
+   * - ``u_ingress.ch_wr_stripe_reg`` (4 bits)
+     - 32,781 to 49,104 / 8,204 to 12,308
+     - 32,777 to 49,120 / 8,208 to 12,296
+     - Not fixed. The loads are the frame store's rotator of the ingress
+       write (``mgw_fbuf_wr.v``), which takes one amount for all 16 banks at
+       the port ``ch_wr_stripe``. Ingress can load a copy for each bank in the
+       same cycle as this register, with no change of latency, once the frame
+       store takes 16 amounts at that port.
+   * - ``u_fbuf.u_rd.out_tag_reg`` bits 11 to 16 (first flag and weight)
+     - 10,384 to 23,616 / 8,192 (bit 11)
+     - 9,616 to 23,744 / 8,192 (bit 11)
+     - Not fixed. The loads are the first flag and weight inputs of the 16
+       lanes, which reach all 256 positions of each lane. The lane cannot
+       register them without a change of its 10 cycles, so a copy for each
+       lane belongs in the output stage of the frame store's read network.
+   * - Frame-store network controls (``select_tag_reg``,
+       ``rotate_valid_reg``, ``ram_valid_reg``, ``select_valid_reg``,
+       ``tile_stripe_reg``, ``eg_select_stripe_reg``,
+       ``eg_select_valid_reg``, ``eg_ram_valid_reg``)
+     - 4,100 to 73,490 / 4,100 to 24,515
+     - 768 at most
+     - Copied for each slice of 256 bits of a bank word (see Frame-store
+       networks below).
+
+Below 1,000 loads, the egress select copies, the lanes' thresholds
+(``thresh_reg``, 512) and, in the hard build, the monitor's snapshot take
+(``snap_take_reg``, 882) remain. The count adds under a minute to a run.
+
+Frame-store networks
+--------------------
+
+Each stage of the frame store's read and write networks holds one word of
+every bank, and the stage's valid bit, set, stripe and column flag enable or
+select every register and mux of that word. Up to commit 69bff43 one register
+held each of them for all 16 banks, so one net reached every register of the
+stage across the whole store. Each slice of 256 bits of a bank word now has its
+own copy of these controls, marked ``(* keep *)``, and the netlists below keep
+every copy. The write networks' data registers load on every cycle, because a
+RAM takes them only together with a registered write enable. The latency and
+the cycles of the read, lane and write paths are unchanged.
+
+The networks were synthesized alone with ``make synth-soft
+SYNTH_TOP=mgw_fbuf_rd`` and ``SYNTH_TOP=mgw_fbuf_wr`` (the RTL of commit
+69bff43 through ``SYNTH_LIST``). Loads are counted through buffers and
+inverters, as ``fanout.txt`` gives them, and both netlists of each network
+meet the clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 15 30 15
+
+   * - Network
+     - RTL commit
+     - Cells
+     - Most loads on one register
+     - Registers with 500 loads or more
+   * - Read (``mgw_fbuf_rd``)
+     - 69bff43
+     - 382,206
+     - 73,669 (``select_tag_reg[4]``)
+     - 11
+   * - Read (``mgw_fbuf_rd``)
+     - 184aea2
+     - 391,263
+     - 768 (stripe copies)
+     - 447
+   * - Write (``mgw_fbuf_wr``)
+     - 69bff43
+     - 181,530
+     - 24,374 (``tile_stripe_reg[1]``)
+     - 4
+   * - Write (``mgw_fbuf_wr``)
+     - 184aea2
+     - 173,901
+     - 768 (stripe copies)
+     - 128
+
+The ingress write still takes its stripe (``ch_wr_stripe``) straight from
+its port into the rotator of all 16 banks, because a copy per bank would
+need a register stage ahead of the write. In ``mgw_top`` that port is driven
+by one register of the ingress.
+
 Hard-build frame store
 ----------------------
 
@@ -512,7 +774,7 @@ more.
    * - File
      - Contents
    * - ``units.txt``
-     - Cells of the design, of every symbol unit and of the 12 slices, and
+     - Cells of the design, of every symbol unit and of the 24 slices, and
        the verdict
    * - ``focus_from.txt``
      - The worst paths that start at a register of a table copy
@@ -530,51 +792,187 @@ any endpoint of the netlist has a negative slack.
 Results of the demapper
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below are from the RTL of commit 39c7e61, with
-``make synth-demap SYNTH_THREADS=3 SYNTH_PATHS=50``. The demapper holds its 96
-symbol units in 24 slices of four, each slice with its own table copy.
+The demapper holds its 96 symbol units in 24 slices of four, each slice with
+its own table copy. The figures below are from the RTL of commit b1b52e7, with
+``make synth-demap SYNTH_THREADS=3`` and ``make synth-demap-hard
+SYNTH_THREADS=3``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 55 45
+   :widths: 40 30 30
 
-   * - Figure (``make synth-demap``)
-     - Soft build
+   * - Figure
+     - Soft build (``make synth-demap``)
+     - Hard build (``make synth-demap-hard``)
    * - Cells
-     - 4,752,670
+     - 3,032,029
+     - 2,584,720
    * - Registers
-     - 375,981
+     - 297,262
+     - 235,520
    * - Area (um²)
-     - 630,711
+     - 416,967
+     - 363,086
    * - Cells of one symbol unit (target at most 30,000)
-     - 45,868
+     - 27,054
+     - 23,388 to 23,448
    * - Cells of the 24 slices
-     - 4,556,760, of which 153,432 outside the units
-   * - Cells outside the slices (input, output, registers)
-     - 195,910
+     - 2,815,200, of which 218,016 outside the units
+     - 2,467,296, of which 218,568 outside the units
+   * - Cells outside the slices
+     - 216,829
+     - 117,424
    * - Worst slack, estimate (ps)
-     - -7
+     - +5.6
+     - -4.9
    * - Worst slack, netlist (ps)
-     - +29.1
+     - -222.7
+     - -276.5
    * - Total negative slack, netlist (ps)
-     - 0
+     - -323,035
+     - -803,836
    * - Peak memory
-     - 6.4 GB
+     - 4.4 GB
+     - 3.8 GB
 
-The target fails on the cell count of a symbol unit only, and the timing
-meets. Every symbol unit has the same 45,868 cells, because synthesis builds
-the unit once. By the rough count of an earlier run, a third of all gates of
-the demapper are the selections of one product out of eight for each table
-entry and dimension (``choice[j]`` in ``mgw_dm_sym.v``). The carry-save sums
-of the metrics and the shift-and-add products come next, with about a tenth
-each. Two rounds of reduction in the unit took it from 46,120 to 43,492 cells
-at one stage, and the pipelining for timing added some back; the 30,000-cell
-cap is not reached (see the known issues in ``verification.rst``).
+The symbol unit meets its cap in both builds, but neither build meets the
+clock (see the failing paths below). Before these changes (commit 39c7e61) a
+unit had 45,868 cells and the whole demapper 4,752,670 in the soft build, and
+39,003 and 4,017,583 in the hard build. One round of changes to the unit
+brought it under the cap, and the later runs changed the gearboxes only.
 
-The estimate misses by 7 ps on the ports of the symbol units inside a slice,
-from the input's ``word_reg`` to a unit's ``sym``, where synthesis gives each
-side of a module border a share of the period that it guesses. The flat
-netlist has no failing endpoint on that path or any other.
+* The specification now cuts the five low bits of every product magnitude and
+  the six low bits of every energy (see Demapping in ``interface.rst``). The
+  selections, the carry-save sums, the metric registers and the minima all
+  narrow with the products, from 13 to 8 bits and from 18 to 12 bits. The
+  cut was chosen with a copy of the reference model in the loss program of
+  ``make ber-dm`` before it was specified. A cut of four bits cost nothing
+  measurable, and five bits cost 0.06 dB (PM-8QAM) and 0.05 dB
+  (ring-switched format) more than the exact demapper. Four bits left a unit
+  at 31,768 cells in a synthesized slice, over the cap. The loss of the
+  specified demapper is given in ``ber.rst``.
+* The table is decoded once in ``mgw_demap`` into a one-hot pick per table
+  entry and dimension, which every table copy holds (2,304 bits), so the
+  units select a product with an AND-OR of eight terms and no decoder.
+* Each metric is added in one stage, and the minima use plain compares,
+  because the narrower metrics leave the time for both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 18 18 36
+
+   * - Run
+     - RTL commit
+     - Cells of a unit
+     - Cells of the demapper
+     - Worst slack, netlist (ps)
+   * - Soft, before
+     - 39c7e61
+     - 45,868
+     - 4,752,670
+     - +29.1
+   * - Soft, round 1
+     - c522521
+     - 27,076
+     - 3,012,048
+     - -43.9, output gearbox
+   * - Soft
+     - fd31daf
+     - 27,103
+     - 3,012,275
+     - -165.1, input gearbox
+   * - Soft, final
+     - b1b52e7
+     - 27,054
+     - 3,032,029
+     - -222.7, input gearbox
+   * - Hard, before
+     - 39c7e61
+     - 39,003
+     - 4,017,583
+     - -551.7, table copies
+   * - Hard
+     - fd31daf
+     - 23,382 to 23,457
+     - 2,584,048
+     - -98.6, output gearbox
+   * - Hard, final
+     - b1b52e7
+     - 23,388 to 23,448
+     - 2,584,720
+     - -276.5, input gearbox
+
+Every table-copy load enable now comes from registers only. The input
+gearbox flags a complete first word at its head one cycle ahead from its own
+next state (``head_first_reg``), and the copies load on that flag. The flag
+also rises at edges that load no word, which is harmless because stage 0
+then takes no word. The latency is unchanged (``make top
+TEST=dm_line_rate SEED=937``, 14 cycles, and ``SEED=938 VARIANT=hard``, 12
+cycles). In the hard build the magnitude registers of the copies, which
+failed by -551.7 ps at commit 39c7e61, met by +61.9 ps from
+``head_first_reg`` at fd31daf, and no table-copy register fails in any run
+above.
+
+The remaining failing endpoints are on the gearboxes and one unit border.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 24 36
+
+   * - Run
+     - Start
+     - End
+     - Worst (ps) and endpoints
+   * - Soft, c522521
+     - ``m_axis_llr_tready``
+     - Output gearbox ``slot_reg``
+     - -43.9 at 356
+   * - Hard, fd31daf
+     - ``m_axis_llr_tready``
+     - Output gearbox ``slot_reg``
+     - -98.6 at 125
+   * - Soft, fd31daf
+     - ``s_axis_sym_tvalid``
+     - Input gearbox ``slot_reg``
+     - -165.1 at 3,391
+   * - Soft, b1b52e7
+     - ``rst_n``
+     - Input gearbox ``slot_reg``
+     - -222.7 at 6,249, and ``u_in/tready_reg`` at -142.0
+   * - Hard, b1b52e7
+     - ``s_axis_sym_tvalid``
+     - Input gearbox ``slot_reg``
+     - -276.5 at 8,924
+   * - Hard, fd31daf and b1b52e7
+     - Input gearbox ``word_reg``
+     - Unit stage 1, ``product_reg``
+     - -60.1 at 48, then -18.5 at 36
+
+The output ready reaches every slot of the output gearbox through its shift.
+Synthesis folded the shift into the placement of the slots and drove it
+through AND gates of 65 to 130 loads. Commit d067efb forms both outcomes of
+the shift from registers, and commit b1b52e7 keeps the shift and both
+outcomes as nets of their own, so that the shift stays the last select. No
+output-gearbox register fails in either build at b1b52e7.
+
+The input gearbox places each accepted beat by a select that follows the
+handshake (``s_axis_sym_tvalid``, ``rst_n``) and the resynchronisation test
+(``s_axis_sym_tuser``), and that select reaches its 12,288 slot bits through
+inverters that synthesis leaves at 29 to 119 loads (slews of 390 to 514
+ps). Its RTL is the same in all runs above, and it met at c522521. The same
+rewrite as in the output gearbox was tried and timed on ``mgw_dm_in``
+alone, where it made the path worse (-128.1 ps against +125.3 ps), so it
+was not kept. The fix to make is in the RTL: place every offered beat behind
+the fill whether or not it is taken, because slots past the fill hold
+nothing, and take the resynchronisation's place for the beat from registers,
+so that no input port reaches the placement.
+
+The hard build's path into ``product_reg`` crosses the border of the symbol
+unit, which synthesis leaves unbuffered. The unit alone meets it by +83.5 ps
+with 30% of the period at its port.
+
+Earlier runs
+~~~~~~~~~~~~
 
 The first run of the target, on the RTL of commit d82b811 with 12 slices of
 eight units, failed by -660.5 ps in the netlist, with 29,048 failing
@@ -592,9 +990,7 @@ and the clock kept.
    * - ``rst_n``
      - Table copy ``mag_reg``
      - -660.5
-     - No RTL change was aimed at it. In the run above it meets with
-       +477.6 ps, because synthesis buffers the load enable inside each of
-       the 24 table copies (``BUFx12`` and ``INVx11`` cells on the path).
+     - The copies now load on a register of the input gearbox alone.
    * - Register file, ``act_tab_reg``
      - Register file, ``energy_reg``
      - -415.9
@@ -604,34 +1000,16 @@ and the clock kept.
      - Unit stage 1, ``metric_reg``
      - -180.8
      - Four units a table copy instead of eight halves the fan-out of a
-       table bit, and stage 1 keeps the lower carry of each metric for
-       stage 2.
+       table bit, and the copies hold one-hot picks.
 
 A second run (commit 5389ae9) still failed by -70.2 ps, from ``paddr`` to
 ``prdata`` through the register file's read selection and on the squares of
-the magnitudes. Commit 39c7e61 decodes the register pages side by side and
-sums each square as a balanced tree, and the run above meets.
-
-The hard build of commit 39c7e61 (``make synth-demap-hard``) has 4,017,583
-cells, 290,047 registers and an area of 539,025 um². Each symbol unit has
-39,003 cells, over the cap as in the soft build. The estimate misses by 7 ps
-on the same unit border as the soft build, but the netlist fails by
--551.7 ps at 5,028 endpoints. Of these, 4,608 are the magnitude registers of
-the 24 table copies, on the path from ``s_axis_sym_tuser`` through the
-resynchronisation test of the input stage to the load enable of the copies,
-which synthesis left unbuffered at 192 loads a copy. The soft build's run
-buffers the same net inside each copy and meets by +477.6 ps. The other
-endpoints are 384 metric registers of stage 1 (the table fan-out), 24
-first-word flags of the table copies, eight bits of ``prdata`` and four
-output-stage registers. The fix to make is in the RTL: the magnitudes of a
-copy can be loaded whenever the word at the head of the input buffer is a
-group's first word and the units advance, without the resynchronisation and
-reset terms, because a load in a cycle that then loads no word is harmless.
-That takes the input port off the path. It was not made in time.
-
-At commit d82b811 the hard build had 3,938,193 cells and 38,811 a unit, and
-its netlist failed by -369.9 ps on the energy sum and by -159.4 ps on the
-table fan-out.
+the magnitudes. Commit 39c7e61 decoded the register pages side by side and
+summed each square as a balanced tree, and its soft run met (+29.1 ps in the
+netlist, 4,752,670 cells). Its hard run failed by -551.7 ps at 5,028
+endpoints, 4,608 of them the magnitude registers of the table copies, on the
+path from ``s_axis_sym_tuser`` through the resynchronisation test to their
+load enable.
 
 Gate level of the demapper
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -46,9 +46,16 @@ The testbench is built from plain classes, without a methodology library.
        exactly 441 whenever egress had finished the previous frame by the
        time the frame fell due, and never less otherwise.
    * - Assertions
-     - Concurrent assertions check AXI4-Stream stability on
-       ``m_axis_info`` under backpressure, the ready and valid levels around
-       ``rst_n``, ``pready`` and known APB read data.
+     - The port checkers ``mgw_apb_chk`` and ``mgw_axis_chk``
+       (``dv/checkers/mgw_port_chk.sv``), which the demapper's testbench
+       shares, check the APB phases and the hold of address and data while
+       ``pready`` is low, ``pready`` against ``presetn``, no transfer in
+       reset, ``pslverr`` only at the end of an access and known read data.
+       On each of the four streams they check that a beat is held unchanged
+       until taken, also across the edge that first samples ``rst_n`` low
+       when the design drives it, the ready or valid level after ``rst_n``
+       was sampled low, and known flags and beats. The testbench also
+       checks that ``s_axis_llr_tready`` stays high outside reset.
    * - Encoder source and sink
      - Send 120-beat information frames on ``s_axis_enc`` with random gaps
        and the malformed frames of every encoder framing case, and drive
@@ -99,8 +106,10 @@ Running tests
 -------------
 
 Each top-level test is a line of ``dv/tests/tests.txt`` with its name, its
-seed and, for the hard build, the word ``hard``. ``make test`` runs them all.
-You run one test with:
+seed and, for the hard build, the word ``hard``. ``make test`` runs them all,
+one a core, and ends with a line ``N passed, N failed``. The tests that took
+the most CPU time in the last run in the same build folder start first. You run
+one test with:
 
 .. code-block:: sh
 
@@ -110,6 +119,13 @@ You run one test with:
 The testbench takes the test name from ``+TEST`` and reseeds its random
 numbers from ``+SEED`` when given. A test prints its progress and ends with
 ``PASS <name>``, or stops at the first failure with ``$fatal``.
+
+Every run of ``make top`` and ``make unit-<name>`` compiles its testbench
+again. The simulator can share one compile between runs only for a testbench
+without foreign code, and every testbench that calls the C model through
+DPI-C is compiled per run. The compile takes about 6 s of CPU time for the
+top-level testbench and 3 s for the demapper's, which is a small part of
+most tests.
 
 The same testbench and the unit testbenches also run in Verilator, which
 measures line and branch coverage (see Coverage below). The C model takes
@@ -362,6 +378,13 @@ Test plan
        abandoned frame appears after release, and the counters keep the
        framing errors counted before the reset (review case 16).
      - Reset with a held beat
+   * - ``reset_pulse``
+     - ``rst_n`` low for exactly one cycle in mid-traffic on both
+       datapaths, during input, decoding and output, and once while both
+       outputs hold a beat under backpressure. Every frame out is compared
+       with the models, and after the pulses both datapaths carry new
+       frames with all counters checked. Both builds run it.
+     - One-cycle reset pulse
    * - ``enc_loopback``, ``enc_loopback_hard``
      - Encoder output into ``s_axis_llr`` without noise and on BI-AWGN at
        4.60 dB (soft) and 5.40 dB (hard). The decoded information equals the
@@ -471,7 +494,24 @@ group start, and compares every beat on ``m_axis_llr`` bit for bit,
 ``tuser`` and ``tlast`` included. In ``mgw_rx`` a checker predicts each
 frame's LLRs the same way, decodes them with the decoder model and the
 settings in force at the frame's start, and compares every information bit
-and status word. The symbol unit also has a unit testbench
+and status word. The decoder's start of frame is inside ``mgw_rx``, so the
+checker places it ``LAT_DM`` cycles after the symbol beat that completes the
+frame's first LLR beat, which the specification makes exact while the
+symbols follow the line-rate pattern. It applies decoder register writes,
+COMMIT writes, the commit strobe of a system commit (one cycle after the
+group start) and ``presetn`` to that edge with the collision rules of the
+specification, taking the registers as they stood before the edge. Off the
+line-rate pattern the start can come up to 40 cycles later, and the checker
+stops with "not predicted" at any such event in that window. It also
+predicts the frames that the decoder aborts: the frame cut by a
+resynchronisation, and a frame whose symbol beats span more than the idle
+allowance. The latency of a frame's last LLR beat is not specified, so a
+span is taken as kept up to 141 cycles (138 off the pattern) and as aborted
+from 160 cycles, and a span in between, or a resynchronisation that may or
+may not catch a frame's first or last LLR beat, stops the test as not
+predicted. The demapper's own tests measured the span at the output within
+one cycle of the span at the input at the line rate, and up to four cycles
+longer above it. The symbol unit also has a unit testbench
 (``make unit-dm_sym``) that runs a soft and a hard unit side by side on
 200,000 symbols a seed against the model, with every table field driven at
 its own stage and tables that change between single symbols.
@@ -526,6 +566,32 @@ its own stage and tables that change between single symbols.
    * - ``dm_regs``, ``dm_irq``
      - Every field and reset value, ``pslverr``, the three-one-bit rule of
        the magnitudes, the snapshot, and each interrupt source and mask.
+   * - ``dm_point_strobes``
+     - DM_POINT writes with byte lane 1 off (and random other lanes) keep
+       bits 15:8, read back as merged, and demap with the merged entries.
+   * - ``dm_counter_saturation``
+     - The four counters are placed 2, 1, 1 and 700 below 2^48-1 in the
+       cycle after ``presetn`` is sampled low, by a module bound into the
+       register file (``dv/tb_dm/mgw_dm_tb_counters.sv``). Discarded groups,
+       demapped groups, saturated LLRs and resyncs then take each to
+       2^48-1, where it holds, and each sets DM_IRQ_STATUS bit 3 and
+       ``irq`` once. The bit stays clear after a clear while the counters
+       keep counting events. SAT_LLRS does not move in the hard build.
+   * - ``dm_stalled_starts``
+     - 16 flywheel and marked group starts and 16 resyncs, each let into
+       the input buffer while ``m_axis_llr`` holds a beat, so the symbol
+       units stand still, with the stall ending at random or in the cycle
+       the start is taken. Every LLR is bit-exact, and at least 8 of each
+       kind must be taken while the output is held.
+   * - ``dm_presetn_group_edge``
+     - A marked beat taken at the edge that first samples ``presetn`` low,
+       after a table is in place. The group must be demapped whole and the
+       next group discarded.
+   * - ``dm_resync_cut_frame``
+     - Resyncs in quick succession (groups of 1 to 4 beats after a cut),
+       with and without backpressure, so that a new resync comes while the
+       output is inside a frame already cut. At least four such resyncs are
+       required.
    * - ``rx_loop``
      - Encoder, mapper, 4D AWGN channel, demapper and decoder with
        PM-8QAM and the ring-switched format at high SNR: every frame leaves
@@ -543,6 +609,31 @@ its own stage and tables that change between single symbols.
    * - ``rx_line_rate``
      - 66 frames at the line rate with four iterations: the decoder counts
        66 frames in and out, no drop and no framing error.
+   * - ``rx_dec_writes``
+     - Decoder CTRL, SCALE, WEIGHTS, THRESH and COMMIT writes under
+       line-rate traffic, at random edges and timed to land from two edges
+       before to two after a decoder start of frame, among them new
+       iteration counts committed next to a start of frame, with occasional
+       system commits. At least 20 register events must land within two
+       edges of a start of frame.
+   * - ``rx_presetn_sof``
+     - ``presetn`` pulses of 1 to 4 cycles whose first low edge is from two
+       edges before to two after a decoder start of frame, under line-rate
+       traffic, each followed by a new table, new settings and a system
+       commit. Every frame is checked against the model and the source.
+   * - ``rx_gaps_few``, ``rx_gaps_many``
+     - One line-rate beat left out inside every frame, within the idle
+       allowance, so every frame leaves exact. Then 20 to 40 beats left out
+       inside one frame of each group: that frame is aborted and counted in
+       FRAMING_ERR, and every other frame is exact.
+   * - ``rx_info_stall``
+     - Random stalls of ``m_axis_info`` (a stall of 1 to 10 cycles starting
+       in 2% of cycles) at the line rate: no drop, every frame exact, and
+       each stalled beat held unchanged.
+   * - ``rx_resync_line``
+     - A resync inside a frame of every other group at the line rate: the
+       cut frame is aborted, FRAMING_ERR and RESYNCS count each once, and
+       every other frame is exact.
 
 ``mgw_dm_in_chk``, ``mgw_dm_out_chk``, ``mgw_dm_regs_chk`` and
 ``mgw_dm_sym_chk`` are bound in the demapper testbench and check the
@@ -586,10 +677,15 @@ whole suite, with both builds merged. You run it with:
 
    make coverage BUILD=build/cov
 
-The target builds the top-level testbench twice (soft and hard) and every
-unit testbench, with assertions on, then runs every test in
-``dv/tests/tests.txt`` on its build and every unit test with seed 1, several
-at a time (``COVERAGE_JOBS``, by default ``JOBS``). It merges the coverage
+The target builds each testbench once for each build it runs in, with
+assertions on: the top-level testbench and the demapper's, alone and in the
+system top, in the soft and the hard build, and every unit testbench. It runs
+every test in ``dv/tests/tests.txt`` on its build and every unit test with
+seed 1, each as soon as its build has passed, several at a time
+(``COVERAGE_JOBS``, by default ``JOBS``). The builds come first, then the runs
+that took longest in the last run in the same folder (``times.txt``), and at
+most two of the large builds run at once, because each takes several
+gigabytes. It merges the coverage
 data of all runs, keeps the points of ``rtl/`` and prints the line and branch
 figures, then every cover point by name with its count. A source point counts
 as covered when any instance in either build reached it.
@@ -649,13 +745,20 @@ points, and the demapper's files left these points not taken:
      - The saturated state of a 48-bit counter, which no demapper test
        reaches
 
-All of them can be reached, so none is excluded. ``mgw_dm_slice.v`` holds no
-line or branch point.
+All of them can be reached, so none is excluded. ``dm_counter_saturation``,
+``dm_stalled_starts``, ``dm_resync_cut_frame`` and ``dm_point_strobes`` were
+added for them after that run. ``mgw_dm_slice.v`` holds no line or branch
+point.
 
 The lane is built once per build as a Verilator library and its wrapper
-replaces ``rtl/mgw_lane.v`` in the top-level build, so that its code is
-compiled once instead of sixteen times. The lane checkers and cover points
-run inside the library. The C++ is compiled with ``-O1``.
+replaces ``rtl/mgw_lane.v`` in the top-level testbench and in the system top,
+so that its code is compiled once instead of sixteen times in each, and both
+benches of a build link the same library. The lane checkers and cover points
+run inside the library. Each testbench is verilated first and its C++
+compiled after, because Verilator's own build keeps its process, up to 4 GB,
+for the whole compile. The C++ is compiled with ``-O1``, except that of the
+unit testbenches, which is compiled with ``-O0`` because each of them runs
+for about a second.
 
 Cover points
 ~~~~~~~~~~~~
@@ -844,9 +947,11 @@ Bound checkers
      - Launch order, set, launch time, one frame at a time, queue room, and the
        sequence number on every last beat
    * - ``mgw_sched_chan_chk``
-     - ``mgw_sched``
+     - ``mgw_sched``, inside ``mgw_sched_chk``
      - Start or drop within the wait bound, start at a slot start, one frame a
-       channel, done at 256 cycles, reads of the channel's own set
+       channel, done at 256 cycles, reads of the channel's own set. It runs on
+       the tracking model of ``mgw_sched_chk``, so both checkers follow the
+       frames with one instance of it.
    * - ``mgw_set_use_chk``
      - ``mgw_top``
      - No decode write-back into a set while egress reads it, and no launch of
@@ -856,6 +961,13 @@ Bound checkers
      - 128 beats a frame with the start and last flags on beats 0 and 127,
        every kept information row once and in order, zero rows after a cut,
        and every column a codeword with even parity
+
+The scheduler, frame-set, encoder framing, register and monitor checkers and
+the checkers of ingress, lane, decoder, encoder and egress start an assertion
+only at an edge that samples their reset high, besides disabling
+it while the reset is low. The disable sees the reset level after the edge, so
+at the one edge that samples a one-cycle pulse low it would let an attempt start
+from the state before the reset and fail when the reset clears that state.
 
 Planted faults
 --------------
@@ -1054,8 +1166,10 @@ result. The check fails as it should on a planted fault (one NAND2 of the
 ``mgw_regs`` netlist changed to an AND2 was reported on ``prdata[0]``).
 
 The gate-level runs below took the netlists of ``make synth`` and
-``make synth-hard`` at the default period from the RTL of commit 585145e, which
-is also the RTL of release 1.0, and passed them with ``GATE_NETLIST``.
+``make synth-hard`` at the default period. The runs of commit 585145e, the RTL
+of release 1.0, passed them with ``GATE_NETLIST``. The runs of commit 216b222,
+which holds the fan-out copies (doc/synthesis.rst), used the netlists of that
+commit.
 
 .. list-table::
    :header-rows: 1
@@ -1080,10 +1194,29 @@ is also the RTL of release 1.0, and passed them with ``GATE_NETLIST``.
      - ``make gate-smoke-hard``
      - 585145e
      - pass
+   * - Reset from x, hard build
+     - ``make gate-reset-hard``
+     - 216b222
+     - pass, 9 control outputs known
+   * - ``hard_smoke`` on the hard netlist (542,182 cells, 128 macros)
+     - ``make gate-smoke-hard``
+     - 216b222
+     - pass, latency 441
+   * - Reset from x, soft build
+     - ``make gate-reset-soft``
+     - 216b222
+     - pass, 9 control outputs known
+   * - ``smoke`` on the soft netlist (1,442,468 cells, 384 macros)
+     - ``make gate-smoke-soft``
+     - 216b222
+     - pass, latency 441
 
 Every routed netlist of ``make pnr`` (doc/layout.rst) was proved equal to
-the RTL of the commit it was laid out from. No RTL file of these blocks
-changed after those commits.
+the RTL of the commit it was laid out from. The RTL of ``mgw_sabm``,
+``mgw_ingress``, ``mgw_egress``, ``mgw_enc`` and ``mgw_sched``, and so of
+``mgw_lane`` and ``mgw_engine``, changed after those commits (see the known
+issues), and so did that of ``mgw_fbuf_wr`` (commits 18f5067 and 184aea2).
+No other RTL file of these blocks did.
 
 .. list-table::
    :header-rows: 1
@@ -1168,6 +1301,10 @@ changed after those commits.
      - 255,835
      - bf82bef
      - equivalent
+   * - ``mgw_fbuf_rd_hard``
+     - 276,552
+     - c94b6d5
+     - equivalent (321 s), though the layout misses setup and hold
 
 Known issues
 ------------
@@ -1181,29 +1318,57 @@ testing, with its reason.
   macro array. On a second attempt the banks were laid out at reduced size,
   one channel bank and one state bank (``mgw_ram_ch``, ``mgw_ram_st``), and
   both pass.
-* The hard build's whole frame store (``mgw_fbuf_hard``, 222,803 cells and
-  128 RAM macros) did not route in two attempts (``make pnr-mgw_fbuf_hard``).
-  At 40% utilization global routing stopped on congestion after 78 minutes,
-  with 4,575 routing-grid edges short of tracks, most of them between the
-  die edge and the nearest macro rows where ``ch_wr_data`` enters. Its slack
-  after clock tree synthesis was +243.6 ps setup and +12.2 ps hold. At 20%
-  utilization without timing-driven placement about 700 edges were still
-  short after 45 minutes, and the setup slack after clock tree synthesis was
-  -1820.6 ps, from ``u_rd.rotate_valid_reg`` to the read network's output
-  registers (``u_rd.out_st_reg``). That one register enables all 8,192 of
-  them, and its net crossed the 1,081 um die through about 45 buffers. A
-  copy of the valid register per bank, as the channel enables already have,
-  is the fix to try next.
-* The soft build's frame-store read network (``mgw_fbuf_rd``, 382,196 cells)
-  did not finish its one layout run. After clock tree synthesis its worst
-  setup slack was -2465.85 ps, from ``ram_valid_reg`` to the select
-  registers of the channel data, because that one register enables all
-  16,384 of them across a die of about 1.26 mm. After global routing it
-  was -1468.8 ps, and the run was stopped in detailed routing after 51
-  minutes. The same fix as for the hard frame store applies. The soft
-  frame store as a whole and the full top level have not been laid out.
-  The write network (``mgw_fbuf_wr``) routes whole and meets timing (see
-  doc/layout.rst).
+* The hard build's whole frame store (``mgw_fbuf_hard``, 227,603 cells and
+  128 RAM macros at commit 4b73663) did not route in three attempts
+  (``make pnr-mgw_fbuf_hard``). At 40% utilization global routing stopped on
+  congestion after 78 minutes, with 4,575 routing-grid edges short of
+  tracks, most of them between the die edge and the nearest macro rows where
+  ``ch_wr_data`` enters. At 20% utilization about 700 edges were still short
+  after 45 minutes, and the setup slack after clock tree synthesis was
+  -1820.6 ps, from ``u_rd.rotate_valid_reg``, which enabled all 8,192 output
+  registers of the read network. The third run had the copies per slice,
+  macro channels of equal width at the die edge and the ingress data on the
+  bottom edge. Its setup slack after clock tree synthesis was -1211.9 ps
+  before repair and -549.4 ps after it, at the stripe copies of the read
+  network, which all load from the one register ``u_rd.ram_tag_reg`` and
+  from ``rst_n`` across the 1,080 um die. It stopped 44 minutes after its
+  start on a full disk, before global routing, so whether the new macro
+  channels relieve the congestion is not known.
+* The hard build's read network laid out alone (``mgw_fbuf_rd_hard``,
+  ``make pnr-mgw_fbuf_rd_hard``, commit c94b6d5) routes with no unrouted net
+  and no DRC violation and is proved equal to its RTL, but misses setup by
+  -774.7 ps at WC (5,130 endpoints) and hold by -5.0 ps (WC) and -8.0 ps
+  (BC). Its worst path is an egress valid copy enabling 256 registers that
+  the pin placer had pulled to ports all over the die edge. It was laid out
+  without the pin regions per bank that its settings now name. A second run
+  with them reached -871.5 ps (199 endpoints) after clock tree synthesis and
+  was stopped for time in global routing, with about 50 routing-grid edges
+  still short of tracks.
+* The soft build's frame-store read network (``mgw_fbuf_rd``) did not pass
+  in three layout runs (``make pnr-mgw_fbuf_rd``), and none finished. At
+  release 1.0 one register enabled all 16,384 select registers of the
+  channel data, and the setup slack was -2465.85 ps after clock tree
+  synthesis and -1468.8 ps after global routing. Since commit 184aea2 each
+  slice of 256 bits of a bank word has its own copy of the valid, set,
+  stripe and column controls, and no register of the network drives more
+  than 768 loads (73,669 before). The second run (391,254 cells, a die of
+  1,383 um) was still -5439.8 ps when the repair after clock tree synthesis
+  began and -2779.6 ps when it was stopped, because the pin placer spread
+  each bank's ports over the whole die edge. The third run gave each bank
+  its own stretch of the edge: -2523.80 ps after placement, -2628.97 ps
+  before and -1085.07 ps after the repair after clock tree synthesis, at the
+  first-stage copies that load from the request ports and ``rst_n`` across
+  the die. It was stopped at hold repair for time. Stage-to-stage copies,
+  first-stage copies taken a cycle early from ``rd_next_*``, and a reset
+  registered per bank are not yet made. The soft frame store as a whole and
+  the full top level have not been laid out.
+* The write network (``mgw_fbuf_wr``) routed whole and met timing at commit
+  bf82bef. Commits 18f5067 and 184aea2 changed it (copies of the stripe and
+  column per slice, data registers without load enables, the write-back
+  transpose moved behind its input register), and it has not been laid out
+  or proved equal to a routed netlist since. Its ingress rotator still takes
+  the stripe from one port, which ``u_ingress.ch_wr_stripe_reg`` drives in
+  ``mgw_top``.
 * The ingress and egress are laid out whole, past 40,000 cells, because the
   beat width is a fixed definition in ``mgw_defs.vh`` and they have no
   reduced size.
@@ -1229,10 +1394,23 @@ testing, with its reason.
   do not show it, and the routed lane and 4-lane engine meet setup by
   +311.4 ps and +301.5 ps at the slow corner (``make pnr-mgw_lane``,
   ``make pnr-mgw_engine``), so the path was not pipelined.
-* The soft netlist's worst slack at 1876 ps is +19.7 ps, on the path from
-  ``u_ingress.fill_done_reg`` to the frame-store bank enables, because the
-  launch decision drives about 93 loads and every set's enables in one
-  cycle. It meets, and it is the next path to pipeline.
+* The launch decision is not pipelined. The path from
+  ``u_ingress.fill_done_reg`` to the frame-store bank enables missed by
+  -10.1 ps at 32 endpoints in the soft netlist at 1876 ps (commit 155b08b),
+  because the fill flag and the start decision each drove about 85 loads.
+  The scheduler now takes its record without the fill flag and a channel
+  takes most of it a cycle after its start, and the path meets by +3.1 ps
+  (``make synth``, commit 216b222). A register stage would need the frame
+  record a cycle before ``fill_done``, which the scheduler's proof and checkers
+  do not assume, and the decision must stay in the fill cycle, because the
+  441-cycle latency has no spare cycle (see below).
+* ``u_ingress.ch_wr_stripe_reg`` drives 32,777 to 49,120 loads in the soft
+  netlist (commit 216b222, ``fanout.txt``), all in the frame store's rotator of
+  the ingress write, which takes one amount for all 16 banks. The register
+  was not copied, because the frame store has no port for a copy per bank
+  (doc/synthesis.rst, Register fan-out). The same holds for the read
+  network's ``out_tag_reg`` first flag and weight bits (9,616 to 23,744
+  loads), whose loads are the inputs of the 16 lanes.
 * A frame that uses the whole idle allowance and then waits a full channel
   period finishes decoding on its launch cycle, 435 cycles after its start
   of frame, so the 441-cycle latency has no spare cycle in that case. Only
@@ -1240,12 +1418,12 @@ testing, with its reason.
   egress as they fall due, but only once or twice a run, and the testbench
   cannot see the age of a frame when egress takes it, so there is no cover
   point for that case.
-* In ``mgw_sabm``, the cancelled flag of the second flip can never be set,
-  because the locator never enables the second flip without the first, and
-  the cancelled flag of the first flip cannot change a result, because a
-  retry whose only flip is the least reliable bit means the input was a
-  codeword and attempt A is taken. Simulation cannot test that logic, and
-  coverage shows it as missed.
+* The fan-out copies of ingress, egress and the encoder, the scheduler's
+  late record and the lane's simpler change flag came after the layouts of
+  ``mgw_sabm``, ``mgw_lane``, ``mgw_engine``, ``mgw_ingress``,
+  ``mgw_egress``, ``mgw_enc`` and ``mgw_sched`` and their routed-netlist
+  proofs, which were not run again. Their results in doc/layout.rst and the
+  table above are of the older RTL.
 * The fault operators cannot swap the two indices of the column transpose
   or reorder the allocator's abort and start, so those mistakes have no
   planted-fault row. Row m65 is a sign slip in the transpose index instead.
@@ -1283,57 +1461,63 @@ testing, with its reason.
   This limits the power saving of the early stop, not its correctness.
 * The channel generators of the model use the C library's ``log`` and
   ``cos``, so the exact LLRs of a seed may differ on another C library.
-* The demapper's symbol unit has 45,868 cells in the soft build against a
-  cap of 30,000 (``make synth-demap``, commit 39c7e61), and the whole
-  demapper has 4,752,670. About a third of the gates are the 256 selections
-  of a product by table index, and the exact per-bit minima take about
-  9,200 cells a unit. Two rounds of reduction (unsigned product magnitudes
-  and metrics, fewer compare stages) brought a unit from 46,120 to 43,492
-  cells before the pipelining for timing added some back. The cap cannot be
-  met with exact selections, so ``make synth-demap`` fails its unit check
-  while its timing meets (+29.1 ps in the netlist).
-* ``make synth-demap-hard`` fails by -551.7 ps in the netlist (commit
-  39c7e61), from ``s_axis_sym_tuser`` through the resynchronisation test to
-  the magnitude load enable of the 24 table copies, which synthesis left
-  unbuffered, so the hard build does not meet 533 MHz in synthesis. The soft
-  build buffers the same net and meets. The fix (a load enable made from
-  registers only) is described in ``synthesis.rst`` and was not made.
-* The synthesis estimate of the demapper misses by 7 ps on the border of a
-  symbol unit inside a slice, a path the flat netlist meets. The estimate
+* ``make synth-demap`` and ``make synth-demap-hard`` fail on timing at
+  commit b1b52e7 (-222.7 ps soft, -276.5 ps hard in the netlist), though the
+  symbol unit meets its cap (27,054 cells soft, 23,388 to 23,448 hard) and
+  no table-copy or output-gearbox register fails. Nearly all failing
+  endpoints are the slots of the input gearbox, on the path from
+  ``rst_n`` and ``s_axis_sym_tvalid`` through the handshake to the
+  placement of a beat. That path met at commit c522521 with the same RTL.
+  In the hard build 36 product registers also fail (-18.5 ps) on the path
+  from the input gearbox across the border of a symbol unit. The fix to
+  make and the runs are in ``synthesis.rst``.
+* The 24 slice clock-gate latches are listed among the violators of
+  ``make synth-demap`` with a slack of exactly 0 ps from ``rst_n``, which
+  the target does not count as failing.
+* The synthesis estimate of the demapper misses by 16.8 ps (soft, commit
+  c522521) and 4.9 ps (hard, commit b1b52e7) on the border of a symbol unit
+  inside a slice. The soft build's flat netlist meets that path, and the
+  hard build's fails it by 18.5 ps (see above). The estimate
   cannot time paths across the borders of a module that synthesis builds
   once.
-* The 4-unit slice (``make pnr-mgw_dm_slice4``) passed at commit 221a281
-  (+31.2 ps WC setup, +3.9 ps BC hold) but failed at commit d82b811 with
-  hold violations at 3,804 endpoints (-349.3 ps) after clock tree
-  synthesis, because every register of the slice sits behind its clock gate
-  and the port delays then count from the ideal clock. The slice was not
-  laid out again after two attempts, so the symbol unit and table copy of
-  the latest RTL have no layout. The register file was changed after its
-  layout (commit 39c7e61), the hard build of the demapper has no layout,
-  and the routed slice was not proved equal to its RTL.
-* ``make equiv-routed-mgw_dm_regs`` gave no answer in two runs (640 and then
-  556 compare points of the energy sums undecided, after 3,600 s and
-  1,000 s). The synthesized register file is proved equal
-  (``make equiv-mgw_dm_regs``).
+* The demapper's input and output stages were laid out at commits 221a281
+  and 2663f02 and changed later (commits c522521 and 9e4e62d in the input
+  stage, d067efb and b1b52e7 in the output stage), so their latest RTL has
+  no layout, and the hard build's output stage has never been laid out. The
+  register file and both 4-unit slices are laid out and proved equal at
+  commit 8d7567e (doc/layout.rst).
 * The gate-level runs of the demapper (``make gate-demap``,
-  ``make gate-demap-hard``, both passing on the netlists of commit 39c7e61)
+  ``make gate-demap-hard``, passing on the netlists of commit 8d7567e)
   have no delays and cover one group per build.
-* No demapper test reaches the saturation of a 48-bit counter or interrupt
-  bit 3, starts or cuts a group while the symbol units stand still under
-  backpressure, resynchronises inside a cut output frame, or writes a
-  DM_POINT register with byte lane 1 off. Those six points of the demapper's
-  RTL are not taken (see Coverage).
-* At the line rate a frame's LLRs take about 139 cycles to reach the
-  decoder, within its limit of 143 cycles from start of frame to last beat,
-  so in ``mgw_rx`` the symbol stream can leave out only about two line-rate
-  beats inside a frame before the decoder aborts it. ``mgw_demap`` alone
-  takes any gaps. No ``rx_*`` test leaves beats out inside a frame.
-* The system tests do not write the decoder's settings or assert
-  ``presetn`` within 20 cycles after a frame starts, and do not stall
-  ``m_axis_info`` or resynchronise, so those cases rest on the decoder's
-  and the demapper's own tests. A fault that made the demapper window also
-  decode ``paddr[11]`` is not caught, because offsets 0x800 to 0xFFF are
-  unmapped in both windows.
+* ``dm_counter_saturation``, ``dm_stalled_starts``, ``dm_resync_cut_frame``
+  and ``dm_point_strobes`` were written for the six points of the
+  demapper's RTL that the last full coverage run left not taken (see
+  Coverage). A coverage run of the soft build's 29 ``dm_*`` tests alone
+  (``make coverage COVERAGE_SELECT='top-dm_.*-soft'``, at commit 294373a
+  with the truncated RTL of commit fd31daf), in which all 29 passed, left
+  none of them in ``mgw_dm_out.v``, ``mgw_dm_regs.v`` and
+  ``mgw_sat_counters.v``, and one branch of ``mgw_dm_in_gear.v`` (line 152)
+  not taken, 143 of 144 branches in all. That branch may be one of the two
+  cases of a group start while the symbol units stand still, which
+  ``dm_stalled_starts`` sends 16 times each with the stall ending at varied
+  cycles. The hard build and the full suite have not been measured with
+  these tests.
+* At the line rate a frame's LLRs take about 139 cycles to reach the decoder,
+  within its limit of 143 cycles from start of frame to last beat, so in
+  ``mgw_rx`` the symbol stream can leave out only one line-rate beat inside
+  a frame and be sure to keep it. ``rx_gaps_few`` leaves out one (frames of
+  140 and 141 cycles). Two beats come within a cycle of the limit and are
+  not tested. ``mgw_demap`` alone takes any gaps.
+* The system checker knows the edge of the decoder's start of frame only
+  while the symbols follow the line-rate pattern. At full rate and after
+  ``rst_n`` it stops a test with "not predicted" when a decoder register
+  write, a commit or ``presetn`` falls in the 40 cycles where the start may
+  come, so those cases are tested at the line rate only. Its margins for
+  the latency of a frame's last LLR beat (kept up to a span of 141 cycles,
+  aborted from 160) are the testbench's, because the specification gives no
+  latency for that beat. A fault that made the demapper window also decode
+  ``paddr[11]`` is not caught, because offsets 0x800 to 0xFFF are unmapped
+  in both windows.
 * The constant frame latency of the demapper (14 cycles soft, 12 hard) is
   shown by simulation only. The gearbox proof runs at a group of 4 beats and
   6 words and assumes at most two groups upstream of the output gearbox.
