@@ -41,6 +41,7 @@ class mgw_dm_tests;
       mgw_rx_tests::run(env, name, taken);
       if (!taken) $fatal(1, "tb_dm: unknown test %s", name);
       pass();
+      return;
     end
     if (rx) $fatal(1, "%s: runs on mgw_demap alone (RX=0)", name);
     case (name)
