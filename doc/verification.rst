@@ -721,34 +721,20 @@ reason. Only the generated constant tables (``rtl/mgw_bdd_*_rom.v``) and
 defaults that a checker asserts are never taken may be excluded. A figure
 below 90% is raised with new tests, never with new exclusions.
 
-The demapper's testbench ``tb_dm`` is built four times for coverage, for the
-``dm_*`` and ``rx_*`` tests in each build (``mgw_demap`` alone and in
-``mgw_rx``), and its runs are merged with the decoder's. In the run of
-``make coverage`` in continuous integration (commit 658607a) the whole of
-``rtl/`` reached 97.8% of lines and 99.1% of branches, with 135 of 135 cover
-points, and the demapper's files left these points not taken:
-
-.. list-table::
-   :header-rows: 1
-
-   * - File and line
-     - Not taken
-   * - ``mgw_dm_in_gear.v`` 141, 144
-     - A resynchronisation and a group start in a cycle where the symbol
-       units stand still
-   * - ``mgw_dm_out.v`` 144
-     - A resynchronisation while the output is inside a cut frame and the
-       beat count restarts
-   * - ``mgw_dm_regs.v`` 284
-     - A write to a DM_POINT register with byte lane 1 off
-   * - ``mgw_dm_regs.v`` 419, 430
-     - The saturated state of a 48-bit counter, which no demapper test
-       reaches
-
-All of them can be reached, so none is excluded. ``dm_counter_saturation``,
-``dm_stalled_starts``, ``dm_resync_cut_frame`` and ``dm_point_strobes`` were
-added for them after that run. ``mgw_dm_slice.v`` holds no line or branch
-point.
+The demapper's testbench ``tb_dm`` is built for coverage once for each
+build and top (``mgw_demap`` alone and in ``mgw_rx``), and its runs are merged
+with the decoder's. In a run of ``.ci/run`` on a clean clone (commit 399dc84)
+``make coverage`` reached 97.8% of the lines and 99.5% of the branches of
+``rtl/``, with 135 of 135 cover points. Its list of points not fully taken
+(``build/coverage/uncovered.txt``) names, in the demapper and the shared
+counter bank, ``mgw_dm_in_gear.v`` lines 152 and 155, ``mgw_dm_regs.v`` line
+253 and ``mgw_sat_counters.v`` lines 67 and 78. The run before the tests
+``dm_counter_saturation``, ``dm_stalled_starts``, ``dm_resync_cut_frame`` and
+``dm_point_strobes`` were added (commit 658607a) had left six demapper points
+not taken, among them the saturated state of a counter and a DM_POINT write
+with byte lane 1 off. Which case each remaining point stands for was not
+worked out from the annotated sources, and none is excluded. ``mgw_dm_slice.v``
+holds no line or branch point.
 
 The lane is built once per build as a Verilator library and its wrapper
 replaces ``rtl/mgw_lane.v`` in the top-level testbench and in the system top,
@@ -1518,6 +1504,14 @@ testing, with its reason.
   latency for that beat. A fault that made the demapper window also decode
   ``paddr[11]`` is not caught, because offsets 0x800 to 0xFFF are unmapped
   in both windows.
+* The gate-level runs of the demapper passed on the netlists of commit
+  8d7567e. The output gearbox (commit b1b52e7) and the table-ready rule of
+  the register file (commit 6a07045) changed after it, and ``make gate-demap``
+  and ``make gate-demap-hard`` were not run again.
+* ``.ci/run`` took 59 minutes on eight cores (commit 399dc84) while the
+  machine also ran layouts and other simulations, so whether the steps run
+  side by side meet the aim of about 30 minutes on an idle machine is not
+  known. ``make coverage`` was the longest step.
 * The constant frame latency of the demapper (14 cycles soft, 12 hard) is
   shown by simulation only. The gearbox proof runs at a group of 4 beats and
   6 words and assumes at most two groups upstream of the output gearbox.

@@ -32,10 +32,21 @@ specification and the user guides in `doc/`. It is verified by the C reference
 model and the top-level testbench (75 top-level tests), 8 unit testbenches, a
 cross-check of the model against galois, 135 cover points, 6 proofs, and 108
 planted faults in every hand-written RTL file. The full-size design is
-synthesized at 533 MHz and at 95% of its period, and every unit but the frame
-store, one lane, a 4-lane engine and parts of the frame store are laid out and
-proved equal to their RTL. What is not met or not run is listed in the known
-issues of [doc/verification.rst](doc/verification.rst).
+synthesized at 533 MHz and at 95% of its period with no failing endpoint.
+For release 1.0, `make pnr` passed for the register file, monitor,
+scheduler, allocator, encoder, ingress and egress, for one lane and the
+4-lane engine in both builds with the lane's two halves, for the hard build's
+ingress, for one channel bank and one state bank of the frame store, and for
+the frame-store write network, and each routed netlist was proved equal to
+its RTL. The frame store's read network does not pass, and this is a miss of
+the release. With its control fan-out cut to at most 768 loads a register,
+its better layout run still had -1085.1 ps of setup slack after clock tree
+synthesis and did not finish (`make pnr-mgw_fbuf_rd`), and the hard build's
+read network routes with -774.7 ps of setup slack
+(`make pnr-mgw_fbuf_rd_hard`). The hard build's whole frame store, the banks
+of a whole frame set, the soft frame store as a whole and the full top level
+are not laid out. What is not met or not run is listed in the known issues of
+[doc/verification.rst](doc/verification.rst).
 
 ## 4D demapper
 
@@ -44,14 +55,14 @@ stream: 128 symbols of four 8-bit components a beat in, 512 six-bit LLRs (or,
 in the hard build, 512 hard bits) a beat out, three frames to a group of 256
 beats. Any 64-point format whose dimensions use at most eight magnitudes each
 loads as a table through its own APB window, with a commit that lands at a
-group start. Its 96 symbol units compute exact max-log LLRs by shifts and
-adds. The system top `mgw_rx` joins it to `mgw_top` on one APB space, and a
+group start. Its 96 symbol units compute max-log LLRs by shifts and adds,
+on products cut by five bits and energies cut by six. The system top `mgw_rx` joins it to `mgw_top` on one APB space, and a
 system commit changes the table and the decoder's configuration at frame 0
 of the same group.
 
 ```
  s_axis_sym ──► mgw_dm_in ──► 24 x mgw_dm_slice: table copy + 4 x mgw_dm_sym ──► mgw_dm_out ──► mgw_top
- (128 symbols/beat) groups,      96 symbols a cycle, exact metrics, shared minima   576 to 512     (s_axis_llr)
+ (128 symbols/beat) groups,      96 symbols a cycle, cut metrics, shared minima     576 to 512     (s_axis_llr)
                     3:4 cut                                                          frames
  APB (0x1000) ◄──► mgw_dm_regs: shadow and applied table, energies, commit, counters, interrupt
 ```
@@ -120,10 +131,21 @@ Software uses [include/mgw_regs.h](include/mgw_regs.h).
 make lint test elab coverage formal mutants
 ```
 
-This is the test command that continuous integration runs. On a clean clone
-with eight cores, `.ci/run` took 57 minutes (154 passed, 0 failed), most of it
-in `make coverage` (24 minutes), `make mutants` (8 minutes), `make lint`
-(7 minutes) and `make test`. `make test` runs
+This is the test command that continuous integration runs. `.ci/run` starts
+these steps side by side, the longest first, and counts every test and every
+other step once, ending with a line `N passed, N failed`. The planted faults
+start once both lint builds are done, because each lint build takes about
+4 GB. The other steps draw from one shared job slot a core (the folder that
+`JOB_SLOTS` names), so that no more simulations, builds and proofs run at once
+than the machine has cores, and the planted faults run outside the slots on
+half the cores. Each step leaves its log in `build/ci/`. On a clean clone
+with eight cores, `.ci/run` took 59 minutes (176 passed, 0 failed) while the
+machine was also running two frame-store layouts and other simulations for
+its first half hour,
+with `make coverage` (59 minutes) the longest step and `make test`
+(46 minutes), `make formal` (29 minutes), `make mutants` (23 minutes) and
+`make lint` (10 minutes) beside it. The aim of 30 minutes on an idle machine
+has not been measured. `make test` runs
 every unit test and every top-level test in `dv/tests/tests.txt` side by side
 and ends with a line `N passed, N failed`. Single runs are `make unit-lane`
 or `make top TEST=smoke SEED=1` (add `VARIANT=hard` for the hard build).
@@ -147,20 +169,19 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | `s_axis_llr_tready` over 64 back-to-back frames, four iterations | never low, no drop | never low, no drop, 128 cycles a frame | `make top TEST=target_throughput SEED=201` |
 | Loss of the bit-exact decoder against floating-point SABM-SR at post-FEC BER 1e-4, BI-AWGN, 500 frames a point | at most 0.2 dB | 0.027 dB (4.430 against 4.403 dB Eb/N0) | `make ber` |
 | Encoder, 64 back-to-back frames, output ready | one frame every 128 cycles | 8,192 cycles, input not ready 8 cycles a frame, latency 3 cycles for every beat | `make top TEST=enc_throughput SEED=503` |
-| Slack at 533 MHz, slow corner, full-size design | at least 0 | estimate of the layout +22.5 ps soft, +5.7 ps hard; netlist as written +19.7 ps soft, +64.8 ps hard | `make synth`, `make synth-hard` |
-| Slack at 95% of the period (1782 ps), full-size design | margin run | estimate +27.1 ps soft, +14.8 ps hard; netlist +51.4 ps soft, +29.4 ps hard; no failing endpoint | `make synth SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
-| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in 19 blocks, among them one lane and the 4-lane engine in both builds and the frame-store write network (the closest figure is +1.2 ps of hold at the fast corner); the hard-build frame store does not route, the frame-store read network has -1468.8 ps of setup slack after global routing, and the banks of a whole frame set do not finish placement | `make pnr-<block>` |
-| Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 97.8% of lines, 99.1% of branches, 135 of 135 cover points hit | `make coverage` |
-| Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 137 rows: 132 killed, 93 of them by top-level tests alone, 5 proved equivalent, none survived or waived; the demapper's 29 rows: 27 killed, 13 by `mgw_rx` tests alone, 2 proved equivalent | `make mutants` |
-| Full-size netlists of both builds | smoke test passes, every control output known out of reset from x | both pass, latency 441 | `make gate`, `make gate-hard` |
-
+| Slack at 533 MHz, slow corner, full-size design | at least 0 | netlist as written +3.1 ps soft, +61.4 ps hard; estimate of the layout +43.7 ps soft, +9.7 ps hard; no failing endpoint (commit 216b222) | `make synth`, `make synth-hard` |
+| Slack at 95% of the period (1782 ps), full-size design | margin run | netlist +117.0 ps soft, +88.0 ps hard; estimate +10.5 ps soft, +16.8 ps hard; no failing endpoint (commit 216b222) | `make synth SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
+| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in 19 blocks of the decoder, among them one lane and the 4-lane engine in both builds and the frame-store write network (the closest figure is +1.2 ps of hold at the fast corner), several at older RTL; missed by the frame-store read network (-1085.1 ps of setup slack after clock tree synthesis, not finished; hard build routed at -774.7 ps setup, -8.0 ps hold) and the hard-build frame store (-549.4 ps after clock tree synthesis, not finished); the banks of a whole frame set do not finish placement | `make pnr-<block>` |
+| Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 97.8% of lines, 99.5% of branches, 135 of 135 cover points hit (commit 399dc84) | `make coverage` |
+| Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 139 rows: 134 killed, 93 of them by top-level tests alone, 5 proved equivalent, none survived or waived (commit 399dc84; row m150 replaced m131 after it and was killed on its own) | `make mutants` |
+| Full-size netlists of both builds | smoke test passes, every control output known out of reset from x | both pass, latency 441 (commit 216b222) | `make gate`, `make gate-hard` |
 | Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 14 cycles soft, 12 hard, for frames 0, 1 and 2 | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
 | `s_axis_sym_tready` at the line rate (49 beats in 80 cycles), 66 frames | never low, no frame lost | never low; through `mgw_rx` 66 frames in and out, no drop or framing error | `make top TEST=dm_line_rate SEED=937`, `make top TEST=rx_line_rate SEED=961` |
 | Demapper with symbol beats offered every cycle | two beats in three cycles, nothing lost | 3,072 beats in 4,603 cycles, nothing lost | `make top TEST=dm_full_rate SEED=941` |
-| Loss of the bit-exact demapper and decoder against floating-point max-log and SABM-SR at post-FEC BER 1e-4, 4D AWGN, 500 frames a point | at most 0.2 dB | 0.035 dB PM-8QAM, 0.028 dB ring-switched format | `make ber-dm` |
-| Cells of one demapper symbol unit, soft build | at most 30,000 | 45,868 (missed) | `make synth-demap` |
-| Slack of the whole demapper at 533 MHz | at least 0 | soft: netlist +29.1 ps, estimate -7 ps on a unit border; hard: netlist -551.7 ps (missed) | `make synth-demap`, `make synth-demap-hard` |
-| Demapper layout at 533 MHz | as the decoder's blocks | input, output and register file pass; the 4-unit slice passed at an earlier RTL and failed hold at a later one | `make pnr-mgw_dm_<block>` |
+| Loss of the bit-exact demapper and decoder against floating-point max-log and SABM-SR at post-FEC BER 1e-4, 4D AWGN, 500 frames a point | at most 0.2 dB | 0.093 dB PM-8QAM, 0.074 dB ring-switched format, with the specified cut of products and energies | `make ber-dm` |
+| Cells of one demapper symbol unit, soft build | at most 30,000 | 27,054 (hard build 23,448 at most) | `make synth-demap` |
+| Slack of the whole demapper at 533 MHz | at least 0 | soft: netlist -222.7 ps (missed); hard: netlist -276.5 ps (missed), both on the input gearbox's slots | `make synth-demap`, `make synth-demap-hard` |
+| Demapper layout at 533 MHz | as the decoder's blocks | register file and 4-unit slice of both builds pass at commit 8d7567e (slice WC setup +258.9 ps soft, +256.4 ps hard; BC hold +6.3 ps, +8.3 ps) and are proved equal to their RTL; input and output stages passed at earlier RTL | `make pnr-mgw_dm_<block>`, `make equiv-routed-mgw_dm_<block>` |
 
 The synthesis figures and the worst path of each unit are in
 [doc/synthesis.rst](doc/synthesis.rst), and every laid-out block with its
@@ -169,12 +190,16 @@ block from one `syn/pnr/config.mk` and SDC. It covers the register file,
 monitor, scheduler, allocator and encoder, the ingress and egress whole, one
 lane and the 4-lane engine whole in both builds with the lane's two halves on
 their own, the hard build's ingress, one channel and one state bank of the
-frame store at reduced size, and the frame-store write network whole. The hard
-build's whole frame store, the reduced size of the soft frame store, did not
-route in two attempts, the frame-store read network did not finish its one run
-(setup slack -1468.8 ps after global routing), the banks of a whole frame set
-stall in placement, and the soft frame store as a whole and the full top level
-have not been laid out. The full-size netlists of both builds pass their smoke
-test and leave reset from unknown values with every control output known, and
-every routed netlist is proved equal to its RTL (`make equiv-routed-<block>`).
+frame store at reduced size, the frame-store write and read networks whole in
+both builds, the hard build's whole frame store, and the demapper's input and
+output stages, register file and a slice of four symbol units. The read
+networks and the hard build's frame store do not pass, the banks of a whole
+frame set stall in placement, and the soft frame store as a whole and the
+full top level have not been laid out. Several blocks changed after their
+passing layouts (among them the lane, engine, ingress, egress, encoder,
+scheduler, the frame-store write network and the demapper's input and output
+stages), and their figures are of the older RTL. The full-size netlists of
+both builds pass their smoke test and leave reset from unknown values with
+every control output known, and every routed netlist that was checked is
+proved equal to its RTL (`make equiv-routed-<block>`).
 The known issues are listed in [doc/verification.rst](doc/verification.rst).
