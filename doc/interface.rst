@@ -4,8 +4,10 @@ Mangawhai-FEC interface specification
 Mangawhai-FEC decodes a 256 x 256 product code whose rows and columns are
 extended BCH(256,239) codewords. The soft build runs the soft-aided bit-marking
 decoder with scaled reliabilities (SABM-SR) on 16 component-decoder lanes, for
-one to four iterations, at one frame every 128 cycles. The hard build runs
-iterative bounded-distance decoding (iBDD) on the same lanes and schedule.
+one to four iterations at one frame every 128 cycles, or in the six-iteration
+mode for one to six iterations at one frame every 192 cycles. The hard build
+runs iterative bounded-distance decoding (iBDD) on the same lanes and
+schedule, in both modes.
 
 Frames enter on ``s_axis_llr`` as 128 beats of two array rows, are held in one
 of four frame sets, are decoded row by row and column by column in 16-cycle
@@ -228,9 +230,10 @@ information. The information of a frame is rows 0 to 238, columns 0 to 238
 Framing
 ~~~~~~~
 
-The idle allowance ``G`` is 16 cycles. If the start-of-frame beat is
-accepted in cycle ``t0``, beat 127 must be accepted no later than cycle
-``t0 + 127 + G``.
+The idle allowance ``G`` is 16 cycles in the four-iteration mode and 96
+cycles in the six-iteration mode, by the mode of the frame (see `Modes`_). If
+the start-of-frame beat is accepted in cycle ``t0``, beat 127 must be accepted
+no later than cycle ``t0 + 127 + G``.
 
 .. list-table::
    :header-rows: 1
@@ -242,6 +245,10 @@ accepted in cycle ``t0``, beat 127 must be accepted no later than cycle
    * - Start-of-frame beat outside a frame, no set free
      - The frame is dropped and counted (DROP_SOF). Its beats are
        discarded.
+   * - Start-of-frame beat whose mode is not the running mode, while the
+       decoder holds a frame
+     - The frame is dropped and counted (DROP_SOF) as in `Modes`_. A frame in
+       progress that the beat cuts is aborted as below.
    * - Beat without start of frame outside a frame
      - Discarded without a count.
    * - ``tlast`` on beat 1 to 126, or on the start-of-frame beat
@@ -317,7 +324,7 @@ Status word
      - Sequence number of the frame's start-of-frame beat
    * - 19:16
      - ``halves``
-     - Half-iterations run (2 to 8)
+     - Half-iterations run (2 to 8, or 2 to 12 in the six-iteration mode)
    * - 20
      - ``early``
      - The decode stopped early
@@ -340,8 +347,9 @@ Decoding
 
 The decoder follows "30% Reach Increase via Low-complexity Hybrid HD/SD FEC
 and Nonlinearity-tolerant 4D Modulation" (section II), with the code
-parameters given there. Each frame is decoded in up to eight half-iterations ``h`` (0 to 7). Even
-halves decode every row, odd halves every column. Half ``h`` belongs to
+parameters given there. Each frame is decoded in up to eight half-iterations ``h`` (0 to 7), or
+twelve (0 to 11) in the six-iteration mode. Even halves decode every row, odd
+halves every column. Half ``h`` belongs to
 iteration ``k = floor(h/2) + 1``. A frame with ``N`` iterations runs halves
 0 to ``2N - 1`` unless it stops early.
 
@@ -362,12 +370,13 @@ and the parity ``p`` is the XOR of all 256 bits.
 Soft lane algorithm
 ~~~~~~~~~~~~~~~~~~~
 
-The weight ``Wt(h)`` used in half ``h`` (1 to 7) is ``w_j`` with
+The weight ``Wt(h)`` used in half ``h`` (1 to 11) is ``w_j`` with
 ``j = floor((h-1)/2) + 1``. Halves 1 and 2 use ``w_1``, halves 3 and 4 use
-``w_2``, halves 5 and 6 use ``w_3`` and half 7 uses ``w_4``. The result of a
-half-iteration in iteration ``j`` is thereby scaled by ``w_j`` when the next
-half forms its reliabilities. The threshold ``T_k`` and the window test use
-the current iteration ``k``.
+``w_2``, halves 5 and 6 use ``w_3``, halves 7 and 8 use ``w_4``, halves 9 and
+10 use ``w_5`` and half 11 uses ``w_6``. The result of a half-iteration in
+iteration ``j`` is thereby scaled by ``w_j`` when the next half forms its
+reliabilities. The threshold ``T_k`` and the window test use the current
+iteration ``k`` (1 to 6).
 
 Each lane decodes one codeword as follows.
 
@@ -516,8 +525,10 @@ later, in the other channel's slot.
      - 16
 
 The last write of half ``h`` lands one cycle before the first read of half
-``h + 1``. A frame holds its channel for 16 slots (256 cycles) whatever its
-iteration count.
+``h + 1``. A frame holds its channel for 16 slots (256 cycles) in the
+four-iteration mode and 24 slots (384 cycles) in the six-iteration mode,
+whatever its iteration count. Halves beyond ``2N - 1`` and halves after an
+early stop are skipped, and their slots stay with the frame.
 
 Decode start
 ~~~~~~~~~~~~
@@ -530,27 +541,42 @@ slot start. If neither qualifies, the frame is dropped at the second and counted
 (DROP_DECODE). The wait from the last write to the start is therefore at most
 32 cycles. With egress ready this drop never happens.
 
+In the six-iteration mode the decode start is measured from the start of
+frame, because with ``G = 96`` the fill of a slow frame can end close to the
+fill of a fast frame after it. A frame whose start-of-frame beat was accepted
+in cycle ``t0`` considers the first two slot starts strictly after cycle
+``t0 + 227`` (``t0 + 127 + G + 4``, the latest its last stripe write can
+land), with the channel, frame-set and drop rules above. With start-of-frame
+beats at least 192 cycles apart and egress ready the channel of the frame two
+places earlier is free again by then, the wait after ``t0 + 227`` is at most
+32 cycles and this drop never happens.
+
 Latency
 ~~~~~~~
 
 Egress launches a frame 435 cycles after its start-of-frame beat was accepted
 and presents the frame's first beat 6 cycles later. The latency from the
 start-of-frame handshake to the first output beat is therefore 441 cycles for
-every frame when egress is ready. It does not depend on gaps inside or
-between frames, on the wait for a slot, on the iteration count or on early
-stop.
+every frame when egress is ready. In the six-iteration mode the launch is
+643 cycles after the start of frame (227 + 32 + 384) and the latency 649
+cycles. In either mode it does not depend on gaps inside or between frames,
+on the wait for a slot, on the iteration count or on early stop.
 
 Egress sends frames in the order they started decoding, each at its launch
 time or, when the previous frame is still being sent because of
 backpressure, as soon as the previous frame's last beat has been accepted.
-Latency returns to 441 once egress has caught up.
+Latency returns to 441 (649) once egress has caught up.
 
 Throughput
 ~~~~~~~~~~
 
 With egress ready, frames may arrive back to back (one beat per cycle) with
 four iterations, and ``s_axis_llr_tready`` never falls and no frame is
-dropped.
+dropped. In the six-iteration mode the same holds for frames whose
+start-of-frame beats are at least 192 cycles apart, with six iterations and
+the beats of each frame either back to back or spread over up to
+``127 + G`` cycles. This is two thirds of the four-iteration rate. Starts of
+frame closer together are dropped by the rules below and counted.
 
 Frame sets and drops
 ~~~~~~~~~~~~~~~~~~~~
@@ -561,6 +587,76 @@ dropped or aborted. The set's decision store stays in use until egress has
 read it, and a frame that would start decoding into a set still being read
 is dropped at its decode start. Both drops keep frame order: frames that are
 not dropped leave in input order.
+
+Modes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Four-iteration mode
+     - Six-iteration mode
+   * - CTRL bit 7
+     - 0 (reset)
+     - 1
+   * - Iterations ``N``
+     - 1 to 4
+     - 1 to 6
+   * - Window ``l``
+     - 0 to 4
+     - 0 to 6
+   * - Half-iterations
+     - up to 8
+     - up to 12
+   * - Idle allowance ``G``
+     - 16
+     - 96
+   * - Channel hold
+     - 16 slots
+     - 24 slots
+   * - Decode start considered after
+     - The last stripe write
+     - ``t0 + 227``
+   * - Launch
+     - ``t0 + 435``
+     - ``t0 + 643``
+   * - Latency
+     - 441
+     - 649
+   * - Start-of-frame spacing at full rate
+     - 128
+     - 192
+
+The mode of a frame is the mode bit of the configuration it takes at its
+start of frame, after any commit that the start of frame takes. The decoder
+runs in one mode at a time, the running mode, because a four-iteration frame
+that follows a six-iteration one would be due at egress before it.
+
+The decoder holds a frame from its accepted start of frame until the frame
+leaves. A frame leaves in the cycle of its framing error (the cycle of the
+offending beat, or cycle ``t0 + 127 + G`` for an overrun), at the slot start
+at which it is dropped (DROP_DECODE), or in the cycle in which its last
+output beat is accepted. A start of frame accepted in cycle ``t`` finds the
+decoder empty when every frame it held has left in a cycle before ``t``.
+
+A start of frame whose mode is not the running mode is dropped while the
+decoder holds any frame. It is handled like a start of frame that finds no
+set free: it is counted in DROP_SOF, takes a sequence number and any pending
+commit, sets the frame-dropped interrupt, and its beats are discarded
+without a framing check. A start of frame that finds the decoder empty is
+never dropped for its mode. Its frame runs in its own mode, which becomes
+the running mode. The decoder is empty after ``rst_n``, so the first frame
+after a datapath reset runs in the mode of its configuration.
+
+A mode change therefore drains the decoder, whether it comes from a commit or
+from ``presetn``, which returns the configuration to the four-iteration reset
+values while six-iteration frames may be in flight. With egress ready the
+last old frame leaves 768 cycles after its start of frame in the
+six-iteration mode and 560 in the four-iteration mode, so the first start of
+frame of the new mode can be accepted 769 or 561 cycles after it. Under
+backpressure the drain lasts longer. Every frame that is not dropped keeps
+its order and its latency.
 
 Encoder
 -------
@@ -677,13 +773,17 @@ Configuration
      - Width
      - Range
      - Use
+   * - Mode
+     - 1
+     - 0 or 1
+     - Six-iteration mode when 1
    * - Iterations ``N``
      - 3
-     - 1 to 4
+     - 1 to 4, or 1 to 6 in the six-iteration mode
      - Iterations run
    * - Window ``l``
      - 3
-     - 0 to 4
+     - 0 to 4, or 0 to 6 in the six-iteration mode
      - Iterations with the miscorrection veto
    * - Early stop
      - 1
@@ -693,11 +793,11 @@ Configuration
      - 8
      - At most three one bits
      - Ingress scale, four fraction bits
-   * - ``w_1`` to ``w_4``
+   * - ``w_1`` to ``w_6``
      - 5 each
      - At most three one bits
      - Weights
-   * - ``T_1`` to ``T_4``
+   * - ``T_1`` to ``T_6``
      - 6 each
      - 0 to 63
      - Thresholds
@@ -740,14 +840,16 @@ return 0.
    * - 0x004
      - BUILD
      - RO
-     - 0x00011000 (soft), 0x00011001 (hard)
+     - 0x00021000 (soft), 0x00021001 (hard)
      - [0] hard build, [12:8] lanes, [31:16] version
    * - 0x008
      - CTRL
      - RW
      - 0x00000144
-     - [2:0] iterations (0 is written as 1, above 4 as 4), [6:4] window
-       (above 4 is written as 4), [8] early-stop enable
+     - [2:0] iterations, [6:4] window, [7] six-iteration mode, [8]
+       early-stop enable. A write of byte 0 clamps the iterations to 1 up
+       to ``M`` (0 is written as 1) and the window to at most ``M``, where
+       ``M`` is 6 if the [7] written with them is 1 and 4 otherwise
    * - 0x00C
      - SCALE
      - RW
@@ -768,6 +870,11 @@ return 0.
      - W, R
      - 0
      - Write [0] = 1 to request a commit. Reads return [0] = commit pending.
+   * - 0x01C
+     - ITER56
+     - RW
+     - 0x0D0D0808
+     - [4:0] ``w_5``, [12:8] ``w_6``, [21:16] ``T_5``, [29:24] ``T_6``
    * - 0x020
      - ACT_CTRL
      - RO
@@ -805,6 +912,11 @@ return 0.
      - 0
      - Write [0] = 1 to copy every counter into its snapshot register. Reads
        return 0.
+   * - 0x03C
+     - ACT_ITER56
+     - RO
+     - as ITER56
+     - Active copy of ITER56
    * - 0x040 + 8i
      - CNT_LO(i)
      - RO
@@ -816,7 +928,7 @@ return 0.
      - 0
      - Snapshot of counter ``i``, bits 47:32 in [15:0]
 
-Counter ``i`` runs from 0 to 17, so the snapshot registers end at 0x0CC.
+Counter ``i`` runs from 0 to 21, so the snapshot registers end at 0x0EC.
 
 Writes to read-only registers are ignored and do not raise ``pslverr``.
 Bytes whose ``pstrb`` bit is low keep their value, and COMMIT, SNAPSHOT and
@@ -829,7 +941,7 @@ any bit is set in both IRQ_STATUS and IRQ_ENABLE.
 Counters
 ~~~~~~~~
 
-The monitor keeps 18 counters of 48 bits that saturate at ``2^48 - 1``. They
+The monitor keeps 22 counters of 48 bits that saturate at ``2^48 - 1``. They
 are read through their snapshot registers, which hold 0 until the first
 snapshot.
 
@@ -875,6 +987,12 @@ snapshot.
    * - 17
      - ENC_FRAMING_ERR
      - Encoder framing errors
+   * - 18 to 19
+     - FAIL_ITER5 to FAIL_ITER6
+     - Failed codewords, summed over the half-iterations of iteration 5 and 6
+   * - 20 to 21
+     - VETO_ITER5 to VETO_ITER6
+     - Vetoed codewords, likewise
 
 CORR_ONES and CORR_ZEROS add, for every decoded frame, the positions where
 the final decision differs from the channel sign. Their sum estimates the
@@ -917,6 +1035,15 @@ Collisions
    * - Start of frame dropped because no set is free
      - Counted in DROP_SOF only. The frame's beats are discarded without a
        framing check.
+   * - Start of frame of another mode that cuts a frame in progress
+     - The frame in progress is aborted (FRAMING_ERR) and the new frame is
+       dropped (DROP_SOF).
+   * - Start of frame of another mode in the cycle in which the last frame
+       held leaves
+     - Dropped. The decoder is empty from the next cycle.
+   * - COMMIT write that changes the mode and a start of frame in one cycle
+     - The frame takes the configuration active before the write, and its
+       mode is checked against the running mode.
 
 4D demapper
 -----------
@@ -1367,3 +1494,11 @@ write of 1 to its COMMIT register, with the same collision rules. In
 system commit therefore changes the table at a group start and the decoder's
 configuration at frame 0 of the same group, so every frame is decoded with a
 table and a decoder configuration from the same commit.
+
+A system commit that changes the decoder's mode reaches ``mgw_top`` at
+frame 0 of a group. From there the decoder drops every frame at its start
+of frame (DROP_SOF) until it is empty, as in `Modes`_. The drain need not end
+at a group boundary, so the first frame of the new mode can be any frame of
+a group, and with egress stalled any number of frames is dropped. At two
+thirds of the symbol line rate (49 beats of ``s_axis_sym`` in every 120
+cycles) the six-iteration mode drops no frame.

@@ -53,7 +53,7 @@
 `define MGW_STS_UNCORR     30
 
 // Frame configuration, latched at an accepted start of frame
-`define MGW_CFG_W          59
+`define MGW_CFG_W          82
 `define MGW_CFG_ITERS      2:0
 `define MGW_CFG_WINDOW     5:3
 `define MGW_CFG_ES         6
@@ -66,21 +66,34 @@
 `define MGW_CFG_T2         46:41
 `define MGW_CFG_T3         52:47
 `define MGW_CFG_T4         58:53
+`define MGW_CFG_MODE       59
+`define MGW_CFG_W5         64:60
+`define MGW_CFG_W6         69:65
+`define MGW_CFG_T5         75:70
+`define MGW_CFG_T6         81:76
 `define MGW_WEIGHT_W       5
 `define MGW_THRESH_W       6
 `define MGW_SCALE_W        8
 
 // Stripe tag, carried from the read request to the write-back
-`define MGW_TAG_W          24
+`define MGW_TAG_W          25
 `define MGW_TAG_SET        1:0
 `define MGW_TAG_COL        2
 `define MGW_TAG_STRIPE     6:3
 `define MGW_TAG_CHAN       7
-`define MGW_TAG_HALF       10:8
-`define MGW_TAG_FIRST      11
-`define MGW_TAG_WEIGHT     16:12
-`define MGW_TAG_THRESH     22:17
-`define MGW_TAG_VETO       23
+`define MGW_TAG_HALF       11:8
+`define MGW_TAG_FIRST      12
+`define MGW_TAG_WEIGHT     17:13
+`define MGW_TAG_THRESH     23:18
+`define MGW_TAG_VETO       24
+
+// Half-iteration and iteration indexes, and the limits of the two modes
+`define MGW_HALF_W         4
+`define MGW_ITER_W         3
+`define MGW_ITERS_MAX      4
+`define MGW_ITERS_MAX_6    6
+`define MGW_MODE_4         1'b0
+`define MGW_MODE_6         1'b1
 
 // Lane result widths
 `define MGW_CNT_W          9
@@ -98,16 +111,23 @@
 `define MGW_FB_CH_WR_LAT   1
 `define MGW_EG_RD_LAT      4
 `define MGW_IDLE_MAX       16
+`define MGW_IDLE_MAX_6     96
 `define MGW_FILL_LAT       4
 `define MGW_WAIT_MAX       32
 `define MGW_DECODE_CYCLES  256
 `define MGW_LAUNCH         435
 `define MGW_EG_OUT_LAT     6
 `define MGW_LATENCY        441
+
+// Timing of the six-iteration mode: the decode start counts from t0 + START_6
+`define MGW_START_6        227
+`define MGW_DECODE_CYCLES_6 384
+`define MGW_LAUNCH_6       643
+`define MGW_LATENCY_6      649
 `define MGW_ENC_LAT        3
 
 // Monitor counters
-`define MGW_COUNTERS       18
+`define MGW_COUNTERS       22
 `define MGW_COUNTER_W      48
 `define MGW_IRQ_W          5
 
@@ -124,5 +144,10 @@
 `define MGW_RST_T2         6'd7
 `define MGW_RST_T3         6'd11
 `define MGW_RST_T4         6'd13
+`define MGW_RST_MODE       1'b0
+`define MGW_RST_W5         5'd8
+`define MGW_RST_W6         5'd8
+`define MGW_RST_T5         6'd13
+`define MGW_RST_T6         6'd13
 
 `endif

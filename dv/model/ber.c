@@ -21,7 +21,7 @@ enum { DEC_MODEL, DEC_FLOAT, DEC_IBDD, DEC_GENIE, DEC_COUNT };
 static const char *dec_name[DEC_COUNT] = {"model", "float", "iBDD", "genie iBDD"};
 
 struct options {
-    int    cfg[16];
+    int    cfg[24];
     int    frames;
     int    jobs;
     int    kind;
@@ -205,7 +205,7 @@ static void run_frames(const struct options *opt, double snr, int job, struct ta
     for (int frame = job; frame < opt->frames; frame += opt->jobs) {
         int count[DEC_COUNT] = {0};
         int halves[DEC_COUNT] = {0};
-        int res[16];
+        int res[24];
 
         mgw_channel_float(opt->kind, snr, opt->seed + frame, code, llr);
 

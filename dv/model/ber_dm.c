@@ -16,7 +16,7 @@ enum { PATH_EXACT, PATH_FLOAT, PATH_IBDD, PATH_MODEL, PATH_COUNT };
 static const char *path_name[PATH_COUNT] = {"bit-exact", "float", "iBDD", "model"};
 
 struct dm_options {
-    int    cfg[16];
+    int    cfg[24];
     int    frames;
     int    jobs;
     int    format;
@@ -94,7 +94,7 @@ static void run_groups(const struct dm_options *opt, const struct mgw_dm_table *
             const double *llr = soft + f * MGW_FRAME;
             int           count[PATH_COUNT] = {0};
             int           halves[PATH_COUNT] = {0};
-            int           res[16];
+            int           res[24];
 
             if (opt->use[PATH_EXACT]) {
                 mgw_model_decode(opt->cfg, exact + f * MGW_FRAME, decoded, res);

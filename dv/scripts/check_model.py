@@ -275,7 +275,7 @@ def check_soft_lane(lib, ref, rng):
 
 
 def check_frames(lib, ref, rng):
-    cfg = ints([0, 4, 2, 1, 0x04, 4, 6, 8, 12, 6, 8, 10, 12, 0, 0, 0])
+    cfg = ints([0, 4, 2, 1, 0x04, 4, 6, 8, 12, 6, 8, 10, 12, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0])
     info = rng.integers(0, 2, size=INFO, dtype=np.int8)
     code = ctypes.create_string_buffer(FRAME)
     lib.mgw_model_encode(buf(info), code)
@@ -283,7 +283,7 @@ def check_frames(lib, ref, rng):
     size = rng.integers(1, 33, size=FRAME)
     llr = np.where(bits == 1, -size, np.minimum(size, 31)).astype(np.int8)
     out = ctypes.create_string_buffer(INFO)
-    res = (ctypes.c_int * 16)()
+    res = (ctypes.c_int * 24)()
     lib.mgw_model_decode(cfg, buf(llr), out, res)
     clean = np.array_equal(to_np(out, INFO), info) and list(res)[:6] == [2, 1, 0, 0, 0, 0]
     report("codeword frame leaves unchanged", int(not clean), 1)
@@ -333,9 +333,9 @@ def check_early_stop(lib):
                 frame_in = (frame_in < 0).astype(np.int8)
             outputs = []
             for early in (0, 1):
-                cfg = ints([hard, 4, 2, early, 0x06, 4, 6, 8, 12, 6, 8, 10, 12, 0, 0, 0])
+                cfg = ints([hard, 4, 2, early, 0x06, 4, 6, 8, 12, 6, 8, 10, 12, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0])
                 info = ctypes.create_string_buffer(INFO)
-                res = (ctypes.c_int * 16)()
+                res = (ctypes.c_int * 24)()
                 lib.mgw_model_decode(cfg, buf(frame_in), info, res)
                 outputs.append((to_np(info, INFO), list(res)))
             (info_off, res_off), (info_on, res_on) = outputs

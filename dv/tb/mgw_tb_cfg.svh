@@ -30,7 +30,7 @@ class mgw_cfg;
     copy.t = t;
   endfunction
 
-  function void to_model(bit hard, output int model[16]);
+  function void to_model(bit hard, output int model[24]);
     model = '{default: 0};
     model[0] = hard;
     model[1] = iters;

@@ -651,10 +651,10 @@ class mgw_enc_tests;
   // Build a decoder frame from a coded frame seen on m_axis_enc
   function mgw_frame decoder_frame(mgw_enc_seen coded, int snr_cdb, output bit clean);
     mgw_frame frame = new();
-    int       model_cfg[16];
+    int       model_cfg[24];
     byte      model_in[FRAME_BITS];
     byte      model_info[INFO_BITS];
-    int       model_res[16];
+    int       model_res[24];
     frame.code = coded.expected.code;
     frame.known_code = 1;
     if (snr_cdb == 0)

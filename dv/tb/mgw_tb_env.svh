@@ -31,7 +31,7 @@ class mgw_record;
   longint    t_sof;
   mgw_cfg    cfg;
   byte       info[INFO_BITS];
-  int        res[16];
+  int        res[24];
   bit [31:0] status;
 endclass
 
@@ -223,7 +223,7 @@ class mgw_env;
 
   function void complete_frame();
     mgw_record record = new();
-    int        model_cfg[16];
+    int        model_cfg[24];
     record.seq       = in_seq;
     record.sof_index = in_sof_index;
     record.t_sof     = in_t_sof;

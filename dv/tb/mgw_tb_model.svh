@@ -14,14 +14,14 @@ import "DPI-C" function void mgw_model_lane(
 );
 
 import "DPI-C" mgw_model_decode_dpi = function void mgw_model_decode(
-  input  int  cfg  [16],
+  input  int  cfg  [24],
   input  byte in   [],
   output byte info [],
-  output int  res  [16]
+  output int  res  [24]
 );
 
 import "DPI-C" function int mgw_model_status(
-  input int res [16],
+  input int res [24],
   input int seq
 );
 

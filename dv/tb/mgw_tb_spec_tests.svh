@@ -259,9 +259,9 @@ class mgw_spec_tests;
   endtask
 
   // Decode a frame in the model under a configuration
-  function void model_run(mgw_cfg cfg, mgw_frame frame, output int res[16],
+  function void model_run(mgw_cfg cfg, mgw_frame frame, output int res[24],
                           output longint unsigned digest);
-    int  model_cfg[16];
+    int  model_cfg[24];
     byte info[INFO_BITS];
     byte bits[FRAME_BITS];
     cfg.to_model(hard, model_cfg);
@@ -273,10 +273,10 @@ class mgw_spec_tests;
     foreach (info[i]) digest = digest * 3 + info[i] + 1;
   endfunction
 
-  function bit results_differ(int a[16], longint unsigned a_digest, int b[16],
+  function bit results_differ(int a[24], longint unsigned a_digest, int b[24],
                               longint unsigned b_digest);
     if (a_digest != b_digest) return 1;
-    for (int i = 0; i < 16; i++) if (a[i] != b[i]) return 1;
+    for (int i = 0; i < 24; i++) if (a[i] != b[i]) return 1;
     return 0;
   endfunction
 
@@ -539,7 +539,7 @@ class mgw_spec_tests;
     for (int k = 0; k < 4; k++) begin
       mgw_cfg          cfg = new();
       mgw_frame        frame;
-      int              res[3][16];
+      int              res[3][24];
       longint unsigned digest[3];
       int              found = -1;
       cfg.iters  = 4;
@@ -573,7 +573,7 @@ class mgw_spec_tests;
     begin
       mgw_cfg          cfg = new();
       mgw_frame        frame;
-      int              res[3][16];
+      int              res[3][24];
       longint unsigned digest[3];
       int              tops[4] = '{34, 35, 36, 63};
       int              first = sent;
@@ -700,7 +700,7 @@ class mgw_spec_tests;
     longint unsigned delta[16];
     mgw_cfg          cfg = new();
     mgw_frame        frame;
-    int              res[16];
+    int              res[24];
     longint unsigned digest;
     int              found = 0;
     env.watchdog = 80000;
@@ -966,7 +966,7 @@ class mgw_spec_tests;
     mgw_cfg          chosen_cfg[int];
     mgw_frame        frames[$];
     mgw_cfg          cfg;
-    int              res[16];
+    int              res[24];
     longint unsigned digest;
     int              first_seq;
     int              seen[9];
@@ -1244,7 +1244,7 @@ class mgw_spec_tests;
     begin
       mgw_cfg          reset_cfg = new();
       mgw_frame        frame;
-      int              res[16];
+      int              res[24];
       longint unsigned digest;
       do begin
         frame = top.channel_frame(0, $urandom_range(480, 440), "during presetn");

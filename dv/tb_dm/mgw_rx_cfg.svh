@@ -41,7 +41,7 @@ class mgw_rx_dec_cfg;
     end
   endfunction
 
-  function void to_model(bit hard, output int model[16]);
+  function void to_model(bit hard, output int model[24]);
     model = '{default: 0};
     model[0] = hard;
     model[1] = iters;

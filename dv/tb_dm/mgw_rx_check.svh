@@ -26,7 +26,7 @@ class mgw_rx_expect;
   mgw_rx_fate_e  fate = RX_FRAME_KEPT;
   mgw_rx_dec_cfg cfg;
   byte           info[RX_INFO_BITS];
-  int            res[16];
+  int            res[24];
   bit [31:0]     status;
   mgw_rx_bits_t  sent;
 endclass
@@ -324,7 +324,7 @@ class mgw_rx_checker;
     mgw_rx_expect record;
     byte          llr[RX_FRAME_BITS];
     byte          info[RX_INFO_BITS];
-    int           model_cfg[16];
+    int           model_cfg[24];
     int           first_sym = (RX_FRAME_BITS * f) / 6;
     int           last_sym = (RX_FRAME_BITS * f + RX_FRAME_BITS - 1) / 6;
     int           span;

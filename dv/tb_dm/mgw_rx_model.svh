@@ -1,14 +1,14 @@
 // Model calls of the system tests
 
 import "DPI-C" mgw_model_decode_dpi = function void mgw_rx_model_decode(
-  input  int  cfg  [16],
+  input  int  cfg  [24],
   input  byte in   [],
   output byte info [],
-  output int  res  [16]
+  output int  res  [24]
 );
 
 import "DPI-C" mgw_model_status = function int mgw_rx_model_status(
-  input int res [16],
+  input int res [24],
   input int seq
 );
 
