@@ -504,7 +504,10 @@ Slots
 ~~~~~
 
 A free-running counter divides time into slots of 16 cycles. Slots
-alternate between two channels, so that two frames are decoded at once. A
+alternate between two channels, so that two frames are decoded at once. The
+counter starts with the datapath, so slot starts fall in cycles
+``c0 + 15 + 16m``, where ``c0`` is the first cycle after ``rst_n`` is sampled
+high. A
 frame that starts at slot start ``S`` reads stripe ``i`` (0 to 15) of half
 ``h`` in cycle ``S + 32h + i``. A stripe is 16 rows (even ``h``) or 16
 columns (odd ``h``). The decoded stripe is written back exactly 16 cycles
@@ -533,8 +536,8 @@ early stop are skipped, and their slots stay with the frame.
 Decode start
 ~~~~~~~~~~~~
 
-The last row stripe of a frame is written to the frame store at most 4
-cycles after beat 127 is accepted. The frame then considers the first two
+The last row stripe of a frame is written to the frame store 4 cycles after
+beat 127 is accepted. The frame then considers the first two
 slot starts strictly after that write. It starts at the first of them whose
 channel is free and whose frame set egress has finished reading before that
 slot start. If neither qualifies, the frame is dropped at the second and counted
