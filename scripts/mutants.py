@@ -227,6 +227,22 @@ def candidates():
     return control, datapath
 
 
+def changed_lines(revision):
+    """RTL lines added or changed since a revision, as FILE:LINE entries."""
+    diff = subprocess.run(["git", "-C", str(REPO), "diff", "-U0", revision, "--", "rtl"],
+                          capture_output=True, text=True, check=True).stdout
+    entries = set()
+    path = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            match = re.search(r"\+(\d+)(?:,(\d+))?", line)
+            first, count = int(match.group(1)), int(match.group(2) or 1)
+            entries.update(f"{path}:{number}" for number in range(first, first + count))
+    return entries
+
+
 def shuffled(entries, source):
     """Shuffle with shuf and a fixed random source, so the draw repeats."""
     result = subprocess.run(
@@ -323,10 +339,11 @@ def unit_files(name, units):
 def draw(args):
     units = unit_lists()
     top_test = first_top_test()
-    rng = random.Random(f"{SEED}:{args.unit or ''}")
+    label = f"{SEED}:{args.unit or ''}:{args.since or ''}"
+    rng = random.Random(label)
     WORK.mkdir(parents=True, exist_ok=True)
     source = WORK / "random-source"
-    source.write_bytes(random.Random(f"{SEED}:{args.unit or ''}").randbytes(1 << 16))
+    source.write_bytes(random.Random(label).randbytes(1 << 16))
 
     # Keep every row already drawn, and never draw a line twice
     existing = table_rows()
@@ -341,6 +358,10 @@ def draw(args):
     if allowed is not None:
         control = [entry for entry in control if entry.rsplit(":", 1)[0] in allowed]
         datapath = [entry for entry in datapath if entry.rsplit(":", 1)[0] in allowed]
+    if args.since:
+        recent = changed_lines(args.since)
+        control = [entry for entry in control if entry in recent]
+        datapath = [entry for entry in datapath if entry in recent]
     say(f"draw: {len(existing)} rows kept, {len(control)} control and "
         f"{len(datapath)} datapath lines to draw from")
 
@@ -652,6 +673,7 @@ def main():
     draw_parser.add_argument("--count", type=int, default=0,
                              help="rows to add, half of them in control logic")
     draw_parser.add_argument("--test", help="test that must catch the new rows")
+    draw_parser.add_argument("--since", help="draw only from RTL lines changed since this revision")
     aim_parser = commands.add_parser("aim", help="add one row at a chosen line")
     aim_parser.add_argument("--at", required=True, help="FILE:LINE of the fault")
     aim_parser.add_argument("--operator", required=True, help="name of a fault operator")
