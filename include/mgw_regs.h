@@ -10,6 +10,7 @@
 #define MGW_REG_WEIGHTS       0x010u
 #define MGW_REG_THRESH        0x014u
 #define MGW_REG_COMMIT        0x018u
+#define MGW_REG_ITER56        0x01Cu
 #define MGW_REG_ACT_CTRL      0x020u
 #define MGW_REG_ACT_SCALE     0x024u
 #define MGW_REG_ACT_WEIGHTS   0x028u
@@ -17,6 +18,7 @@
 #define MGW_REG_IRQ_STATUS    0x030u
 #define MGW_REG_IRQ_ENABLE    0x034u
 #define MGW_REG_SNAPSHOT      0x038u
+#define MGW_REG_ACT_ITER56    0x03Cu
 #define MGW_REG_COUNTER_BASE  0x040u
 #define MGW_REG_COUNTER_LO(i) (MGW_REG_COUNTER_BASE + 8u * (unsigned)(i))
 #define MGW_REG_COUNTER_HI(i) (MGW_REG_COUNTER_BASE + 8u * (unsigned)(i) + 4u)
@@ -34,10 +36,13 @@
 #define MGW_CTRL_ITERS_MASK   (0x7u << MGW_CTRL_ITERS_SHIFT)
 #define MGW_CTRL_WINDOW_SHIFT 4
 #define MGW_CTRL_WINDOW_MASK  (0x7u << MGW_CTRL_WINDOW_SHIFT)
+#define MGW_CTRL_MODE6        (1u << 7)
 #define MGW_CTRL_ES           (1u << 8)
 #define MGW_ITERS_MIN         1u
 #define MGW_ITERS_MAX         4u
 #define MGW_WINDOW_MAX        4u
+#define MGW_ITERS_MAX_6       6u
+#define MGW_WINDOW_MAX_6      6u
 
 /* SCALE and ACT_SCALE */
 #define MGW_SCALE_MASK        0xFFu
@@ -50,6 +55,16 @@
 /* THRESH and ACT_THRESH, threshold k in 1..4 */
 #define MGW_THRESH_SHIFT(k)   (8 * ((k) - 1))
 #define MGW_THRESH_MASK(k)    (0x3Fu << MGW_THRESH_SHIFT(k))
+
+/* ITER56 and ACT_ITER56 */
+#define MGW_ITER56_W5_SHIFT   0
+#define MGW_ITER56_W5_MASK    (0x1Fu << MGW_ITER56_W5_SHIFT)
+#define MGW_ITER56_W6_SHIFT   8
+#define MGW_ITER56_W6_MASK    (0x1Fu << MGW_ITER56_W6_SHIFT)
+#define MGW_ITER56_T5_SHIFT   16
+#define MGW_ITER56_T5_MASK    (0x3Fu << MGW_ITER56_T5_SHIFT)
+#define MGW_ITER56_T6_SHIFT   24
+#define MGW_ITER56_T6_MASK    (0x3Fu << MGW_ITER56_T6_SHIFT)
 
 /* COMMIT and SNAPSHOT */
 #define MGW_COMMIT_REQUEST    (1u << 0)
@@ -73,19 +88,29 @@
 #define MGW_CNT_UNCORRECTABLE 5
 #define MGW_CNT_CORR_ONES     6
 #define MGW_CNT_CORR_ZEROS    7
-#define MGW_CNT_FAIL_ITER(k)  (7 + (k))
-#define MGW_CNT_VETO_ITER(k)  (11 + (k))
 #define MGW_CNT_ENC_FRAMES    16
 #define MGW_CNT_ENC_FRAMING_ERR 17
-#define MGW_COUNTERS          18
+#define MGW_CNT_FAIL_ITER5    18
+#define MGW_CNT_FAIL_ITER6    19
+#define MGW_CNT_VETO_ITER5    20
+#define MGW_CNT_VETO_ITER6    21
+#define MGW_COUNTERS          22
+
+/* Failed and vetoed codewords of iteration k in 1..6; iterations 5 and 6 follow the encoder */
+#define MGW_CNT_FAIL_ITER(k)  ((k) <= 4 ? 7 + (k) : 13 + (k))
+#define MGW_CNT_VETO_ITER(k)  ((k) <= 4 ? 11 + (k) : 15 + (k))
 #define MGW_COUNTER_HI_MASK   0xFFFFu
 #define MGW_COUNTER_MAX       0xFFFFFFFFFFFFull
 
 /* Reset values */
+#define MGW_BUILD_VERSION     0x0002u
+#define MGW_RST_BUILD_SOFT    0x00021000u
+#define MGW_RST_BUILD_HARD    0x00021001u
 #define MGW_RST_CTRL          0x00000144u
 #define MGW_RST_SCALE         0x00000007u
 #define MGW_RST_WEIGHTS       0x08060505u
 #define MGW_RST_THRESH        0x0D0B0706u
+#define MGW_RST_ITER56        0x0D0D0808u
 #define MGW_RST_IRQ_ENABLE    0x00000000u
 
 /* Receive top windows */

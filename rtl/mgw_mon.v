@@ -11,7 +11,7 @@ module mgw_mon (
     input                                     ev_frame_out,
     input                                     ev_uncorrectable,
     input                                     ev_half_valid,
-    input  [                             1:0] ev_half_iter,
+    input  [                 `MGW_ITER_W-1:0] ev_half_iter,
     input  [                  `MGW_CNT_W-1:0] ev_half_fails,
     input  [                  `MGW_CNT_W-1:0] ev_half_vetoes,
     input                                     ev_corr_valid,
@@ -27,7 +27,8 @@ module mgw_mon (
   localparam COUNTERS = `MGW_COUNTERS;
   localparam COUNT_W = `MGW_COUNTER_W;
   localparam AMOUNT_W = `MGW_CORR_W;
-  localparam ITERATIONS = 4;
+  localparam ITERATIONS = `MGW_ITERS_MAX_6;
+  localparam ITER_W = `MGW_ITER_W;
 
   // Counter indexes
   localparam CNT_FRAMES_IN = 0;
@@ -42,8 +43,28 @@ module mgw_mon (
   localparam CNT_VETO_ITER = 12;
   localparam CNT_ENC_FRAMES = 16;
   localparam CNT_ENC_FRAMING_ERR = 17;
+  localparam CNT_FAIL_ITER5 = 18;
+  localparam CNT_VETO_ITER5 = 20;
+  localparam ITERS_LOW = 4;
 
   reg [COUNTERS*AMOUNT_W-1:0] amount_next;
+
+  // Place iterations 5 and 6 after the encoder counters
+  function integer fail_index;
+    input integer iter;
+    begin
+      if (iter < ITERS_LOW) fail_index = CNT_FAIL_ITER + iter;
+      else fail_index = CNT_FAIL_ITER5 + iter - ITERS_LOW;
+    end
+  endfunction
+
+  function integer veto_index;
+    input integer iter;
+    begin
+      if (iter < ITERS_LOW) veto_index = CNT_VETO_ITER + iter;
+      else veto_index = CNT_VETO_ITER5 + iter - ITERS_LOW;
+    end
+  endfunction
 
   // Route events to counter increments
   always @(*) begin : route_events
@@ -62,9 +83,9 @@ module mgw_mon (
       amount_next[CNT_CORR_ZEROS*AMOUNT_W+:AMOUNT_W] = ev_corr_zeros;
     end
     for (iter = 0; iter < ITERATIONS; iter = iter + 1) begin
-      if (ev_half_valid && ev_half_iter == iter[1:0]) begin
-        amount_next[(CNT_FAIL_ITER+iter)*AMOUNT_W+:`MGW_CNT_W] = ev_half_fails;
-        amount_next[(CNT_VETO_ITER+iter)*AMOUNT_W+:`MGW_CNT_W] = ev_half_vetoes;
+      if (ev_half_valid && ev_half_iter == iter[ITER_W-1:0]) begin
+        amount_next[fail_index(iter)*AMOUNT_W+:`MGW_CNT_W] = ev_half_fails;
+        amount_next[veto_index(iter)*AMOUNT_W+:`MGW_CNT_W] = ev_half_vetoes;
       end
     end
   end

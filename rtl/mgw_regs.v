@@ -37,6 +37,7 @@ module mgw_regs #(
   localparam [11:0] ADDR_WEIGHTS = 12'h010;
   localparam [11:0] ADDR_THRESH = 12'h014;
   localparam [11:0] ADDR_COMMIT = 12'h018;
+  localparam [11:0] ADDR_ITER56 = 12'h01C;
   localparam [11:0] ADDR_ACT_CTRL = 12'h020;
   localparam [11:0] ADDR_ACT_SCALE = 12'h024;
   localparam [11:0] ADDR_ACT_WEIGHTS = 12'h028;
@@ -44,11 +45,12 @@ module mgw_regs #(
   localparam [11:0] ADDR_IRQ_STATUS = 12'h030;
   localparam [11:0] ADDR_IRQ_ENABLE = 12'h034;
   localparam [11:0] ADDR_SNAPSHOT = 12'h038;
+  localparam [11:0] ADDR_ACT_ITER56 = 12'h03C;
   localparam [11:0] ADDR_COUNTER_BASE = 12'h040;
 
   // Constant fields
   localparam [31:0] ID_VALUE = 32'h4D47_5746;
-  localparam [15:0] VERSION = 16'h0001;
+  localparam [15:0] VERSION = 16'h0002;
   localparam [4:0] LANES = 5'd16;
 
   // Field widths and limits
@@ -59,8 +61,10 @@ module mgw_regs #(
   localparam COUNTERS = `MGW_COUNTERS;
   localparam INDEX_W = 5;
   localparam [ITERS_W-1:0] ITERS_MIN = 3'd1;
-  localparam [ITERS_W-1:0] ITERS_MAX = 3'd4;
-  localparam [WINDOW_W-1:0] WINDOW_MAX = 3'd4;
+  localparam [ITERS_W-1:0] ITERS_MAX = `MGW_ITERS_MAX;
+  localparam [ITERS_W-1:0] ITERS_MAX_6 = `MGW_ITERS_MAX_6;
+  localparam [WINDOW_W-1:0] WINDOW_MAX = `MGW_ITERS_MAX;
+  localparam [WINDOW_W-1:0] WINDOW_MAX_6 = `MGW_ITERS_MAX_6;
   localparam KEEP_ONES = 3;
   localparam WEIGHTS = 4;
   localparam WEIGHT_W = `MGW_WEIGHT_W;
@@ -106,21 +110,27 @@ module mgw_regs #(
   wire [`MGW_SCALE_W-1:0] scale_kept;
   wire [WEIGHTS*WEIGHT_W-1:0] weights_kept;
 
-  // Clamp the iteration count to 1..4
+  // Clamp the iteration count to 1..4, or 1..6 in the six-iteration mode
   function [ITERS_W-1:0] clamp_iters;
     input [ITERS_W-1:0] value;
+    input mode;
+    reg [ITERS_W-1:0] limit;
     begin
+      limit = mode ? ITERS_MAX_6 : ITERS_MAX;
       if (value < ITERS_MIN) clamp_iters = ITERS_MIN;
-      else if (value > ITERS_MAX) clamp_iters = ITERS_MAX;
+      else if (value > limit) clamp_iters = limit;
       else clamp_iters = value;
     end
   endfunction
 
-  // Clamp the window to 0..4
+  // Clamp the window to 0..4, or 0..6 in the six-iteration mode
   function [WINDOW_W-1:0] clamp_window;
     input [WINDOW_W-1:0] value;
+    input mode;
+    reg [WINDOW_W-1:0] limit;
     begin
-      if (value > WINDOW_MAX) clamp_window = WINDOW_MAX;
+      limit = mode ? WINDOW_MAX_6 : WINDOW_MAX;
+      if (value > limit) clamp_window = limit;
       else clamp_window = value;
     end
   endfunction
@@ -138,6 +148,11 @@ module mgw_regs #(
   assign reset_cfg[`MGW_CFG_T2] = `MGW_RST_T2;
   assign reset_cfg[`MGW_CFG_T3] = `MGW_RST_T3;
   assign reset_cfg[`MGW_CFG_T4] = `MGW_RST_T4;
+  assign reset_cfg[`MGW_CFG_MODE] = `MGW_RST_MODE;
+  assign reset_cfg[`MGW_CFG_W5] = `MGW_RST_W5;
+  assign reset_cfg[`MGW_CFG_W6] = `MGW_RST_W6;
+  assign reset_cfg[`MGW_CFG_T5] = `MGW_RST_T5;
+  assign reset_cfg[`MGW_CFG_T6] = `MGW_RST_T6;
 
   // Keep the leading one bits of written scale and weights
   mgw_keep_ones #(
@@ -185,6 +200,7 @@ module mgw_regs #(
       ADDR_CTRL: begin
         read_data[2:0] = shadow_reg[`MGW_CFG_ITERS];
         read_data[6:4] = shadow_reg[`MGW_CFG_WINDOW];
+        read_data[7]   = shadow_reg[`MGW_CFG_MODE];
         read_data[8]   = shadow_reg[`MGW_CFG_ES];
       end
       ADDR_SCALE: read_data[7:0] = shadow_reg[`MGW_CFG_SCALE];
@@ -201,9 +217,16 @@ module mgw_regs #(
         read_data[29:24] = shadow_reg[`MGW_CFG_T4];
       end
       ADDR_COMMIT: read_data[0] = pending_reg;
+      ADDR_ITER56: begin
+        read_data[4:0]   = shadow_reg[`MGW_CFG_W5];
+        read_data[12:8]  = shadow_reg[`MGW_CFG_W6];
+        read_data[21:16] = shadow_reg[`MGW_CFG_T5];
+        read_data[29:24] = shadow_reg[`MGW_CFG_T6];
+      end
       ADDR_ACT_CTRL: begin
         read_data[2:0] = active_reg[`MGW_CFG_ITERS];
         read_data[6:4] = active_reg[`MGW_CFG_WINDOW];
+        read_data[7]   = active_reg[`MGW_CFG_MODE];
         read_data[8]   = active_reg[`MGW_CFG_ES];
       end
       ADDR_ACT_SCALE: read_data[7:0] = active_reg[`MGW_CFG_SCALE];
@@ -222,6 +245,12 @@ module mgw_regs #(
       ADDR_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_reg;
       ADDR_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_reg;
       ADDR_SNAPSHOT: read_data = 32'd0;
+      ADDR_ACT_ITER56: begin
+        read_data[4:0]   = active_reg[`MGW_CFG_W5];
+        read_data[12:8]  = active_reg[`MGW_CFG_W6];
+        read_data[21:16] = active_reg[`MGW_CFG_T5];
+        read_data[29:24] = active_reg[`MGW_CFG_T6];
+      end
       default: begin
         if (counter_hit && counter_offset[2]) begin
           read_data[15:0] = counter_value[47:32];
@@ -263,8 +292,9 @@ module mgw_regs #(
       case (paddr)
         ADDR_CTRL: begin
           if (pstrb[0]) begin
-            shadow_next[`MGW_CFG_ITERS]  = clamp_iters(pwdata[2:0]);
-            shadow_next[`MGW_CFG_WINDOW] = clamp_window(pwdata[6:4]);
+            shadow_next[`MGW_CFG_MODE]   = pwdata[7];
+            shadow_next[`MGW_CFG_ITERS]  = clamp_iters(pwdata[2:0], pwdata[7]);
+            shadow_next[`MGW_CFG_WINDOW] = clamp_window(pwdata[6:4], pwdata[7]);
           end
           if (pstrb[1]) shadow_next[`MGW_CFG_ES] = pwdata[8];
         end
@@ -284,6 +314,13 @@ module mgw_regs #(
           if (pstrb[3]) shadow_next[`MGW_CFG_T4] = pwdata[29:24];
         end
         ADDR_COMMIT: commit_write = pstrb[0] && pwdata[0];
+        ADDR_ITER56: begin
+          // Share the converters of w_1 and w_2, which sit in the same byte lanes
+          if (pstrb[0]) shadow_next[`MGW_CFG_W5] = weights_kept[0*WEIGHT_W+:WEIGHT_W];
+          if (pstrb[1]) shadow_next[`MGW_CFG_W6] = weights_kept[1*WEIGHT_W+:WEIGHT_W];
+          if (pstrb[2]) shadow_next[`MGW_CFG_T5] = pwdata[21:16];
+          if (pstrb[3]) shadow_next[`MGW_CFG_T6] = pwdata[29:24];
+        end
         ADDR_IRQ_STATUS: irq_clear_write = pstrb[0];
         ADDR_IRQ_ENABLE: begin
           if (pstrb[0]) irq_enable_next = pwdata[IRQ_W-1:0];

@@ -19,6 +19,7 @@ module tb_regs;
   localparam [11:0] ADDR_WEIGHTS = 12'h010;
   localparam [11:0] ADDR_THRESH = 12'h014;
   localparam [11:0] ADDR_COMMIT = 12'h018;
+  localparam [11:0] ADDR_ITER56 = 12'h01C;
   localparam [11:0] ADDR_ACT_CTRL = 12'h020;
   localparam [11:0] ADDR_ACT_SCALE = 12'h024;
   localparam [11:0] ADDR_ACT_WEIGHTS = 12'h028;
@@ -26,13 +27,16 @@ module tb_regs;
   localparam [11:0] ADDR_IRQ_STATUS = 12'h030;
   localparam [11:0] ADDR_IRQ_ENABLE = 12'h034;
   localparam [11:0] ADDR_SNAPSHOT = 12'h038;
+  localparam [11:0] ADDR_ACT_ITER56 = 12'h03C;
   localparam [11:0] ADDR_COUNTER_BASE = 12'h040;
+  localparam [11:0] ADDR_COUNTER_LAST = 12'h0EC;
 
   // Values from the register table
   localparam [31:0] ID_VALUE = 32'h4D475746;
-  localparam [31:0] BUILD_SOFT = 32'h0001_1000;
-  localparam [31:0] BUILD_HARD = 32'h0001_1001;
+  localparam [31:0] BUILD_SOFT = 32'h0002_1000;
+  localparam [31:0] BUILD_HARD = 32'h0002_1001;
   localparam [31:0] RESET_CTRL = 32'h0000_0144;
+  localparam [31:0] RESET_ITER56 = 32'h0D0D_0808;
   localparam [31:0] RESET_SCALE = 32'h0000_0007;
   localparam [31:0] RESET_WEIGHTS = 32'h0806_0505;
   localparam [31:0] RESET_THRESH = 32'h0D0B_0706;
@@ -49,6 +53,13 @@ module tb_regs;
   localparam EV_ENC_FRAME = 8;
   localparam EV_ENC_FRAMING = 9;
   localparam EVENT_KINDS = 10;
+
+  // Counters of iterations 5 and 6
+  localparam CNT_FAIL_ITER5 = 18;
+  localparam CNT_FAIL_ITER6 = 19;
+  localparam CNT_VETO_ITER5 = 20;
+  localparam CNT_VETO_ITER6 = 21;
+  localparam ITERATIONS = 6;
 
   // Clock and resets
   logic clk = 1'b0;
@@ -81,7 +92,7 @@ module tb_regs;
   logic ev_frame_out = 1'b0;
   logic ev_uncorrectable = 1'b0;
   logic ev_half_valid = 1'b0;
-  logic [1:0] ev_half_iter = 2'd0;
+  logic [2:0] ev_half_iter = 3'd0;
   logic [`MGW_CNT_W-1:0] ev_half_fails = '0;
   logic [`MGW_CNT_W-1:0] ev_half_vetoes = '0;
   logic ev_corr_valid = 1'b0;
@@ -95,54 +106,54 @@ module tb_regs;
   wire sat_event;
 
   mgw_mon u_mon (
-      .clk             (clk),
-      .presetn         (presetn),
-      .ev_frame_in     (ev_frame_in),
-      .ev_drop_sof     (ev_drop_sof),
-      .ev_drop_decode  (ev_drop_decode),
-      .ev_framing_err  (ev_framing_err),
-      .ev_frame_out    (ev_frame_out),
-      .ev_uncorrectable(ev_uncorrectable),
-      .ev_half_valid   (ev_half_valid),
-      .ev_half_iter    (ev_half_iter),
-      .ev_half_fails   (ev_half_fails),
-      .ev_half_vetoes  (ev_half_vetoes),
-      .ev_corr_valid   (ev_corr_valid),
-      .ev_corr_ones    (ev_corr_ones),
-      .ev_corr_zeros   (ev_corr_zeros),
-      .ev_enc_frame    (ev_enc_frame),
+      .clk               (clk),
+      .presetn           (presetn),
+      .ev_frame_in       (ev_frame_in),
+      .ev_drop_sof       (ev_drop_sof),
+      .ev_drop_decode    (ev_drop_decode),
+      .ev_framing_err    (ev_framing_err),
+      .ev_frame_out      (ev_frame_out),
+      .ev_uncorrectable  (ev_uncorrectable),
+      .ev_half_valid     (ev_half_valid),
+      .ev_half_iter      (ev_half_iter),
+      .ev_half_fails     (ev_half_fails),
+      .ev_half_vetoes    (ev_half_vetoes),
+      .ev_corr_valid     (ev_corr_valid),
+      .ev_corr_ones      (ev_corr_ones),
+      .ev_corr_zeros     (ev_corr_zeros),
+      .ev_enc_frame      (ev_enc_frame),
       .ev_enc_framing_err(ev_enc_framing_err),
-      .snapshot        (snapshot),
-      .snap_counters   (snap_counters),
-      .sat_event       (sat_event)
+      .snapshot          (snapshot),
+      .snap_counters     (snap_counters),
+      .sat_event         (sat_event)
   );
 
   mgw_regs #(
       .HARD(0)
   ) u_regs (
-      .clk          (clk),
-      .presetn      (presetn),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .cfg_next     (cfg_next),
-      .cfg_take     (cfg_take),
-      .commit_in    (1'b0),
-      .snapshot     (snapshot),
-      .snap_counters(snap_counters),
-      .ev_drop      (ev_drop_sof | ev_drop_decode),
-      .ev_framing   (|ev_framing_err),
-      .ev_uncorr    (ev_uncorrectable),
-      .ev_sat       (sat_event),
+      .clk           (clk),
+      .presetn       (presetn),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .cfg_next      (cfg_next),
+      .cfg_take      (cfg_take),
+      .commit_in     (1'b0),
+      .snapshot      (snapshot),
+      .snap_counters (snap_counters),
+      .ev_drop       (ev_drop_sof | ev_drop_decode),
+      .ev_framing    (|ev_framing_err),
+      .ev_uncorr     (ev_uncorrectable),
+      .ev_sat        (sat_event),
       .ev_enc_framing(|ev_enc_framing_err),
-      .irq          (irq)
+      .irq           (irq)
   );
 
   // Hard build, for its BUILD word
@@ -156,33 +167,34 @@ module tb_regs;
   mgw_regs #(
       .HARD(1)
   ) u_regs_hard (
-      .clk          (clk),
-      .presetn      (presetn),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .prdata       (prdata_hard),
-      .pready       (pready_hard),
-      .pslverr      (pslverr_hard),
-      .cfg_next     (cfg_next_hard),
-      .cfg_take     (cfg_take),
-      .commit_in    (1'b0),
-      .snapshot     (snapshot_hard),
-      .snap_counters(snap_counters),
-      .ev_drop      (ev_drop_sof | ev_drop_decode),
-      .ev_framing   (|ev_framing_err),
-      .ev_uncorr    (ev_uncorrectable),
-      .ev_sat       (sat_event),
+      .clk           (clk),
+      .presetn       (presetn),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .pstrb         (pstrb),
+      .pprot         (pprot),
+      .prdata        (prdata_hard),
+      .pready        (pready_hard),
+      .pslverr       (pslverr_hard),
+      .cfg_next      (cfg_next_hard),
+      .cfg_take      (cfg_take),
+      .commit_in     (1'b0),
+      .snapshot      (snapshot_hard),
+      .snap_counters (snap_counters),
+      .ev_drop       (ev_drop_sof | ev_drop_decode),
+      .ev_framing    (|ev_framing_err),
+      .ev_uncorr     (ev_uncorrectable),
+      .ev_sat        (sat_event),
       .ev_enc_framing(|ev_enc_framing_err),
-      .irq          (irq_hard)
+      .irq           (irq_hard)
   );
 
   // Reference state
   typedef struct packed {
+    logic mode;
     logic [2:0] iters;
     logic [2:0] window;
     logic es;
@@ -195,6 +207,10 @@ module tb_regs;
     logic [5:0] t2;
     logic [5:0] t3;
     logic [5:0] t4;
+    logic [4:0] w5;
+    logic [4:0] w6;
+    logic [5:0] t5;
+    logic [5:0] t6;
   } config_t;
 
   config_t ref_shadow;
@@ -229,21 +245,26 @@ module tb_regs;
     return kept;
   endfunction
 
-  // Clamp the iteration count
-  function automatic logic [2:0] ref_iters(input logic [2:0] value);
+  // Clamp the iteration count against the written mode
+  function automatic logic [2:0] ref_iters(input logic [2:0] value, input logic mode);
+    int limit;
+    limit = mode ? 6 : 4;
     if (value == 3'd0) return 3'd1;
-    if (value > 3'd4) return 3'd4;
+    if (value > limit) return 3'(limit);
     return value;
   endfunction
 
-  // Clamp the window
-  function automatic logic [2:0] ref_window(input logic [2:0] value);
-    return (value > 3'd4) ? 3'd4 : value;
+  // Clamp the window against the written mode
+  function automatic logic [2:0] ref_window(input logic [2:0] value, input logic mode);
+    int limit;
+    limit = mode ? 6 : 4;
+    return (value > limit) ? 3'(limit) : value;
   endfunction
 
   // Reset configuration from the register table
   function automatic config_t reset_config();
     config_t c;
+    c.mode = 1'b0;
     c.iters = 3'd4;
     c.window = 3'd4;
     c.es = 1'b1;
@@ -256,6 +277,10 @@ module tb_regs;
     c.t2 = 6'd7;
     c.t3 = 6'd11;
     c.t4 = 6'd13;
+    c.w5 = 5'd8;
+    c.w6 = 5'd8;
+    c.t5 = 6'd13;
+    c.t6 = 6'd13;
     return c;
   endfunction
 
@@ -275,12 +300,17 @@ module tb_regs;
     v[`MGW_CFG_T2] = c.t2;
     v[`MGW_CFG_T3] = c.t3;
     v[`MGW_CFG_T4] = c.t4;
+    v[`MGW_CFG_MODE] = c.mode;
+    v[`MGW_CFG_W5] = c.w5;
+    v[`MGW_CFG_W6] = c.w6;
+    v[`MGW_CFG_T5] = c.t5;
+    v[`MGW_CFG_T6] = c.t6;
     return v;
   endfunction
 
   // Register words of a configuration
   function automatic logic [31:0] ctrl_word(input config_t c);
-    return {23'd0, c.es, 1'b0, c.window, 1'b0, c.iters};
+    return {23'd0, c.es, c.mode, c.window, 1'b0, c.iters};
   endfunction
 
   function automatic logic [31:0] weights_word(input config_t c);
@@ -289,6 +319,10 @@ module tb_regs;
 
   function automatic logic [31:0] thresh_word(input config_t c);
     return {2'd0, c.t4, 2'd0, c.t3, 2'd0, c.t2, 2'd0, c.t1};
+  endfunction
+
+  function automatic logic [31:0] iter56_word(input config_t c);
+    return {2'd0, c.t6, 2'd0, c.t5, 3'd0, c.w6, 3'd0, c.w5};
   endfunction
 
   // Expected read word and error flag
@@ -302,6 +336,7 @@ module tb_regs;
       ADDR_WEIGHTS: return {1'b0, weights_word(ref_shadow)};
       ADDR_THRESH: return {1'b0, thresh_word(ref_shadow)};
       ADDR_COMMIT: return {1'b0, 31'd0, ref_pending};
+      ADDR_ITER56: return {1'b0, iter56_word(ref_shadow)};
       ADDR_ACT_CTRL: return {1'b0, ctrl_word(ref_active)};
       ADDR_ACT_SCALE: return {1'b0, 24'd0, ref_active.scale};
       ADDR_ACT_WEIGHTS: return {1'b0, weights_word(ref_active)};
@@ -309,8 +344,9 @@ module tb_regs;
       ADDR_IRQ_STATUS: return {1'b0, 27'd0, ref_status};
       ADDR_IRQ_ENABLE: return {1'b0, 27'd0, ref_enable};
       ADDR_SNAPSHOT: return 33'd0;
+      ADDR_ACT_ITER56: return {1'b0, iter56_word(ref_active)};
       default: begin
-        if (addr >= 12'h040 && addr <= 12'h0CC && addr[1:0] == 2'd0) begin
+        if (addr >= ADDR_COUNTER_BASE && addr <= ADDR_COUNTER_LAST && addr[1:0] == 2'd0) begin
           index = (addr - 12'h040) / 8;
           if (addr[2]) return {1'b0, 16'd0, ref_snap[index][47:32]};
           return {1'b0, ref_snap[index][31:0]};
@@ -327,8 +363,9 @@ module tb_regs;
     case (addr)
       ADDR_CTRL: begin
         if (strb[0]) begin
-          c.iters  = ref_iters(data[2:0]);
-          c.window = ref_window(data[6:4]);
+          c.mode   = data[7];
+          c.iters  = ref_iters(data[2:0], data[7]);
+          c.window = ref_window(data[6:4], data[7]);
         end
         if (strb[1]) c.es = data[8];
       end
@@ -344,6 +381,12 @@ module tb_regs;
         if (strb[1]) c.t2 = data[13:8];
         if (strb[2]) c.t3 = data[21:16];
         if (strb[3]) c.t4 = data[29:24];
+      end
+      ADDR_ITER56: begin
+        if (strb[0]) c.w5 = ref_keep_ones({3'd0, data[4:0]});
+        if (strb[1]) c.w6 = ref_keep_ones({3'd0, data[12:8]});
+        if (strb[2]) c.t5 = data[21:16];
+        if (strb[3]) c.t6 = data[29:24];
       end
       ADDR_IRQ_ENABLE: if (strb[0]) enable = data[`MGW_IRQ_W-1:0];
       default: ;
@@ -363,6 +406,10 @@ module tb_regs;
       7: return ev_corr_valid ? ev_corr_zeros : 0;
       16: return ev_enc_frame;
       17: return ev_enc_framing_err;
+      CNT_FAIL_ITER5: return (ev_half_valid && ev_half_iter == 3'd4) ? ev_half_fails : 0;
+      CNT_FAIL_ITER6: return (ev_half_valid && ev_half_iter == 3'd5) ? ev_half_fails : 0;
+      CNT_VETO_ITER5: return (ev_half_valid && ev_half_iter == 3'd4) ? ev_half_vetoes : 0;
+      CNT_VETO_ITER6: return (ev_half_valid && ev_half_iter == 3'd5) ? ev_half_vetoes : 0;
       default: begin
         if (!ev_half_valid) return 0;
         if (index < 12 && ev_half_iter == index - 8) return ev_half_fails;
@@ -490,7 +537,7 @@ module tb_regs;
       ev_frame_out = ($urandom_range(99) < traffic_percent);
       ev_uncorrectable = ($urandom_range(99) < traffic_percent);
       ev_half_valid = ($urandom_range(99) < traffic_percent);
-      ev_half_iter = $urandom_range(3);
+      ev_half_iter = $urandom_range(ITERATIONS - 1);
       ev_half_fails = $urandom_range(256);
       ev_half_vetoes = $urandom_range(256);
       ev_corr_valid = ($urandom_range(99) < traffic_percent);
@@ -513,7 +560,7 @@ module tb_regs;
     ev_frame_out = kinds[EV_FRAME_OUT];
     ev_uncorrectable = kinds[EV_UNCORR];
     ev_half_valid = kinds[EV_HALF];
-    ev_half_iter = $urandom_range(3);
+    ev_half_iter = $urandom_range(ITERATIONS - 1);
     ev_half_fails = kinds[EV_HALF] ? $urandom_range(256) : 0;
     ev_half_vetoes = kinds[EV_HALF] ? $urandom_range(256) : 0;
     ev_corr_valid = kinds[EV_CORR];
@@ -606,7 +653,7 @@ module tb_regs;
   // Read every mapped register and both words of every counter
   task automatic check_all();
     logic [11:0] addr;
-    for (addr = 12'h000; addr <= 12'h038; addr += 4) check_reg(addr);
+    for (addr = 12'h000; addr <= ADDR_ACT_ITER56; addr += 4) check_reg(addr);
     for (int i = 0; i < COUNTERS; i++) begin
       check_reg(ADDR_COUNTER_BASE + 12'(8 * i));
       check_reg(ADDR_COUNTER_BASE + 12'(8 * i + 4));
@@ -651,6 +698,11 @@ module tb_regs;
         u_mon.u_counters.g_counter[17].high_reg  = high;
         u_mon.u_counters.g_counter[17].carry_reg = carry;
       end
+      21: begin
+        u_mon.u_counters.g_counter[21].low_reg   = value[23:0];
+        u_mon.u_counters.g_counter[21].high_reg  = high;
+        u_mon.u_counters.g_counter[21].carry_reg = carry;
+      end
       default: $fatal(1, "no deposit path for counter %0d", index);
     endcase
     ref_count[index] = value;
@@ -675,7 +727,11 @@ module tb_regs;
       12'h0C0,
       12'h0C4,
       12'h0C8,
-      12'h0CC
+      12'h0CC,
+      12'h03C,
+      12'h0D0,
+      12'h0E8,
+      12'h0EC
   };
 
   // Arm a take and events for the access cycle of the next transfer
@@ -700,6 +756,30 @@ module tb_regs;
     #3;
     cfg_take = 1'b0;
     idle(1);
+  endtask
+
+  // Pulse one half-iteration report of iteration index iter (0 to 5)
+  task automatic pulse_half(input int iter, input int fails, input int vetoes);
+    @(negedge clk);
+    ev_half_valid  = 1'b1;
+    ev_half_iter   = 3'(iter);
+    ev_half_fails  = `MGW_CNT_W'(fails);
+    ev_half_vetoes = `MGW_CNT_W'(vetoes);
+    @(posedge clk);
+    #3;
+    ev_half_valid  = 1'b0;
+    ev_half_fails  = '0;
+    ev_half_vetoes = '0;
+  endtask
+
+  // Read both words of a counter snapshot and compare them with a count
+  task automatic expect_count(input int index, input logic [COUNT_W-1:0] count);
+    logic [31:0] low;
+    logic [31:0] high;
+    read_reg(ADDR_COUNTER_BASE + 12'(8 * index), low);
+    read_reg(ADDR_COUNTER_BASE + 12'(8 * index + 4), high);
+    if ({high[15:0], low} !== count || high[31:16] !== 16'd0)
+      $fatal(1, "counter %0d reads 0x%08h_%08h, expected %0d", index, high, low, count);
   endtask
 
   // Run the whole sequence
@@ -746,6 +826,12 @@ module tb_regs;
     if (rdata !== RESET_THRESH) $fatal(1, "THRESH resets to 0x%08h", rdata);
     read_reg(ADDR_ACT_WEIGHTS, rdata);
     if (rdata !== RESET_WEIGHTS) $fatal(1, "ACT_WEIGHTS resets to 0x%08h", rdata);
+    read_reg(ADDR_ITER56, rdata);
+    if (rdata !== RESET_ITER56) $fatal(1, "ITER56 resets to 0x%08h", rdata);
+    read_reg(ADDR_ACT_ITER56, rdata);
+    if (rdata !== RESET_ITER56) $fatal(1, "ACT_ITER56 resets to 0x%08h", rdata);
+    read_reg(ADDR_ACT_CTRL, rdata);
+    if (rdata !== RESET_CTRL) $fatal(1, "ACT_CTRL resets to 0x%08h", rdata);
 
     // Three most significant ones
     $display("tb_regs: three-ones rule on scale and weights");
@@ -770,10 +856,10 @@ module tb_regs;
       check_reg(ADDR_WEIGHTS);
     end
 
-    // Clamping of iterations and window
-    $display("tb_regs: iteration and window clamping");
-    for (int v = 0; v < 64; v++) begin
-      write_reg(ADDR_CTRL, {23'd0, 1'(v), 1'b0, 3'(v >> 3), 1'b0, 3'(v)});
+    // Clamping of iterations and window in both modes
+    $display("tb_regs: iteration and window clamping in both modes");
+    for (int v = 0; v < 256; v++) begin
+      write_reg(ADDR_CTRL, {23'd0, 1'(v), 1'(v >> 7), 3'(v >> 3), 1'b0, 3'(v)});
       check_reg(ADDR_CTRL);
     end
     write_reg(ADDR_CTRL, 32'h0000_0070);
@@ -782,17 +868,82 @@ module tb_regs;
     write_reg(ADDR_CTRL, 32'h0000_0137);
     read_reg(ADDR_CTRL, rdata);
     if (rdata !== 32'h0000_0134) $fatal(1, "CTRL 0x137 reads 0x%08h", rdata);
+    write_reg(ADDR_CTRL, 32'h0000_00F7);
+    read_reg(ADDR_CTRL, rdata);
+    if (rdata !== 32'h0000_00E6) $fatal(1, "CTRL 0x0F7 reads 0x%08h", rdata);
+    write_reg(ADDR_CTRL, 32'h0000_01F0);
+    read_reg(ADDR_CTRL, rdata);
+    if (rdata !== 32'h0000_01E1) $fatal(1, "CTRL 0x1F0 reads 0x%08h", rdata);
+    write_reg(ADDR_CTRL, 32'h0000_01D5);
+    read_reg(ADDR_CTRL, rdata);
+    if (rdata !== 32'h0000_01D5) $fatal(1, "CTRL 0x1D5 reads 0x%08h", rdata);
+    write_reg(ADDR_CTRL, 32'h0000_0155);
+    read_reg(ADDR_CTRL, rdata);
+    if (rdata !== 32'h0000_0144) $fatal(1, "CTRL 0x155 reads 0x%08h", rdata);
+
+    // Byte writes of CTRL: the mode moves with byte 0 only
+    $display("tb_regs: byte writes of CTRL with and without the mode bit");
+    write_reg(ADDR_CTRL, 32'h0000_01E6);
+    write_reg(ADDR_CTRL, 32'h0000_0000, 4'h2);
+    read_reg(ADDR_CTRL, rdata);
+    if (rdata !== 32'h0000_00E6) $fatal(1, "CTRL byte 1 write of 0 reads 0x%08h", rdata);
+    write_reg(ADDR_CTRL, 32'hFFFF_FE00, 4'hE);
+    read_reg(ADDR_CTRL, rdata);
+    if (rdata !== 32'h0000_00E6) $fatal(1, "CTRL upper-byte write reads 0x%08h", rdata);
+    write_reg(ADDR_CTRL, 32'h0000_0166, 4'h1);
+    read_reg(ADDR_CTRL, rdata);
+    if (rdata !== 32'h0000_0044) $fatal(1, "CTRL byte 0 write of 0x66 reads 0x%08h", rdata);
+    write_reg(ADDR_CTRL, 32'h0000_01FF, 4'h2);
+    read_reg(ADDR_CTRL, rdata);
+    if (rdata !== 32'h0000_0144) $fatal(1, "CTRL byte 1 write of 0x1FF reads 0x%08h", rdata);
+    write_reg(ADDR_CTRL, 32'h0000_00E6, 4'h1);
+    read_reg(ADDR_CTRL, rdata);
+    if (rdata !== 32'h0000_01E6) $fatal(1, "CTRL byte 0 write of 0xE6 reads 0x%08h", rdata);
+    write_reg(ADDR_CTRL, 32'h0000_0080, 4'h1);
+    read_reg(ADDR_CTRL, rdata);
+    if (rdata !== 32'h0000_0181) $fatal(1, "CTRL byte 0 write of 0x80 reads 0x%08h", rdata);
+    for (int n = 0; n < 200; n++) begin
+      write_reg(ADDR_CTRL, $urandom, $urandom);
+      check_reg(ADDR_CTRL);
+    end
+
+    // Weights and thresholds of iterations 5 and 6
+    $display("tb_regs: ITER56 fields and strobes");
+    write_reg(ADDR_ITER56, 32'hFFFF_FFFF);
+    read_reg(ADDR_ITER56, rdata);
+    if (rdata !== 32'h3F3F_1C1C) $fatal(1, "ITER56 0xFFFFFFFF reads 0x%08h", rdata);
+    write_reg(ADDR_ITER56, 32'h0102_0F13);
+    read_reg(ADDR_ITER56, rdata);
+    if (rdata !== 32'h0102_0E13) $fatal(1, "ITER56 0x01020F13 reads 0x%08h", rdata);
+    write_reg(ADDR_ITER56, 32'h2A15_1B00, 4'h6);
+    read_reg(ADDR_ITER56, rdata);
+    if (rdata !== 32'h0115_1A13) $fatal(1, "ITER56 strobe 0x6 write reads 0x%08h", rdata);
+    write_reg(ADDR_ITER56, 32'h2A00_0007, 4'h9);
+    read_reg(ADDR_ITER56, rdata);
+    if (rdata !== 32'h2A15_1A07) $fatal(1, "ITER56 strobe 0x9 write reads 0x%08h", rdata);
+    read_reg(ADDR_ACT_ITER56, rdata);
+    if (rdata !== RESET_ITER56) $fatal(1, "ACT_ITER56 moved without a commit: 0x%08h", rdata);
+    for (int v = 0; v < 32; v++) begin
+      write_reg(ADDR_ITER56, {2'(v), 6'(v + 5), 2'(v), 6'(v + 40), 3'(v), 5'(v + 11), 3'(v), 5'(v)
+                });
+      check_reg(ADDR_ITER56);
+    end
+    for (int n = 0; n < 200; n++) begin
+      write_reg(ADDR_ITER56, $urandom, $urandom);
+      check_reg(ADDR_ITER56);
+    end
 
     // Random writes with byte strobes
     $display("tb_regs: random writes with byte strobes");
     for (int n = 0; n < 400; n++) begin
       case ($urandom_range(
-          4
+          5
       ))
         0: addr = ADDR_CTRL;
         1: addr = ADDR_SCALE;
         2: addr = ADDR_WEIGHTS;
         3: addr = ADDR_THRESH;
+        4: addr = ADDR_ITER56;
         default: addr = ADDR_IRQ_ENABLE;
       endcase
       write_reg(addr, $urandom, $urandom);
@@ -803,10 +954,17 @@ module tb_regs;
     // Unmapped addresses and read-only registers
     $display("tb_regs: unmapped addresses and read-only writes");
     unmapped = '{
-        12'h01C,
-        12'h03C,
-        12'h0D0,
-        12'h0D4,
+        12'h0F0,
+        12'h0F4,
+        12'h0F8,
+        12'h0FC,
+        12'h01D,
+        12'h01E,
+        12'h03D,
+        12'h03F,
+        12'h0E9,
+        12'h0EE,
+        12'h0EF,
         12'h100,
         12'hFFC,
         12'h001,
@@ -823,7 +981,7 @@ module tb_regs;
         12'h808
     };
     for (int n = 0; n < 40; n++) begin
-      addr = $urandom_range(12'h0D0, 12'hFFF);
+      addr = $urandom_range(12'h0F0, 12'hFFF);
       unmapped.push_back(addr);
     end
     foreach (unmapped[k]) begin
@@ -890,16 +1048,50 @@ module tb_regs;
     read_reg(ADDR_SCALE, rdata);
     if (rdata !== 32'h05) $fatal(1, "SCALE after take with write reads 0x%08h", rdata);
 
+    // Commits that change the mode each way, with ITER56 beside them
+    $display("tb_regs: commits that change the mode");
+    write_reg(ADDR_CTRL, 32'h0000_0144);
+    write_reg(ADDR_COMMIT, 32'h1, 4'h1);
+    take_once();
+    read_reg(ADDR_ACT_CTRL, rdata);
+    if (rdata !== 32'h0000_0144) $fatal(1, "ACT_CTRL after a commit of 0x144 reads 0x%08h", rdata);
+    write_reg(ADDR_CTRL, 32'h0000_00D5);
+    write_reg(ADDR_ITER56, 32'h1213_0C09);
+    write_reg(ADDR_COMMIT, 32'h1, 4'h1);
+    read_reg(ADDR_ACT_CTRL, rdata);
+    if (rdata[7] !== 1'b0) $fatal(1, "ACT_CTRL took the mode before a take: 0x%08h", rdata);
+    take_once();
+    check_all();
+    read_reg(ADDR_ACT_CTRL, rdata);
+    if (rdata !== 32'h0000_00D5) $fatal(1, "ACT_CTRL after a commit to mode 1 reads 0x%08h", rdata);
+    read_reg(ADDR_ACT_ITER56, rdata);
+    if (rdata !== 32'h1213_0C09) $fatal(1, "ACT_ITER56 after the commit reads 0x%08h", rdata);
+    write_reg(ADDR_CTRL, 32'h0000_0077, 4'h1);
+    write_reg(ADDR_ITER56, 32'h0000_1000, 4'h2);
+    hook_at_access(1'b1, '0);
+    write_reg(ADDR_COMMIT, 32'h1, 4'h1);
+    read_reg(ADDR_ACT_CTRL, rdata);
+    if (rdata !== 32'h0000_00D5)
+      $fatal(1, "a commit beside a take changed ACT_CTRL: 0x%08h", rdata);
+    take_once();
+    check_all();
+    read_reg(ADDR_ACT_CTRL, rdata);
+    if (rdata !== 32'h0000_0044) $fatal(1, "ACT_CTRL after a commit to mode 0 reads 0x%08h", rdata);
+    read_reg(ADDR_ACT_ITER56, rdata);
+    if (rdata !== 32'h1213_1009)
+      $fatal(1, "ACT_ITER56 after the second commit reads 0x%08h", rdata);
+
     // Random takes under random writes and commits
     take_percent = 10;
     for (int n = 0; n < 300; n++) begin
       case ($urandom_range(
-          5
+          6
       ))
         0: addr = ADDR_CTRL;
         1: addr = ADDR_SCALE;
         2: addr = ADDR_WEIGHTS;
         3: addr = ADDR_THRESH;
+        4: addr = ADDR_ITER56;
         default: addr = ADDR_COMMIT;
       endcase
       write_reg(addr, $urandom, $urandom);
@@ -1021,12 +1213,14 @@ module tb_regs;
     deposit(9, 48'hFFFF_FEFF_FFF0, 1'b0);
     deposit(17, COUNT_MAX - 48'd5, 1'b0);
     for (int n = 0; n < 12; n++) begin
-      hook_at_access(1'b0, EVENT_KINDS'((1 << EV_FRAME_IN) | (1 << EV_CORR) | (1 << EV_ENC_FRAMING)));
+      hook_at_access(1'b0,
+                     EVENT_KINDS'((1 << EV_FRAME_IN) | (1 << EV_CORR) | (1 << EV_ENC_FRAMING)));
       write_reg(ADDR_SNAPSHOT, 32'h1, 4'h1);
       check_all();
       if (n == 6) write_reg(ADDR_IRQ_STATUS, 32'h8);
     end
     deposit(9, COUNT_MAX - 48'd20, 1'b1);
+    deposit(21, COUNT_MAX - 48'd30, 1'b0);
     traffic_on = 1'b1;
     traffic_percent = 60;
     idle(200);
@@ -1035,7 +1229,7 @@ module tb_regs;
     snapshot_now();
     check_all();
     for (int i = 0; i < COUNTERS; i++) begin
-      if (i == 0 || i == 6 || i == 9 || i == 17) begin
+      if (i == 0 || i == 6 || i == 9 || i == 17 || i == 21) begin
         if (ref_snap[i] !== COUNT_MAX)
           $fatal(1, "counter %0d did not saturate in the reference", i);
       end
@@ -1072,6 +1266,40 @@ module tb_regs;
     take_percent = 0;
     idle(3);
     check_all();
+
+    // Half-iteration reports of every iteration index from zero counts
+    $display("tb_regs: fail and veto counters of iterations 1 to 6");
+    apply_reset(2);
+    idle(2);
+    pulse_half(4, 3, 5);
+    pulse_half(5, 7, 11);
+    pulse_half(4, 100, 0);
+    pulse_half(3, 2, 9);
+    pulse_half(5, 256, 256);
+    pulse_half(0, 1, 1);
+    pulse_half(1, 0, 4);
+    pulse_half(2, 6, 0);
+    idle(2);
+    snapshot_now();
+    expect_count(CNT_FAIL_ITER5, 103);
+    expect_count(CNT_FAIL_ITER6, 263);
+    expect_count(CNT_VETO_ITER5, 5);
+    expect_count(CNT_VETO_ITER6, 267);
+    expect_count(8, 1);
+    expect_count(9, 0);
+    expect_count(10, 6);
+    expect_count(11, 2);
+    expect_count(12, 1);
+    expect_count(13, 4);
+    expect_count(14, 0);
+    expect_count(15, 9);
+    expect_count(17, 0);
+    check_all();
+    for (int iter = 0; iter < ITERATIONS; iter++) begin
+      hook_at_access(1'b0, EVENT_KINDS'(1 << EV_HALF));
+      write_reg(ADDR_SNAPSHOT, 32'h1, 4'h1);
+      check_all();
+    end
 
     // Clear the saturation bit around the cycle a counter saturates
     $display("tb_regs: saturation beside an IRQ_STATUS clear");
