@@ -44,13 +44,14 @@ module mgw_sched #(
     output wire [  `MGW_SEQ_W-1:0] done_seq,
     output wire [`MGW_STAMP_W-1:0] done_stamp,
     output wire                    done_due,
+    output wire                    done_mode,
     output wire [             3:0] done_halves,
     output wire                    done_early,
     output wire [  `MGW_CNT_W-1:0] done_fails,
 
     output wire                   ev_drop_decode,
     output wire                   ev_half_valid,
-    output wire [            1:0] ev_half_iter,
+    output wire [`MGW_ITER_W-1:0] ev_half_iter,
     output wire [ `MGW_CNT_W-1:0] ev_half_fails,
     output wire [ `MGW_CNT_W-1:0] ev_half_vetoes,
     output wire                   ev_corr_valid,
@@ -66,14 +67,17 @@ module mgw_sched #(
   localparam integer CORR_W = `MGW_CORR_W;
   localparam integer TAG_W = `MGW_TAG_W;
   localparam integer HALVES_W = 4;
-  localparam integer ITER_W = 2;
+  localparam integer HALF_W = `MGW_HALF_W;
+  localparam integer ITER_W = `MGW_ITER_W;
   localparam integer PHASE_W = 4;
   localparam integer CHAN_BIT = 4;
   localparam integer GROUP = 4;
   localparam integer GROUPS = (LANES + GROUP - 1) / GROUP;
   localparam integer GROUP_W = CNT_W + 2;
   localparam [PHASE_W-1:0] LAST_PHASE = {PHASE_W{1'b1}};
-  localparam [STAMP_W-1:0] LAUNCH = `MGW_LAUNCH;
+  localparam [STAMP_W-1:0] LAUNCH_4 = `MGW_LAUNCH;
+  localparam [STAMP_W-1:0] LAUNCH_6 = `MGW_LAUNCH_6;
+  localparam [STAMP_W-1:0] START_6 = `MGW_START_6;
 
   // Cycle counter
   // The slot edge and the channel of the next cycle come from registers of their own, because
@@ -113,15 +117,38 @@ module mgw_sched #(
   reg [STAMP_W-1:0] pend_stamp_reg;
   reg [CFG_W-1:0] pend_cfg_reg;
 
+  // The record registers take their enable from a copy of the pending flag, so that the flag in
+  // the start decision drives few loads. Synthesis must not merge the copy.
+  (* keep *) reg pend_hold_reg;
+
   wire rec_valid = fill_done || pend_valid_reg;
   wire rec_second = !fill_done && pend_second_reg;
   wire [SET_W-1:0] rec_set = fill_done ? fill_rec_set : pend_set_reg;
   wire [CFG_W-1:0] rec_cfg = fill_done ? fill_rec_cfg : pend_cfg_reg;
 
+  // Age the pending frame a cycle ahead
+  // The flag describes the stamp that the record registers hold in the next cycle. The ingress
+  // record is stable for several cycles before fill_done, so the flag also holds for a frame
+  // whose fill_done comes in that cycle.
+  wire [STAMP_W-1:0] stamp_ahead = pend_hold_reg ? pend_stamp_reg : fill_rec_stamp;
+  reg old_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      old_reg <= 1'b0;
+    end else begin
+      old_reg <= (time_next - stamp_ahead >= START_6);
+    end
+  end
+
+  // A six-iteration frame counts its slot starts only after t0 + START_6
+  wire rec_ready = (rec_cfg[`MGW_CFG_MODE] != `MGW_MODE_6) || old_reg;
+  wire rec_edge = slot_edge && rec_ready;
+
   // Start or drop at a slot edge
   wire [1:0] chan_free;
-  wire launch = slot_edge && rec_valid && chan_free[next_chan] && !st_busy[rec_set];
-  wire drop = slot_edge && rec_valid && !launch && rec_second;
+  wire launch = rec_edge && rec_valid && chan_free[next_chan] && !st_busy[rec_set];
+  wire drop = rec_edge && rec_valid && !launch && rec_second;
   wire [1:0] chan_start = {launch && next_chan, launch && !next_chan};
 
   always @* begin
@@ -132,8 +159,8 @@ module mgw_sched #(
       pend_second_next = 1'b0;
     end else if (fill_done) begin
       pend_valid_next  = 1'b1;
-      pend_second_next = slot_edge;
-    end else if (slot_edge && pend_valid_reg) begin
+      pend_second_next = rec_edge;
+    end else if (rec_edge && pend_valid_reg) begin
       pend_second_next = 1'b1;
     end
   end
@@ -172,10 +199,6 @@ module mgw_sched #(
   assign ev_drop_decode = ev_drop_decode_reg;
 
   // Copy the pending flag for the record loads
-  // The record registers take their enable from a copy, so that the flag in the start decision
-  // drives few loads. Synthesis must not merge the copy.
-  (* keep *) reg pend_hold_reg;
-
   always @(posedge clk) begin
     if (!rst_n) begin
       pend_hold_reg <= 1'b0;
@@ -202,7 +225,7 @@ module mgw_sched #(
   wire result_last = (res_tag[`MGW_TAG_STRIPE] == LAST_PHASE);
   // The low half bit (row or column) does not matter for the iteration.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2:0] result_half = res_tag[`MGW_TAG_HALF];
+  wire [HALF_W-1:0] result_half = res_tag[`MGW_TAG_HALF];
   /* verilator lint_on UNUSEDSIGNAL */
   wire result_ok = &res_ok;
   wire result_changed = |res_changed;
@@ -272,7 +295,7 @@ module mgw_sched #(
     count_chan_reg   <= res_tag[`MGW_TAG_CHAN];
     count_first_reg  <= result_first;
     count_last_reg   <= result_last;
-    count_iter_reg   <= result_half[2:1];
+    count_iter_reg   <= result_half[HALF_W-1:1];
     count_fails_reg  <= result_fails;
     count_vetoes_reg <= result_vetoes;
     count_ones_reg   <= result_ones;
@@ -290,6 +313,7 @@ module mgw_sched #(
   wire [2*STAMP_W-1:0] chan_done_stamp;
   wire [2*HALVES_W-1:0] chan_done_halves;
   wire [1:0] chan_done_early;
+  wire [1:0] chan_done_mode;
   wire [2*CNT_W-1:0] chan_done_fails;
   wire [2*CORR_W-1:0] chan_corr_ones;
   wire [2*CORR_W-1:0] chan_corr_zeros;
@@ -333,6 +357,7 @@ module mgw_sched #(
           .done_stamp  (chan_done_stamp[chan*STAMP_W+:STAMP_W]),
           .done_halves (chan_done_halves[chan*HALVES_W+:HALVES_W]),
           .done_early  (chan_done_early[chan]),
+          .done_mode   (chan_done_mode[chan]),
           .done_fails  (chan_done_fails[chan*CNT_W+:CNT_W]),
           .corr_ones   (chan_corr_ones[chan*CORR_W+:CORR_W]),
           .corr_zeros  (chan_corr_zeros[chan*CORR_W+:CORR_W])
@@ -401,15 +426,17 @@ module mgw_sched #(
   wire [STAMP_W-1:0] finish_stamp = chan_done_stamp[finish_chan*STAMP_W+:STAMP_W];
 
   // Work out each channel's due flag a cycle ahead
-  // The flags come from the counter and the stamps alone, so that the channel that finishes
-  // only selects between two registers. The stamp of a running frame is stable long before
-  // its finish.
+  // The flags come from the counter, the stamps and the modes alone, so that the channel that
+  // finishes only selects between two registers. The record of a running frame is stable long
+  // before its finish.
   wire [STAMP_W-1:0] time_after_next = time_next + 1'b1;
+  wire [STAMP_W-1:0] launch_0 = chan_done_mode[0] ? LAUNCH_6 : LAUNCH_4;
+  wire [STAMP_W-1:0] launch_1 = chan_done_mode[1] ? LAUNCH_6 : LAUNCH_4;
   reg [1:0] due_ahead_reg;
 
   always @(posedge clk) begin
-    due_ahead_reg[0] <= (time_after_next - chan_done_stamp[0+:STAMP_W] >= LAUNCH);
-    due_ahead_reg[1] <= (time_after_next - chan_done_stamp[STAMP_W+:STAMP_W] >= LAUNCH);
+    due_ahead_reg[0] <= (time_after_next - chan_done_stamp[0+:STAMP_W] >= launch_0);
+    due_ahead_reg[1] <= (time_after_next - chan_done_stamp[STAMP_W+:STAMP_W] >= launch_1);
   end
 
   wire finish_due = finish_chan ? due_ahead_reg[1] : due_ahead_reg[0];
@@ -418,6 +445,7 @@ module mgw_sched #(
   reg [SEQ_W-1:0] done_seq_reg;
   reg [STAMP_W-1:0] done_stamp_reg;
   reg done_due_reg;
+  reg done_mode_reg;
   reg [HALVES_W-1:0] done_halves_reg;
   reg done_early_reg;
   reg [CNT_W-1:0] done_fails_reg;
@@ -444,6 +472,7 @@ module mgw_sched #(
       done_seq_reg      <= chan_done_seq[finish_chan*SEQ_W+:SEQ_W];
       done_stamp_reg    <= finish_stamp;
       done_due_reg      <= finish_due;
+      done_mode_reg     <= chan_done_mode[finish_chan];
       done_halves_reg   <= chan_done_halves[finish_chan*HALVES_W+:HALVES_W];
       done_early_reg    <= chan_done_early[finish_chan];
       done_fails_reg    <= chan_done_fails[finish_chan*CNT_W+:CNT_W];
@@ -457,6 +486,7 @@ module mgw_sched #(
   assign done_seq      = done_seq_reg;
   assign done_stamp    = done_stamp_reg;
   assign done_due      = done_due_reg;
+  assign done_mode     = done_mode_reg;
   assign done_halves   = done_halves_reg;
   assign done_early    = done_early_reg;
   assign done_fails    = done_fails_reg;

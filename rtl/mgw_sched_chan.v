@@ -46,6 +46,7 @@ module mgw_sched_chan #(
     output wire [`MGW_STAMP_W-1:0] done_stamp,
     output wire [3:0] done_halves,
     output wire done_early,
+    output wire done_mode,
     output wire [`MGW_CNT_W-1:0] done_fails,
     output wire [`MGW_CORR_W-1:0] corr_ones,
     output wire [`MGW_CORR_W-1:0] corr_zeros
@@ -59,9 +60,11 @@ module mgw_sched_chan #(
   localparam integer CORR_W = `MGW_CORR_W;
   localparam integer WEIGHT_W = `MGW_WEIGHT_W;
   localparam integer TAG_W = `MGW_TAG_W;
-  localparam integer HALF_W = 3;
+  localparam integer HALF_W = `MGW_HALF_W;
+  localparam integer ITER_W = `MGW_ITER_W;
   localparam integer HALVES_W = 4;
-  localparam [HALF_W-1:0] FINAL_HALF = 3'd7;
+  localparam [HALF_W-1:0] FINAL_HALF_4 = 4'd7;
+  localparam [HALF_W-1:0] FINAL_HALF_6 = 4'd11;
 
   // Frame record
   reg live_reg;
@@ -89,7 +92,7 @@ module mgw_sched_chan #(
   reg prev_ok_reg;
   reg changed_reg;
   reg stop_reg;
-  reg [3:1] weight_ok_reg;
+  reg [5:1] weight_ok_reg;
   reg [CNT_W-1:0] fails_reg;
   reg [CNT_W-1:0] vetoes_reg;
   reg [CORR_W-1:0] ones_reg;
@@ -99,30 +102,40 @@ module mgw_sched_chan #(
 
   // Decode the frame configuration
   wire [HALVES_W-1:0] last_half = {cfg_reg[`MGW_CFG_ITERS], 1'b0} - 1'b1;
-  wire [HALVES_W-1:0] half_wide = {1'b0, half_reg};
+  wire mode_6 = (cfg_reg[`MGW_CFG_MODE] == `MGW_MODE_6);
+  wire [HALF_W-1:0] final_half = mode_6 ? FINAL_HALF_6 : FINAL_HALF_4;
+  wire at_final = (half_reg == final_half);
 
-  assign free   = !live_reg || (half_reg == FINAL_HALF);
-  assign finish = slot_edge && live_reg && (half_reg == FINAL_HALF);
+  assign free   = !live_reg || at_final;
+  assign finish = slot_edge && live_reg && at_final;
 
   // Check that no later weight drops below the current one
   // Weight index j serves halves 2j-1 and 2j, and only iterations up to N count.
-  wire [3:1] weight_ok_now;
+  wire [5:1] weight_ok_now;
 
   generate
     if (HARD) begin : g_hard_weights
-      assign weight_ok_now = 3'b111;
+      assign weight_ok_now = 5'b11111;
     end else begin : g_soft_weights
-      wire [2:0] iters = cfg_reg[`MGW_CFG_ITERS];
+      wire [ITER_W-1:0] iters = cfg_reg[`MGW_CFG_ITERS];
       wire [WEIGHT_W-1:0] weight_1 = cfg_reg[`MGW_CFG_W1];
       wire [WEIGHT_W-1:0] weight_2 = cfg_reg[`MGW_CFG_W2];
       wire [WEIGHT_W-1:0] weight_3 = cfg_reg[`MGW_CFG_W3];
       wire [WEIGHT_W-1:0] weight_4 = cfg_reg[`MGW_CFG_W4];
+      wire [WEIGHT_W-1:0] weight_5 = cfg_reg[`MGW_CFG_W5];
+      wire [WEIGHT_W-1:0] weight_6 = cfg_reg[`MGW_CFG_W6];
 
       assign weight_ok_now[1] = (iters < 3'd2 || weight_2 >= weight_1) &&
-          (iters < 3'd3 || weight_3 >= weight_1) && (iters < 3'd4 || weight_4 >= weight_1);
+          (iters < 3'd3 || weight_3 >= weight_1) && (iters < 3'd4 || weight_4 >= weight_1) &&
+          (iters < 3'd5 || weight_5 >= weight_1) && (iters < 3'd6 || weight_6 >= weight_1);
       assign weight_ok_now[2] = (iters < 3'd3 || weight_3 >= weight_2) &&
-          (iters < 3'd4 || weight_4 >= weight_2);
-      assign weight_ok_now[3] = (iters < 3'd4 || weight_4 >= weight_3);
+          (iters < 3'd4 || weight_4 >= weight_2) && (iters < 3'd5 || weight_5 >= weight_2) &&
+          (iters < 3'd6 || weight_6 >= weight_2);
+      assign weight_ok_now[3] = (iters < 3'd4 || weight_4 >= weight_3) &&
+          (iters < 3'd5 || weight_5 >= weight_3) && (iters < 3'd6 || weight_6 >= weight_3);
+      assign weight_ok_now[4] = (iters < 3'd5 || weight_5 >= weight_4) &&
+          (iters < 3'd6 || weight_6 >= weight_4);
+      assign weight_ok_now[5] = (iters < 3'd6 || weight_6 >= weight_5);
     end
   endgenerate
 
@@ -135,17 +148,19 @@ module mgw_sched_chan #(
 
   always @* begin
     case (half_reg)
-      3'd1, 3'd2: weight_ok = weight_ok_reg[1];
-      3'd3, 3'd4: weight_ok = weight_ok_reg[2];
-      3'd5, 3'd6: weight_ok = weight_ok_reg[3];
-      default:    weight_ok = 1'b0;
+      4'd1, 4'd2:  weight_ok = weight_ok_reg[1];
+      4'd3, 4'd4:  weight_ok = weight_ok_reg[2];
+      4'd5, 4'd6:  weight_ok = weight_ok_reg[3];
+      4'd7, 4'd8:  weight_ok = weight_ok_reg[4];
+      4'd9, 4'd10: weight_ok = weight_ok_reg[5];
+      default:     weight_ok = 1'b0;
     endcase
   end
 
   // The flags of half h are complete one cycle before its slot edge, and the registered decision
   // is ready at the edge.
   wire stop_now = cfg_reg[`MGW_CFG_ES] && ok_reg && prev_ok_reg && !changed_reg && weight_ok &&
-      (half_wide < last_half);
+      (half_reg < last_half);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -170,7 +185,7 @@ module mgw_sched_chan #(
       half_next  = {HALF_W{1'b0}};
       runs_next  = {{(HALVES_W - 1) {1'b0}}, 1'b1};
     end else if (slot_edge && live_reg) begin
-      if (half_reg == FINAL_HALF) begin
+      if (at_final) begin
         live_next = 1'b0;
         go_next   = 1'b0;
       end else begin
@@ -178,7 +193,7 @@ module mgw_sched_chan #(
         if (go_reg && stop_reg) begin
           early_next = 1'b1;
         end
-        if (go_reg && !stop_reg && (half_wide != last_half)) begin
+        if (go_reg && !stop_reg && (half_reg != last_half)) begin
           runs_next = runs_reg + 1'b1;
         end else begin
           go_next = 1'b0;
@@ -234,8 +249,7 @@ module mgw_sched_chan #(
   // Build the read tag for the next cycle
   // The column bit skips the start decision, because it sets the addresses of every bank. A
   // channel that may start at this edge reads a row stripe next, whether it starts or not.
-  wire read_column = slot_edge ? (live_reg && (half_reg != FINAL_HALF) && !half_reg[0]) :
-      half_reg[0];
+  wire read_column = slot_edge ? (live_reg && !at_final && !half_reg[0]) : half_reg[0];
 
   assign read_valid = live_next && go_next;
 
@@ -246,18 +260,22 @@ module mgw_sched_chan #(
     read_tag[`MGW_TAG_CHAN]  = CHAN[0];
     read_tag[`MGW_TAG_HALF]  = half_next;
     read_tag[`MGW_TAG_FIRST] = (half_next == {HALF_W{1'b0}});
-    read_tag[`MGW_TAG_VETO]  = ({1'b0, half_next[2:1]} < cfg_reg[`MGW_CFG_WINDOW]);
+    read_tag[`MGW_TAG_VETO]  = (half_next[HALF_W-1:1] < cfg_reg[`MGW_CFG_WINDOW]);
     case (half_next)
-      3'd0, 3'd1, 3'd2: read_tag[`MGW_TAG_WEIGHT] = cfg_reg[`MGW_CFG_W1];
-      3'd3, 3'd4:       read_tag[`MGW_TAG_WEIGHT] = cfg_reg[`MGW_CFG_W2];
-      3'd5, 3'd6:       read_tag[`MGW_TAG_WEIGHT] = cfg_reg[`MGW_CFG_W3];
-      default:          read_tag[`MGW_TAG_WEIGHT] = cfg_reg[`MGW_CFG_W4];
+      4'd0, 4'd1, 4'd2: read_tag[`MGW_TAG_WEIGHT] = cfg_reg[`MGW_CFG_W1];
+      4'd3, 4'd4:       read_tag[`MGW_TAG_WEIGHT] = cfg_reg[`MGW_CFG_W2];
+      4'd5, 4'd6:       read_tag[`MGW_TAG_WEIGHT] = cfg_reg[`MGW_CFG_W3];
+      4'd7, 4'd8:       read_tag[`MGW_TAG_WEIGHT] = cfg_reg[`MGW_CFG_W4];
+      4'd9, 4'd10:      read_tag[`MGW_TAG_WEIGHT] = cfg_reg[`MGW_CFG_W5];
+      default:          read_tag[`MGW_TAG_WEIGHT] = cfg_reg[`MGW_CFG_W6];
     endcase
-    case (half_next[2:1])
-      2'd0:    read_tag[`MGW_TAG_THRESH] = cfg_reg[`MGW_CFG_T1];
-      2'd1:    read_tag[`MGW_TAG_THRESH] = cfg_reg[`MGW_CFG_T2];
-      2'd2:    read_tag[`MGW_TAG_THRESH] = cfg_reg[`MGW_CFG_T3];
-      default: read_tag[`MGW_TAG_THRESH] = cfg_reg[`MGW_CFG_T4];
+    case (half_next[HALF_W-1:1])
+      3'd0:    read_tag[`MGW_TAG_THRESH] = cfg_reg[`MGW_CFG_T1];
+      3'd1:    read_tag[`MGW_TAG_THRESH] = cfg_reg[`MGW_CFG_T2];
+      3'd2:    read_tag[`MGW_TAG_THRESH] = cfg_reg[`MGW_CFG_T3];
+      3'd3:    read_tag[`MGW_TAG_THRESH] = cfg_reg[`MGW_CFG_T4];
+      3'd4:    read_tag[`MGW_TAG_THRESH] = cfg_reg[`MGW_CFG_T5];
+      default: read_tag[`MGW_TAG_THRESH] = cfg_reg[`MGW_CFG_T6];
     endcase
 
     // A start reads half 0 of its own record
@@ -317,6 +335,7 @@ module mgw_sched_chan #(
   assign done_stamp  = stamp_reg;
   assign done_halves = runs_reg;
   assign done_early  = early_reg;
+  assign done_mode   = cfg_reg[`MGW_CFG_MODE];
   assign done_fails  = fails_reg;
   assign corr_ones   = ones_reg;
   assign corr_zeros  = zeros_reg;
