@@ -46,11 +46,11 @@ class mgw_apb;
   endtask
 
   // Snapshot and read all counters
-  task read_counters(output longint unsigned counters[16]);
+  task read_counters(output longint unsigned counters[`MGW_COUNTERS]);
     bit [31:0] low;
     bit [31:0] high;
     write(12'h038, 32'd1);
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < `MGW_COUNTERS; i++) begin
       read(12'h040 + 12'(8 * i), low);
       read(12'h044 + 12'(8 * i), high);
       counters[i] = {high[15:0], low};

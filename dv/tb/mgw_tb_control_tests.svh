@@ -152,7 +152,7 @@ class mgw_control_tests;
     int              wrong_magnitude = 1;
     mgw_frame        frame = new();
     mgw_cfg          cfg = new();
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     int              stored = mgw_model_store_llr(magnitude, scale) & 7;
 
     // Pick the weakest wrong sign that still stores a magnitude of one
@@ -167,8 +167,8 @@ class mgw_control_tests;
     cfg.window = 1;
     cfg.iters = 1;
     cfg.early = 0;
-    cfg.t = '{threshold, threshold, threshold, threshold};
-    cfg.w = '{0, 0, 0, 0};
+    cfg.t = '{threshold, threshold, threshold, threshold, threshold, threshold};
+    cfg.w = '{0, 0, 0, 0, 0, 0};
     cfg.normalise();
     if (cfg.scale != scale) $fatal(1, "%s: scale 0x%02h was reduced", what, scale);
     top.set_cfg(cfg);

@@ -23,6 +23,16 @@ class mgw_coverage;
     cfg_cross: cross cp_iters, cp_window, cp_early;
   endgroup
 
+  covergroup frame6_cg;
+    cp_iters: coverpoint iters {bins n[] = {[1 : 6]};}
+    cp_window: coverpoint window {bins l[] = {[0 : 6]};}
+    cp_early: coverpoint early {bins on_off[] = {0, 1};}
+    cp_halves: coverpoint halves {bins h[] = {[2 : 12]};}
+    cp_stopped: coverpoint stopped;
+    cp_exact: coverpoint exact;
+    cfg_cross: cross cp_iters, cp_window;
+  endgroup
+
   covergroup ingress_cg;
     cp_idle: coverpoint idle_inside {bins idle[] = {[0 : `MGW_IDLE_MAX]};}
     cp_phase: coverpoint phase {bins p[] = {[0 : 15]};}
@@ -40,6 +50,7 @@ class mgw_coverage;
 
   function new();
     frame_cg   = new();
+    frame6_cg  = new();
     ingress_cg = new();
     framing_cg = new();
   endfunction
@@ -52,7 +63,8 @@ class mgw_coverage;
     stopped       = status[`MGW_STS_EARLY];
     uncorrectable = status[`MGW_STS_UNCORR];
     exact         = latency_exact;
-    frame_cg.sample();
+    if (cfg.mode) frame6_cg.sample();
+    else frame_cg.sample();
   endfunction
 
   function void sample_ingress(int idle, int slot_phase);
@@ -68,9 +80,9 @@ class mgw_coverage;
 
   function void report();
 `ifndef VERILATOR
-    $display("coverage: frames %0.1f%%, ingress %0.1f%%, framing %0.1f%%",
-             frame_cg.get_inst_coverage(), ingress_cg.get_inst_coverage(),
-             framing_cg.get_inst_coverage());
+    $display("coverage: frames %0.1f%%, six-iteration frames %0.1f%%, ingress %0.1f%%, framing %0.1f%%",
+             frame_cg.get_inst_coverage(), frame6_cg.get_inst_coverage(),
+             ingress_cg.get_inst_coverage(), framing_cg.get_inst_coverage());
 `endif
   endfunction
 endclass

@@ -14,8 +14,6 @@ import "DPI-C" mgw_enc_model_awgn_dpi = function void mgw_enc_model_awgn(
 
 localparam int ENC_BEATS_IN = `MGW_ENC_BEATS_IN;
 localparam int ENC_BEATS_OUT = `MGW_ENC_BEATS_OUT;
-localparam int CNT_ENC_FRAMES = 16;
-localparam int CNT_ENC_FRAMING_ERR = 17;
 
 // Framing cases seen by the reference monitor
 localparam int ENC_ERR_EARLY_TLAST = 0;

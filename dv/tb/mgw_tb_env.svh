@@ -11,6 +11,10 @@ localparam int CNT_CORR_ONES = 6;
 localparam int CNT_CORR_ZEROS = 7;
 localparam int CNT_FAIL_ITER = 8;
 localparam int CNT_VETO_ITER = 12;
+localparam int CNT_ENC_FRAMES = 16;
+localparam int CNT_ENC_FRAMING_ERR = 17;
+localparam int CNT_FAIL_ITER56 = 18;
+localparam int CNT_VETO_ITER56 = 20;
 
 // Model result fields
 localparam int RES_HALVES = 0;
@@ -21,6 +25,62 @@ localparam int RES_ONES = 4;
 localparam int RES_ZEROS = 5;
 localparam int RES_FAIL_ITER = 6;
 localparam int RES_VETO_ITER = 10;
+localparam int RES_FAIL_ITER56 = 14;
+localparam int RES_VETO_ITER56 = 16;
+
+// Map iteration k (1 to 6) to its counter and model result
+function automatic int cnt_fail(int k);
+  return k <= 4 ? CNT_FAIL_ITER + k - 1 : CNT_FAIL_ITER56 + k - 5;
+endfunction
+
+function automatic int cnt_veto(int k);
+  return k <= 4 ? CNT_VETO_ITER + k - 1 : CNT_VETO_ITER56 + k - 5;
+endfunction
+
+function automatic int res_fail(int k);
+  return k <= 4 ? RES_FAIL_ITER + k - 1 : RES_FAIL_ITER56 + k - 5;
+endfunction
+
+function automatic int res_veto(int k);
+  return k <= 4 ? RES_VETO_ITER + k - 1 : RES_VETO_ITER56 + k - 5;
+endfunction
+
+// Timing figures of a frame's mode
+function automatic int idle_max(int mode);
+  return mode ? `MGW_IDLE_MAX_6 : `MGW_IDLE_MAX;
+endfunction
+
+function automatic int launch_time(int mode);
+  return mode ? `MGW_LAUNCH_6 : `MGW_LAUNCH;
+endfunction
+
+function automatic int latency_of(int mode);
+  return mode ? `MGW_LATENCY_6 : `MGW_LATENCY;
+endfunction
+
+// Start-of-frame outcomes as the env predicts them
+typedef enum {
+  FATE_KEPT,
+  FATE_MODE_DROP,
+  FATE_SET_DROP,
+  FATE_UNSURE
+} mgw_fate_e;
+
+// A frame the decoder may hold
+class mgw_held;
+  int     sof_index;
+  int     seq;
+  longint t_sof;
+  int     mode;
+  bit     sure = 1;
+  bit     filled = 0;
+  longint t_filled = 0;
+  bit     left = 0;
+  bit     aborted = 0;
+  longint t_left = 0;
+  bit     missing = 0;
+  bit     decode_risk = 0;
+endclass
 
 localparam int FRAME_BITS = `MGW_N * `MGW_N;
 localparam int INFO_BITS = `MGW_K * `MGW_K;
@@ -99,7 +159,17 @@ class mgw_env;
   int               latency_max = 0;
   int               latency_exact_count = 0;
   int               latency_delayed_count = 0;
-  longint unsigned  base_counters[16];
+  longint unsigned  base_counters[`MGW_COUNTERS];
+
+  // Predict the held frames and the running mode
+  mgw_held          held_q[$];
+  int               running_mode = 0;
+  bit               running_known = 0;
+  longint           last_stall = -100000;
+  mgw_fate_e        sof_fate[int];
+  int               frames_mode_dropped = 0;
+  int               predict_unsure = 0;
+  longint           last_late = -100000;
 
   function new(virtual mgw_tb_if vif, bit hard);
     this.vif  = vif;
@@ -136,8 +206,9 @@ class mgw_env;
   function bit mapped(bit [11:0] address);
     if (address[1:0] != 0) return 0;
     if (address <= 12'h018) return 1;
-    if (address >= 12'h020 && address <= 12'h038) return 1;
-    return address >= 12'h040 && address <= 12'h0CC;
+    if (address == 12'h01C) return 1;
+    if (address >= 12'h020 && address <= 12'h03C) return 1;
+    return address >= 12'h040 && address <= 12'h040 + 12'(8 * `MGW_COUNTERS - 4);
   endfunction
 
   // Predict a read, clearing known where the value is not predicted
@@ -146,11 +217,12 @@ class mgw_env;
     if (!mapped(address)) return 0;
     case (address)
       12'h000: return 32'h4D475746;
-      12'h004: return {16'h0001, 3'd0, 5'd16, 7'd0, hard};
+      12'h004: return {16'h0002, 3'd0, 5'd16, 7'd0, hard};
       12'h008: return shadow.ctrl_word();
       12'h00C: return shadow.scale_word();
       12'h010: return shadow.weights_word();
       12'h014: return shadow.thresh_word();
+      12'h01C: return shadow.iter56_word();
       12'h034: return {27'd0, irq_enable};
       12'h038: return 0;
       default: ;
@@ -162,6 +234,7 @@ class mgw_env;
         12'h024: return active.scale_word();
         12'h028: return active.weights_word();
         12'h02C: return active.thresh_word();
+        12'h03C: return active.iter56_word();
         default: ;
       endcase
     end
@@ -176,6 +249,7 @@ class mgw_env;
       12'h010: shadow.write_weights(merge(shadow.weights_word(), data, strobe));
       12'h014: shadow.write_thresh(merge(shadow.thresh_word(), data, strobe));
       12'h018: if (strobe[0] && data[0]) pending = 1;
+      12'h01C: shadow.write_iter56(merge(shadow.iter56_word(), data, strobe));
       12'h034: irq_enable = 5'(merge({27'd0, irq_enable}, data, strobe));
       default: ;
     endcase
@@ -194,23 +268,134 @@ class mgw_env;
     if (vif.pwrite && mapped(vif.paddr)) apb_write(vif.paddr, vif.pwdata, vif.pstrb);
   endfunction
 
+  // Find the entry of a start of frame among the held frames
+  function mgw_held find_held(int sof_index);
+    foreach (held_q[i]) if (held_q[i].sof_index == sof_index) return held_q[i];
+    return null;
+  endfunction
+
+  // Bound the slot start at which a stored frame can be dropped at decode start
+  function longint drop_earliest(mgw_held entry);
+    if (entry.mode) return entry.t_sof + `MGW_START_6 + 1;
+    return entry.t_filled + `MGW_FILL_LAT + 1;
+  endfunction
+
+  function longint drop_latest(mgw_held entry);
+    if (entry.mode) return entry.t_sof + `MGW_START_6 + `MGW_WAIT_MAX;
+    return entry.t_filled + `MGW_FILL_LAT + `MGW_WAIT_MAX;
+  endfunction
+
+  // Decode drops and late launches need a stalled egress or closely spaced frames
+  function bit egress_may_lag(mgw_held entry);
+    return last_stall >= entry.t_sof - 2000 || last_late >= entry.t_sof - 2000;
+  endfunction
+
+  // Tell whether an entry holds the decoder in cycle t: 2 surely, 1 maybe, 0 not
+  function int holds(mgw_held entry, longint t);
+    if (entry.left) return entry.t_left >= t ? (entry.sure ? 2 : 1) : 0;
+    if (entry.missing) return t > drop_latest(entry) ? 0 : 1;
+    if (!entry.sure) return 1;
+    if (entry.filled && t >= drop_earliest(entry) && (entry.decode_risk || egress_may_lag(entry)))
+      return 1;
+    return 2;
+  endfunction
+
+  // Tell whether an entry holds its frame set in cycle t, which ends at its launch
+  function int holds_set(mgw_held entry, longint t);
+    int state = holds(entry, t);
+    if (entry.aborted) return entry.t_left <= t ? 0 : state;
+    if (state == 0 || !entry.filled || t <= entry.t_sof + launch_time(entry.mode)) return state;
+    if (t == entry.t_sof + launch_time(entry.mode) + 1 || egress_may_lag(entry)) return 1;
+    return 0;
+  endfunction
+
+  // Decide a start of frame in this cycle by the mode and set rules
+  function mgw_fate_e predict_sof(int mode);
+    int        surely = 0;
+    int        maybe = 0;
+    int        sets_surely = 0;
+    int        sets_maybe = 0;
+    int        recent = 0;
+    int        close = 0;
+    mgw_fate_e fate;
+    mgw_held   entry;
+
+    for (int i = held_q.size() - 1; i >= 0; i--) begin
+      int state = holds(held_q[i], cyc);
+      int set_state = holds_set(held_q[i], cyc);
+      if (state == 0 && set_state == 0 && (held_q[i].left || held_q[i].missing)) begin
+        held_q.delete(i);
+        continue;
+      end
+      if (state == 2) surely++;
+      if (state == 1) maybe++;
+      if (set_state == 2) sets_surely++;
+      if (set_state == 1) sets_maybe++;
+      if (!held_q[i].aborted && held_q[i].t_sof > cyc - 2 * 192) recent++;
+      if (!held_q[i].aborted && held_q[i].t_sof > cyc - 192) close++;
+    end
+
+    // Apply the mode rule, then the set rule
+    if (surely == 0 && maybe == 0) begin
+      running_mode  = mode;
+      running_known = 1;
+      fate          = FATE_KEPT;
+    end else if (running_known && mode == running_mode) fate = FATE_KEPT;
+    else if (running_known && surely > 0) fate = FATE_MODE_DROP;
+    else begin
+      fate          = FATE_UNSURE;
+      running_known = 0;
+    end
+    if (fate == FATE_KEPT && sets_surely >= `MGW_SETS) fate = FATE_SET_DROP;
+    else if (fate == FATE_KEPT && sets_surely + sets_maybe >= `MGW_SETS) fate = FATE_UNSURE;
+
+    if (fate == FATE_KEPT || fate == FATE_UNSURE) begin
+      entry             = new();
+      entry.sof_index   = sof_count;
+      entry.seq         = seq_next;
+      entry.t_sof       = cyc;
+      entry.mode        = mode;
+      entry.sure        = fate == FATE_KEPT;
+      entry.decode_risk = mode != 0 && (close > 0 || recent > 1);
+      held_q.push_back(entry);
+    end
+    if (fate == FATE_UNSURE) predict_unsure++;
+    sof_fate[sof_count] = fate;
+    return fate;
+  endfunction
+
   // Apply the framing rules
   function void framing_error(int kind, string reason);
+    mgw_held entry = find_held(in_sof_index);
     framing_errors++;
     coverage.sample_framing(kind);
     in_frame = 0;
+    if (entry != null) begin
+      entry.left    = 1;
+      entry.aborted = 1;
+      entry.t_left  = cyc;
+    end
     if (verbose) $display("[%0d] ingress: seq %0d aborted (%s)", cyc, in_seq, reason);
   endfunction
 
+  // Open a frame unless it is dropped for its mode, whose beats go unchecked
   function void start_frame();
+    mgw_fate_e fate;
     in_seq       = seq_next;
     in_sof_index = sof_count;
+    in_t_sof     = cyc;
+    in_cfg       = take_cfg();
+    fate         = predict_sof(in_cfg.mode);
     seq_next     = (seq_next + 1) & 16'hFFFF;
     sof_count++;
-    in_t_sof = cyc;
-    in_cfg   = take_cfg();
-    in_frame = 1;
+    in_frame = fate != FATE_MODE_DROP;
     in_beat  = 0;
+    if (fate == FATE_MODE_DROP) begin
+      frames_mode_dropped++;
+      if (verbose)
+        $display("[%0d] ingress: seq %0d dropped for mode %0d while mode %0d runs", cyc, in_seq,
+                 in_cfg.mode, running_mode);
+    end
   endfunction
 
   function void store_beat();
@@ -224,6 +409,7 @@ class mgw_env;
   function void complete_frame();
     mgw_record record = new();
     int        model_cfg[24];
+    mgw_held   entry;
     record.seq       = in_seq;
     record.sof_index = in_sof_index;
     record.t_sof     = in_t_sof;
@@ -231,6 +417,11 @@ class mgw_env;
     in_cfg.to_model(hard, model_cfg);
     mgw_model_decode(model_cfg, in_llr, record.info, record.res);
     record.status = mgw_model_status(record.res, in_seq);
+    entry = find_held(in_sof_index);
+    if (entry != null) begin
+      entry.filled   = 1;
+      entry.t_filled = cyc;
+    end
     expect_q.push_back(record);
     coverage.sample_ingress(int'(cyc - in_t_sof) - 127, int'(in_t_sof - reset_release) % 16);
     frames_complete++;
@@ -246,8 +437,8 @@ class mgw_env;
       if (vif.llr_tuser[0]) begin
         if (in_frame) framing_error(0, "start of frame inside a frame");
         start_frame();
-        if (vif.llr_tlast) framing_error(1, "one-beat frame");
-        else begin
+        if (in_frame && vif.llr_tlast) framing_error(1, "one-beat frame");
+        else if (in_frame) begin
           store_beat();
           in_beat = 1;
         end
@@ -259,7 +450,8 @@ class mgw_env;
         else in_beat++;
       end
     end
-    if (in_frame && cyc >= in_t_sof + 127 + `MGW_IDLE_MAX) framing_error(4, "idle allowance exceeded");
+    if (in_frame && cyc >= in_t_sof + 127 + idle_max(in_cfg.mode))
+      framing_error(4, "idle allowance exceeded");
   endfunction
 
   // Check output beats
@@ -287,6 +479,8 @@ class mgw_env;
     mgw_result result = new();
     int        seq = vif.info_tuser[17:2];
     int        mismatches = 0;
+    int        mode;
+    mgw_held   entry;
     result.status  = vif.info_tuser[`MGW_TUSER_STATUS];
     result.t_first = out_t_first;
     result.t_last  = cyc;
@@ -295,13 +489,18 @@ class mgw_env;
     // Match the oldest frame with this sequence number
     while (expect_q.size() > 0 && expect_q[0].seq != seq) begin
       if (verbose) $display("[%0d] scoreboard: seq %0d missing", cyc, expect_q[0].seq);
-      void'(expect_q.pop_front());
+      mark_missing(expect_q.pop_front());
       frames_missing++;
     end
     if (expect_q.size() == 0)
       $fatal(1, "scoreboard: frame seq %0d was not expected (out of order, repeated or aborted)",
              seq);
     result.expected = expect_q.pop_front();
+    entry = find_held(result.expected.sof_index);
+    if (entry != null) begin
+      entry.left   = 1;
+      entry.t_left = cyc;
+    end
     if (result.expected.sof_index < src.sent.size())
       result.stimulus = src.sent[result.expected.sof_index];
 
@@ -327,14 +526,16 @@ class mgw_env;
     end
 
     // Check latency, exact whenever egress was free when the frame fell due
+    mode = result.expected.cfg.mode;
     result.latency = int'(out_t_first - result.expected.t_sof);
-    result.latency_exact = prev_out_last <= result.expected.t_sof + `MGW_LAUNCH - 1;
-    if (result.latency < `MGW_LATENCY)
+    result.latency_exact = prev_out_last <= result.expected.t_sof + launch_time(mode) - 1;
+    if (result.latency < latency_of(mode))
       $fatal(1, "latency: seq %0d left after %0d cycles, before %0d", seq, result.latency,
-             `MGW_LATENCY);
-    if (result.latency_exact && result.latency != `MGW_LATENCY)
+             latency_of(mode));
+    if (result.latency_exact && result.latency != latency_of(mode))
       $fatal(1, "latency: seq %0d took %0d cycles, expected %0d", seq, result.latency,
-             `MGW_LATENCY);
+             latency_of(mode));
+    if (!result.latency_exact) last_late = cyc;
     if (!result.latency_exact && out_t_first > prev_out_last + `MGW_EG_OUT_LAT + 2)
       $fatal(1, "latency: seq %0d started %0d cycles after the previous frame", seq,
              out_t_first - prev_out_last);
@@ -351,7 +552,13 @@ class mgw_env;
                result.status, result.latency);
   endfunction
 
+  function void mark_missing(mgw_record record);
+    mgw_held entry = find_held(record.sof_index);
+    if (entry != null) entry.missing = 1;
+  endfunction
+
   function void egress_step();
+    if (vif.info_tvalid && !vif.info_tready) last_stall = cyc;
     if (!vif.info_tvalid) return;
     if (!out_started) begin
       out_started = 1;
@@ -378,6 +585,8 @@ class mgw_env;
     out_beat      = 0;
     out_started   = 0;
     seq_next      = 0;
+    held_q.delete();
+    running_known = 0;
     prev_out_last = -100000;
     reset_release = cyc;
   endfunction
@@ -410,6 +619,7 @@ class mgw_env;
     while (cyc - last_in_beat < quiet || cyc - last_out_beat < quiet || out_started)
       @(posedge vif.clk);
     frames_missing += expect_q.size();
+    foreach (expect_q[i]) mark_missing(expect_q[i]);
     expect_q.delete();
   endtask
 
@@ -423,27 +633,30 @@ class mgw_env;
     latency_delayed_count = 0;
     latency_min           = 1 << 30;
     latency_max           = 0;
+    frames_mode_dropped   = 0;
+    predict_unsure        = 0;
   endtask
 
   // Compare counter changes with the scoreboard since the baseline
-  task check_accounting(output longint unsigned delta[16]);
-    longint unsigned counters[16];
-    longint unsigned sum[16];
+  task check_accounting(output longint unsigned delta[`MGW_COUNTERS]);
+    longint unsigned counters[`MGW_COUNTERS];
+    longint unsigned sum[`MGW_COUNTERS];
     int              uncorrectable = 0;
+    int              drops_sof;
     apb.read_counters(counters);
-    for (int i = 0; i < 16; i++) delta[i] = counters[i] - base_counters[i];
+    for (int i = 0; i < `MGW_COUNTERS; i++) delta[i] = counters[i] - base_counters[i];
     sum = '{default: 0};
     foreach (results[i]) begin
       uncorrectable += results[i].status[`MGW_STS_UNCORR];
       sum[CNT_CORR_ONES]  += results[i].expected.res[RES_ONES];
       sum[CNT_CORR_ZEROS] += results[i].expected.res[RES_ZEROS];
-      for (int k = 0; k < 4; k++) begin
-        sum[CNT_FAIL_ITER+k] += results[i].expected.res[RES_FAIL_ITER+k];
-        sum[CNT_VETO_ITER+k] += results[i].expected.res[RES_VETO_ITER+k];
+      for (int k = 1; k <= `MGW_ITERS_MAX_6; k++) begin
+        sum[cnt_fail(k)] += results[i].expected.res[res_fail(k)];
+        sum[cnt_veto(k)] += results[i].expected.res[res_veto(k)];
       end
     end
-    $display("accounting: %0d complete, %0d out, %0d missing, %0d framing errors", frames_complete,
-             results.size(), frames_missing, framing_errors);
+    $display("accounting: %0d complete, %0d out, %0d missing, %0d dropped for mode, %0d framing errors",
+             frames_complete, results.size(), frames_missing, frames_mode_dropped, framing_errors);
     $display("accounting: counters in %0d, drop_sof %0d, drop_decode %0d, framing %0d, out %0d",
              delta[CNT_FRAMES_IN], delta[CNT_DROP_SOF], delta[CNT_DROP_DECODE],
              delta[CNT_FRAMING_ERR], delta[CNT_FRAMES_OUT]);
@@ -453,23 +666,24 @@ class mgw_env;
     if (delta[CNT_FRAMES_OUT] != results.size())
       $fatal(1, "accounting: FRAMES_OUT rose by %0d, %0d frames seen", delta[CNT_FRAMES_OUT],
              results.size());
-    if (delta[CNT_DROP_SOF] + delta[CNT_DROP_DECODE] != frames_missing)
-      $fatal(1, "accounting: %0d frames missing, drop counters rose by %0d and %0d",
-             frames_missing, delta[CNT_DROP_SOF], delta[CNT_DROP_DECODE]);
-    if (delta[CNT_FRAMES_IN] != frames_complete - delta[CNT_DROP_SOF])
+    if (delta[CNT_DROP_SOF] + delta[CNT_DROP_DECODE] != frames_missing + frames_mode_dropped)
+      $fatal(1, "accounting: %0d frames missing and %0d dropped for mode, drop counters rose by %0d and %0d",
+             frames_missing, frames_mode_dropped, delta[CNT_DROP_SOF], delta[CNT_DROP_DECODE]);
+    drops_sof = int'(delta[CNT_DROP_SOF]) - frames_mode_dropped;
+    if (delta[CNT_FRAMES_IN] != frames_complete - drops_sof)
       $fatal(1, "accounting: FRAMES_IN rose by %0d, expected %0d", delta[CNT_FRAMES_IN],
-             frames_complete - delta[CNT_DROP_SOF]);
+             frames_complete - drops_sof);
     if (delta[CNT_UNCORR] != uncorrectable)
       $fatal(1, "accounting: UNCORRECTABLE rose by %0d, expected %0d", delta[CNT_UNCORR],
              uncorrectable);
-    for (int i = CNT_CORR_ONES; i < 16; i++)
-      if (delta[i] != sum[i])
+    for (int i = CNT_CORR_ONES; i < `MGW_COUNTERS; i++)
+      if (i != CNT_ENC_FRAMES && i != CNT_ENC_FRAMING_ERR && delta[i] != sum[i])
         $fatal(1, "accounting: counter %0d rose by %0d, model sum %0d", i, delta[i], sum[i]);
   endtask
 
   // Require every frame since the baseline to come out
   task expect_all_out(int expected);
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     drain();
     check_accounting(delta);
     if (results.size() != expected || frames_missing != 0)

@@ -245,7 +245,7 @@ class mgw_spec_tests;
   endtask
 
   // Wait until count frames have come out since the baseline, then check the counters
-  task finish(int count, output longint unsigned delta[16]);
+  task finish(int count, output longint unsigned delta[`MGW_COUNTERS]);
     while (env.results.size() < count) begin
       @(posedge vif.clk);
       if (env.cyc - env.last_in_beat > 1500 && env.cyc - env.last_out_beat > 1500)
@@ -443,7 +443,7 @@ class mgw_spec_tests;
   endfunction
 
   task test_lr_search();
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     int              sent = 0;
     env.watchdog = 40000;
     for (int pass = 0; pass < 2; pass++) begin
@@ -484,8 +484,8 @@ class mgw_spec_tests;
       cfg.iters  = 4;
       cfg.window = 2;
       cfg.early  = 0;
-      cfg.w      = '{1, 2, 1, 3};
-      cfg.t      = '{3, 4, 5, 6};
+      cfg.w      = '{1, 2, 1, 3, 3, 3};
+      cfg.t      = '{3, 4, 5, 6, 6, 6};
       send_with(cfg, top.channel_frame(0, $urandom_range(520, 470), "small weights"));
       sent++;
     end
@@ -506,7 +506,7 @@ class mgw_spec_tests;
   endfunction
 
   task test_thresholds();
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     int              sent = 0;
     int              magnitude = 4;
     env.watchdog = 60000;
@@ -530,7 +530,7 @@ class mgw_spec_tests;
       cfg.iters  = 1;
       cfg.window = 1;
       cfg.early  = 0;
-      cfg.t      = '{t, 1, 20, 40};
+      cfg.t      = '{t, 1, 20, 40, 40, 40};
       send_with(cfg, frame);
       sent++;
     end
@@ -581,11 +581,11 @@ class mgw_spec_tests;
       cfg.iters  = 4;
       cfg.window = 4;
       cfg.early  = 0;
-      cfg.w      = '{28, 28, 28, 28};
+      cfg.w      = '{28, 28, 28, 28, 28, 28};
       for (int attempt = 0; attempt < 10; attempt++) begin
         frame = top.channel_frame(0, $urandom_range(490, 420), "largest |SR|");
         for (int d = 0; d < 3; d++) begin
-          cfg.t = '{tops[d], tops[d], tops[d], tops[d]};
+          cfg.t = '{tops[d], tops[d], tops[d], tops[d], tops[d], tops[d]};
           model_run(cfg, frame, res[d], digest[d]);
         end
         if (results_differ(res[0], digest[0], res[1], digest[1]) &&
@@ -594,7 +594,7 @@ class mgw_spec_tests;
         if (attempt == 9) $fatal(1, "thresholds: no frame shows the boundary at |SR| = 35");
       end
       foreach (tops[d]) begin
-        cfg.t = '{tops[d], tops[d], tops[d], tops[d]};
+        cfg.t = '{tops[d], tops[d], tops[d], tops[d], tops[d], tops[d]};
         send_with(cfg, frame);
         sent++;
       end
@@ -697,7 +697,7 @@ class mgw_spec_tests;
   endfunction
 
   task test_veto_window();
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     mgw_cfg          cfg = new();
     mgw_frame        frame;
     int              res[24];
@@ -728,7 +728,7 @@ class mgw_spec_tests;
       cfg.iters  = 1;
       cfg.window = window;
       cfg.early  = 0;
-      cfg.t      = '{3, 40, 40, 40};
+      cfg.t      = '{3, 40, 40, 40, 40, 40};
       env.baseline();
       send_with(cfg, frame);
       finish(1, delta);
@@ -746,7 +746,7 @@ class mgw_spec_tests;
     cfg = new();
     cfg.iters = 4;
     cfg.early = 0;
-    cfg.t = '{4, 4, 5, 5};
+    cfg.t = '{4, 4, 5, 5, 5, 5};
     for (int attempt = 0; attempt < 40 && !found; attempt++) begin
       found = 1;
       frame = top.channel_frame(0, $urandom_range(470, 420), "window sweep");
@@ -834,7 +834,7 @@ class mgw_spec_tests;
   endfunction
 
   task test_scale(int part);
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     mgw_cfg          cfg = new();
     byte             info[INFO_BITS];
     byte             word_code[FRAME_BITS];
@@ -961,7 +961,7 @@ class mgw_spec_tests;
   endfunction
 
   task test_status();
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     mgw_frame        chosen[int];
     mgw_cfg          chosen_cfg[int];
     mgw_frame        frames[$];
@@ -981,7 +981,7 @@ class mgw_spec_tests;
     for (int attempt = 0; attempt < 240 && chosen.size() < 7; attempt++) begin
       mgw_frame frame;
       cfg = new();
-      cfg.w = '{8, 8, 8, 8};
+      cfg.w = '{8, 8, 8, 8, 8, 8};
       if (attempt % 3 == 1) cfg.w[0] = 1;
       if (hard) frame = top.channel_frame(0, $urandom_range(900, 500));
       else
@@ -1012,7 +1012,7 @@ class mgw_spec_tests;
       if (!hard) begin
         cfg.iters  = 1;
         cfg.window = 1;
-        cfg.t      = '{0, 0, 0, 0};
+        cfg.t      = '{0, 0, 0, 0, 0, 0};
       end
       noise.label = hard ? "random bits" : "every codeword fails";
       foreach (noise.llr[i]) noise.llr[i] = $urandom_range(1, 0) ? 31 : -32;
@@ -1124,11 +1124,11 @@ class mgw_spec_tests;
     mgw_cfg          long_cfg = new();
     mgw_cfg          short_cfg = new();
     mgw_cfg          mid_cfg = new();
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     bit [31:0]       data;
     bit [31:0]       snapshot;
-    bit [11:0]       reserved[10] = '{12'h01C, 12'h03C, 12'h0D0, 12'h0D4, 12'h0FC, 12'h100, 12'h400,
-                                      12'h800, 12'hFFC, 12'h0CE};
+    bit [11:0]       reserved[10] = '{12'h0F0, 12'h0F4, 12'h0F8, 12'h0FC, 12'h100, 12'h400, 12'h800,
+                                      12'hFFC, 12'h0CE, 12'h01E};
     int              index = 0;
     env.watchdog = 120000;
     long_cfg.early = 0;
@@ -1147,7 +1147,7 @@ class mgw_spec_tests;
         $fatal(1, "regs: read of 0x%03h gave 0x%08h, pslverr %b", reserved[i], data,
                env.apb.last_error);
     end
-    for (bit [11:0] address = 12'h000; address <= 12'h0CC; address += 4) top.read_reg(address, data);
+    for (bit [11:0] address = 12'h000; address <= 12'h0EC; address += 4) top.read_reg(address, data);
 
     // Write each byte of the configuration alone, with reductions and clamps
     $display("regs: partial strobes");
@@ -1392,7 +1392,7 @@ class mgw_spec_tests;
   endfunction
 
   task test_iters_early();
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     int              weight_sets[3][4] = '{'{5, 5, 6, 8}, '{12, 8, 6, 5}, '{5, 8, 8, 6}};
     int              sets = hard ? 1 : 3;
     int              phases[16];
@@ -1413,7 +1413,7 @@ class mgw_spec_tests;
           cfg.iters  = iters;
           cfg.window = window;
           cfg.early  = early;
-          cfg.w      = weight_sets[set];
+          for (int k = 0; k < 4; k++) cfg.w[k] = weight_sets[set][k];
           cfg.normalise();
           top.set_cfg(cfg);
           foreach (frames[i]) begin
@@ -1462,7 +1462,7 @@ class mgw_spec_tests;
       frame.expect_clean = 1;
       cfg.window = 0;
       cfg.early  = 1;
-      cfg.w      = '{5, 5, 5, 5};
+      cfg.w      = '{5, 5, 5, 5, 5, 5};
       send_with(cfg, frame);
       finish(first + 1, delta);
       if (env.results[first].status[`MGW_STS_HALVES] != 8 || env.results[first].status[`MGW_STS_EARLY])
@@ -1480,8 +1480,8 @@ class mgw_spec_tests;
       for (int pass = 0; pass < 2; pass++) begin
         if (pass == 1) begin
           cfg.scale = 8'h01;
-          cfg.w = '{12, 8, 6, 5};
-          cfg.t = '{0, 0, 0, 0};
+          cfg.w = '{12, 8, 6, 5, 5, 5};
+          cfg.t = '{0, 0, 0, 0, 0, 0};
           cfg.normalise();
         end
         top.set_cfg(cfg);

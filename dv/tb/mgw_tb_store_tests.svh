@@ -72,8 +72,8 @@ class mgw_store_tests;
       cfg.iters  = 1;
       cfg.window = 1;
       cfg.early  = 0;
-      cfg.w      = '{4, 4, 4, 4};
-      cfg.t      = '{6, 6, 6, 6};
+      cfg.w      = '{4, 4, 4, 4, 4, 4};
+      cfg.t      = '{6, 6, 6, 6, 6, 6};
       top.set_cfg(cfg);
       env.baseline();
       env.src.send(frame);
@@ -98,7 +98,7 @@ class mgw_store_tests;
   task test_queue_status();
     int              frames = 16;
     bit              running = 1;
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     env.watchdog = 60000;
     fork
       begin
@@ -147,7 +147,7 @@ class mgw_store_tests;
   task test_late_decode();
     int              frames = 32;
     mgw_cfg          cfg = new();
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     env.watchdog = 80000;
     cfg.iters = 4;
     cfg.early = 0;

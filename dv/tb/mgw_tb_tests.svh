@@ -46,6 +46,7 @@ class mgw_tests;
     env.apb.write(12'h00C, cfg.scale_word());
     env.apb.write(12'h010, cfg.weights_word());
     env.apb.write(12'h014, cfg.thresh_word());
+    if (cfg.iter56_word() != env.shadow.iter56_word()) env.apb.write(12'h01C, cfg.iter56_word());
     if (commit) env.apb.write(12'h018, 32'd1);
   endtask
 
@@ -275,8 +276,8 @@ class mgw_tests;
       frame.set_llr(17, 33, -7);
       frames.push_back(frame);
       cfg.window = 4;
-      cfg.w = '{2, 2, 2, 2};
-      cfg.t = '{8, 4, 4, 4};
+      cfg.w = '{2, 2, 2, 2, 2, 2};
+      cfg.t = '{8, 4, 4, 4, 4, 4};
     end
     for (int i = 0; i < (reviewer_case ? 4 : 12); i++)
       frames.push_back(channel_frame(0, $urandom_range(700, 460)));
@@ -301,7 +302,7 @@ class mgw_tests;
       for (int i = 0; i < 6; i++) frames.push_back(channel_frame(0, $urandom_range(700, 480)));
       foreach (weight_sets[set_index]) begin
         cfg = new();
-        cfg.w = weight_sets[set_index];
+        for (int k = 0; k < 4; k++) cfg.w[k] = weight_sets[set_index][k];
         cfg.normalise();
         env.baseline();
         for (int pass_index = 0; pass_index < 2; pass_index++) begin
@@ -408,7 +409,7 @@ class mgw_tests;
     int              row = $urandom_range(238, 0);
     mgw_frame        frame = new();
     mgw_cfg          cfg = new();
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     env.watchdog = 20000;
     weight_six_in_info(positions);
     $display("hr miscorrect: row %0d, codeword positions %0d %0d %0d %0d %0d 255", row,
@@ -425,7 +426,7 @@ class mgw_tests;
       cfg.window = window;
       cfg.iters = 1;
       cfg.early = 0;
-      cfg.t = '{6, 6, 6, 6};
+      cfg.t = '{6, 6, 6, 6, 6, 6};
       set_cfg(cfg);
       env.baseline();
       env.src.send(frame);
@@ -461,7 +462,7 @@ class mgw_tests;
   // Stall egress until every set is full, then recover
   task test_stall_recovery();
     int              stalls[$] = '{50, 150, 300, 600, 900, 1200};
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     int              total = 0;
     env.watchdog = 200000;
     foreach (stalls[s]) begin
@@ -612,8 +613,8 @@ class mgw_tests;
     // Keep the channel sign where |L| >= 3, with w = 1, T = 2 and N <= l
     cfg.iters = 4;
     cfg.window = 4;
-    cfg.w = '{1, 1, 1, 1};
-    cfg.t = '{2, 2, 2, 2};
+    cfg.w = '{1, 1, 1, 1, 1, 1};
+    cfg.t = '{2, 2, 2, 2, 2, 2};
     cfg.early = $urandom_range(1, 0);
     set_cfg(cfg);
     for (int i = 0; i < 4; i++) env.src.send(channel_frame(0, $urandom_range(650, 500)));
@@ -650,7 +651,7 @@ class mgw_tests;
     end
     env.sink.mode = SINK_READY;
     begin
-      longint unsigned delta[16];
+      longint unsigned delta[`MGW_COUNTERS];
       env.drain();
       env.check_accounting(delta);
       if (env.results.size() + env.frames_missing != frames)
@@ -685,8 +686,8 @@ class mgw_tests;
   // Reset the datapath alone
   task test_reset_datapath();
     mgw_cfg          cfg = random_cfg();
-    longint unsigned counters_before[16];
-    longint unsigned counters_after[16];
+    longint unsigned counters_before[`MGW_COUNTERS];
+    longint unsigned counters_after[`MGW_COUNTERS];
     bit [31:0]       data;
     env.watchdog = 60000;
 
@@ -738,7 +739,7 @@ class mgw_tests;
   task test_reset_apb();
     mgw_cfg          reset_cfg = new();
     mgw_cfg          cfg = random_cfg();
-    longint unsigned counters[16];
+    longint unsigned counters[`MGW_COUNTERS];
     bit [31:0]       data;
     env.watchdog = 60000;
 
@@ -797,7 +798,7 @@ class mgw_tests;
   task test_framing();
     mgw_frame        good[$];
     mgw_frame        frame;
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     bit [31:0]       data;
     int              expected_out = 0;
     env.watchdog = 80000;
@@ -880,7 +881,7 @@ class mgw_tests;
 
   // Drop frames behind a stalled egress
   task test_drops();
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     bit [31:0]       data;
     env.watchdog = 80000;
     fork
@@ -1005,8 +1006,8 @@ class mgw_tests;
     cfg.iters = 1;
     cfg.window = 1;
     cfg.early = 0;
-    cfg.w = '{4, 4, 4, 4};
-    cfg.t = '{6, 6, 6, 6};
+    cfg.w = '{4, 4, 4, 4, 4, 4};
+    cfg.t = '{6, 6, 6, 6, 6, 6};
     set_cfg(cfg);
     env.src.send(frame);
     env.expect_all_out(1);
@@ -1022,7 +1023,7 @@ class mgw_tests;
   // Send 64 back-to-back frames
   task test_throughput();
     mgw_cfg          cfg = new();
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     longint          start;
     longint          finish;
     env.watchdog = 20000;
@@ -1048,7 +1049,7 @@ class mgw_tests;
     env.watchdog = 40000;
     foreach (weight_sets[set_index]) begin
       mgw_cfg cfg = new();
-      cfg.w = weight_sets[set_index];
+      for (int k = 0; k < 4; k++) cfg.w[k] = weight_sets[set_index][k];
       cfg.early = 0;
       cfg.window = $urandom_range(4, 0);
       cfg.normalise();
@@ -1061,7 +1062,7 @@ class mgw_tests;
 
   // Count corrected bits
   task test_corr_counts();
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     env.watchdog = 40000;
     for (int i = 0; i < 8; i++) env.src.send(channel_frame(0, $urandom_range(650, 470)));
     env.drain();
@@ -1075,7 +1076,7 @@ class mgw_tests;
 
   // Cut frames with a start of frame on beats 1 to 127
   task test_early_sof();
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     int              cut_beats[$] = '{1, 127, 64};
     env.watchdog = 40000;
     for (int i = 0; i < 6; i++) cut_beats.push_back($urandom_range(126, 2));
@@ -1094,7 +1095,7 @@ class mgw_tests;
 
   // Idle G and G + 1 cycles at three places
   task test_idle_overrun();
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     int              places[3] = '{0, 63, 126};
     env.watchdog = 40000;
     foreach (places[p])
@@ -1115,18 +1116,20 @@ class mgw_tests;
   task test_regs();
     mgw_cfg    reset_cfg = new();
     bit [31:0] data;
-    bit [11:0] unmapped[5] = '{12'h01C, 12'h03C, 12'h0D0, 12'h100, 12'hFFC};
+    bit [11:0] unmapped[6] = '{12'h0F0, 12'h0F4, 12'h0FC, 12'h100, 12'h01E, 12'hFFC};
     env.watchdog = 20000;
 
     // Read identity and reset values
     expect_reg(12'h000, 32'h4D475746, "ID");
-    expect_reg(12'h004, {16'h0001, 3'd0, 5'd16, 7'd0, hard}, "BUILD");
+    expect_reg(12'h004, hard ? 32'h0002_1001 : 32'h0002_1000, "BUILD");
     expect_reg(12'h008, 32'h0000_0144, "CTRL reset");
     expect_reg(12'h00C, 32'h0000_0007, "SCALE reset");
     expect_reg(12'h010, 32'h0806_0505, "WEIGHTS reset");
     expect_reg(12'h014, 32'h0D0B_0706, "THRESH reset");
     expect_reg(12'h018, 32'h0, "COMMIT reset");
+    expect_reg(12'h01C, 32'h0D0D_0808, "ITER56 reset");
     expect_reg(12'h020, reset_cfg.ctrl_word(), "ACT_CTRL reset");
+    expect_reg(12'h03C, 32'h0D0D_0808, "ACT_ITER56 reset");
     expect_reg(12'h030, 32'h0, "IRQ_STATUS reset");
     expect_reg(12'h034, 32'h0, "IRQ_ENABLE reset");
 
@@ -1163,6 +1166,8 @@ class mgw_tests;
     expect_reg(12'h038, 32'h0, "SNAPSHOT");
     expect_reg(12'h0C8, 32'h0, "ENC_FRAMING_ERR snapshot");
     expect_reg(12'h0CC, 32'h0, "ENC_FRAMING_ERR snapshot high word");
+    expect_reg(12'h0E8, 32'h0, "VETO_ITER6 snapshot");
+    expect_reg(12'h0EC, 32'h0, "VETO_ITER6 snapshot high word");
 
     // Hold a commit until a start of frame
     env.apb.write(12'h018, 32'h1);
@@ -1190,10 +1195,10 @@ class mgw_tests;
   bit        soak_preset = 0;
   longint    soak_release = 0;
   bit        soak_active = 0;
-  localparam int SOAK_DROPS = 18;
-  localparam int SOAK_STARTS = 19;
-  longint    soak_lower[20];
-  longint    soak_upper[20];
+  localparam int SOAK_DROPS = `MGW_COUNTERS;
+  localparam int SOAK_STARTS = `MGW_COUNTERS + 1;
+  longint    soak_lower[`MGW_COUNTERS+2];
+  longint    soak_upper[`MGW_COUNTERS+2];
 
   // Record when each event of an epoch happened
   task soak_recorder();
@@ -1248,8 +1253,8 @@ class mgw_tests;
 
   // Compare counters with what the epoch allows
   task soak_check(int epoch);
-    longint unsigned counters[16];
-    longint          value[20];
+    longint unsigned counters[`MGW_COUNTERS];
+    longint          value[`MGW_COUNTERS+2];
     bit              out_index[int];
     bit [31:0]       status;
     bit [31:0]       data;
@@ -1269,6 +1274,9 @@ class mgw_tests;
       for (int k = 0; k < 10; k++)
         soak_event(CNT_CORR_ONES + k, done, record.t_sof + `MGW_LATENCY,
                    record.res[RES_ONES+k], record.res[RES_ONES+k]);
+      for (int k = 0; k < 4; k++)
+        soak_event(CNT_FAIL_ITER56 + k, done, record.t_sof + `MGW_LATENCY,
+                   record.res[RES_FAIL_ITER56+k], record.res[RES_FAIL_ITER56+k]);
     end
 
     foreach (soak_sof_time[index]) begin
@@ -1283,6 +1291,9 @@ class mgw_tests;
           soak_event(SOAK_STARTS, t_sof - 1, done + 4, 0, 1);
           for (int k = 0; k < 10; k++)
             soak_event(CNT_CORR_ONES + k, done, t_sof + `MGW_LATENCY, 0, record.res[RES_ONES+k]);
+          for (int k = 0; k < 4; k++)
+            soak_event(CNT_FAIL_ITER56 + k, done, t_sof + `MGW_LATENCY, 0,
+                       record.res[RES_FAIL_ITER56+k]);
         end else begin
           soak_event(CNT_FRAMES_IN, done - 1, done + 4, 0, 1);
           soak_event(SOAK_DROPS, t_sof - 1, done + 40, 1, 1);
@@ -1298,7 +1309,7 @@ class mgw_tests;
 
     // Read the counters against the epoch's baseline
     env.apb.read_counters(counters);
-    for (int i = 0; i < 16; i++) value[i] = soak_preset ? counters[i] : counters[i] - env.base_counters[i];
+    for (int i = 0; i < `MGW_COUNTERS; i++) value[i] = soak_preset ? counters[i] : counters[i] - env.base_counters[i];
 
     // Require the idle encoder counters to stay at zero
     read_reg(12'h040 + 12'(8 * CNT_ENC_FRAMES), data);
@@ -1317,7 +1328,7 @@ class mgw_tests;
     $display("soak: epoch %0d counters in %0d, drop_sof %0d, drop_decode %0d, framing %0d, out %0d",
              epoch, value[CNT_FRAMES_IN], value[CNT_DROP_SOF], value[CNT_DROP_DECODE],
              value[CNT_FRAMING_ERR], value[CNT_FRAMES_OUT]);
-    for (int i = 0; i < 20; i++)
+    for (int i = 0; i < `MGW_COUNTERS + 2; i++)
       if (i != CNT_DROP_SOF && i != CNT_DROP_DECODE &&
           (value[i] < soak_lower[i] || value[i] > soak_upper[i]))
         $fatal(1, "soak: epoch %0d counter %0d rose by %0d, expected %0d to %0d", epoch, i,
@@ -1631,7 +1642,7 @@ class mgw_tests;
 
   // Check one section of framing edges against its expected counts
   task framing_section(string section, int errors, int complete);
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     env.drain();
     env.check_accounting(delta);
     $display("framing edges: %s, %0d framing errors, %0d frames out", section,
@@ -1739,7 +1750,7 @@ class mgw_tests;
   // Run the sequence number through its wrap with one-beat frames
   task test_seq_wrap();
     mgw_frame        one_beat = channel_frame(0, 700, "one beat");
-    longint unsigned delta[16];
+    longint unsigned delta[`MGW_COUNTERS];
     int              count = 65534;
     env.watchdog = 120000;
     one_beat.beats = 1;
