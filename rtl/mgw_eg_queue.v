@@ -9,6 +9,7 @@ module mgw_eg_queue (
     input                     store,
     input                     push,
     input                     push_due,
+    input                     push_mode,
     input  [  `MGW_SET_W-1:0] push_set,
     input  [  `MGW_SEQ_W-1:0] push_seq,
     input  [`MGW_STAMP_W-1:0] push_stamp,
@@ -31,6 +32,7 @@ module mgw_eg_queue (
   localparam integer HALVES_W = 4;
   localparam integer RECORD_W = `MGW_SET_W + `MGW_SEQ_W + HALVES_W + 1 + `MGW_CNT_W;
   localparam [`MGW_STAMP_W-1:0] LAUNCH = `MGW_LAUNCH;
+  localparam [`MGW_STAMP_W-1:0] LAUNCH_6 = `MGW_LAUNCH_6;
 
   reg [RECORD_W-1:0] record_reg[0:DEPTH-1];
   reg [`MGW_STAMP_W-1:0] target_reg[0:DEPTH-1];
@@ -40,7 +42,11 @@ module mgw_eg_queue (
   reg [PTR_W-1:0] tail_reg;
 
   wire [`MGW_STAMP_W-1:0] time_next = time_now + 1'b1;
-  wire [`MGW_STAMP_W-1:0] push_target = push_stamp + LAUNCH;
+  // Add both launch offsets and let the mode select the sum
+  wire [`MGW_STAMP_W-1:0] target_4 = push_stamp + LAUNCH;
+  wire [`MGW_STAMP_W-1:0] target_6 = push_stamp + LAUNCH_6;
+  wire [`MGW_STAMP_W-1:0] push_target = push_mode ? target_6 : target_4;
+  wire push_due_next = push_mode ? (time_next == target_6) : (time_next == target_4);
   wire [DEPTH-1:0] due_next;
 
   // Mark entries due from the next cycle
@@ -67,7 +73,7 @@ module mgw_eg_queue (
       end
       if (push) begin
         valid_reg[tail_reg] <= 1'b1;
-        due_reg[tail_reg] <= push_due || (time_next == push_target);
+        due_reg[tail_reg] <= push_due || push_due_next;
         tail_reg <= tail_reg + 1'b1;
       end
     end

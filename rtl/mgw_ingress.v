@@ -17,6 +17,8 @@ module mgw_ingress #(
     output                                           cfg_take,
     input  [                         `MGW_SET_W-1:0] fill_set,
     input                                            fill_free,
+    input                                            dec_drop,
+    input                                            frame_out,
     output                                           fill_start,
     output                                           fill_abort,
     output                                           ch_wr_valid,
@@ -45,11 +47,14 @@ module mgw_ingress #(
   localparam integer COPY_W = BEAT_W / SLOT_COPIES;
   localparam integer LAST_BEAT_N = `MGW_BEATS_IN - 1;
   localparam integer LAST_STRIPE_N = `MGW_STRIPES - 1;
+  localparam integer HELD_W = 3;
   localparam integer AGE_LIMIT_N = `MGW_BEATS_IN - 1 + `MGW_IDLE_MAX;
+  localparam integer AGE_LIMIT_6_N = `MGW_BEATS_IN - 1 + `MGW_IDLE_MAX_6;
   localparam [INDEX_W-1:0] LAST_BEAT = LAST_BEAT_N[INDEX_W-1:0];
   localparam [PAIR_W-1:0] LAST_PAIR = {PAIR_W{1'b1}};
   localparam [STRIPE_W-1:0] LAST_STRIPE = LAST_STRIPE_N[STRIPE_W-1:0];
-  localparam [AGE_W-1:0] AGE_LIMIT = AGE_LIMIT_N[AGE_W-1:0];
+  localparam [AGE_W-1:0] AGE_BEFORE_LIMIT = AGE_LIMIT_N[AGE_W-1:0] - 1'b1;
+  localparam [AGE_W-1:0] AGE_BEFORE_LIMIT_6 = AGE_LIMIT_6_N[AGE_W-1:0] - 1'b1;
 
   // Track the stream and the frame
   reg tready_reg;
@@ -59,11 +64,19 @@ module mgw_ingress #(
   reg [INDEX_W-1:0] beat_next;
   reg [AGE_W-1:0] age_reg;
   reg [AGE_W-1:0] age_next;
+  reg at_limit_reg;
   reg [`MGW_SEQ_W-1:0] seq_reg;
   reg [`MGW_SET_W-1:0] frame_set_reg;
   reg [`MGW_SEQ_W-1:0] frame_seq_reg;
   reg [`MGW_STAMP_W-1:0] frame_stamp_reg;
   reg [`MGW_CFG_W-1:0] frame_cfg_reg;
+
+  // Follow the frames the decoder holds and its running mode
+  reg [HELD_W-1:0] held_reg;
+  reg [HELD_W-1:0] held_next;
+  reg run_mode_reg;
+  reg block_mode_4_reg;
+  reg block_mode_6_reg;
 
   // Stage the scaled beats
   reg scale_valid_reg;
@@ -95,12 +108,16 @@ module mgw_ingress #(
   wire data_good = data_beat && (s_axis_llr_tlast == at_last_beat);
   wire data_bad = data_beat && (s_axis_llr_tlast != at_last_beat);
   wire complete = data_good && at_last_beat;
-  wire timeout = in_frame_reg && !handshake && (age_reg == AGE_LIMIT);
-  wire timeout_beat = data_good && !at_last_beat && (age_reg == AGE_LIMIT);
+  wire timeout = in_frame_reg && !handshake && at_limit_reg;
+  wire timeout_beat = data_good && !at_last_beat && at_limit_reg;
 
   // Decide the start-of-frame outcome
-  wire sof_drop = sof_beat && !in_frame_reg && !fill_free;
-  wire sof_take = sof_beat && (in_frame_reg || fill_free);
+  // The mode check selects between two registered flags with the mode bit, because this
+  // decision already enables the frame record and the set pointer.
+  wire sof_mode = cfg_next[`MGW_CFG_MODE];
+  wire mode_block = sof_mode ? block_mode_6_reg : block_mode_4_reg;
+  wire sof_drop = sof_beat && ((!in_frame_reg && !fill_free) || mode_block);
+  wire sof_take = sof_beat && (in_frame_reg || fill_free) && !mode_block;
   wire sof_open = sof_take && !s_axis_llr_tlast;
   wire sof_cut = sof_beat && in_frame_reg;
   wire sof_single = sof_take && s_axis_llr_tlast;
@@ -137,6 +154,11 @@ module mgw_ingress #(
     end
   end
 
+  // Flag the last cycle of the idle allowance a cycle ahead
+  wire frame_mode = frame_cfg_reg[`MGW_CFG_MODE];
+  wire limit_next = !sof_open &&
+      (age_reg == (frame_mode ? AGE_BEFORE_LIMIT_6 : AGE_BEFORE_LIMIT));
+
   // Update the frame state
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -144,6 +166,7 @@ module mgw_ingress #(
       in_frame_reg <= 1'b0;
       beat_reg <= {INDEX_W{1'b0}};
       age_reg <= {AGE_W{1'b0}};
+      at_limit_reg <= 1'b0;
       seq_reg <= {`MGW_SEQ_W{1'b0}};
     end else begin
       tready_reg <= 1'b1;
@@ -151,10 +174,37 @@ module mgw_ingress #(
       beat_reg <= beat_next;
       if (in_frame_next) begin
         age_reg <= age_next;
+        at_limit_reg <= limit_next;
       end
       if (sof_beat) begin
         seq_reg <= seq_reg + 1'b1;
       end
+    end
+  end
+
+  // Count the held frames
+  // Up to three frames leave in one cycle: one aborted here, one dropped at its decode start
+  // and one whose last output beat is taken.
+  always @* begin
+    held_next = held_reg + {{(HELD_W - 1) {1'b0}}, sof_open} - {{(HELD_W - 1) {1'b0}}, abort} -
+        {{(HELD_W - 1) {1'b0}}, dec_drop} - {{(HELD_W - 1) {1'b0}}, frame_out};
+  end
+
+  // Register the mode decision of the next start of frame
+  wire run_mode_next = sof_open ? sof_mode : run_mode_reg;
+  wire held_any_next = (held_next != {HELD_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg <= {HELD_W{1'b0}};
+      run_mode_reg <= `MGW_MODE_4;
+      block_mode_4_reg <= 1'b0;
+      block_mode_6_reg <= 1'b0;
+    end else begin
+      held_reg <= held_next;
+      run_mode_reg <= run_mode_next;
+      block_mode_4_reg <= held_any_next && (run_mode_next != `MGW_MODE_4);
+      block_mode_6_reg <= held_any_next && (run_mode_next != `MGW_MODE_6);
     end
   end
 
@@ -169,13 +219,16 @@ module mgw_ingress #(
   end
 
   // Scale the beat
+  // Every handshake loads the scaler's input and every start of frame its scale, so that the
+  // framing and mode decisions stay off these wide enables. A discarded beat is never marked
+  // valid below, and a dropped start of frame leaves no frame that uses the old scale.
   mgw_in_scale #(
       .HARD(HARD)
   ) u_scale (
       .clk       (clk),
-      .in_valid  (accept),
+      .in_valid  (handshake),
       .in_data   (s_axis_llr_tdata),
-      .scale_load(sof_take),
+      .scale_load(sof_beat),
       .scale     (cfg_next[`MGW_CFG_SCALE]),
       .out_ch    (scaled)
   );

@@ -108,6 +108,7 @@ module mgw_top #(
   wire [        `MGW_SEQ_W-1:0] done_seq;
   wire [      `MGW_STAMP_W-1:0] done_stamp;
   wire                          done_due;
+  wire                          done_mode;
   wire [                   3:0] done_halves;
   wire                          done_early;
   wire [        `MGW_CNT_W-1:0] done_fails;
@@ -129,7 +130,7 @@ module mgw_top #(
   wire [                   1:0] ev_framing_err;
   wire                          ev_drop_decode;
   wire                          ev_half_valid;
-  wire [                   1:0] ev_half_iter;
+  wire [       `MGW_ITER_W-1:0] ev_half_iter;
   wire [        `MGW_CNT_W-1:0] ev_half_fails;
   wire [        `MGW_CNT_W-1:0] ev_half_vetoes;
   wire                          ev_corr_valid;
@@ -158,6 +159,8 @@ module mgw_top #(
       .cfg_take         (cfg_take),
       .fill_set         (fill_set),
       .fill_free        (fill_free),
+      .dec_drop         (dec_drop),
+      .frame_out        (ev_frame_out),
       .fill_start       (fill_start),
       .fill_abort       (fill_abort),
       .ch_wr_valid      (ch_wr_valid),
@@ -247,6 +250,7 @@ module mgw_top #(
       .done_seq      (done_seq),
       .done_stamp    (done_stamp),
       .done_due      (done_due),
+      .done_mode     (done_mode),
       .done_halves   (done_halves),
       .done_early    (done_early),
       .done_fails    (done_fails),
@@ -291,6 +295,7 @@ module mgw_top #(
       .done_seq          (done_seq),
       .done_stamp        (done_stamp),
       .done_due          (done_due),
+      .done_mode         (done_mode),
       .done_halves       (done_halves),
       .done_early        (done_early),
       .done_fails        (done_fails),
