@@ -10,6 +10,7 @@ module mgw_eg_queue_chk (
     input logic [       `MGW_SET_W-1:0] done_set,
     input logic [       `MGW_SEQ_W-1:0] done_seq,
     input logic [     `MGW_STAMP_W-1:0] done_stamp,
+    input logic                         done_mode,
     input logic                         eg_launch,
     input logic [       `MGW_SET_W-1:0] eg_launch_set,
     input logic                         m_axis_info_tvalid,
@@ -25,6 +26,7 @@ module mgw_eg_queue_chk (
   localparam int INDEX_W = 3;
   localparam int AGE_W = 10;
   localparam logic [AGE_W-1:0] LAUNCH = AGE_W'(`MGW_LAUNCH);
+  localparam logic [AGE_W-1:0] LAUNCH_6 = AGE_W'(`MGW_LAUNCH_6);
 
   // Frames in push order
   logic [INDEX_W-1:0] pushed_reg;
@@ -34,10 +36,12 @@ module mgw_eg_queue_chk (
   logic [SET_W-1:0] set_reg[SLOTS];
   logic [SEQ_W-1:0] seq_reg[SLOTS];
   logic [AGE_W-1:0] age_reg[SLOTS];
+  logic [AGE_W-1:0] launch_reg[SLOTS];
 
   // Name the head frame, which may arrive in this cycle
   logic [INDEX_W-1:0] waiting;
   logic [AGE_W-1:0] push_age;
+  logic [AGE_W-1:0] push_launch;
   logic head_now;
   logic head_valid;
   logic [SET_W-1:0] head_set;
@@ -48,10 +52,12 @@ module mgw_eg_queue_chk (
   always_comb begin
     waiting = pushed_reg - launched_reg;
     push_age = AGE_W'(STAMP_W'(time_now - done_stamp));
+    push_launch = done_mode ? LAUNCH_6 : LAUNCH;
     head_now = (waiting == 0);
     head_valid = !head_now || done_valid;
     head_set = head_now ? done_set : set_reg[launched_reg];
-    head_due = head_valid && ((head_now ? push_age : age_reg[launched_reg]) >= LAUNCH);
+    head_due = head_valid && (head_now ? push_age >= push_launch :
+        age_reg[launched_reg] >= launch_reg[launched_reg]);
     last_handshake = m_axis_info_tvalid && m_axis_info_tready && m_axis_info_tlast;
     out_seq = m_axis_info_tuser[2+:SEQ_W];
   end
@@ -66,14 +72,15 @@ module mgw_eg_queue_chk (
 
       // Age every waiting frame up to its launch time
       for (int slot = 0; slot < SLOTS; slot++) begin
-        if (age_reg[slot] < LAUNCH) age_reg[slot] <= age_reg[slot] + 1'b1;
+        if (age_reg[slot] < launch_reg[slot]) age_reg[slot] <= age_reg[slot] + 1'b1;
       end
 
-      // Record a finished decode
+      // Record a finished decode with the launch offset of its mode
       if (done_valid) begin
         set_reg[pushed_reg] <= done_set;
         seq_reg[pushed_reg] <= done_seq;
-        age_reg[pushed_reg] <= (push_age >= LAUNCH) ? LAUNCH : push_age + 1'b1;
+        launch_reg[pushed_reg] <= push_launch;
+        age_reg[pushed_reg] <= (push_age >= push_launch) ? push_launch : push_age + 1'b1;
         pushed_reg <= pushed_reg + 1'b1;
       end
 
@@ -135,6 +142,7 @@ bind mgw_egress mgw_eg_queue_chk u_eg_queue_chk (
     .done_set          (done_set),
     .done_seq          (done_seq),
     .done_stamp        (done_stamp),
+    .done_mode         (done_mode),
     .eg_launch         (eg_launch),
     .eg_launch_set     (eg_launch_set),
     .m_axis_info_tvalid(m_axis_info_tvalid),

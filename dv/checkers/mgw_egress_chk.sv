@@ -5,6 +5,11 @@
 module mgw_egress_chk (
     input                         clk,
     input                         rst_n,
+    input [     `MGW_STAMP_W-1:0] time_now,
+    input                         done_valid,
+    input [     `MGW_STAMP_W-1:0] done_stamp,
+    input                         done_due,
+    input                         done_mode,
     input                         queue_push,
     input                         queue_pop,
     input                         queue_full,
@@ -22,6 +27,12 @@ module mgw_egress_chk (
 
   localparam [3:0] LAST_STRIPE = `MGW_STRIPES - 1;
   localparam integer OUT_LAT = `MGW_EG_OUT_LAT;
+  localparam [`MGW_STAMP_W-1:0] LAUNCH = `MGW_LAUNCH;
+  localparam [`MGW_STAMP_W-1:0] LAUNCH_6 = `MGW_LAUNCH_6;
+
+  // Age the finished frame from its start of frame
+  wire [`MGW_STAMP_W-1:0] done_age = time_now - done_stamp;
+  wire [`MGW_STAMP_W-1:0] done_launch = done_mode ? LAUNCH_6 : LAUNCH;
 
   wire handshake = m_axis_info_tvalid && m_axis_info_tready;
   wire sof = m_axis_info_tuser[`MGW_TUSER_SOF];
@@ -81,6 +92,12 @@ module mgw_egress_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && queue_push && queue_full |-> queue_pop)
   else $error("frame queue overflow");
 
+  // Mark a finished frame due from the launch time of its mode
+  a_done_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && done_valid |-> done_due == (done_age >= done_launch))
+  else $error("due flag of a finished frame differs from its stamp and mode");
+
   // Check launch and read order
   a_launch_reads_stripe_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -117,6 +134,11 @@ endmodule
 bind mgw_egress mgw_egress_chk u_egress_chk (
     .clk               (clk),
     .rst_n             (rst_n),
+    .time_now          (time_now),
+    .done_valid        (done_valid),
+    .done_stamp        (done_stamp),
+    .done_due          (done_due),
+    .done_mode         (done_mode),
     .queue_push        (done_valid && !(launch && bypass)),
     .queue_pop         (launch && !bypass),
     .queue_full        (queue_full),

@@ -8,7 +8,12 @@ module mgw_ingress_chk (
     input       s_axis_llr_tvalid,
     input       s_axis_llr_tready,
     input       s_axis_llr_tuser,
+    input       s_axis_llr_tlast,
+    input       cfg_mode,
     input       cfg_take,
+    input       dec_drop,
+    input       frame_out,
+    input [2:0] held,
     input       fill_start,
     input       fill_abort,
     input       fill_free,
@@ -26,8 +31,52 @@ module mgw_ingress_chk (
   localparam integer WRITE_LAT = `MGW_FB_CH_WR_LAT;
   localparam integer FILL_LAT = `MGW_FILL_LAT;
   localparam integer STRIPE_GAP = `MGW_TILE * `MGW_N / `MGW_LLR_PER_BEAT - 1;
+  localparam integer AGE_LIMIT = `MGW_BEATS_IN - 1 + `MGW_IDLE_MAX;
+  localparam integer AGE_LIMIT_6 = `MGW_BEATS_IN - 1 + `MGW_IDLE_MAX_6;
+  localparam integer HELD_MAX = `MGW_SETS + 1;
 
-  wire sof_beat = s_axis_llr_tvalid && s_axis_llr_tready && s_axis_llr_tuser;
+  wire handshake = s_axis_llr_tvalid && s_axis_llr_tready;
+  wire sof_beat = handshake && s_axis_llr_tuser;
+  wire [1:0] leaving = 2'(fill_abort) + 2'(dec_drop) + 2'(frame_out);
+
+  // Follow the frame in progress, its mode and its age
+  logic frame_open_reg;
+  logic frame_mode_reg;
+  int age_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_open_reg <= 1'b0;
+      age_reg <= 0;
+    end else begin
+      age_reg <= age_reg + 1;
+      if (fill_abort || complete) frame_open_reg <= 1'b0;
+      if (fill_start) begin
+        frame_open_reg <= 1'b1;
+        frame_mode_reg <= cfg_mode;
+        age_reg <= 1;
+      end
+    end
+  end
+
+  wire [31:0] age_limit = frame_mode_reg ? AGE_LIMIT_6 : AGE_LIMIT;
+
+  // Follow the held frames and the running mode, from the allocator and leave events
+  int held_reg;
+  logic run_mode_reg;
+  logic empty_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_reg <= 0;
+      run_mode_reg <= `MGW_MODE_4;
+      empty_reg <= 1'b1;
+    end else begin
+      held_reg <= held_reg + int'(fill_start) - int'(leaving);
+      empty_reg <= (held_reg + int'(fill_start) - int'(leaving)) == 0;
+      if (fill_start) run_mode_reg <= cfg_mode;
+    end
+  end
 
   // Follow the reset with ready
   a_ready_in_reset :
@@ -63,6 +112,52 @@ module mgw_ingress_chk (
   assert property (@(posedge clk) disable iff (!rst_n) ev_frame_in == fill_done)
   else $error("ev_frame_in differs from fill_done");
 
+  // Time the idle allowance by the frame's mode
+  a_idle_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && frame_open_reg && in_frame && age_reg == age_limit |-> fill_abort || complete)
+  else $error("frame still open after its idle allowance");
+
+  a_idle_abort_at_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && fill_abort && !handshake |-> frame_open_reg && age_reg == age_limit)
+  else $error("idle abort before the allowance ran out");
+
+  a_frame_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> frame_open_reg == in_frame)
+  else $error("frame state differs from the allocator handshakes");
+
+  // Drop a start of frame of the other mode while frames are held
+  a_mode_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && sof_beat && !empty_reg && cfg_mode != run_mode_reg |-> ev_drop_sof && !fill_start)
+  else $error("start of frame of the other mode taken while the decoder holds a frame");
+
+  a_mode_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && sof_beat && (empty_reg || cfg_mode == run_mode_reg) && (in_frame || fill_free) |->
+      !ev_drop_sof && (fill_start || s_axis_llr_tlast))
+  else $error("start of frame dropped though its mode may run");
+
+  a_start_in_running_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && fill_start && !empty_reg |-> cfg_mode == run_mode_reg)
+  else $error("frame started in a mode other than the running mode");
+
+  // Keep the held count within the frames that can be held
+  a_held_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> 32'(held) + 32'(fill_start) >= 32'(leaving))
+  else $error("more frames leave than the decoder holds");
+
+  a_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> held <= 3'(HELD_MAX))
+  else $error("decoder holds more frames than its sets and egress can");
+
+  a_held_count :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> int'(held) == held_reg)
+  else $error("held count differs from the frames started and left");
+
   // Check the allocator handshakes
   a_start_when_free :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && fill_start |-> fill_free || fill_abort)
@@ -92,7 +187,12 @@ bind mgw_ingress mgw_ingress_chk u_ingress_chk (
     .s_axis_llr_tvalid(s_axis_llr_tvalid),
     .s_axis_llr_tready(s_axis_llr_tready),
     .s_axis_llr_tuser (s_axis_llr_tuser[0]),
+    .s_axis_llr_tlast (s_axis_llr_tlast),
+    .cfg_mode         (cfg_next[`MGW_CFG_MODE]),
     .cfg_take         (cfg_take),
+    .dec_drop         (dec_drop),
+    .frame_out        (frame_out),
+    .held             (held_reg),
     .fill_start       (fill_start),
     .fill_abort       (fill_abort),
     .fill_free        (fill_free),

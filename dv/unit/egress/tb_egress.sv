@@ -8,6 +8,7 @@ module tb_egress;
   localparam integer K = `MGW_K;
   localparam integer BEATS = `MGW_BEATS_OUT;
   localparam integer LAUNCH = `MGW_LAUNCH;
+  localparam integer LAUNCH_6 = `MGW_LAUNCH_6;
   localparam integer OUT_LAT = `MGW_EG_OUT_LAT;
   localparam integer RD_LAT = `MGW_EG_RD_LAT;
   localparam integer FRAMES = 64;
@@ -33,6 +34,7 @@ module tb_egress;
   reg [15:0] done_seq = 0;
   reg [11:0] done_stamp = 0;
   reg done_due = 1'b0;
+  reg done_mode = 1'b0;
   reg [3:0] done_halves = 0;
   reg done_early = 1'b0;
   reg [8:0] done_fails = 0;
@@ -98,6 +100,7 @@ module tb_egress;
       .done_seq          (done_seq),
       .done_stamp        (done_stamp),
       .done_due          (done_due),
+      .done_mode         (done_mode),
       .done_halves       (done_halves),
       .done_early        (done_early),
       .done_fails        (done_fails),
@@ -217,6 +220,7 @@ module tb_egress;
   reg f_early[0:FRAMES-1];
   reg [8:0] f_fails[0:FRAMES-1];
   reg f_uncorr[0:FRAMES-1];
+  reg f_mode[0:FRAMES-1];
   integer f_stamp_cycle[0:FRAMES-1];
   integer f_push_cycle[0:FRAMES-1];
   integer launch_q[$];
@@ -232,6 +236,12 @@ module tb_egress;
   reg pressure = 1'b0;
   reg [3:0] set_busy = 0;
   reg [1:0] next_set = 0;
+  reg frame_mode = `MGW_MODE_4;
+
+  // Give the launch offset of a mode
+  function automatic integer launch_of(input mode);
+    launch_of = mode ? LAUNCH_6 : LAUNCH;
+  endfunction
 
   // Make a frame of codewords, optionally with one bad row
   task automatic make_frame(input integer id, input integer bad_row, input integer bad_pos,
@@ -251,6 +261,7 @@ module tb_egress;
       f_early[id] = $urandom % 2;
       f_fails[id] = fails;
       f_uncorr[id] = (fails != 0) || (bad_row >= 0);
+      f_mode[id] = frame_mode;
     end
   endtask
 
@@ -268,7 +279,8 @@ module tb_egress;
       done_set <= f_set[push_id];
       done_seq <= f_seq[push_id];
       done_stamp <= time_now + 1'b1 - push_age[11:0];
-      done_due <= (push_age >= LAUNCH);
+      done_due <= (push_age >= launch_of(f_mode[push_id]));
+      done_mode <= f_mode[push_id];
       done_halves <= f_halves[push_id];
       done_early <= f_early[push_id];
       done_fails <= f_fails[push_id];
@@ -311,7 +323,7 @@ module tb_egress;
       if (tvalid && !tready) pressure = 1'b1;
       if (eg_launch) begin
         id = launch_q.pop_front();
-        expected = f_stamp_cycle[id] + LAUNCH;
+        expected = f_stamp_cycle[id] + launch_of(f_mode[id]);
         if (f_push_cycle[id] > expected) expected = f_push_cycle[id];
         if (last_end + 1 > expected) expected = last_end + 1;
         if (cycle != expected || eg_launch_set != f_set[id]) begin
@@ -406,7 +418,7 @@ module tb_egress;
 
   // Stop a run that hangs
   initial begin
-    #100000;
+    #200000;
     $fatal(1, "tb_egress: timeout in cycle %0d", cycle);
   end
 
@@ -490,6 +502,60 @@ module tb_egress;
     wait_idle();
     expect_out("stall with a full queue", 28);
 
+    // Launch six-iteration frames with the output ready
+    $display("[%0d] six-iteration launch timing", cycle);
+    frame_mode = `MGW_MODE_6;
+    make_frame(32, -1, 0, 0);
+    push_frame(32, 600);
+    make_frame(33, -1, 0, 0);
+    push_frame(33, 300);
+    wait_idle();
+    expect_out("six-iteration launch timing", 30);
+
+    // Push six-iteration frames already due, late or one cycle early
+    $display("[%0d] six-iteration push when due", cycle);
+    make_frame(34, -1, 0, 0);
+    push_frame(34, LAUNCH_6);
+    wait_idle();
+    make_frame(35, -1, 0, 0);
+    push_frame(35, LAUNCH_6 + 77);
+    wait_idle();
+    make_frame(36, -1, 0, 0);
+    push_frame(36, LAUNCH_6 - 1);
+    wait_idle();
+    make_frame(37, -1, 0, 0);
+    push_frame(37, LAUNCH);
+    wait_idle();
+    expect_out("six-iteration push when due", 34);
+
+    // Run at the six-iteration rate, stamps 192 cycles apart, with random backpressure
+    $display("[%0d] six-iteration rate with backpressure", cycle);
+    for (k = 38; k < 46; k = k + 1) make_frame(k, (k % 3 == 0) ? 64 + k : -1, k, k % 2);
+    base = cycle;
+    for (k = 38; k < 42; k = k + 1) begin
+      t = (k % 2) ? LAUNCH_6 : 560;
+      while (cycle < base + 192 * (k - 38) + t) @(posedge clk);
+      push_frame(k, t);
+    end
+    ready_random = 1'b1;
+    for (k = 42; k < 46; k = k + 1) begin
+      while (cycle < base + 192 * (k - 38) + 620 || set_busy[next_set]) @(posedge clk);
+      push_frame(k, 620);
+    end
+    wait_idle();
+    ready_random = 1'b0;
+    expect_out("six-iteration rate with backpressure", 42);
+
+    // Return to the four-iteration offset once egress has drained
+    $display("[%0d] back to the four-iteration mode", cycle);
+    frame_mode = `MGW_MODE_4;
+    make_frame(46, -1, 0, 0);
+    push_frame(46, 200);
+    make_frame(47, -1, 0, 0);
+    push_frame(47, 100);
+    wait_idle();
+    expect_out("back to the four-iteration mode", 44);
+
     // Reset with frames queued and one leaving
     $display("[%0d] reset", cycle);
     for (k = 28; k < 31; k = k + 1) make_frame(k, -1, 0, 0);
@@ -515,7 +581,7 @@ module tb_egress;
     make_frame(31, 100, 0, 0);
     push_frame(31, 430);
     wait_idle();
-    expect_out("after reset", 29);
+    expect_out("after reset", 45);
 
     $display("largest queue seen by the testbench: %0d", max_queue);
     if (errors != 0) $fatal(1, "tb_egress: %0d errors", errors);

@@ -13,6 +13,7 @@ module tb_ingress;
   localparam integer STRIPE_W = `MGW_STRIPES * `MGW_N * CH_W;
   localparam integer BEATS = `MGW_BEATS_IN;
   localparam integer G = `MGW_IDLE_MAX;
+  localparam integer G6 = `MGW_IDLE_MAX_6;
   localparam integer SLOTS = 64;
 
   // Generate clock, reset and time base
@@ -60,6 +61,10 @@ module tb_ingress;
       if (shadow_write_en) shadow_cfg <= shadow_write;
     end
   end
+
+  // Drive the frames leaving the decoder
+  reg dec_drop = 1'b0;
+  reg frame_out = 1'b0;
 
   // Model the allocator
   reg [1:0] fill_ptr;
@@ -125,6 +130,8 @@ module tb_ingress;
       .cfg_take         (cfg_take),
       .fill_set         (fill_ptr),
       .fill_free        (fill_free_reg),
+      .dec_drop         (dec_drop),
+      .frame_out        (frame_out),
       .fill_start       (fill_start),
       .fill_abort       (fill_abort),
       .ch_wr_valid      (ch_wr_valid),
@@ -150,6 +157,10 @@ module tb_ingress;
   // Model the channel store
   reg [STRIPE_W-1:0] store[0:3][0:15];
   integer stripe15_cycle;
+
+  // Count the complete frames that have not left, and the mode of the next commit
+  integer held_tb = 0;
+  reg cfg_mode = `MGW_MODE_4;
 
   // Count events
   integer n_done = 0;
@@ -205,7 +216,10 @@ module tb_ingress;
         err_cycle = cycle;
       end
       if (cfg_take) n_take = n_take + 1;
-      if (fill_done) check_frame();
+      if (fill_done) begin
+        held_tb = held_tb + 1;
+        check_frame();
+      end
     end
   end
 
@@ -299,29 +313,54 @@ module tb_ingress;
     end
   endtask
 
-  // Present one queued beat or idle cycle a clock
-  reg [BEAT_W+2:0] beat_q[$];
+  // Present one queued beat or idle cycle a clock, with the leave pulses of that cycle
+  reg [BEAT_W+4:0] beat_q[$];
+  reg leave_out_next = 1'b0;
+  reg leave_drop_next = 1'b0;
 
   always @(posedge clk) begin
     if (beat_q.size() != 0) begin
-      {s_tvalid, s_tuser, s_tlast, s_tdata} <= beat_q.pop_front();
+      {frame_out, dec_drop, s_tvalid, s_tuser, s_tlast, s_tdata} <= beat_q.pop_front();
     end else begin
-      s_tvalid <= 1'b0;
-      s_tuser  <= 1'b0;
-      s_tlast  <= 1'b0;
+      frame_out <= 1'b0;
+      dec_drop  <= 1'b0;
+      s_tvalid  <= 1'b0;
+      s_tuser   <= 1'b0;
+      s_tlast   <= 1'b0;
     end
   end
 
   // Queue a beat, starting a new burst between clock edges
+  // A leave requested with leave_at_next_beat falls in the cycle of the beat.
   task automatic put_beat(input [BEAT_W-1:0] data, input sof, input last);
     begin
       if (beat_q.size() == 0) @(negedge clk);
-      beat_q.push_back({1'b1, sof, last, data});
+      beat_q.push_back({leave_out_next, leave_drop_next, 1'b1, sof, last, data});
+      leave_out_next  = 1'b0;
+      leave_drop_next = 1'b0;
     end
   endtask
 
   task automatic gap(input integer n);
-    repeat (n) beat_q.push_back({(BEAT_W + 3) {1'b0}});
+    repeat (n) beat_q.push_back({(BEAT_W + 5) {1'b0}});
+  endtask
+
+  // Queue an idle cycle in which frames leave the decoder
+  task automatic put_leave(input out, input drop);
+    begin
+      if (beat_q.size() == 0) @(negedge clk);
+      beat_q.push_back({out, drop, 3'b000, {BEAT_W{1'b0}}});
+      held_tb = held_tb - out - drop;
+    end
+  endtask
+
+  // Let frames leave in the cycle of the next queued beat
+  task automatic leave_at_next_beat(input out, input drop);
+    begin
+      leave_out_next  = out;
+      leave_drop_next = drop;
+      held_tb = held_tb - out - drop;
+    end
   endtask
 
   // Wait until every queued beat has been presented
@@ -369,7 +408,7 @@ module tb_ingress;
   endtask
 
   // Free every set, as egress launches would
-  task automatic release_all;
+  task automatic release_sets;
     begin
       flush();
       idle(4);
@@ -379,13 +418,23 @@ module tb_ingress;
     end
   endtask
 
-  // Commit a new configuration
+  // Free every set and send out every complete frame, two a cycle
+  task automatic release_all;
+    begin
+      release_sets();
+      while (held_tb > 0) put_leave(1'b1, held_tb > 1);
+      flush();
+    end
+  endtask
+
+  // Commit a new configuration in the mode of cfg_mode
   task automatic commit_cfg(input [7:0] scale);
     reg [`MGW_CFG_W-1:0] cfg;
     begin
       flush();
-      cfg = {$urandom, $urandom};
+      cfg = {$urandom, $urandom, $urandom};
       cfg[`MGW_CFG_SCALE] = scale;
+      cfg[`MGW_CFG_MODE] = cfg_mode;
       shadow_write <= cfg;
       shadow_write_en <= 1'b1;
       commit_req <= 1'b1;
@@ -405,6 +454,9 @@ module tb_ingress;
         $error("%s: done %0d drop %0d framing %0d, expected %0d %0d %0d", name, n_done, n_drop,
                n_err, done, drop, err);
         errors = errors + 1;
+      end else if (dut.held_reg != held_tb) begin
+        $error("%s: %0d frames held, expected %0d", name, dut.held_reg, held_tb);
+        errors = errors + 1;
       end else begin
         $display("[%0d] %s: done %0d drop %0d framing %0d as expected", cycle, name, n_done,
                  n_drop, n_err);
@@ -412,7 +464,7 @@ module tb_ingress;
     end
   endtask
 
-  integer d0, e0, t0, k, set0, seq0;
+  integer d0, e0, t0, k, set0, seq0, p0;
   reg [7:0] scales[0:15];
 
   initial begin
@@ -582,6 +634,7 @@ module tb_ingress;
       $error("tready high in reset");
       errors = errors + 1;
     end
+    held_tb = 0;
     rst_n <= 1'b1;
     @(posedge clk);
     for (k = 40; k < BEATS; k = k + 1) put_beat(random_beat(), 1'b0, k == BEATS - 1);
@@ -621,6 +674,123 @@ module tb_ingress;
       errors = errors + 1;
     end
     release_all();
+
+    // Drop starts of frame of the other mode while a frame is held
+    $display("[%0d] mode drop while held", cycle);
+    d0 = n_done;
+    e0 = n_err;
+    p0 = n_drop;
+    cfg_mode = `MGW_MODE_4;
+    commit_cfg(8'h10);
+    send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("four-iteration frame held", d0 + 1, p0, e0);
+    cfg_mode = `MGW_MODE_6;
+    commit_cfg(8'h20);
+    t0 = n_take;
+    send_frame(BEATS, BEATS - 1, 0);
+    send_frame(BEATS, -1, 0);
+    put_beat(random_beat(), 1'b1, 1'b1);
+    expect_counts("mode drop while held", d0 + 1, p0 + 3, e0);
+    if (n_take != t0 + 3 || pending) begin
+      $error("mode drops took %0d configurations, pending %b", n_take - t0, pending);
+      errors = errors + 1;
+    end
+
+    // Take the next start of frame in the cycle after the last frame leaves
+    $display("[%0d] accept after the last frame leaves", cycle);
+    release_sets();
+    put_leave(1'b1, 1'b0);
+    send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("accept after the last frame leaves", d0 + 2, p0 + 3, e0);
+    if (fill_rec_cfg[`MGW_CFG_MODE] !== `MGW_MODE_6) begin
+      $error("frame after the drain not in the six-iteration mode");
+      errors = errors + 1;
+    end
+
+    // Drop a start of frame in the cycle the last frame leaves, then take the next
+    $display("[%0d] drop in the cycle the last frame leaves", cycle);
+    release_sets();
+    cfg_mode = `MGW_MODE_4;
+    commit_cfg(8'h30);
+    leave_at_next_beat(1'b0, 1'b1);
+    send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("drop in the cycle of a decode-start drop", d0 + 2, p0 + 4, e0);
+    send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("four-iteration frame after the drain", d0 + 3, p0 + 4, e0);
+    release_sets();
+    cfg_mode = `MGW_MODE_6;
+    commit_cfg(8'h18);
+    leave_at_next_beat(1'b1, 1'b0);
+    send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("drop in the cycle of the last output beat", d0 + 3, p0 + 5, e0);
+
+    // Let two frames leave in one cycle
+    $display("[%0d] two frames leave in one cycle", cycle);
+    cfg_mode = `MGW_MODE_4;
+    commit_cfg(8'h10);
+    for (k = 0; k < 3; k = k + 1) send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("three four-iteration frames held", d0 + 6, p0 + 5, e0);
+    release_sets();
+    cfg_mode = `MGW_MODE_6;
+    commit_cfg(8'h10);
+    put_leave(1'b1, 1'b0);
+    send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("drop with two of three frames left", d0 + 6, p0 + 6, e0);
+    put_leave(1'b1, 1'b1);
+    send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("accept after two frames leave together", d0 + 7, p0 + 6, e0);
+    release_all();
+
+    // Cut a frame with a start of frame of the other mode
+    $display("[%0d] cut by the other mode", cycle);
+    cfg_mode = `MGW_MODE_4;
+    commit_cfg(8'h10);
+    send_frame(40, -1, 0);
+    cfg_mode = `MGW_MODE_6;
+    commit_cfg(8'h14);
+    send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("cut by the other mode", d0 + 7, p0 + 7, e0 + 1);
+    if (occupied != 4'b0000) begin
+      $error("cut frame's set not freed: occupied %b", occupied);
+      errors = errors + 1;
+    end
+    send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("six-iteration frame after the cut", d0 + 8, p0 + 7, e0 + 1);
+
+    // Stretch six-iteration frames by G and G+1 idle cycles
+    $display("[%0d] six-iteration gaps of G", cycle);
+    release_sets();
+    send_frame(BEATS, BEATS - 1, G6);
+    flush();
+    if (last_cycle[(sof_count-1)%SLOTS] - sof_cycle != BEATS - 1 + G6) begin
+      $error("frame spans %0d cycles, expected %0d", last_cycle[(sof_count-1)%SLOTS] - sof_cycle,
+             BEATS - 1 + G6);
+      errors = errors + 1;
+    end
+    expect_counts("six-iteration gaps of G", d0 + 9, p0 + 7, e0 + 1);
+    release_all();
+    $display("[%0d] six-iteration gaps of G+1", cycle);
+    send_frame(BEATS, BEATS - 1, G6 + 1);
+    flush();
+    t0 = sof_cycle;
+    if (err_cycle != t0 + BEATS - 1 + G6) begin
+      $error("over-long frame aborted in cycle %0d, expected %0d", err_cycle, t0 + BEATS - 1 + G6);
+      errors = errors + 1;
+    end
+    expect_counts("six-iteration gaps of G+1", d0 + 9, p0 + 7, e0 + 2);
+
+    // Keep the four-iteration allowance after the mode changes back
+    $display("[%0d] four-iteration gaps of G+1 after a mode change", cycle);
+    cfg_mode = `MGW_MODE_4;
+    commit_cfg(8'h10);
+    send_frame(BEATS, BEATS - 1, G + 1);
+    flush();
+    t0 = sof_cycle;
+    if (err_cycle != t0 + BEATS - 1 + G) begin
+      $error("over-long frame aborted in cycle %0d, expected %0d", err_cycle, t0 + BEATS - 1 + G);
+      errors = errors + 1;
+    end
+    expect_counts("four-iteration gaps of G+1", d0 + 9, p0 + 7, e0 + 3);
 
     if (errors != 0) $fatal(1, "tb_ingress: %0d errors", errors);
     $display("PASS tb_ingress");
