@@ -115,6 +115,8 @@ module mgw_regs_cover (
     input logic [ 3:0] pstrb,
     input logic        cfg_take,
     input logic        pending,
+    input logic        shadow_mode,
+    input logic        active_mode,
     input logic        ev_drop,
     input logic        ev_framing,
     input logic        ev_uncorr,
@@ -125,15 +127,38 @@ module mgw_regs_cover (
   logic write;
   logic commit;
   logic shadow_write;
+  logic ctrl_clamp;
+  logic commit_taken;
   logic [4:0] irq_clear;
   logic [4:0] irq_event;
 
   assign write = presetn && psel && penable && pwrite;
   assign commit = write && paddr == 12'h018 && pstrb[0] && pwdata[0];
-  assign shadow_write = write && paddr >= 12'h008 && paddr <= 12'h014 && paddr[1:0] == 2'd0 &&
-      |pstrb;
+  assign shadow_write = write && (paddr == 12'h01C || (paddr >= 12'h008 && paddr <= 12'h014 &&
+      paddr[1:0] == 2'd0)) && |pstrb;
+  assign commit_taken = presetn && cfg_take && pending;
   assign irq_clear = (write && paddr == 12'h030 && pstrb[0]) ? pwdata[4:0] : 5'd0;
   assign irq_event = {ev_enc_framing, ev_sat, ev_uncorr, ev_framing, ev_drop};
+
+  // Flag a byte 0 write of CTRL that the limit of its own mode bit clamps
+  always_comb begin
+    int limit;
+    limit = pwdata[7] ? 6 : 4;
+    ctrl_clamp = write && paddr == 12'h008 && pstrb[0] &&
+        (pwdata[2:0] == 3'd0 || int'(pwdata[2:0]) > limit || int'(pwdata[6:4]) > limit);
+  end
+
+  ctrl_clamp_four_iterations :
+  cover property (@(posedge clk) ctrl_clamp && !pwdata[7]);
+
+  ctrl_clamp_six_iterations :
+  cover property (@(posedge clk) ctrl_clamp && pwdata[7]);
+
+  commit_to_six_iterations :
+  cover property (@(posedge clk) commit_taken && shadow_mode && !active_mode);
+
+  commit_to_four_iterations :
+  cover property (@(posedge clk) commit_taken && !shadow_mode && active_mode);
 
   commit_with_sof :
   cover property (@(posedge clk) commit && cfg_take);
@@ -186,6 +211,18 @@ module mgw_mon_cover #(
 
   event_on_saturated_counter :
   cover property (@(posedge clk) presetn && |(counting & saturated));
+
+  fail_iter5_counted :
+  cover property (@(posedge clk) presetn && counting[18]);
+
+  fail_iter6_counted :
+  cover property (@(posedge clk) presetn && counting[19]);
+
+  veto_iter5_counted :
+  cover property (@(posedge clk) presetn && counting[20]);
+
+  veto_iter6_counted :
+  cover property (@(posedge clk) presetn && counting[21]);
 
 endmodule
 
@@ -294,6 +331,8 @@ bind mgw_regs mgw_regs_cover u_regs_cover (
     .pstrb         (pstrb),
     .cfg_take      (cfg_take),
     .pending       (pending_reg),
+    .shadow_mode   (shadow_reg[`MGW_CFG_MODE]),
+    .active_mode   (active_reg[`MGW_CFG_MODE]),
     .ev_drop       (ev_drop),
     .ev_framing    (ev_framing),
     .ev_uncorr     (ev_uncorr),
@@ -309,6 +348,10 @@ bind mgw_mon mgw_mon_cover u_mon_cover (
     .amount     (u_counters.amount_reg),
     .first_sat  (u_counters.first_sat),
     .saturated  ({
+      u_counters.g_counter[21].sat_reg,
+      u_counters.g_counter[20].sat_reg,
+      u_counters.g_counter[19].sat_reg,
+      u_counters.g_counter[18].sat_reg,
       u_counters.g_counter[17].sat_reg,
       u_counters.g_counter[16].sat_reg,
       u_counters.g_counter[15].sat_reg,
