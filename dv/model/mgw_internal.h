@@ -37,6 +37,12 @@ int  mgw_choose(const unsigned char *y, const unsigned char *reliable, int lr, i
                 struct mgw_flips *chosen, int *vetoed);
 int  mgw_is_codeword(const unsigned char *y);
 
+int mgw_iter_weight(const int *cfg, int iter);
+int mgw_iter_thresh(const int *cfg, int iter);
+int mgw_half_weight(const int *cfg, int half);
+int mgw_iter_limit(const int *cfg);
+int mgw_iterations(const int *cfg);
+
 void mgw_random_info(struct mgw_rng *rng, char *info);
 void mgw_channel_float(int kind, double ebn0_db, int seed, char *code, double *llr);
 int  mgw_quantize(double llr);

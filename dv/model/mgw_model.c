@@ -401,16 +401,32 @@ void mgw_model_lane(const int *lcfg, const char *ch, const char *st_in, char *st
     flags[7] = 0;
 }
 
-static int half_weight(const int *cfg, int half)
+/* Weight and threshold of iteration 1 to 6 */
+int mgw_iter_weight(const int *cfg, int iter)
 {
-    int index = half < 1 ? 0 : (half - 1) / 2;
-
-    return cfg[5 + index];
+    return iter <= 4 ? cfg[4 + iter] : cfg[14 + iter - 5];
 }
 
-static int clamp_iterations(int n)
+int mgw_iter_thresh(const int *cfg, int iter)
 {
-    return n < 1 ? 1 : n > 4 ? 4 : n;
+    return iter <= 4 ? cfg[8 + iter] : cfg[16 + iter - 5];
+}
+
+int mgw_half_weight(const int *cfg, int half)
+{
+    return mgw_iter_weight(cfg, half < 1 ? 1 : (half - 1) / 2 + 1);
+}
+
+int mgw_iter_limit(const int *cfg)
+{
+    return cfg[13] ? 6 : 4;
+}
+
+int mgw_iterations(const int *cfg)
+{
+    int limit = mgw_iter_limit(cfg);
+
+    return cfg[1] < 1 ? 1 : cfg[1] > limit ? limit : cfg[1];
 }
 
 void mgw_model_decode(const int *cfg, const char *in, char *info, int *res)
@@ -421,8 +437,8 @@ void mgw_model_decode(const int *cfg, const char *in, char *info, int *res)
     unsigned char        cw_st[MGW_N];
     unsigned char        cw_out[MGW_N];
     int                  hard = cfg[0] != 0;
-    int                  iterations = clamp_iterations(cfg[1]);
-    int                  window = cfg[2];
+    int                  iterations = mgw_iterations(cfg);
+    int                  window = cfg[2] < mgw_iter_limit(cfg) ? cfg[2] : mgw_iter_limit(cfg);
     int                  halves = 2 * iterations;
     int                  prev_all_ok = 0;
     int                  last_fails = 0;
@@ -432,7 +448,7 @@ void mgw_model_decode(const int *cfg, const char *in, char *info, int *res)
     int                  early = 0;
 
     mgw_init();
-    memset(res, 0, 16 * sizeof(int));
+    memset(res, 0, 24 * sizeof(int));
 
     /* Fill the channel store */
     for (int i = 0; i < MGW_FRAME; i++) {
@@ -445,7 +461,7 @@ void mgw_model_decode(const int *cfg, const char *in, char *info, int *res)
     for (int half = 0; half < halves; half++) {
         struct lane_config lane;
         int                column = half & 1;
-        int                iter = half / 2;
+        int                iter = half / 2 + 1;
         int                fails = 0;
         int                vetoes = 0;
         int                changed = 0;
@@ -453,9 +469,9 @@ void mgw_model_decode(const int *cfg, const char *in, char *info, int *res)
 
         lane.hard = hard;
         lane.first = half == 0;
-        lane.weight = half_weight(cfg, half);
-        lane.thresh = cfg[9 + iter];
-        lane.veto = !hard && iter + 1 <= window;
+        lane.weight = mgw_half_weight(cfg, half);
+        lane.thresh = mgw_iter_thresh(cfg, iter);
+        lane.veto = !hard && iter <= window;
         ones = 0;
         zeros = 0;
 
@@ -479,15 +495,15 @@ void mgw_model_decode(const int *cfg, const char *in, char *info, int *res)
             ones += out.ones;
             zeros += out.zeros;
         }
-        res[6 + iter] += fails;
-        res[10 + iter] += vetoes;
+        res[iter <= 4 ? 5 + iter : 9 + iter] += fails;
+        res[iter <= 4 ? 9 + iter : 11 + iter] += vetoes;
         last_fails = fails;
 
         /* Check the early stop */
         stop = cfg[3] && half >= 1 && half <= halves - 2 && prev_all_ok && fails == 0 && !changed;
         if (stop && !hard)
             for (int later = half + 1; later < halves; later++)
-                if (half_weight(cfg, later) < half_weight(cfg, half))
+                if (mgw_half_weight(cfg, later) < mgw_half_weight(cfg, half))
                     stop = 0;
         prev_all_ok = fails == 0;
         if (stop) {

@@ -6,8 +6,11 @@
 extern "C" {
 #endif
 
-/* Configuration cfg[16]: hard, iterations, window, early-stop enable, scale,
-   w1..w4, T1..T4, then three zeros */
+/* Configuration cfg[24]: hard, iterations, window, early-stop enable, scale,
+   w1..w4, T1..T4, six-iteration mode, w5, w6, T5, T6, then six zeros.
+   Result res[24]: halves run, early, fails, uncorrectable, corrected ones,
+   corrected zeros, fails of iterations 1..4, vetoes of iterations 1..4,
+   fails of iterations 5..6, vetoes of iterations 5..6, then six zeros. */
 int  mgw_model_store_llr(int x, int scale);
 void mgw_model_lane(const int *lcfg, const char *ch, const char *st_in, char *st_out, int *flags);
 void mgw_model_decode(const int *cfg, const char *in, char *info, int *res);

@@ -10,7 +10,7 @@ import galois
 import numpy as np
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-BUILD = os.path.join(ROOT, "build", "model")
+BUILD = os.path.join(ROOT, os.environ.get("BUILD_DIR", "build"), "model")
 N, K, FRAME, INFO = 256, 239, 256 * 256, 239 * 239
 PATTERNS = 800
 
@@ -309,8 +309,8 @@ def check_status(lib, rng):
                 fields[parts[1][8:]] = (int(high), int(low or high))
     bad = 0
     for _ in range(500):
-        res = [int(rng.integers(1, 9)), int(rng.integers(0, 2)), int(rng.integers(0, 257)), int(rng.integers(0, 2))]
-        res += [0] * 12
+        res = [int(rng.integers(1, 13)), int(rng.integers(0, 2)), int(rng.integers(0, 257)), int(rng.integers(0, 2))]
+        res += [0] * 20
         seq = int(rng.integers(0, 1 << 16))
         expect = 0
         for name, value in (("SEQ", seq), ("HALVES", res[0]), ("EARLY", res[1]), ("FAILS", res[2]), ("UNCORR", res[3])):
@@ -345,6 +345,249 @@ def check_early_stop(lib):
             total += 1
     print(f"  ({stopped} of {total} frames stopped early)", flush=True)
     report("early stop leaves the result unchanged", bad, total)
+
+
+def six_config(hard=0, iters=6, window=4, early=1, scale=0x07, w=(5, 5, 6, 8, 7, 10), t=(6, 7, 11, 13, 5, 9),
+               mode=1):
+    return [hard, iters, window, early, scale, *w[:4], *t[:4], mode, w[4], w[5], t[4], t[5]] + [0] * 6
+
+
+def model_decode(lib, cfg, frame_in):
+    info = ctypes.create_string_buffer(INFO)
+    res = (ctypes.c_int * 24)()
+    lib.mgw_model_decode(ints(cfg), buf(frame_in), info, res)
+    return to_np(info, INFO), list(res)
+
+
+def status_fields():
+    fields = {}
+    with open(os.path.join(ROOT, "rtl", "mgw_defs.vh")) as header:
+        for line in header:
+            parts = line.split()
+            if len(parts) == 3 and parts[1].startswith("MGW_STS_"):
+                high, _, low = parts[2].partition(":")
+                fields[parts[1][8:]] = (int(high), int(low or high))
+    return fields
+
+
+class FrameReference:
+    """Frame decode written from the decoding rules, with galois for the lanes"""
+
+    def __init__(self, ref):
+        self.ref = ref
+        self.cache = {}
+
+    def decode(self, words):
+        """Extended decode of many words, reusing earlier results"""
+        keys = [word.tobytes() for word in words]
+        todo = [i for i, key in enumerate(keys) if key not in self.cache]
+        if todo:
+            batch = words[todo]
+            dirty = np.atleast_1d(np.asarray(self.ref.bch.detect(galois.GF2(batch[:, :255].astype(np.uint8)))))
+
+            # Take zero syndromes straight from the parity row of the table
+            for i, word in zip(todo, batch):
+                fixed = word.copy()
+                fixed[255] ^= word.sum() % 2
+                self.cache[keys[i]] = (True, fixed)
+            if dirty.any():
+                ok, fixed = self.ref.ext_decode(batch[dirty])
+                for i, good, word in zip(np.array(todo)[dirty], ok, fixed):
+                    self.cache[keys[i]] = (bool(good), word)
+        ok = np.array([self.cache[key][0] for key in keys])
+        fixed = np.vstack([self.cache[key][1] for key in keys])
+        return ok, fixed
+
+    def run(self, cfg, frame_in):
+        hard, mode, es = cfg[0], cfg[13], cfg[3]
+        limit = 6 if mode else 4
+        iters = min(max(cfg[1], 1), limit)
+        window = min(cfg[2], limit)
+        weights = list(cfg[5:9]) + [cfg[14], cfg[15]]
+        thresholds = list(cfg[9:13]) + [cfg[16], cfg[17]]
+        halves = 2 * iters
+        res = [0] * 24
+        x = frame_in.astype(int).reshape(N, N)
+
+        def half_weight(half):
+            return weights[(half - 1) // 2] if half >= 1 else weights[0]
+
+        # Store the channel
+        if hard:
+            sign = (x & 1).astype(np.int8)
+            level = np.zeros((N, N), int)
+        else:
+            sign = (x < 0).astype(np.int8)
+            mag = np.minimum(7, (np.abs(x) * cfg[4] + 8) >> 4)
+            level = np.where(sign == 1, -mag, mag)
+        bit = sign.copy()
+        flag = np.zeros((N, N), np.int8)
+
+        prev_ok = False
+        run, early, fails = halves, 0, 0
+        for half in range(halves):
+            iteration = half // 2 + 1
+            turn = (lambda a: a.T) if half & 1 else (lambda a: a)
+            ch_sign, ch_level, h_in, f_in = turn(sign), turn(level), turn(bit), turn(flag)
+            stored = ch_sign if half == 0 else h_in
+
+            # Form hard inputs, marks and least reliable positions
+            if hard:
+                y = stored.copy()
+                reliable = np.zeros((N, N), bool)
+                lr = np.zeros(N, int)
+            else:
+                mu = np.zeros((N, N), int) if half == 0 else np.where(f_in == 1, np.where(h_in == 1, -1, 1), 0)
+                sr = half_weight(half) * mu + ch_level
+                y = np.where(sr < 0, 1, np.where(sr > 0, 0, stored)).astype(np.int8)
+                reliable = np.abs(sr) >= thresholds[iteration - 1]
+                lr = np.argmin(np.abs(sr), axis=1)
+            veto = not hard and iteration <= window
+
+            # Decode A everywhere and B where A failed
+            ok_a, word_a = self.decode(y)
+            ok_b = np.zeros(N, bool)
+            word_b = y.copy()
+            if not hard:
+                retry = np.flatnonzero(~ok_a)
+                if len(retry):
+                    flipped = y[retry].copy()
+                    flipped[np.arange(len(retry)), lr[retry]] ^= 1
+                    ok_b[retry], word_b[retry] = self.decode(flipped)
+            veto_a = ok_a & veto & ((word_a ^ y).astype(bool) & reliable).any(axis=1)
+            veto_b = ok_b & veto & ((word_b ^ y).astype(bool) & reliable).any(axis=1)
+            take_a = ok_a & ~veto_a
+            take_b = ~ok_a & ok_b & ~veto_b
+            success = take_a | take_b
+            new = np.where(take_a[:, None], word_a, np.where(take_b[:, None], word_b, y)).astype(np.int8)
+            changed = (y != stored).any() or (new != y).any()
+
+            # Write back and count
+            bit = new if not half & 1 else new.T.copy()
+            flag = np.repeat(success[:, None], N, axis=1).astype(np.int8)
+            flag = flag if not half & 1 else flag.T.copy()
+            fails = int((~success).sum())
+            vetoes = int((veto_a | (~ok_a & veto_b)).sum())
+            res[5 + iteration if iteration <= 4 else 9 + iteration] += fails
+            res[9 + iteration if iteration <= 4 else 11 + iteration] += vetoes
+
+            # Stop early by the rule
+            stop = es and 1 <= half <= halves - 2 and prev_ok and fails == 0 and not changed
+            if stop and not hard:
+                stop = all(half_weight(later) >= half_weight(half) for later in range(half + 1, halves))
+            prev_ok = fails == 0
+            if stop:
+                run, early = half + 1, 1
+                break
+
+        res[0], res[1], res[2] = run, early, fails
+        res[3] = int(fails != 0 or not is_codeword(self.ref, bit).all())
+        res[4] = int(((sign == 1) & (bit == 0)).sum())
+        res[5] = int(((sign == 0) & (bit == 1)).sum())
+        return bit[:K, :K].reshape(-1).astype(np.int8), res
+
+
+def clean_frame(lib, rng, hard):
+    info = rng.integers(0, 2, size=INFO, dtype=np.int8)
+    code = ctypes.create_string_buffer(FRAME)
+    lib.mgw_model_encode(buf(info), code)
+    bits = to_np(code, FRAME)
+    if hard:
+        return info, bits
+    size = rng.integers(1, 33, size=FRAME)
+    return info, np.where(bits == 1, -size, np.minimum(size, 31)).astype(np.int8)
+
+
+def noisy_frame(lib, snr_cdb, seed, hard):
+    code = ctypes.create_string_buffer(FRAME)
+    llr = ctypes.create_string_buffer(FRAME)
+    lib.mgw_model_channel(0, snr_cdb, seed, code, llr)
+    frame_in = to_np(llr, FRAME)
+    return (frame_in < 0).astype(np.int8) if hard else frame_in
+
+
+def check_six_clean(lib, rng):
+    fields = status_fields()
+    high, low = fields["HALVES"]
+
+    # Stop after half 1 for N >= 2, because halves 0 and 1 both succeed without a change
+    bad = total = 0
+    for hard in (0, 1):
+        info, frame_in = clean_frame(lib, rng, hard)
+        for iters in range(1, 7):
+            for early in (0, 1):
+                out, res = model_decode(lib, six_config(hard=hard, iters=iters, early=early), frame_in)
+                stops = early and iters >= 2
+                want = [2 if stops else 2 * iters, int(stops)] + [0] * 22
+                status = lib.mgw_model_status(ints(res), 0x1234) & 0xFFFFFFFF
+                good = np.array_equal(out, info) and res == want
+                good = good and (status >> low) & ((1 << (high - low + 1)) - 1) == want[0]
+                bad += int(not good)
+                total += 1
+    report("six iterations, clean frame in N 1 to 6", bad, total)
+
+    # Hold the stop back until no later half has a smaller weight
+    cases = [
+        ((4, 4, 4, 4, 2, 4), 6, 10, 1),
+        ((4, 4, 4, 4, 4, 2), 6, 12, 0),
+        ((4, 4, 4, 4, 4, 2), 5, 2, 1),
+        ((4, 4, 4, 2, 4, 4), 6, 8, 1),
+        ((4, 4, 4, 4, 3, 2), 6, 12, 0),
+        ((4, 4, 4, 4, 3, 2), 5, 10, 0),
+        ((8, 6, 6, 6, 6, 6), 6, 4, 1),
+    ]
+    bad = 0
+    info, frame_in = clean_frame(lib, rng, 0)
+    for weights, iters, halves, stopped in cases:
+        out, res = model_decode(lib, six_config(iters=iters, w=weights), frame_in)
+        bad += int(not np.array_equal(out, info) or res[:2] != [halves, stopped] or any(res[2:]))
+    report("six iterations, early stop at the predicted half", bad, len(cases))
+
+
+def check_six_relations(lib):
+    bad_prefix = bad_same = bad_clamp = total = 0
+    for hard, snr_cdb, seed in ((0, 430, 41), (0, 440, 42), (1, 500, 43)):
+        frame_in = noisy_frame(lib, snr_cdb, seed, hard)
+        four = model_decode(lib, six_config(hard=hard, iters=4, early=0, mode=0), frame_in)
+        six = model_decode(lib, six_config(hard=hard, iters=6, early=0), frame_in)
+        four_in_six = model_decode(lib, six_config(hard=hard, iters=4, early=0), frame_in)
+        over = model_decode(lib, six_config(hard=hard, iters=6, early=0, mode=0), frame_in)
+        wide = model_decode(lib, six_config(hard=hard, iters=7, window=7, early=0), frame_in)
+        wide_six = model_decode(lib, six_config(hard=hard, iters=6, window=6, early=0), frame_in)
+        total += 1
+
+        # Halves 0 to 7 are the same in both modes, so their counters are
+        bad_prefix += int(six[1][6:14] != four[1][6:14] or four[1][14:] != [0] * 10)
+        bad_same += int(not np.array_equal(four[0], four_in_six[0]) or four[1] != four_in_six[1])
+        bad_clamp += int(not np.array_equal(four[0], over[0]) or four[1] != over[1])
+        bad_clamp += int(not np.array_equal(wide[0], wide_six[0]) or wide[1] != wide_six[1])
+        print(f"  (hard {hard}: fails by iteration {six[1][6:10] + six[1][14:16]},"
+              f" vetoes {six[1][10:14] + six[1][16:18]})", flush=True)
+    report("six iterations, iterations 1 to 4 as with four", bad_prefix, total)
+    report("six-iteration mode with N = 4 as four-iteration", bad_same, total)
+    report("iteration and window clamps of both modes", bad_clamp, 2 * total)
+
+
+def check_six_frames(lib, ref):
+    frames = FrameReference(ref)
+    cases = [
+        (six_config(early=0, window=5), 430, 51, 0),
+        (six_config(early=1, window=6), 440, 52, 0),
+        (six_config(iters=5, early=1, window=4, w=(5, 5, 6, 8, 4, 2), t=(6, 7, 11, 13, 8, 3)), 435, 53, 0),
+        (six_config(hard=1, early=1), 500, 54, 1),
+        (six_config(iters=4, early=1, mode=0), 440, 55, 0),
+    ]
+    bad = 0
+    for cfg, snr_cdb, seed, hard in cases:
+        frame_in = noisy_frame(lib, snr_cdb, seed, hard)
+        want_info, want = frames.run(cfg, frame_in)
+        out, res = model_decode(lib, cfg, frame_in)
+        good = np.array_equal(out, want_info) and res == want
+        bad += int(not good)
+        print(f"  (N {cfg[1]} mode {cfg[13]} hard {hard}: halves {want[0]} early {want[1]} fails {want[2]}"
+              f" iteration fails {want[6:10] + want[14:16]} vetoes {want[10:14] + want[16:18]}"
+              f"{'' if good else ', model gave ' + str(res)})", flush=True)
+    report("frame decode against the rules and galois", bad, len(cases))
 
 
 def check_channel_ber(lib):
@@ -386,6 +629,10 @@ def main():
     check_status(lib, rng)
     check_early_stop(lib)
     check_channel_ber(lib)
+    print("check_model: six-iteration mode", flush=True)
+    check_six_clean(lib, rng)
+    check_six_relations(lib)
+    check_six_frames(lib, ref)
     if failures:
         print("FAIL check_model: " + ", ".join(failures))
         return 1
