@@ -15,10 +15,11 @@
 #define MAX_POINTS   64
 #define TARGET_BER   1e-4
 #define DROP_BER     1e-6
+#define TARGET_GAP   0.2
 
-enum { DEC_MODEL, DEC_FLOAT, DEC_IBDD, DEC_GENIE, DEC_COUNT };
+enum { DEC_MODEL, DEC_FLOAT, DEC_IBDD, DEC_GENIE, DEC_FOUR, DEC_COUNT };
 
-static const char *dec_name[DEC_COUNT] = {"model", "float", "iBDD", "genie iBDD"};
+static const char *dec_name[DEC_COUNT] = {"model", "float", "iBDD", "genie iBDD", "model N=4"};
 
 struct options {
     int    cfg[24];
@@ -41,8 +42,8 @@ struct tally {
 /* Read MGW_RST_* reset values */
 static void read_defaults(const char *path, int *cfg)
 {
-    static const char *name[] = {"ITERS", "WINDOW", "ES", "SCALE", "W1", "W2", "W3", "W4",
-                                 "T1", "T2", "T3", "T4"};
+    static const char *name[] = {"ITERS", "WINDOW", "ES", "SCALE", "W1", "W2", "W3", "W4", "T1",
+                                 "T2", "T3", "T4", "MODE", "W5", "W6", "T5", "T6"};
     char  line[256];
     FILE *file = fopen(path, "r");
 
@@ -59,7 +60,7 @@ static void read_defaults(const char *path, int *cfg)
         tick = strchr(literal, '\'');
         if (!tick)
             continue;
-        for (int i = 0; i < 12; i++) {
+        for (int i = 0; i < (int)(sizeof name / sizeof name[0]); i++) {
             if (strcmp(key, name[i]) == 0) {
                 int base = tick[1] == 'h' ? 16 : tick[1] == 'b' ? 2 : 10;
 
@@ -70,17 +71,12 @@ static void read_defaults(const char *path, int *cfg)
     fclose(file);
 }
 
-static int half_weight(const int *cfg, int half)
-{
-    return cfg[5 + (half < 1 ? 0 : (half - 1) / 2)];
-}
-
 static int stop_allowed(const int *cfg, int half, int halves, int hard)
 {
     if (!cfg[3] || half < 1 || half > halves - 2)
         return 0;
     for (int later = half + 1; later < halves && !hard; later++)
-        if (half_weight(cfg, later) < half_weight(cfg, half))
+        if (mgw_half_weight(cfg, later) < mgw_half_weight(cfg, half))
             return 0;
     return 1;
 }
@@ -90,12 +86,12 @@ static int decode_float(const int *cfg, const double *llr, unsigned char *h)
 {
     static unsigned char f[MGW_FRAME];
     double               unit = 16.0 / (MGW_QUANT_GAIN * cfg[4]);
-    int                  halves = 2 * cfg[1];
+    int                  halves = 2 * mgw_iterations(cfg);
     int                  prev_all_ok = 0;
 
     for (int half = 0; half < halves; half++) {
-        double weight = half_weight(cfg, half) * unit;
-        double thresh = cfg[9 + half / 2] * unit;
+        double weight = mgw_half_weight(cfg, half) * unit;
+        double thresh = mgw_iter_thresh(cfg, half / 2 + 1) * unit;
         int    veto = half / 2 + 1 <= cfg[2];
         int    fails = 0;
         int    changed = 0;
@@ -144,7 +140,7 @@ static int decode_float(const int *cfg, const double *llr, unsigned char *h)
 /* Decode iBDD, the genie rejecting miscorrections */
 static int decode_ibdd(const int *cfg, const double *llr, const char *code, int genie, unsigned char *h)
 {
-    int halves = 2 * cfg[1];
+    int halves = 2 * mgw_iterations(cfg);
     int prev_all_ok = 0;
 
     for (int i = 0; i < MGW_FRAME; i++)
@@ -210,14 +206,27 @@ static void run_frames(const struct options *opt, double snr, int job, struct ta
         mgw_channel_float(opt->kind, snr, opt->seed + frame, code, llr);
 
         /* Decode with each selected decoder */
+        for (int i = 0; i < MGW_FRAME; i++)
+            quant[i] = (char)mgw_quantize(llr[i]);
         if (opt->use[DEC_MODEL]) {
-            for (int i = 0; i < MGW_FRAME; i++)
-                quant[i] = (char)mgw_quantize(llr[i]);
             mgw_model_decode(opt->cfg, quant, info, res);
             for (int r = 0; r < MGW_K; r++)
                 for (int c = 0; c < MGW_K; c++)
                     count[DEC_MODEL] += info[r * MGW_K + c] != code[r * MGW_N + c];
             halves[DEC_MODEL] = res[0];
+        }
+        if (opt->use[DEC_FOUR]) {
+            int four[24];
+
+            /* Run the four-iteration mode with the settings of iterations 1 to 4 */
+            memcpy(four, opt->cfg, sizeof four);
+            four[1] = 4;
+            four[13] = 0;
+            mgw_model_decode(four, quant, info, res);
+            for (int r = 0; r < MGW_K; r++)
+                for (int c = 0; c < MGW_K; c++)
+                    count[DEC_FOUR] += info[r * MGW_K + c] != code[r * MGW_N + c];
+            halves[DEC_FOUR] = res[0];
         }
         if (opt->use[DEC_FLOAT]) {
             halves[DEC_FLOAT] = decode_float(opt->cfg, llr, h);
@@ -342,23 +351,26 @@ static double crossing(const double *snr, const double *ber, int count, double f
     return NAN;
 }
 
-static void parse_list(const char *text, int *out, int count)
-{
-    char *end;
-
-    for (int i = 0; i < count; i++) {
-        out[i] = (int)strtol(text, &end, 0);
-        text = *end ? end + 1 : end;
-    }
-}
-
 static void usage(void)
 {
     fprintf(stderr,
             "usage: ber [--defs FILE] [--frames N] [--jobs N] [--snr FIRST:LAST:STEP] [--kind 0|1]\n"
-            "           [--seed N] [--decoders model,float,ibdd,genie] [--iters N] [--window L]\n"
-            "           [--es 0|1] [--scale S] [--weights W1,W2,W3,W4] [--thresh T1,T2,T3,T4]\n");
+            "           [--seed N] [--decoders model,float,ibdd,genie,four] [--mode 4|6] [--iters N]\n"
+            "           [--window L] [--es 0|1] [--scale S] [--weights W1,...,W6] [--thresh T1,...,T6]\n");
     exit(2);
+}
+
+/* Read up to six per-iteration values into their configuration slots */
+static void parse_iter_list(const char *text, int *cfg, int first, int later)
+{
+    char *end;
+
+    for (int i = 0; i < 6 && *text; i++) {
+        cfg[i < 4 ? first + i : later + i - 4] = (int)strtol(text, &end, 0);
+        if (end == text)
+            usage();
+        text = *end ? end + 1 : end;
+    }
 }
 
 int main(int argc, char **argv)
@@ -367,6 +379,9 @@ int main(int argc, char **argv)
     double         snr[MAX_POINTS], ber[DEC_COUNT][MAX_POINTS], cross[DEC_COUNT];
     int            points = 0;
     int            dropped[DEC_COUNT] = {0};
+    int            iters_given = 0;
+    int            decoders_given = 0;
+    int            met = 1;
     time_t         start = time(NULL);
 
     memset(&opt, 0, sizeof opt);
@@ -377,7 +392,7 @@ int main(int argc, char **argv)
     opt.snr_first = 4.3;
     opt.snr_last = 5.2;
     opt.snr_step = 0.05;
-    for (int d = 0; d < DEC_COUNT; d++)
+    for (int d = 0; d < DEC_FOUR; d++)
         opt.use[d] = 1;
 
     /* Parse options, header defaults first */
@@ -401,8 +416,14 @@ int main(int argc, char **argv)
             opt.kind = atoi(value);
         else if (strcmp(arg, "--seed") == 0)
             opt.seed = atoi(value);
-        else if (strcmp(arg, "--iters") == 0)
+        else if (strcmp(arg, "--mode") == 0) {
+            if (strcmp(value, "4") != 0 && strcmp(value, "6") != 0)
+                usage();
+            opt.cfg[13] = atoi(value) == 6;
+        } else if (strcmp(arg, "--iters") == 0) {
             opt.cfg[1] = atoi(value);
+            iters_given = 1;
+        }
         else if (strcmp(arg, "--window") == 0)
             opt.cfg[2] = atoi(value);
         else if (strcmp(arg, "--es") == 0)
@@ -410,9 +431,9 @@ int main(int argc, char **argv)
         else if (strcmp(arg, "--scale") == 0)
             opt.cfg[4] = (int)strtol(value, NULL, 0);
         else if (strcmp(arg, "--weights") == 0)
-            parse_list(value, opt.cfg + 5, 4);
+            parse_iter_list(value, opt.cfg, 5, 14);
         else if (strcmp(arg, "--thresh") == 0)
-            parse_list(value, opt.cfg + 9, 4);
+            parse_iter_list(value, opt.cfg, 9, 16);
         else if (strcmp(arg, "--snr") == 0) {
             if (sscanf(value, "%lf:%lf:%lf", &opt.snr_first, &opt.snr_last, &opt.snr_step) != 3)
                 usage();
@@ -421,24 +442,40 @@ int main(int argc, char **argv)
             opt.use[DEC_FLOAT] = strstr(value, "float") != NULL;
             opt.use[DEC_IBDD] = strstr(value, "ibdd") != NULL;
             opt.use[DEC_GENIE] = strstr(value, "genie") != NULL;
+            opt.use[DEC_FOUR] = strstr(value, "four") != NULL;
+            decoders_given = 1;
         } else
             usage();
     }
-    if (opt.jobs < 1 || opt.jobs > 64 || opt.cfg[1] < 1 || opt.cfg[1] > 4 || opt.cfg[4] < 1)
+
+    /* Run every iteration of the six-iteration mode unless told otherwise */
+    if (opt.cfg[13] && !iters_given)
+        opt.cfg[1] = 6;
+    if (!decoders_given)
+        opt.use[DEC_FOUR] = opt.cfg[13];
+    if (opt.jobs < 1 || opt.jobs > 64 || opt.cfg[1] < 1 || opt.cfg[1] > mgw_iter_limit(opt.cfg) ||
+        opt.cfg[2] < 0 || opt.cfg[2] > mgw_iter_limit(opt.cfg) || opt.cfg[4] < 1)
         usage();
 
     /* Keep three leading ones of scale and weights */
     opt.cfg[4] = mgw_reduce_msb3(opt.cfg[4]);
     for (int i = 5; i < 9; i++)
         opt.cfg[i] = mgw_reduce_msb3(opt.cfg[i]);
+    opt.cfg[14] = mgw_reduce_msb3(opt.cfg[14]);
+    opt.cfg[15] = mgw_reduce_msb3(opt.cfg[15]);
 
     mgw_init();
     printf("ber: %s channel, %d frames a point, %d jobs, quantizer gain %.1f LSB per LLR unit\n",
            opt.kind ? "PM-16QAM" : "BI-AWGN", opt.frames, opt.jobs, MGW_QUANT_GAIN);
-    printf("ber: iterations %d, window %d, early stop %d, scale 0x%02X, weights %d %d %d %d, "
-           "thresholds %d %d %d %d\n",
-           opt.cfg[1], opt.cfg[2], opt.cfg[3], opt.cfg[4], opt.cfg[5], opt.cfg[6], opt.cfg[7],
-           opt.cfg[8], opt.cfg[9], opt.cfg[10], opt.cfg[11], opt.cfg[12]);
+    printf("ber: %s-iteration mode, iterations %d, window %d, early stop %d, scale 0x%02X\n",
+           opt.cfg[13] ? "six" : "four", opt.cfg[1], opt.cfg[2], opt.cfg[3], opt.cfg[4]);
+    printf("ber: weights %d %d %d %d", opt.cfg[5], opt.cfg[6], opt.cfg[7], opt.cfg[8]);
+    if (opt.cfg[13])
+        printf(" %d %d", opt.cfg[14], opt.cfg[15]);
+    printf(", thresholds %d %d %d %d", opt.cfg[9], opt.cfg[10], opt.cfg[11], opt.cfg[12]);
+    if (opt.cfg[13])
+        printf(" %d %d", opt.cfg[16], opt.cfg[17]);
+    printf("\n");
     printf("%8s", "Eb/N0");
     for (int d = 0; d < DEC_COUNT; d++)
         if (opt.use[d])
@@ -492,15 +529,24 @@ int main(int argc, char **argv)
         else
             printf("  %-11s %.3f dB\n", dec_name[d], cross[d]);
     }
+    if (opt.use[DEC_MODEL] && opt.use[DEC_FOUR]) {
+        double gain = cross[DEC_FOUR] - cross[DEC_MODEL];
+
+        if (isnan(gain))
+            printf("ber: gain over four iterations unknown, widen the sweep\n");
+        else
+            printf("ber: gain over four iterations %.3f dB\n", gain);
+    }
     if (opt.use[DEC_MODEL] && opt.use[DEC_FLOAT]) {
         double gap = cross[DEC_MODEL] - cross[DEC_FLOAT];
 
+        met = !isnan(gap) && gap <= TARGET_GAP;
         if (isnan(gap))
             printf("ber: gap to floating point unknown, widen the sweep\n");
         else
-            printf("ber: gap to floating point %.3f dB (%s the 0.2 dB target)\n", gap,
-                   gap <= 0.2 ? "within" : "over");
+            printf("ber: gap to floating point %.3f dB (%s the %.1f dB target)\n", gap,
+                   met ? "within" : "over", TARGET_GAP);
     }
     printf("ber: wall time %ld s\n", (long)(time(NULL) - start));
-    return 0;
+    return met ? 0 : 1;
 }
