@@ -7,7 +7,8 @@ module mgw_eg_queue_fv (
     input logic                           rst_n,
     input logic                           done_valid,
     input logic [         `MGW_SET_W-1:0] done_set,
-    input logic [                    8:0] done_age,
+    input logic [                    9:0] done_age,
+    input logic                           done_mode,
     input logic [                    3:0] done_halves,
     input logic                           done_early,
     input logic [         `MGW_CNT_W-1:0] done_fails,
@@ -19,10 +20,11 @@ module mgw_eg_queue_fv (
   localparam int SEQ_W = `MGW_SEQ_W;
   localparam int STAMP_W = `MGW_STAMP_W;
   localparam int DEPTH = `MGW_SETS;
-  localparam int AGE_W = 9;
+  localparam int AGE_W = 10;
   localparam int TAG_W = 3;
   localparam int COUNT_W = 3;
   localparam logic [AGE_W-1:0] LAUNCH = AGE_W'(`MGW_LAUNCH);
+  localparam logic [AGE_W-1:0] LAUNCH_6 = AGE_W'(`MGW_LAUNCH_6);
   localparam int RD_LAT = `MGW_EG_RD_LAT;
 
   logic started = 1'b0;
@@ -41,6 +43,10 @@ module mgw_eg_queue_fv (
   logic [STAMP_W-1:0] done_stamp;
   assign done_seq   = SEQ_W'(tag_reg);
   assign done_stamp = time_reg - STAMP_W'(done_age);
+
+  // Launch each frame at the offset of its mode
+  logic [AGE_W-1:0] done_launch;
+  assign done_launch = done_mode ? LAUNCH_6 : LAUNCH;
 
   // Return egress reads after the frame store latency
   logic [RD_LAT-1:0] read_pipe_reg;
@@ -72,7 +78,8 @@ module mgw_eg_queue_fv (
       .done_set          (done_set),
       .done_seq          (done_seq),
       .done_stamp        (done_stamp),
-      .done_due          (done_age == LAUNCH),
+      .done_due          (done_age == done_launch),
+      .done_mode         (done_mode),
       .done_halves       (done_halves),
       .done_early        (done_early),
       .done_fails        (done_fails),
@@ -102,6 +109,7 @@ module mgw_eg_queue_fv (
   logic [SET_W-1:0] set_reg[DEPTH];
   logic [TAG_W-1:0] seq_reg[DEPTH];
   logic [AGE_W-1:0] age_reg[DEPTH];
+  logic [AGE_W-1:0] launch_reg[DEPTH];
   logic open_reg;
   logic [TAG_W-1:0] open_seq_reg;
 
@@ -119,19 +127,20 @@ module mgw_eg_queue_fv (
     head_valid = !head_now || done_valid;
     head_set = head_now ? done_set : set_reg[0];
     head_seq = head_now ? tag_reg : seq_reg[0];
-    head_due = head_valid && ((head_now ? done_age : age_reg[0]) == LAUNCH);
+    head_due = head_valid && (head_now ? done_age == done_launch : age_reg[0] == launch_reg[0]);
     last_handshake = m_axis_info_tvalid && m_axis_info_tready && m_axis_info_tlast;
     out_seq = m_axis_info_tuser[2+:SEQ_W];
   end
 
   // Keep the environment to the decoder's limits
   // At most four frames wait for launch, because each holds a frame set until then, and a frame
-  // is done no later than its launch time.
+  // is done no later than its launch time. The mode of each frame is free, so frames of both
+  // modes may wait side by side.
   always_comb begin
     if (!started) assume (!rst_n);
     if (started && rst_n && done_valid) begin
       assume (waiting_reg < COUNT_W'(DEPTH));
-      assume (done_age <= LAUNCH);
+      assume (done_age <= done_launch);
     end
   end
 
@@ -147,7 +156,7 @@ module mgw_eg_queue_fv (
 
       // Age the waiting frames
       for (int k = 0; k < DEPTH; k++) begin
-        if (age_reg[k] != LAUNCH) age_reg[k] <= age_reg[k] + 1'b1;
+        if (age_reg[k] != launch_reg[k]) age_reg[k] <= age_reg[k] + 1'b1;
       end
 
       // Shift out a launched frame
@@ -155,7 +164,8 @@ module mgw_eg_queue_fv (
         for (int k = 0; k < DEPTH - 1; k++) begin
           set_reg[k] <= set_reg[k+1];
           seq_reg[k] <= seq_reg[k+1];
-          age_reg[k] <= (age_reg[k+1] == LAUNCH) ? LAUNCH : age_reg[k+1] + 1'b1;
+          launch_reg[k] <= launch_reg[k+1];
+          age_reg[k] <= (age_reg[k+1] == launch_reg[k+1]) ? launch_reg[k+1] : age_reg[k+1] + 1'b1;
         end
         count = count - 1'b1;
       end
@@ -166,7 +176,8 @@ module mgw_eg_queue_fv (
         if (!(eg_launch && head_now)) begin
           set_reg[count] <= done_set;
           seq_reg[count] <= tag_reg;
-          age_reg[count] <= (done_age == LAUNCH) ? LAUNCH : done_age + 1'b1;
+          launch_reg[count] <= done_launch;
+          age_reg[count] <= (done_age == done_launch) ? done_launch : done_age + 1'b1;
           count = count + 1'b1;
         end
       end
@@ -221,12 +232,13 @@ module mgw_eg_queue_fv (
         entry = queue_head + SET_W'(k);
         assert (u_egress.u_queue.valid_reg[entry] == (k < waiting_reg));
         if (k < waiting_reg) begin
-          assert (age_reg[k] <= LAUNCH);
+          assert (launch_reg[k] == LAUNCH || launch_reg[k] == LAUNCH_6);
+          assert (age_reg[k] <= launch_reg[k]);
           assert (u_egress.u_queue.record_reg[entry][SEQ_W+4+1+`MGW_CNT_W+:SET_W] == set_reg[k]);
           assert (u_egress.u_queue.record_reg[entry][4+1+`MGW_CNT_W+:SEQ_W] == SEQ_W'(seq_reg[k]));
-          assert (u_egress.u_queue.due_reg[entry] == (age_reg[k] == LAUNCH));
-          assert (age_reg[k] == LAUNCH ||
-                  u_egress.u_queue.target_reg[entry] == time_reg + STAMP_W'(LAUNCH - age_reg[k]));
+          assert (u_egress.u_queue.due_reg[entry] == (age_reg[k] == launch_reg[k]));
+          assert (age_reg[k] == launch_reg[k] || u_egress.u_queue.target_reg[entry] ==
+                  time_reg + STAMP_W'(launch_reg[k] - age_reg[k]));
         end
       end
     end
