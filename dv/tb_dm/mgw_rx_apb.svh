@@ -31,11 +31,11 @@ class mgw_rx_apb extends mgw_dm_apb;
   endtask
 
   // Snapshot and read counters of either window
-  task read_counters(bit demapper, output longint unsigned counters[18]);
+  task read_counters(bit demapper, output longint unsigned counters[`MGW_COUNTERS]);
     bit [31:0]  low;
     bit [31:0]  high;
     bit [12:0]  base = demapper ? 13'h1020 : 13'h0040;
-    int         count = demapper ? 4 : 18;
+    int         count = demapper ? `MGW_DM_COUNTERS : `MGW_COUNTERS;
     write_ok(demapper ? 13'h1018 : 13'h0038, 32'd1);
     counters = '{default: 0};
     for (int i = 0; i < count; i++) begin

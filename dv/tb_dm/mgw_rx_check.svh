@@ -3,7 +3,8 @@
 // What the decoder does with a frame
 typedef enum {
   RX_FRAME_KEPT,
-  RX_FRAME_ABORTED
+  RX_FRAME_ABORTED,
+  RX_FRAME_DROPPED
 } mgw_rx_fate_e;
 
 // A frame from its first LLR beat on, with the edges where the decoder may take its start
@@ -17,6 +18,12 @@ class mgw_rx_frame;
   longint        sof_last;
   bit            started = 0;
   mgw_rx_dec_cfg cfg;
+
+  // Decoder occupancy: a frame dropped at its start of frame is never held, and a held frame
+  // leaves at the edge in left_at
+  bit            dropped = 0;
+  bit            held = 0;
+  longint        left_at = -1;
 endclass
 
 class mgw_rx_expect;
@@ -24,6 +31,7 @@ class mgw_rx_expect;
   int            group;
   int            frame;
   mgw_rx_fate_e  fate = RX_FRAME_KEPT;
+  mgw_rx_frame   source_frame;
   mgw_rx_dec_cfg cfg;
   byte           info[RX_INFO_BITS];
   int            res[24];
@@ -45,12 +53,13 @@ class mgw_rx_checker;
   int                  sof_slack = 40;
 
   // Spans from a frame's first to its last completing symbol beat that the decoder surely
-  // keeps or surely aborts. The specification gives no latency for a frame's last beat, so a
-  // margin is left for it: two cycles at the line rate and five otherwise, against up to one
-  // and four measured in the demapper's own tests.
-  int                  keep_span_exact = 127 + `MGW_IDLE_MAX - 2;
-  int                  keep_span_other = 127 + `MGW_IDLE_MAX - 5;
-  int                  abort_span = 127 + `MGW_IDLE_MAX + 17;
+  // keeps or surely aborts, less or more than 127 + G by these margins. The specification
+  // gives no latency for a frame's last beat, so a margin is left for it: two cycles at the
+  // line rate and five otherwise, against up to one and four measured in the demapper's own
+  // tests.
+  int                  keep_margin_exact = 2;
+  int                  keep_margin_other = 5;
+  int                  abort_margin = 17;
 
   // Demapper registers
   bit                  dm_valid = 0;
@@ -88,6 +97,14 @@ class mgw_rx_checker;
   longint              sof_taken[$];
   int                  seq_next = 0;
 
+  // Decoder occupancy and the running mode
+  mgw_rx_frame         held[$];
+  mgw_rx_frame         cut_pending;
+  int                  running_mode = 0;
+  mgw_rx_frame         sof_log[$];
+  int                  mode_drops = 0;
+  int                  mode_starts = 0;
+
   // Output frames
   mgw_rx_expect        expect_q[$];
   int                  out_beat = 0;
@@ -99,13 +116,23 @@ class mgw_rx_checker;
   int                  frames_cut = 0;
   int                  frames_clean = 0;
   int                  frames_aborted = 0;
+  int                  frames_dropped = 0;
   int                  aborted_by_resync = 0;
   int                  aborted_by_gap = 0;
   int                  longest_kept_span = 0;
   bit                  check_sent = 0;
   int                  halves_seen[int];
+  bit [31:0]           status_seen[int];
   bit                  rst_n_prev = 0;
   bit                  presetn_prev = 0;
+
+  // Output timing
+  longint              first_beat_at = -1;
+  longint              last_frame_out_at = -1000000;
+  bit                  first_beat_stalled = 0;
+  int                  frame_stalls = 0;
+  int                  latency_exact = 0;
+  int                  latency_bounded = 0;
 
   // Output hold
   bit                  info_held = 0;
@@ -151,7 +178,7 @@ class mgw_rx_checker;
   // Symbol beats follow the line-rate pattern, so a start of frame reaches the decoder exactly
   // LAT_DM cycles after the beat that completes it
   function bit exact();
-    return src != null && src.pace == RX_PACE_LINE && !src.off_pattern;
+    return src != null && mgw_rx_source::line_subset(src.pace_now) && !src.off_pattern;
   endfunction
 
   // Refuse a decoder register event at an edge where a start of frame may or may not be taken,
@@ -194,10 +221,11 @@ class mgw_rx_checker;
 
     // Decoder shadow registers and commit
     case (offset)
-      12'h008: dec_shadow.write_ctrl(merge(dec_shadow.ctrl_word(), data, strobe));
+      12'h008: dec_shadow.write_ctrl(merge(dec_shadow.ctrl_word(), data, strobe), strobe);
       12'h00C: dec_shadow.write_scale(merge(dec_shadow.scale_word(), data, strobe));
       12'h010: dec_shadow.write_weights(merge(dec_shadow.weights_word(), data, strobe));
       12'h014: dec_shadow.write_thresh(merge(dec_shadow.thresh_word(), data, strobe));
+      12'h01C: dec_shadow.write_iter56(merge(dec_shadow.iter56_word(), data, strobe));
       12'h018: if (strobe[0] && data[0]) begin
         dec_pending = 1;
         dec_commit_writes++;
@@ -256,7 +284,14 @@ class mgw_rx_checker;
         void'(sof_q.pop_back());
         seq_next = (seq_next - 1) & 16'hFFFF;
         if (verbose) $display("[%0d] checker: seq %0d cut before it left", cyc, frame.seq);
+      end else if (frame.dropped) begin
+        push_dropped(frame);
       end else begin
+
+        // The decoder aborts the frame at the next start of frame it sees, or at its overrun
+        // edge when the new group brings none
+        frame.left_at = frame.sof_last + 127 + frame.cfg.idle_allowance();
+        cut_pending = frame;
         push_aborted(frame);
         aborted_by_resync++;
       end
@@ -277,6 +312,10 @@ class mgw_rx_checker;
     frame.t_first = cyc;
     frame.sof_first = cyc + lat_dm;
     frame.sof_last  = exact() ? frame.sof_first : frame.sof_first + sof_slack;
+    if (cut_pending != null) begin
+      if (frame.sof_first < cut_pending.left_at) cut_pending.left_at = frame.sof_first;
+      cut_pending = null;
+    end
     open_frame = frame;
     sof_q.push_back(frame);
     seq_next = (seq_next + 1) & 16'hFFFF;
@@ -292,11 +331,47 @@ class mgw_rx_checker;
       end
       frame.cfg     = dec_active.copy();
       frame.started = 1;
+      decoder_take(frame);
       sof_taken.push_back(cyc);
       if (verbose)
         $display("[%0d] checker: seq %0d starts with %s", cyc, frame.seq, frame.cfg.text());
     end
     while (sof_taken.size() > 0 && cyc - sof_taken[0] > 2) void'(sof_taken.pop_front());
+  endfunction
+
+  // Decide whether the decoder keeps a start of frame. It drops a frame of another mode than the
+  // running mode while it holds any frame, and a frame that leaves at the edge of the start of
+  // frame still counts as held.
+  function void decoder_take(mgw_rx_frame frame);
+    int     surely = 0;
+    int     maybe = 0;
+    mgw_rx_frame still[$];
+    foreach (held[i]) begin
+      if (held[i].left_at >= 0 && held[i].left_at < frame.sof_first) continue;
+      still.push_back(held[i]);
+      if (held[i].left_at >= 0 && held[i].left_at < frame.sof_last) maybe++;
+      else surely++;
+    end
+    held = still;
+    if (surely == 0 && maybe != 0 && frame.cfg.mode != running_mode)
+      $fatal(1, "checker: start of seq %0d in mode %0d may or may not find the decoder empty, not predicted",
+             frame.seq, frame.cfg.mode ? 6 : 4);
+    if (held.size() == 0) begin
+      if (frame.cfg.mode != running_mode) mode_starts++;
+      running_mode = frame.cfg.mode;
+    end else if (frame.cfg.mode != running_mode) begin
+      frame.dropped = 1;
+      mode_drops++;
+    end
+    if (!frame.dropped) begin
+      frame.held = 1;
+      held.push_back(frame);
+    end
+    sof_log.push_back(frame);
+    if (verbose || frame.dropped)
+      $display("[%0d] checker: seq %0d (group %0d frame %0d) in mode %0d %s, %0d frames held in mode %0d",
+               cyc, frame.seq, frame.group, frame.frame, frame.cfg.mode ? 6 : 4,
+               frame.dropped ? "dropped at its start" : "kept", held.size(), running_mode ? 6 : 4);
   endfunction
 
   // Commit strobes of system commits reach the decoder as a write of 1 to COMMIT
@@ -308,9 +383,20 @@ class mgw_rx_checker;
     end
   endfunction
 
+  function void push_dropped(mgw_rx_frame frame);
+    mgw_rx_expect record = new();
+    record.seq   = frame.seq;
+    record.group = frame.group;
+    record.frame = frame.frame;
+    record.fate  = RX_FRAME_DROPPED;
+    record.source_frame = frame;
+    expect_q.push_back(record);
+  endfunction
+
   function void push_aborted(mgw_rx_frame frame);
     mgw_rx_expect record = new();
     record.seq   = frame.seq;
+    record.source_frame = frame;
     record.group = frame.group;
     record.frame = frame.frame;
     record.fate  = RX_FRAME_ABORTED;
@@ -329,19 +415,29 @@ class mgw_rx_checker;
     int           last_sym = (RX_FRAME_BITS * f + RX_FRAME_BITS - 1) / 6;
     int           span;
     int           keep_span;
+    int           abort_span;
     open_frame   = null;
     frame.t_last = cyc;
     last_closed  = frame;
     if (!frame.started)
       $fatal(1, "checker: seq %0d complete before its start of frame was taken", frame.seq);
 
-    // The decoder aborts a frame whose beats take longer than the idle allowance
+    // Pass over a frame dropped at its start, whose beats the decoder discards unchecked
+    if (frame.dropped) begin
+      push_dropped(frame);
+      return;
+    end
+
+    // The decoder aborts a frame whose beats take longer than the idle allowance of its mode
     span = int'(frame.t_last - frame.t_first);
-    keep_span = frame.sof_first == frame.sof_last ? keep_span_exact : keep_span_other;
+    keep_span = 127 + frame.cfg.idle_allowance() -
+        (frame.sof_first == frame.sof_last ? keep_margin_exact : keep_margin_other);
+    abort_span = 127 + frame.cfg.idle_allowance() + abort_margin;
     if (span > keep_span && span < abort_span)
       $fatal(1, "checker: seq %0d spans %0d cycles of symbol beats, between %0d (kept) and %0d (aborted), not predicted",
              frame.seq, span, keep_span, abort_span);
     if (span >= abort_span) begin
+      frame.left_at = frame.sof_last + 127 + frame.cfg.idle_allowance();
       push_aborted(frame);
       aborted_by_gap++;
       return;
@@ -360,6 +456,7 @@ class mgw_rx_checker;
     record.seq   = frame.seq;
     record.group = frame.group;
     record.frame = f;
+    record.source_frame = frame;
     record.cfg   = frame.cfg;
     record.cfg.to_model(hard, model_cfg);
     mgw_rx_model_decode(model_cfg, llr, info, record.res);
@@ -424,6 +521,8 @@ class mgw_rx_checker;
     info_held = vif.info_tvalid === 1'b1 && vif.info_tready !== 1'b1;
     if (info_held) begin
       info_stalls++;
+      frame_stalls++;
+      if (out_beat == 0) first_beat_stalled = 1;
       info_held_data = vif.info_tdata;
       info_held_user = vif.info_tuser;
       info_held_last = vif.info_tlast;
@@ -435,6 +534,7 @@ class mgw_rx_checker;
       frames_cut++;
       out_beat = 0;
     end
+    if (out_beat == 0) first_beat_at = cyc;
     if (user[0] !== (out_beat == 0) || user[1] !== (out_beat < 119) || vif.info_tlast !== (out_beat == 119))
       $fatal(1, "checker: output beat %0d has tuser %b tlast %b", out_beat, user[1:0], vif.info_tlast);
     if (out_beat != 119 && user[33:2] !== 0) $fatal(1, "checker: status set on output beat %0d", out_beat);
@@ -458,7 +558,12 @@ class mgw_rx_checker;
     if (record.fate == RX_FRAME_ABORTED) begin
       frames_aborted++;
       if (verbose) $display("[%0d] checker: seq %0d aborted as predicted", cyc, record.seq);
+    end else if (record.fate == RX_FRAME_DROPPED) begin
+      frames_dropped++;
+      if (verbose) $display("[%0d] checker: seq %0d dropped as predicted", cyc, record.seq);
     end else begin
+      if (record.source_frame != null && record.source_frame.left_at < 0)
+        record.source_frame.left_at = cyc;
       $display("[%0d] checker: seq %0d (group %0d frame %0d) did not leave", cyc, record.seq,
                record.group, record.frame);
       frames_missing++;
@@ -475,6 +580,11 @@ class mgw_rx_checker;
     if (record.fate == RX_FRAME_ABORTED)
       $fatal(1, "checker: seq %0d (group %0d frame %0d) left, but the decoder should have aborted it",
              seq, record.group, record.frame);
+    if (record.fate == RX_FRAME_DROPPED)
+      $fatal(1, "checker: seq %0d (group %0d frame %0d) left, but the decoder should have dropped it at its start of frame",
+             seq, record.group, record.frame);
+    record.source_frame.left_at = cyc;
+    check_latency(record);
     if (status !== record.status)
       $fatal(1, "checker: seq %0d (group %0d frame %0d) status 0x%08h, model 0x%08h with %s", seq,
              record.group, record.frame, status, record.status, record.cfg.text());
@@ -497,10 +607,39 @@ class mgw_rx_checker;
       frames_clean++;
     end
     halves_seen[status[19:16]]++;
+    status_seen[seq] = status;
     frames_checked++;
     if (verbose || frames_checked % 12 == 0)
       $display("[%0d] checker: %0d frames match the model, last seq %0d status 0x%08h", cyc,
                frames_checked, seq, status);
+  endfunction
+
+  // Check when a frame left. With the output ready for its first beat and the frame before it
+  // gone ahead of its launch, the first beat leaves exactly at the latency of its mode after the
+  // start of frame and the frame's beats follow back to back. Otherwise it leaves no earlier.
+  function void check_latency(mgw_rx_expect record);
+    mgw_rx_frame frame = record.source_frame;
+    int          latency = record.cfg.latency();
+    longint      earliest = frame.sof_first + latency;
+    longint      latest = frame.sof_last + latency;
+    bit          free_run = !first_beat_stalled &&
+                            last_frame_out_at < earliest - (latency - `MGW_LAUNCH) - 1;
+    if (first_beat_at < earliest)
+      $fatal(1, "checker: seq %0d first beat left %0d cycles after its start of frame, the latency is %0d",
+             record.seq, first_beat_at - frame.sof_first, latency);
+    if (free_run) begin
+      if (first_beat_at > latest)
+        $fatal(1, "checker: seq %0d first beat left %0d to %0d cycles after its start of frame, the latency is %0d",
+               record.seq, first_beat_at - frame.sof_last, first_beat_at - frame.sof_first, latency);
+      if (frame_stalls == 0 && cyc != first_beat_at + 119)
+        $fatal(1, "checker: seq %0d took %0d cycles from its first to its last beat with the output ready",
+               record.seq, cyc - first_beat_at);
+      if (frame.sof_first == frame.sof_last) latency_exact++;
+      else latency_bounded++;
+    end
+    last_frame_out_at = cyc;
+    first_beat_stalled = 0;
+    frame_stalls = 0;
   endfunction
 
   // Drop what the datapath held
@@ -517,6 +656,11 @@ class mgw_rx_checker;
     seq_next = 0;
     open_frame = null;
     last_closed = null;
+    held.delete();
+    cut_pending = null;
+    last_frame_out_at = -1000000;
+    first_beat_stalled = 0;
+    frame_stalls = 0;
   endfunction
 
   task monitor();
@@ -578,12 +722,14 @@ class mgw_rx_checker;
                       "%0d commits (%0d system), %0d decoder writes (%0d commits), ",
                       "%0d register events within two cycles of a start of frame, ",
                       "%0d frames expected, %0d checked, %0d against the source, %0d aborted ",
-                      "(%0d by resync, %0d by gaps), %0d missing, %0d flushed, %0d cut, ",
+                      "(%0d by resync, %0d by gaps), %0d dropped for their mode, %0d missing, ",
+                      "%0d flushed, %0d cut, latency exact for %0d frames and bounded for %0d, ",
                       "output stalled in %0d cycles"},
                      groups_started, flywheel_starts, resyncs, groups_demapped, groups_discarded,
                      commits_applied, sys_commits_applied, dec_writes, dec_commit_writes,
                      dec_events_near_sof + presetn_near_sof, frames_expected, frames_checked,
-                     frames_clean, frames_aborted, aborted_by_resync, aborted_by_gap,
-                     frames_missing, frames_flushed, frames_cut, info_stalls);
+                     frames_clean, frames_aborted, aborted_by_resync, aborted_by_gap, mode_drops,
+                     frames_missing, frames_flushed, frames_cut, latency_exact, latency_bounded,
+                     info_stalls);
   endfunction
 endclass

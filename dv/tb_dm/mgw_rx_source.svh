@@ -3,9 +3,13 @@
 typedef byte mgw_rx_bits_t[];
 
 // Symbol pacing
+// Symbol pacing: the line rate, a beat in every cycle, two thirds of the line rate spread
+// evenly (49 beats in every 120 cycles), and two of every three beats of the line-rate pattern
 typedef enum {
   RX_PACE_LINE,
-  RX_PACE_FULL
+  RX_PACE_FULL,
+  RX_PACE_TWO_THIRDS,
+  RX_PACE_LINE_TWO_THIRDS
 } mgw_rx_pace_e;
 
 // Channel of one group
@@ -82,6 +86,9 @@ class mgw_rx_source;
   int                  groups_sent = 0;
   int                  groups_cut = 0;
   mgw_rx_pace_e        pace = RX_PACE_LINE;
+  mgw_rx_pace_e        group_pace[int];
+  mgw_rx_pace_e        pace_now = RX_PACE_LINE;
+  longint              beats_offered = 0;
   longint              pace_cycle = 0;
   longint              pattern_misses = 0;
   longint              sym_ready_low_count = 0;
@@ -242,9 +249,24 @@ class mgw_rx_source;
     gaps[RX_GROUP_BEATS*g+k] = beats;
   endfunction
 
-  function bit offer_now();
-    if (pace == RX_PACE_LINE) return (49 * (pace_cycle + 1)) / 80 > (49 * pace_cycle) / 80;
-    return 1;
+  function mgw_rx_pace_e pace_of(int index);
+    return group_pace.exists(index) ? group_pace[index] : pace;
+  endfunction
+
+  // Beats of a pace that leaves beats out of the line-rate pattern reach the decoder with the
+  // demapper's fixed latency
+  static function bit line_subset(mgw_rx_pace_e p);
+    return p == RX_PACE_LINE || p == RX_PACE_LINE_TWO_THIRDS;
+  endfunction
+
+  function bit offer_now(mgw_rx_pace_e p);
+    bit line = (49 * (pace_cycle + 1)) / 80 > (49 * pace_cycle) / 80;
+    case (p)
+      RX_PACE_LINE:            return line;
+      RX_PACE_TWO_THIRDS:      return (49 * (pace_cycle + 1)) / 120 > (49 * pace_cycle) / 120;
+      RX_PACE_LINE_TWO_THIRDS: return line && ((49 * pace_cycle) / 80) % 3 != 2;
+      default:                 return 1;
+    endcase
   endfunction
 
   // Send groups as symbol beats. A datapath reset abandons the group in flight, and the next
@@ -259,8 +281,14 @@ class mgw_rx_source;
     int          gap_left = 0;
     off_pattern = 0;
     while (done < count) begin
-      bit offer = after_reset || offer_now();
-      if (group == null) group = next_group();
+      bit offer;
+
+      // Take the pace of a group when the group is taken, so that it holds for all its beats
+      if (group == null) begin
+        group = next_group();
+        if (group != null) pace_now = pace_of(group.index);
+      end
+      offer = after_reset || offer_now(group != null ? pace_now : pace);
       if (!holding && group != null && gap_left == 0 && gaps.exists(RX_GROUP_BEATS * group.index + beat)) begin
         gap_left = gaps[RX_GROUP_BEATS*group.index+beat];
         gaps.delete(RX_GROUP_BEATS * group.index + beat);
@@ -277,6 +305,7 @@ class mgw_rx_source;
         vif.sym_tdata  <= group.beat_data(beat);
         vif.sym_tuser  <= beat == 0 && (group.plan.mark || need_mark);
         holding = 1;
+        beats_offered++;
       end else if (!holding) begin
         vif.sym_tvalid <= 1'b0;
         vif.sym_tuser  <= 1'b0;

@@ -37,7 +37,7 @@ class mgw_rx_tests;
     case (name)
       "rx_loop", "rx_sys_commit", "rx_commit_every_group", "rx_regs", "rx_resets",
       "rx_line_rate", "rx_dec_writes", "rx_presetn_sof", "rx_gaps_few", "rx_gaps_many",
-      "rx_info_stall", "rx_resync_line": ;
+      "rx_info_stall", "rx_resync_line", "rx_mode6_rate", "rx_mode_commit": ;
       default: begin
         taken = 1'b0;
         return;
@@ -59,6 +59,8 @@ class mgw_rx_tests;
       "rx_gaps_many":          tests.test_gaps(1);
       "rx_info_stall":         tests.test_info_stall();
       "rx_resync_line":        tests.test_resync_line();
+      "rx_mode6_rate":         tests.test_mode6_rate();
+      "rx_mode_commit":        tests.test_mode_commit();
       default: ;
     endcase
     $display("%s: %s", name, tests.chk.summary());
@@ -103,6 +105,7 @@ class mgw_rx_tests;
     apb.write_ok(13'h000C, cfg.scale_word());
     apb.write_ok(13'h0010, cfg.weights_word());
     apb.write_ok(13'h0014, cfg.thresh_word());
+    apb.write_ok(13'h001C, cfg.iter56_word());
   endtask
 
   // Request a commit, bit 1 asks for a system commit
@@ -140,9 +143,16 @@ class mgw_rx_tests;
     if (chk.frames_missing != 0) $fatal(1, "%s: %0d frames did not leave", name, chk.frames_missing);
   endtask
 
-  function string dec_counter_text(longint unsigned counters[18]);
+  function string dec_counter_text(longint unsigned counters[`MGW_COUNTERS]);
     return $sformatf("frames in %0d, drop_sof %0d, drop_decode %0d, framing %0d, out %0d",
                      counters[0], counters[1], counters[2], counters[3], counters[4]);
+  endfunction
+
+  // Counter changes between two snapshots
+  function void counter_delta(longint unsigned first_counts[`MGW_COUNTERS],
+                              longint unsigned after[`MGW_COUNTERS],
+                              output longint unsigned delta[`MGW_COUNTERS]);
+    foreach (delta[i]) delta[i] = after[i] - first_counts[i];
   endfunction
 
   // Loop through encoder, channel, demapper and decoder at high SNR. The beats of a group are
@@ -340,19 +350,22 @@ class mgw_rx_tests;
   // Address decode of both windows and the shared interrupt
   task test_regs();
     bit [31:0]  data;
-    bit [12:0]  unmapped[] = '{13'h001C, 13'h003C, 13'h00D0, 13'h0100, 13'h0FFC, 13'h0002,
+    bit [12:0]  unmapped[] = '{13'h00F0, 13'h00F4, 13'h0100, 13'h0FFC, 13'h0002, 13'h001E,
                                13'h101C, 13'h1060, 13'h10FC, 13'h1200, 13'h1FFC, 13'h1101,
                                13'h1007, 13'h1041, 13'h0808, 13'h1808, 13'h1500, 13'h1900};
-    bit [12:0]  mapped[] = '{13'h0000, 13'h0018, 13'h00CC, 13'h1000, 13'h100C, 13'h1018,
-                             13'h103C, 13'h1040, 13'h105C, 13'h1100, 13'h11FC};
+    bit [12:0]  mapped[] = '{13'h0000, 13'h0018, 13'h001C, 13'h003C, 13'h00CC, 13'h00D0,
+                             13'h00E8, 13'h00EC, 13'h1000, 13'h100C, 13'h1018, 13'h103C,
+                             13'h1040, 13'h105C, 13'h1100, 13'h11FC};
     set_watchdog(30000);
 
     // Read identifiers and reset values
     apb.read_expect(13'h0000, 32'h4D475746, "ID");
-    apb.read_expect(13'h0004, {16'h0001, 3'd0, 5'd16, 7'd0, hard}, "BUILD");
+    apb.read_expect(13'h0004, {16'h0002, 3'd0, 5'd16, 7'd0, hard}, "BUILD");
     apb.read_expect(13'h1000, 32'h4D47444D, "DM_ID");
     apb.read_expect(13'h1004, {16'h0001, 15'd0, hard}, "DM_BUILD");
     apb.read_expect(13'h0008, 32'h00000144, "CTRL");
+    apb.read_expect(13'h001C, 32'h0D0D0808, "ITER56");
+    apb.read_expect(13'h003C, 32'h0D0D0808, "ACT_ITER56");
     apb.read_expect(13'h1008, 32'h00000000, "DM_CTRL");
     apb.read_expect(13'h100C, 32'h00000000, "DM_COMMIT");
     $display("%s: identifiers and reset values read", name);
@@ -373,6 +386,24 @@ class mgw_rx_tests;
     apb.read_expect(13'h1104, 32'h0000FF00, "DM_POINT(1) after a write of byte 1");
     apb.write_ok(13'h0008, 32'h00000003);
     $display("%s: windows decoded apart", name);
+
+    // Clamp the iterations and window to the mode bit written with them
+    apb.write_ok(13'h0008, 32'h000000FF);
+    apb.read_expect(13'h0008, 32'h000000E6, "CTRL after 0xFF, six-iteration mode");
+    apb.write(13'h0008, 32'h00000100, 4'b0010);
+    apb.read_expect(13'h0008, 32'h000001E6, "CTRL after a write of byte 1");
+    apb.write_ok(13'h0008, 32'h00000066);
+    apb.read_expect(13'h0008, 32'h00000044, "CTRL after 0x66, four-iteration mode");
+    apb.write_ok(13'h0008, 32'h00000080);
+    apb.read_expect(13'h0008, 32'h00000081, "CTRL after 0x80");
+    apb.write_ok(13'h001C, 32'hFFFFFFFF);
+    apb.read_expect(13'h001C, 32'h3F3F1C1C, "ITER56 after 0xFFFFFFFF");
+    apb.read_expect(13'h003C, 32'h0D0D0808, "ACT_ITER56 before a commit");
+    apb.write_ok(13'h003C, 32'h00000000);
+    apb.read_expect(13'h003C, 32'h0D0D0808, "ACT_ITER56 after a write");
+    apb.write_ok(13'h001C, 32'h0D0D0808);
+    apb.write_ok(13'h0008, 32'h00000003);
+    $display("%s: CTRL clamped by its mode bit, ITER56 reduced", name);
 
     // Raise pslverr outside the registers only
     foreach (unmapped[i]) begin
@@ -454,7 +485,7 @@ class mgw_rx_tests;
     int              groups = 9;
     mgw_rx_dec_cfg   cfg = new();
     mgw_rx_dec_cfg   second = new();
-    longint unsigned counters[18];
+    longint unsigned counters[`MGW_COUNTERS];
     int              demapped_before;
     int              discarded_before;
     int              checked_before;
@@ -566,9 +597,9 @@ class mgw_rx_tests;
   task test_line_rate();
     int              groups = 22;
     mgw_rx_dec_cfg   cfg = new();
-    longint unsigned initial_counts[18];
-    longint unsigned after[18];
-    longint unsigned dm[18];
+    longint unsigned initial_counts[`MGW_COUNTERS];
+    longint unsigned after[`MGW_COUNTERS];
+    longint unsigned dm[`MGW_COUNTERS];
     longint          start;
     set_watchdog(60000);
     chk.check_sent = 1;
@@ -792,8 +823,8 @@ class mgw_rx_tests;
   task test_gaps(bit many);
     int              groups = 9;
     int              planned = 0;
-    longint unsigned start_counts[18];
-    longint unsigned after[18];
+    longint unsigned start_counts[`MGW_COUNTERS];
+    longint unsigned after[`MGW_COUNTERS];
     set_watchdog(80000);
     chk.check_sent = 1;
     src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
@@ -851,7 +882,7 @@ class mgw_rx_tests;
   // Random stalls of m_axis_info at the line rate
   task test_info_stall();
     int              groups = 16;
-    longint unsigned counts[18];
+    longint unsigned counts[`MGW_COUNTERS];
     set_watchdog(100000);
     chk.check_sent = 1;
     src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
@@ -880,9 +911,9 @@ class mgw_rx_tests;
   task test_resync_line();
     int              groups = 12;
     int              cuts = 0;
-    longint unsigned start_counts[18];
-    longint unsigned after[18];
-    longint unsigned dm[18];
+    longint unsigned start_counts[`MGW_COUNTERS];
+    longint unsigned after[`MGW_COUNTERS];
+    longint unsigned dm[`MGW_COUNTERS];
     set_watchdog(80000);
     chk.check_sent = 1;
     src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
@@ -918,5 +949,204 @@ class mgw_rx_tests;
     if (chk.frames_checked != chk.frames_expected || chk.frames_clean != chk.frames_checked)
       $fatal(1, "%s: %0d frames checked, %0d expected, %0d equal to the source", name,
              chk.frames_checked, chk.frames_expected, chk.frames_clean);
+  endtask
+
+  // Six-iteration settings with random weights and thresholds for iterations 5 and 6
+  function mgw_rx_dec_cfg mode6_cfg(int iters);
+    mgw_rx_dec_cfg cfg = new();
+    cfg.mode = 1;
+    cfg.iters = iters;
+    cfg.window = $urandom_range(6, 0);
+    cfg.early = 0;
+    for (int k = 4; k < 6; k++) begin
+      cfg.w[k] = mgw_rx_dec_cfg::keep_ones($urandom_range(14, 6), 5);
+      cfg.t[k] = $urandom_range(15, 11);
+    end
+    return cfg;
+  endfunction
+
+  // The six-iteration mode at two thirds of the symbol line rate: first 49 beats in every 120
+  // cycles spread evenly, then two of every three beats of the line-rate pattern, where the
+  // start of every frame reaches the decoder at a known edge and its latency is exact
+  task test_mode6_rate();
+    int              groups[2] = '{9, 9};
+    mgw_rx_pace_e    paces[2] = '{RX_PACE_TWO_THIRDS, RX_PACE_LINE_TWO_THIRDS};
+    int              total = groups[0] + groups[1];
+    mgw_rx_dec_cfg   cfg = mode6_cfg(6);
+    longint unsigned first_counts[`MGW_COUNTERS];
+    longint unsigned after[`MGW_COUNTERS];
+    longint unsigned delta[`MGW_COUNTERS];
+    int              sent = 0;
+    set_watchdog(80000);
+    chk.check_sent = 1;
+    write_table(RX_FORMAT_8QAM, 0);
+    write_dec(cfg);
+    commit(2'b10);
+    src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
+    $display("%s: %s", name, cfg.text());
+
+    // Leave every third group unmarked, to start at the flywheel position
+    for (int g = 2; g < total; g += 3)
+      src.plans[g] = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard], 0);
+    apb.read_counters(0, first_counts);
+    fork
+      src.encode(3 * total);
+    join_none
+    for (int k = 0; k < 2; k++) begin
+      longint start;
+      longint offered = src.beats_offered;
+      longint cycles;
+      while (src.coded.size() < 6) @(posedge vif.clk);
+      src.pace = paces[k];
+      start = chk.cyc;
+      src.send(groups[k]);
+      cycles = chk.cyc - start;
+      sent += groups[k];
+      $display("[%0d] %s: %0d groups as %s in %0d cycles, ready low in %0d cycles", chk.cyc,
+               name, groups[k], k == 0 ? "49 beats in 120 cycles" : "two of three line-rate beats",
+               cycles, src.sym_ready_low_count);
+
+      // Check the pace: 256 beats a group at 49 beats in 120 cycles, within a beat
+      if (src.beats_offered - offered != 256 * groups[k] ||
+          cycles < (256 * groups[k] - 1) * 120 / 49 - 3 || cycles > (256 * groups[k] + 1) * 120 / 49 + 3)
+        $fatal(1, "%s: %0d beats in %0d cycles, not two thirds of the line rate", name,
+               src.beats_offered - offered, cycles);
+      wait_out();
+    end
+    apb.read_counters(0, after);
+    counter_delta(first_counts, after, delta);
+    $display("%s: decoder counters %s", name, dec_counter_text(delta));
+    if (src.sym_ready_low_count != 0 || src.pattern_misses != 0)
+      $fatal(1, "%s: s_axis_sym_tready low in %0d cycles, %0d beats of the pattern missed", name,
+             src.sym_ready_low_count, src.pattern_misses);
+    if (delta[0] != 3 * total || delta[4] != 3 * total || delta[1] != 0 || delta[2] != 0 || delta[3] != 0)
+      $fatal(1, "%s: frames dropped or aborted: %s", name, dec_counter_text(delta));
+    if (chk.frames_checked != 3 * total || chk.frames_clean != chk.frames_checked ||
+        chk.mode_drops != 0 || chk.frames_aborted != 0)
+      $fatal(1, "%s: %0d frames checked, %0d equal to the source, %0d dropped, %0d aborted, expected %0d",
+             name, chk.frames_checked, chk.frames_clean, chk.mode_drops, chk.frames_aborted, 3 * total);
+    if (!chk.halves_seen.exists(12) || chk.halves_seen[12] != 3 * total)
+      $fatal(1, "%s: %0d frames ran twelve halves, expected %0d", name,
+             chk.halves_seen.exists(12) ? chk.halves_seen[12] : 0, 3 * total);
+    if (chk.latency_exact != 3 * groups[1] || chk.latency_bounded != 3 * groups[0])
+      $fatal(1, "%s: latency exact for %0d and bounded for %0d frames, expected %0d and %0d", name,
+             chk.latency_exact, chk.latency_bounded, 3 * groups[1], 3 * groups[0]);
+    apb.read_expect(13'h0020, cfg.ctrl_word(), "ACT_CTRL");
+    apb.read_expect(13'h003C, cfg.iter56_word(), "ACT_ITER56");
+    apb.read_expect(13'h0030, 32'h00000000, "IRQ_STATUS");
+  endtask
+
+  // System commits that change the decoder's mode under traffic, four to six iterations and
+  // back. The groups of the six-iteration mode come at two thirds of the line rate. From the
+  // frame 0 of the commit's group on, every start of frame is dropped until the decoder is
+  // empty, and the checker predicts each one from the decoder's occupancy.
+  task test_mode_commit();
+    int              total = 13;
+    int              change_group[2] = '{3, 8};
+    mgw_rx_dec_cfg   cfgs[3];
+    longint unsigned first_counts[`MGW_COUNTERS];
+    longint unsigned after[`MGW_COUNTERS];
+    longint unsigned delta[`MGW_COUNTERS];
+    int              kept = 0;
+    int              dropped = 0;
+    set_watchdog(120000);
+    chk.check_sent = 1;
+    cfgs[0] = new();
+    cfgs[0].iters = $urandom_range(4, 3);
+    cfgs[0].early = 0;
+    cfgs[1] = mode6_cfg($urandom_range(6, 5));
+    cfgs[2] = new();
+    cfgs[2].iters = 7 - cfgs[0].iters;
+    cfgs[2].early = 0;
+    for (int k = 0; k < 3; k++) $display("%s: settings %0d %s", name, k, cfgs[k].text());
+    write_table(RX_FORMAT_8QAM, 0);
+    write_dec(cfgs[0]);
+    commit(2'b10);
+    src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
+    src.pace = RX_PACE_LINE;
+    for (int g = change_group[0]; g < change_group[1]; g++) src.group_pace[g] = RX_PACE_LINE_TWO_THIRDS;
+
+    // Shift the drain against the frames with a random pause before each commit's group
+    for (int k = 0; k < 2; k++) src.leave_out(change_group[k], 0, $urandom_range(60, 0));
+    apb.read_counters(0, first_counts);
+    fork
+      src.encode(3 * total);
+      src.send(total);
+      for (int k = 0; k < 2; k++) begin
+        int g = change_group[k];
+        while (chk.groups_started < g) @(posedge vif.clk);
+        repeat ($urandom_range(150, 0)) @(posedge vif.clk);
+        write_dec(cfgs[k+1]);
+        commit(2'b10);
+        if (chk.groups_started != g || !chk.dm_pending_sys)
+          $fatal(1, "%s: system commit for group %0d written too late", name, g);
+        $display("[%0d] %s: system commit to the %0d-iteration mode pending for group %0d", chk.cyc,
+                 name, cfgs[k+1].mode ? 6 : 4, g);
+      end
+    join
+    wait_out();
+    apb.read_counters(0, after);
+    counter_delta(first_counts, after, delta);
+    $display("%s: decoder counters %s", name, dec_counter_text(delta));
+
+    // Every frame of a commit's group and later runs in the new mode
+    foreach (chk.sof_log[i]) begin
+      mgw_rx_frame frame = chk.sof_log[i];
+      int          k = frame.group >= change_group[1] ? 2 : (frame.group >= change_group[0] ? 1 : 0);
+      if (frame.cfg.mode != cfgs[k].mode || frame.cfg.iters != cfgs[k].iters)
+        $fatal(1, "%s: seq %0d (group %0d frame %0d) took %s, expected %s", name, frame.seq,
+               frame.group, frame.frame, frame.cfg.text(), cfgs[k].text());
+      if (frame.dropped) dropped++;
+      else kept++;
+    end
+
+    // Drop exactly the frames of the new mode that start no later than the last frame of the
+    // old mode leaves, which is its latency and 119 beats after its start with the output ready
+    for (int k = 0; k < 2; k++) begin
+      mgw_rx_frame last_old;
+      mgw_rx_frame first_new;
+      longint      drain_end;
+      int          drops = 0;
+      int          old_mode = cfgs[k].mode;
+      foreach (chk.sof_log[i])
+        if (chk.sof_log[i].group < change_group[k] && !chk.sof_log[i].dropped) last_old = chk.sof_log[i];
+      drain_end = last_old.sof_first + (old_mode ? `MGW_LATENCY_6 : `MGW_LATENCY) + 119;
+      foreach (chk.sof_log[i]) begin
+        mgw_rx_frame frame = chk.sof_log[i];
+        int          k_frame = frame.group >= change_group[1] ? 1 : (frame.group >= change_group[0] ? 0 : -1);
+        bit          drop = k_frame == k && frame.sof_first <= drain_end;
+        if (frame.dropped != drop)
+          $fatal(1, "%s: seq %0d (group %0d frame %0d) starting %0d cycles after the last old frame %s, expected %s",
+                 name, frame.seq, frame.group, frame.frame, frame.sof_first - last_old.sof_first,
+                 frame.dropped ? "dropped" : "kept", drop ? "dropped" : "kept");
+        if (drop) drops++;
+        if (k_frame == k && !frame.dropped && first_new == null) first_new = frame;
+      end
+      if (drops == 0 || first_new == null)
+        $fatal(1, "%s: change %0d dropped %0d frames", name, k, drops);
+      if (!chk.status_seen.exists(first_new.seq) ||
+          chk.status_seen[first_new.seq][19:16] != 2 * cfgs[k+1].iters)
+        $fatal(1, "%s: first frame of the new mode, seq %0d, not checked with %0d halves", name,
+               first_new.seq, 2 * cfgs[k+1].iters);
+      $display("%s: change %0d to the %0d-iteration mode dropped %0d frames, the first kept is group %0d frame %0d (seq %0d), %0d cycles after the last old start",
+               name, k, cfgs[k+1].mode ? 6 : 4, drops, first_new.group, first_new.frame,
+               first_new.seq, first_new.sof_first - last_old.sof_first);
+    end
+
+    // Compare the counters and the frames out with the prediction
+    if (src.sym_ready_low_count != 0)
+      $fatal(1, "%s: s_axis_sym_tready low in %0d cycles", name, src.sym_ready_low_count);
+    if (kept + dropped != 3 * total || chk.mode_drops != dropped || chk.frames_dropped != dropped)
+      $fatal(1, "%s: %0d starts of frame logged, %0d dropped, checker %0d and %0d", name,
+             kept + dropped, dropped, chk.mode_drops, chk.frames_dropped);
+    if (delta[1] != dropped || delta[0] != kept || delta[4] != kept || delta[2] != 0 || delta[3] != 0)
+      $fatal(1, "%s: decoder counted %s, expected %0d in and out and %0d dropped at their start",
+             name, dec_counter_text(delta), kept, dropped);
+    if (chk.frames_checked != kept || chk.frames_clean != kept || chk.latency_exact != kept)
+      $fatal(1, "%s: %0d frames checked, %0d equal to the source, %0d with exact latency, expected %0d",
+             name, chk.frames_checked, chk.frames_clean, chk.latency_exact, kept);
+    apb.read_expect(13'h0030, 32'h00000001, "IRQ_STATUS");
+    apb.read_expect(13'h0020, cfgs[2].ctrl_word(), "ACT_CTRL");
+    foreach (chk.halves_seen[h]) $display("%s: %0d frames ran %0d halves", name, chk.halves_seen[h], h);
   endtask
 endclass
