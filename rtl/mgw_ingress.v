@@ -156,8 +156,7 @@ module mgw_ingress #(
 
   // Flag the last cycle of the idle allowance a cycle ahead
   wire frame_mode = frame_cfg_reg[`MGW_CFG_MODE];
-  wire limit_next = !sof_open &&
-      (age_reg == (frame_mode ? AGE_BEFORE_LIMIT_6 : AGE_BEFORE_LIMIT));
+  wire limit_next = !sof_open && (age_reg == (frame_mode ? AGE_BEFORE_LIMIT_6 : AGE_BEFORE_LIMIT));
 
   // Update the frame state
   always @(posedge clk) begin

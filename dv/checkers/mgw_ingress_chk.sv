@@ -72,7 +72,7 @@ module mgw_ingress_chk (
       run_mode_reg <= `MGW_MODE_4;
       empty_reg <= 1'b1;
     end else begin
-      held_reg <= held_reg + int'(fill_start) - int'(leaving);
+      held_reg  <= held_reg + int'(fill_start) - int'(leaving);
       empty_reg <= (held_reg + int'(fill_start) - int'(leaving)) == 0;
       if (fill_start) run_mode_reg <= cfg_mode;
     end

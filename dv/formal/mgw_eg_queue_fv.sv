@@ -38,8 +38,8 @@ module mgw_eg_queue_fv (
   end
 
   // Tag each frame with its push count
-  logic [TAG_W-1:0] tag_reg;
-  logic [SEQ_W-1:0] done_seq;
+  logic [  TAG_W-1:0] tag_reg;
+  logic [  SEQ_W-1:0] done_seq;
   logic [STAMP_W-1:0] done_stamp;
   assign done_seq   = SEQ_W'(tag_reg);
   assign done_stamp = time_reg - STAMP_W'(done_age);

@@ -357,7 +357,7 @@ module tb_ingress;
   // Let frames leave in the cycle of the next queued beat
   task automatic leave_at_next_beat(input out, input drop);
     begin
-      leave_out_next  = out;
+      leave_out_next = out;
       leave_drop_next = drop;
       held_tb = held_tb - out - drop;
     end
@@ -791,6 +791,15 @@ module tb_ingress;
       errors = errors + 1;
     end
     expect_counts("four-iteration gaps of G+1", d0 + 9, p0 + 7, e0 + 3);
+
+    // Drop a six-iteration frame that finds no set free
+    $display("[%0d] six-iteration drop with every set busy", cycle);
+    cfg_mode = `MGW_MODE_6;
+    commit_cfg(8'h10);
+    for (k = 0; k < 5; k = k + 1) send_frame(BEATS, BEATS - 1, $urandom % (G6 + 1));
+    expect_counts("six-iteration drop with every set busy", d0 + 13, p0 + 8, e0 + 3);
+    release_all();
+    expect_counts("six-iteration frames left", d0 + 13, p0 + 8, e0 + 3);
 
     if (errors != 0) $fatal(1, "tb_ingress: %0d errors", errors);
     $display("PASS tb_ingress");
