@@ -4,18 +4,27 @@
 
 // Top level: stalls, drops, early stop and reset edges
 module mgw_top_cover (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic [`MGW_SETS-1:0] st_busy,
-    input logic                 info_tvalid,
-    input logic                 info_tready,
-    input logic                 ev_drop_decode,
-    input logic                 done_valid,
-    input logic                 done_early,
-    input logic [          3:0] done_halves,
-    input logic                 llr_sof,
-    input logic                 enc_sof,
-    input logic [          1:0] ev_enc_framing_err
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [  `MGW_SETS-1:0] st_busy,
+    input logic                   info_tvalid,
+    input logic                   info_tready,
+    input logic                   ev_drop_decode,
+    input logic                   done_valid,
+    input logic                   done_early,
+    input logic [            3:0] done_halves,
+    input logic                   llr_sof,
+    input logic                   enc_sof,
+    input logic [            1:0] ev_enc_framing_err,
+    input logic                   fill_done,
+    input logic [ `MGW_SET_W-1:0] fill_rec_set,
+    input logic [`MGW_ITER_W-1:0] fill_rec_iters,
+    input logic                   fill_rec_mode,
+    input logic                   dec_start,
+    input logic [ `MGW_SET_W-1:0] dec_start_set,
+    input logic                   dec_drop,
+    input logic [ `MGW_SET_W-1:0] dec_drop_set,
+    input logic                   mode_drop
 );
 
   logic rst_n_last = 1'b0;
@@ -62,6 +71,52 @@ module mgw_top_cover (
   enc_double_framing_error :
   cover property (@(posedge clk) rst_n && ev_enc_framing_err == 2'd2);
 
+  // Keep the iteration count and mode of the frame in each set
+  logic [`MGW_ITER_W-1:0] set_iters[`MGW_SETS];
+  logic set_mode[`MGW_SETS];
+
+  always_ff @(posedge clk) begin
+    if (fill_done) begin
+      set_iters[fill_rec_set] <= fill_rec_iters;
+      set_mode[fill_rec_set]  <= fill_rec_mode;
+    end
+  end
+
+  logic started_4;
+  logic started_6;
+  logic [`MGW_ITER_W-1:0] started_iters;
+  assign started_4 = rst_n && dec_start && set_mode[dec_start_set] == `MGW_MODE_4;
+  assign started_6 = rst_n && dec_start && set_mode[dec_start_set] == `MGW_MODE_6;
+  assign started_iters = set_iters[dec_start_set];
+
+  // Start each iteration count in each mode
+  iters_1_started_4 :
+  cover property (@(posedge clk) started_4 && started_iters == 3'd1);
+  iters_2_started_4 :
+  cover property (@(posedge clk) started_4 && started_iters == 3'd2);
+  iters_3_started_4 :
+  cover property (@(posedge clk) started_4 && started_iters == 3'd3);
+  iters_4_started_4 :
+  cover property (@(posedge clk) started_4 && started_iters == 3'd4);
+  iters_1_started_6 :
+  cover property (@(posedge clk) started_6 && started_iters == 3'd1);
+  iters_2_started_6 :
+  cover property (@(posedge clk) started_6 && started_iters == 3'd2);
+  iters_3_started_6 :
+  cover property (@(posedge clk) started_6 && started_iters == 3'd3);
+  iters_4_started_6 :
+  cover property (@(posedge clk) started_6 && started_iters == 3'd4);
+  iters_5_started_6 :
+  cover property (@(posedge clk) started_6 && started_iters == 3'd5);
+  iters_6_started_6 :
+  cover property (@(posedge clk) started_6 && started_iters == 3'd6);
+
+  drop_decode_mode_6 :
+  cover property (@(posedge clk) rst_n && dec_drop && set_mode[dec_drop_set] == `MGW_MODE_6);
+
+  mode_drop_info_stalled :
+  cover property (@(posedge clk) rst_n && mode_drop && info_tvalid && !info_tready);
+
 endmodule
 
 // Ingress: framing rules and drops
@@ -74,7 +129,14 @@ module mgw_ingress_cover (
     input logic data_bad,
     input logic at_last_beat,
     input logic timeout,
-    input logic timeout_beat
+    input logic timeout_beat,
+    input logic sof_beat,
+    input logic sof_open,
+    input logic sof_mode,
+    input logic mode_block,
+    input logic run_mode,
+    input logic abort,
+    input logic frame_mode
 );
 
   drop_sof :
@@ -100,6 +162,34 @@ module mgw_ingress_cover (
 
   framing_idle_exceeded_on_beat :
   cover property (@(posedge clk) rst_n && timeout_beat);
+
+  // Drop for each cause in the six-iteration mode
+  drop_sof_mode_6 :
+  cover property (@(posedge clk) rst_n && sof_drop && !mode_block && sof_mode == `MGW_MODE_6);
+
+  drop_mode_of_6 :
+  cover property (@(posedge clk) rst_n && sof_beat && mode_block && sof_mode == `MGW_MODE_6);
+
+  drop_mode_of_4 :
+  cover property (@(posedge clk) rst_n && sof_beat && mode_block && sof_mode == `MGW_MODE_4);
+
+  drop_mode_cuts_frame :
+  cover property (@(posedge clk) rst_n && sof_cut && mode_block);
+
+  framing_mode_6 :
+  cover property (@(posedge clk) rst_n && abort && frame_mode == `MGW_MODE_6);
+
+  framing_idle_exceeded_mode_6 :
+  cover property (@(posedge clk) rst_n && timeout && frame_mode == `MGW_MODE_6);
+
+  // Take a frame in the other mode than the one before it
+  mode_change_to_6 :
+  cover property (@(posedge clk) rst_n && sof_open && sof_mode == `MGW_MODE_6 &&
+      run_mode == `MGW_MODE_4);
+
+  mode_change_to_4 :
+  cover property (@(posedge clk) rst_n && sof_open && sof_mode == `MGW_MODE_4 &&
+      run_mode == `MGW_MODE_6);
 
 endmodule
 
@@ -305,7 +395,16 @@ bind mgw_top mgw_top_cover u_top_cover (
     .done_halves       (done_halves),
     .llr_sof           (s_axis_llr_tvalid && s_axis_llr_tready && s_axis_llr_tuser[0]),
     .enc_sof           (s_axis_enc_tvalid && s_axis_enc_tready && s_axis_enc_tuser[0]),
-    .ev_enc_framing_err(ev_enc_framing_err)
+    .ev_enc_framing_err(ev_enc_framing_err),
+    .fill_done         (fill_done),
+    .fill_rec_set      (fill_rec_set),
+    .fill_rec_iters    (fill_rec_cfg[`MGW_CFG_ITERS]),
+    .fill_rec_mode     (fill_rec_cfg[`MGW_CFG_MODE]),
+    .dec_start         (dec_start),
+    .dec_start_set     (dec_start_set),
+    .dec_drop          (dec_drop),
+    .dec_drop_set      (dec_drop_set),
+    .mode_drop         (u_ingress.sof_beat && u_ingress.mode_block)
 );
 
 bind mgw_ingress mgw_ingress_cover u_ingress_cover (
@@ -317,7 +416,14 @@ bind mgw_ingress mgw_ingress_cover u_ingress_cover (
     .data_bad    (data_bad),
     .at_last_beat(at_last_beat),
     .timeout     (timeout),
-    .timeout_beat(timeout_beat)
+    .timeout_beat(timeout_beat),
+    .sof_beat    (sof_beat),
+    .sof_open    (sof_open),
+    .sof_mode    (sof_mode),
+    .mode_block  (mode_block),
+    .run_mode    (run_mode_reg),
+    .abort       (abort),
+    .frame_mode  (frame_cfg_reg[`MGW_CFG_MODE])
 );
 
 bind mgw_regs mgw_regs_cover u_regs_cover (
