@@ -15,6 +15,7 @@ package mgw_tb_pkg;
   `include "mgw_tb_cov.svh"
   `include "mgw_tb_env.svh"
   `include "mgw_tb_enc.svh"
+  `include "mgw_tb_mode_tests.svh"
   `include "mgw_tb_tests.svh"
   `include "mgw_tb_enc_tests.svh"
   `include "mgw_tb_datapath_tests.svh"

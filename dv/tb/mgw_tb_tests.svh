@@ -184,6 +184,7 @@ class mgw_tests;
     if (!taken) store.run(test_name, taken);
     if (!taken) control.run(test_name, taken);
     if (!taken) spec.run(test_name, taken);
+    if (!taken) mgw_mode_tests::dispatch(this, test_name, taken);
     if (!taken) $fatal(1, "tb: unknown test %s", test_name);
   endtask
 
