@@ -4,6 +4,7 @@ typedef class mgw_datapath_tests;
 typedef class mgw_store_tests;
 typedef class mgw_control_tests;
 typedef class mgw_spec_tests;
+typedef class mgw_iter6_tests;
 
 class mgw_tests;
   virtual mgw_tb_if vif;
@@ -178,12 +179,14 @@ class mgw_tests;
     mgw_store_tests    store = new(this);
     mgw_control_tests  control = new(this);
     mgw_spec_tests     spec = new(this);
+    mgw_iter6_tests    iter6 = new(this);
     bit                taken;
 
     datapath.run(test_name, taken);
     if (!taken) store.run(test_name, taken);
     if (!taken) control.run(test_name, taken);
     if (!taken) spec.run(test_name, taken);
+    if (!taken) iter6.run(test_name, taken);
     if (!taken) mgw_mode_tests::dispatch(this, test_name, taken);
     if (!taken) $fatal(1, "tb: unknown test %s", test_name);
   endtask

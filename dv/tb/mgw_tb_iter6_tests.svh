@@ -1,0 +1,397 @@
+// Six-iteration mode top-level tests
+
+class mgw_iter6_tests;
+  mgw_tests         top;
+  virtual mgw_tb_if vif;
+  bit               hard;
+  mgw_env           env;
+
+  function new(mgw_tests top);
+    this.top = top;
+    vif      = top.vif;
+    hard     = top.hard;
+    env      = top.env;
+  endfunction
+
+  // Run a test of this class, leaving taken low for any other name
+  task run(string name, output bit taken);
+    taken = 1;
+    case (name)
+      "mode6_latency": test_latency();
+      "mode6_iters": test_iters();
+      "mode6_writes": test_writes();
+      "ctrl_bytes": test_ctrl_bytes();
+      default: taken = 0;
+    endcase
+  endtask
+
+  // Draw a six-iteration configuration, with rising weights so that early stop can happen
+  function mgw_cfg random_cfg(bit rising = 0);
+    mgw_cfg cfg = new();
+    cfg.mode   = 1;
+    cfg.iters  = $urandom_range(6, 1);
+    cfg.window = $urandom_range(6, 0);
+    cfg.early  = $urandom_range(1, 0);
+    cfg.scale  = $urandom_range(8'h20, 8'h08);
+    for (int k = 0; k < 6; k++) begin
+      cfg.w[k] = $urandom_range(12, 1);
+      cfg.t[k] = $urandom_range(14, 3);
+      if (rising && k > 0 && cfg.w[k] < cfg.w[k-1]) cfg.w[k] = cfg.w[k-1];
+    end
+    cfg.normalise();
+    return cfg;
+  endfunction
+
+  function mgw_frame noisy_frame(string label);
+    return top.channel_frame(0, hard ? $urandom_range(720, 600) : $urandom_range(640, 480), label);
+  endfunction
+
+  // Space a frame's start of frame from the previous one, sent just before it
+  function void space_after(mgw_frame frame, mgw_frame previous, int spacing);
+    int length = previous == null ? 0 : 128 + previous.idle_inside();
+    frame.gap_before = previous == null ? 0 : (spacing > length ? spacing - length : 0);
+  endfunction
+
+  // Decode a frame in the model under a configuration
+  function void model_run(mgw_cfg cfg, mgw_frame frame, output int res[24],
+                          output longint unsigned digest);
+    int  model_cfg[24];
+    byte info[INFO_BITS];
+    byte bits[FRAME_BITS];
+    cfg.to_model(hard, model_cfg);
+    if (hard) begin
+      foreach (bits[i]) bits[i] = frame.llr[i] < 0;
+      mgw_model_decode(model_cfg, bits, info, res);
+    end else mgw_model_decode(model_cfg, frame.llr, info, res);
+    digest = 0;
+    foreach (info[i]) digest = digest * 3 + info[i] + 1;
+  endfunction
+
+  // Require the six-iteration latency and spacing of every frame out
+  function void check_mode6_results(int first);
+    for (int i = first; i < env.results.size(); i++) begin
+      mgw_result result = env.results[i];
+      if (!result.expected.cfg.mode)
+        $fatal(1, "%s: seq %0d ran in the four-iteration mode", top.name, result.expected.seq);
+      if (result.latency != `MGW_LATENCY_6 || !result.latency_exact)
+        $fatal(1, "%s: seq %0d took %0d cycles, expected %0d", top.name, result.expected.seq,
+               result.latency, `MGW_LATENCY_6);
+      if (i > first && result.expected.t_sof - env.results[i-1].expected.t_sof < 192)
+        $fatal(1, "%s: starts of frame %0d cycles apart, the stimulus needs 192", top.name,
+               result.expected.t_sof - env.results[i-1].expected.t_sof);
+    end
+  endfunction
+
+  // Send six-iteration frames with gaps up to the idle allowance
+  task test_latency();
+    mgw_frame previous;
+    bit       seen[int];
+    int       widest = 0;
+    int       stopped = 0;
+    int       count = 24;
+
+    mgw_cfg   cfgs[$];
+    env.watchdog = 260 * count + 5000;
+
+    // Draw every N with early stop off and on
+    for (int i = 0; i < count; i++) begin
+      mgw_cfg cfg = random_cfg(1);
+      cfg.iters = i % 6 + 1;
+      cfg.early = (i / 6) % 2;
+      cfgs.push_back(cfg);
+    end
+    top.set_cfg(cfgs[0]);
+
+    for (int i = 0; i < count; i++) begin
+      mgw_frame frame = noisy_frame("six-iteration");
+      int       start = env.sof_count;
+      case (i % 4)
+        0: frame.scatter_idle(0);
+        1: frame.scatter_idle(`MGW_IDLE_MAX_6);
+        2: frame.idle_after[126] = `MGW_IDLE_MAX_6;
+        default: frame.scatter_idle($urandom_range(`MGW_IDLE_MAX_6, 1));
+      endcase
+      space_after(frame, previous, i % 3 == 0 ? 192 : $urandom_range(260, 192));
+
+      // Commit the next frame's configuration once this frame has started
+      $display("mode6 latency: frame %0d, %0d idle cycles inside, %0d before, %s", i,
+               frame.idle_inside(), frame.gap_before, cfgs[i].text());
+      fork
+        env.src.send(frame);
+        if (i + 1 < count) begin
+          while (env.sof_count <= start) @(posedge vif.clk);
+          top.set_cfg(cfgs[i+1]);
+        end
+      join
+      previous = frame;
+    end
+    env.expect_all_out(count);
+    check_mode6_results(0);
+
+    // Check the spread of the stimulus
+    foreach (env.results[i]) begin
+      mgw_cfg cfg = env.results[i].expected.cfg;
+      seen[10*cfg.iters+cfg.early] = 1;
+      stopped += env.results[i].status[`MGW_STS_EARLY];
+    end
+    foreach (env.src.sent[i]) if (env.src.sent[i].idle_inside() > widest) widest = env.src.sent[i].idle_inside();
+    for (int n = 1; n <= 6; n++)
+      for (int early = 0; early <= 1; early++)
+        if (!seen.exists(10 * n + early))
+          $fatal(1, "mode6 latency: no frame with N=%0d and early stop %0d", n, early);
+    if (widest != `MGW_IDLE_MAX_6) $fatal(1, "mode6 latency: widest gap %0d", widest);
+    if (stopped == 0) $fatal(1, "mode6 latency: no frame stopped early");
+    $display("mode6 latency: %0d frames, all %0d cycles, %0d stopped early, widest gap %0d",
+             env.results.size(), `MGW_LATENCY_6, stopped, widest);
+  endtask
+
+  // Pick frames that stop early at each half the model reaches
+  task find_stops(mgw_cfg cfg, int wanted[$], int draws, ref mgw_frame picked[int],
+                  ref mgw_cfg picked_cfg[int]);
+    for (int draw = 0; draw < draws && picked.size() < wanted.size(); draw++) begin
+      int              res[24];
+      longint unsigned digest;
+      mgw_frame        frame;
+      if (draw % 5 == 0) frame = top.codeword_frame(1, 31, "codeword");
+      else
+        frame = top.channel_frame(0, hard ? $urandom_range(820, 560) : $urandom_range(720, 400),
+                                  "stopping");
+      model_run(cfg, frame, res, digest);
+      if (res[RES_EARLY] && !picked.exists(res[RES_HALVES]) && res[RES_HALVES] inside {wanted}) begin
+        frame.label = $sformatf("stops after %0d halves", res[RES_HALVES]);
+        picked[res[RES_HALVES]] = frame;
+        picked_cfg[res[RES_HALVES]] = cfg;
+        $display("mode6 iters: draw %0d stops after %0d halves", draw, res[RES_HALVES]);
+      end
+    end
+  endtask
+
+  // Sweep iterations and windows and stop early at many halves
+  task test_iters();
+    longint unsigned delta[`MGW_COUNTERS];
+    mgw_frame        previous;
+    mgw_frame        picked[int];
+    mgw_cfg          picked_cfg[int];
+    mgw_cfg          stop_cfg = new();
+    mgw_cfg          flat_cfg;
+    int              wanted[$];
+    int              sent = 0;
+    int              late_fails = 0;
+    int              late_vetoes = 0;
+    env.watchdog = 400000;
+
+    // Sweep every iteration count against every window, or early stop in the hard build
+    for (int n = 1; n <= 6; n++)
+      for (int variant = 0; variant <= (hard ? 1 : 6); variant++) begin
+        mgw_cfg   cfg = random_cfg();
+        mgw_frame frame = noisy_frame("sweep");
+        cfg.iters = n;
+        if (hard) cfg.early = variant;
+        else cfg.window = variant;
+
+        // Lower the late thresholds so that the windows of iterations 5 and 6 veto
+        if (cfg.window >= 5) begin
+          cfg.t[4] = $urandom_range(2, 0);
+          cfg.t[5] = $urandom_range(2, 0);
+        end
+        space_after(frame, previous, 192);
+        top.set_cfg(cfg);
+        $display("mode6 iters: %s", cfg.text());
+        env.src.send(frame);
+        previous = frame;
+        sent++;
+      end
+    env.expect_all_out(sent);
+    check_mode6_results(0);
+    foreach (env.results[i])
+      for (int k = 5; k <= 6; k++) begin
+        late_fails += env.results[i].expected.res[res_fail(k)];
+        late_vetoes += env.results[i].expected.res[res_veto(k)];
+      end
+    $display("mode6 iters: %0d sweep frames, %0d failed and %0d vetoed codewords in iterations 5 and 6",
+             sent, late_fails, late_vetoes);
+    if (late_fails == 0 || (!hard && late_vetoes == 0))
+      $fatal(1, "mode6 iters: the sweep left iterations 5 and 6 without failures or vetoes");
+
+    // Stop early at each half the claim lists
+    for (int halves = 2; halves <= 11; halves++) wanted.push_back(halves);
+    stop_cfg.mode   = 1;
+    stop_cfg.iters  = 6;
+    stop_cfg.window = hard ? 0 : 2;
+    stop_cfg.early  = 1;
+    stop_cfg.w      = '{4, 5, 6, 7, 8, 8};
+    stop_cfg.t      = '{6, 7, 9, 11, 12, 13};
+    stop_cfg.normalise();
+    find_stops(stop_cfg, wanted, 500, picked, picked_cfg);
+
+    // Search on with flat weights above every channel magnitude, which lets row halves stop
+    flat_cfg   = stop_cfg.copy();
+    flat_cfg.w = '{8, 8, 8, 8, 8, 8};
+    find_stops(flat_cfg, wanted, 800, picked, picked_cfg);
+    foreach (wanted[i])
+      if (!picked.exists(wanted[i]))
+        $fatal(1, "mode6 iters: no frame found that stops early after %0d halves", wanted[i]);
+
+    // Send the picked frames with early stop on, then off
+    env.baseline();
+    previous = null;
+    for (int early = 1; early >= 0; early--) begin
+      foreach (picked[halves]) begin
+        mgw_cfg cfg = picked_cfg[halves].copy();
+        cfg.early = early;
+        top.set_cfg(cfg);
+        space_after(picked[halves], previous, 192);
+        $display("mode6 iters: %s, %s", picked[halves].label, cfg.text());
+        env.src.send(picked[halves]);
+        previous = picked[halves];
+      end
+    end
+    env.expect_all_out(2 * picked.size());
+    check_mode6_results(0);
+    begin
+      int index = 0;
+      foreach (picked[halves]) begin
+        mgw_result on = env.results[index];
+        mgw_result off = env.results[index+picked.size()];
+        if (on.status[`MGW_STS_HALVES] != halves || !on.status[`MGW_STS_EARLY])
+          $fatal(1, "mode6 iters: frame picked for %0d halves gave status 0x%08h", halves,
+                 on.status);
+        if (off.status[`MGW_STS_HALVES] != 12 || off.status[`MGW_STS_EARLY])
+          $fatal(1, "mode6 iters: frame without early stop gave status 0x%08h", off.status);
+        if (on.status[31:21] != off.status[31:21])
+          $fatal(1, "mode6 iters: status 0x%08h with early stop, 0x%08h without", on.status,
+                 off.status);
+        for (int b = 0; b < INFO_BITS; b++)
+          if (on.info[b] != off.info[b])
+            $fatal(1, "mode6 iters: decisions after %0d halves differ without early stop", halves);
+        index++;
+      end
+    end
+    $display("mode6 iters: early stops after %p halves, the same decisions without early stop",
+             wanted);
+  endtask
+
+  // Write the configuration while six-iteration frames are in flight
+  task write_random(int choice);
+    mgw_cfg cfg = random_cfg();
+    case (choice)
+      0: env.apb.write(12'h010, cfg.weights_word());
+      1: env.apb.write(12'h014, cfg.thresh_word());
+      2: env.apb.write(12'h01C, cfg.iter56_word());
+      3: env.apb.write(12'h008, cfg.ctrl_word());
+      4: env.apb.write(12'h00C, cfg.scale_word());
+      default: env.apb.write(12'h018, 32'd1);
+    endcase
+  endtask
+
+  task test_writes();
+    mgw_frame previous;
+    mgw_cfg   later[int];
+    int       count = 16;
+    int       sensitive = 0;
+    int       writes = 0;
+    bit       running = 1;
+    env.watchdog = 300 * count + 8000;
+    top.set_cfg(random_cfg());
+
+    fork
+      begin
+        for (int i = 0; i < count; i++) begin
+          mgw_frame frame = noisy_frame("written in flight");
+          frame.scatter_idle($urandom_range(`MGW_IDLE_MAX_6, 0));
+          space_after(frame, previous, $urandom_range(240, 192));
+          env.src.send(frame);
+          previous = frame;
+        end
+        repeat (`MGW_LATENCY_6) @(posedge vif.clk);
+        running = 0;
+      end
+      while (running) begin
+        repeat ($urandom_range(40, 4)) @(posedge vif.clk);
+        write_random($urandom_range(5, 0));
+        writes++;
+      end
+    join
+
+    // Keep the configuration each frame took at its start of frame
+    env.expect_all_out(count);
+    check_mode6_results(0);
+    for (int i = 0; i + 2 < env.results.size(); i++) begin
+      mgw_result       result = env.results[i];
+      mgw_cfg          other = env.results[i+2].expected.cfg;
+      int              res[24];
+      longint unsigned digest;
+      longint unsigned own_digest;
+      int              own[24];
+      model_run(result.expected.cfg, result.stimulus, own, own_digest);
+      model_run(other, result.stimulus, res, digest);
+      if (digest != own_digest || res[RES_HALVES] != own[RES_HALVES] ||
+          res[RES_FAILS] != own[RES_FAILS])
+        sensitive++;
+    end
+    $display("mode6 writes: %0d writes, %0d frames that a later configuration would change",
+             writes, sensitive);
+    if (sensitive < 4) $fatal(1, "mode6 writes: only %0d frames tell the configurations apart",
+                              sensitive);
+  endtask
+
+  // Write CTRL by bytes and decode a frame under each setting
+  task ctrl_step(bit [31:0] data, bit [3:0] strobe, bit [31:0] expected, string what);
+    int first = env.results.size();
+    env.apb.write(12'h008, data, strobe);
+    top.expect_reg(12'h008, expected, what);
+    if (env.shadow.ctrl_word() != expected)
+      $fatal(1, "ctrl bytes: %s, the register image gives 0x%08h", what, env.shadow.ctrl_word());
+    env.apb.write(12'h018, 32'd1);
+    env.src.send(top.channel_frame(0, hard ? 700 : 560, what));
+    repeat (8) @(posedge vif.clk);
+    top.expect_reg(12'h020, expected, {what, ", active"});
+    env.drain();
+    if (env.results.size() != first + 1 || env.frames_missing != 0)
+      $fatal(1, "ctrl bytes: %s, %0d frames out", what, env.results.size() - first);
+    if (env.results[first].expected.cfg.ctrl_word() != expected)
+      $fatal(1, "ctrl bytes: %s, frame took 0x%08h", what,
+             env.results[first].expected.cfg.ctrl_word());
+    $display("ctrl bytes: %s, CTRL 0x%03h, status 0x%08h, latency %0d", what, expected,
+             env.results[first].status, env.results[first].latency);
+  endtask
+
+  task test_ctrl_bytes();
+    longint unsigned delta[`MGW_COUNTERS];
+    int              first;
+    env.watchdog = 40000;
+
+    // Expected values follow the CTRL write rule, byte 0 clamped by its own mode bit
+    ctrl_step(32'h0000_01E6, 4'b1111, 32'h0000_01E6, "six iterations, window 6");
+    ctrl_step(32'h0000_0000, 4'b0010, 32'h0000_00E6, "byte 1 alone clears early stop");
+    ctrl_step(32'h0000_0066, 4'b0001, 32'h0000_0044, "mode bit cleared clamps N and l to 4");
+    ctrl_step(32'h0000_00F7, 4'b0001, 32'h0000_00E6, "mode bit set clamps 7 to 6");
+    ctrl_step(32'hFFFF_FF00, 4'b1110, 32'h0000_01E6, "upper bytes set early stop only");
+    ctrl_step(32'h0000_0080, 4'b0001, 32'h0000_0181, "zero iterations written as 1");
+    ctrl_step(32'h0000_0055, 4'b0001, 32'h0000_0144, "five iterations without the mode bit");
+    ctrl_step(32'h0000_00D5, 4'b0011, 32'h0000_00D5, "five iterations with the mode bit");
+    ctrl_step(32'h0000_0173, 4'b0011, 32'h0000_0143, "four-iteration mode, window 7 clamped");
+
+    // Commit the six-iteration mode while a four-iteration frame is held
+    env.baseline();
+    env.apb.write(12'h008, 32'h0000_01E6, 4'b0001);
+    env.src.send(top.channel_frame(0, 600, "last four-iteration frame"));
+    env.apb.write(12'h018, 32'd1);
+    first = env.sof_count;
+    env.src.send(top.channel_frame(0, 600, "dropped for its mode"));
+    env.drain();
+    if (env.sof_fate[first] != FATE_MODE_DROP || env.frames_mode_dropped != 1)
+      $fatal(1, "ctrl bytes: the start of frame during the drain was not dropped for its mode");
+    top.expect_reg(12'h020, 32'h0000_01E6, "commit taken by the dropped start of frame");
+    env.src.send(top.channel_frame(0, 600, "first six-iteration frame"));
+    env.drain();
+    env.check_accounting(delta);
+    if (env.sof_fate[first+1] != FATE_KEPT || env.results.size() != 2 || env.frames_missing != 0 ||
+        env.results[1].latency != `MGW_LATENCY_6)
+      $fatal(1, "ctrl bytes: %0d frames out after the drain, latency %0d", env.results.size(),
+             env.results.size() > 1 ? env.results[1].latency : -1);
+    if (delta[CNT_DROP_SOF] != 1)
+      $fatal(1, "ctrl bytes: DROP_SOF rose by %0d over the mode change", delta[CNT_DROP_SOF]);
+    $display("ctrl bytes: mode change dropped one start of frame, then decoded in the new mode");
+  endtask
+endclass
