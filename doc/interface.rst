@@ -584,9 +584,12 @@ frame closer together are dropped by the rules below and counted.
 Frame sets and drops
 ~~~~~~~~~~~~~~~~~~~~
 
-The block holds four frame sets in ring order. A set is taken by a frame at
-its start of frame and is free again once that frame is launched to egress,
-dropped or aborted. The set's decision store stays in use until egress has
+The block holds four frame sets in ring order. A start of frame takes the set
+at the fill pointer, which then moves to the next set of the ring, and the
+set is free again once its frame is launched to egress, dropped or aborted.
+A start of frame accepted in cycle ``t`` finds no set free when the set at
+the fill pointer was not freed in a cycle before ``t``. An aborted frame
+gives its set back to the fill pointer. The set's decision store stays in use until egress has
 read it, and a frame that would start decoding into a set still being read
 is dropped at its decode start. Both drops keep frame order: frames that are
 not dropped leave in input order.
@@ -956,7 +959,8 @@ snapshot.
      - Counts
    * - 0
      - FRAMES_IN
-     - Frames whose 128 beats were received and stored
+     - Frames whose 128 beats were received and stored, counted when the
+       last stripe is written, 4 cycles after beat 127 is accepted
    * - 1
      - DROP_SOF
      - Frames dropped at start of frame
