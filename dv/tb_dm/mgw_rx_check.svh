@@ -623,7 +623,7 @@ class mgw_rx_checker;
     longint      earliest = frame.sof_first + latency;
     longint      latest = frame.sof_last + latency;
     bit          free_run = !first_beat_stalled &&
-                            last_frame_out_at < earliest - (latency - `MGW_LAUNCH) - 1;
+                            last_frame_out_at < earliest - `MGW_EG_OUT_LAT - 1;
     if (first_beat_at < earliest)
       $fatal(1, "checker: seq %0d first beat left %0d cycles after its start of frame, the latency is %0d",
              record.seq, first_beat_at - frame.sof_first, latency);

@@ -1115,6 +1115,7 @@ class mgw_rx_tests;
         mgw_rx_frame frame = chk.sof_log[i];
         int          k_frame = frame.group >= change_group[1] ? 1 : (frame.group >= change_group[0] ? 0 : -1);
         bit          drop = k_frame == k && frame.sof_first <= drain_end;
+        if (k_frame >= 0 && k_frame != k) continue;
         if (frame.dropped != drop)
           $fatal(1, "%s: seq %0d (group %0d frame %0d) starting %0d cycles after the last old frame %s, expected %s",
                  name, frame.seq, frame.group, frame.frame, frame.sof_first - last_old.sof_first,
