@@ -3,7 +3,7 @@ Error-rate performance
 
 The post-FEC bit error rate of the decoder is measured with the bit-exact C reference model in ``dv/model``. Every frame is a random 239 x 239 information array, product-encoded, sent over the channel and decoded once by each decoder under test. Only the 57,121 information bits are counted. The result of interest is the Eb/N0 at which the post-FEC BER falls to 1e-4, found by linear interpolation of log10(BER) between the two sweep points around it.
 
-Four decoders see the same channel output for every frame:
+Up to five decoders see the same channel output for every frame:
 
 .. list-table::
    :header-rows: 1
@@ -18,8 +18,10 @@ Four decoders see the same channel output for every frame:
      - Plain iterative bounded-distance decoding of the hard decisions, with the same number of iterations and early stop.
    * - genie iBDD
      - iBDD in which a genie rejects every decode that would leave a codeword other than the transmitted one (miscorrection-free iBDD).
+   * - model N=4
+     - The bit-exact model in the four-iteration mode with the settings of iterations 1 to 4. It runs by default only when the model runs in the six-iteration mode.
 
-The float, iBDD and genie iBDD results are baselines. They are printed for comparison and are not pass criteria. The requirement is that the model loses at most 0.2 dB against the float decoder at a post-FEC BER of 1e-4 on binary-input AWGN, over 500 frames per point.
+The float, iBDD, genie iBDD and model N=4 results are baselines. They are printed for comparison and are not pass criteria. The requirement is that the model loses at most 0.2 dB against the float decoder at a post-FEC BER of 1e-4 on binary-input AWGN, over 500 frames per point.
 
 Channel
 -------
@@ -51,7 +53,7 @@ Build the program and run it from the repository root:
    make -C dv/model ber
    build/model/ber --defs rtl/mgw_defs.vh
 
-``--defs`` reads the register reset values (``MGW_RST_*``) from the header, and any later option overrides them. The program forks one worker per job, prints one line per Eb/N0 point as the point finishes, and ends with the crossing of each decoder, the gap between the model and the float decoder, and its wall time. Each result cell holds the BER, the number of frames with an information-bit error and the mean number of half-iterations run. A decoder is dropped from later points once its BER falls below 1e-6.
+``make ber BUILD_DIR=<folder> JOBS=<n> BER_ARGS="<options>"`` does the same with the program built in ``<folder>/model``. ``--defs`` reads the register reset values (``MGW_RST_*``) from the header, and any later option overrides them. The program forks one worker per job, prints one line per Eb/N0 point as the point finishes, and ends with the crossing of each decoder, the gain of six over four iterations when both models ran, the gap between the model and the float decoder, and its wall time. It exits with status 1 when the gap is over 0.2 dB or cannot be measured because a crossing lies outside the sweep. Each result cell holds the BER, the number of frames with an information-bit error and the mean number of half-iterations run. A decoder is dropped from later points once its BER falls below 1e-6.
 
 .. list-table::
    :header-rows: 1
@@ -75,11 +77,17 @@ Build the program and run it from the repository root:
      - 1
      - seed of the first frame
    * - ``--decoders LIST``
-     - all four
-     - any of ``model``, ``float``, ``ibdd``, ``genie``
-   * - ``--iters``, ``--window``, ``--es``, ``--scale``, ``--weights W1,W2,W3,W4``, ``--thresh T1,T2,T3,T4``
+     - all but ``four`` in the four-iteration mode, all five in the six-iteration mode
+     - any of ``model``, ``float``, ``ibdd``, ``genie``, ``four``
+   * - ``--mode M``
+     - 4
+     - 4 for the four-iteration mode, 6 for the six-iteration mode
+   * - ``--iters N``
+     - header value, or 6 with ``--mode 6``
+     - iterations, 1 to 4 or 1 to 6 by the mode
+   * - ``--window``, ``--es``, ``--scale``, ``--weights W1,...,W6``, ``--thresh T1,...,T6``
      - header values
-     - register settings, with scale and weights reduced to their three most significant one bits
+     - register settings, with scale and weights reduced to their three most significant one bits. A list may stop after four values, which leaves w5, w6 or T5, T6 at the header values.
 
 Choice of the default settings
 ------------------------------
@@ -143,6 +151,222 @@ The figures below were measured with the chosen settings, 500 frames per point a
 The model meets the 0.2 dB target with a margin of 0.17 dB. It gains 0.62 dB over plain iBDD and 0.41 dB over genie iBDD on BI-AWGN. With the start settings of the table above the model crossed 1e-4 at 4.538 dB and the float decoder at 4.489 dB (gap 0.049 dB), so the chosen settings gain about 0.11 dB.
 
 Near the crossing nearly every frame runs all eight half-iterations. The early stop needs two consecutive half-iterations without a failure and without any change, and a weight below the largest stored magnitude lets a disagreeing channel value change a bit in every half-iteration. Early stop therefore saves power mainly above the waterfall.
+
+Six-iteration mode
+------------------
+
+In the six-iteration mode the decoder runs up to 12 half-iterations, and iterations 5 and 6 take their own weights w5, w6 and thresholds T5, T6. Every decoder of the program follows the same schedule: the float decoder uses the six weights and thresholds, and iBDD and genie iBDD run six iterations. The requirement is the same as in the four-iteration mode, a loss of at most 0.2 dB of the model against the float decoder at a post-FEC BER of 1e-4 on BI-AWGN, over 500 frames per point. The four-iteration model is decoded on the same frames as a baseline, so the gain of the two extra iterations is measured directly.
+
+Settings of iterations 5 and 6
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Run the search with ``dv/scripts/tune_defaults.py --mode 6 --frames 400 --jobs 3 --rising``. It keeps the scale, the window and the settings of iterations 1 to 4 at their reset values and scores a setting by the mean of log10(BER) of the model at 4.30, 4.35 and 4.40 dB over 400 frames from seed 100001, with the acceptance rule of the four-iteration search. It first varies w5 and w6 at window 4, and then T5 and T6 at window 6, because a threshold is used only by the veto and the veto reaches iteration 5 only with a window of 5 or more. With the default window of 4, T5 and T6 have no effect.
+
+``--rising`` keeps the schedule w4 <= w5 <= w6. A weight below that of an earlier half blocks the early stop at that half (see the specification), so a falling schedule costs power even where it decodes as well. Without ``--rising`` the search ends at w5 = w6 = 6, which scores 0.14 lower (better) than 8, 8, less than 0.01 dB on this waterfall, but runs a mean of 11.95 half-iterations at the search points against 10.38, because the early stop is then closed at halves 7 and 8, and a weight of 6, below the largest stored magnitude 7, lets a disagreeing channel value change a bit in every later half. With ``--rising`` no change from w5 = w6 = 8 is kept. At 9, 10 and 11, w6 scores within 0.01 of 8, and w5 = w6 = 10 or 12, run on the same frames, score 0.04 and 0.06 worse.
+
+.. list-table:: Search scores (mean log10 BER, lower is better)
+   :header-rows: 1
+
+   * - Window
+     - w5, w6
+     - T5, T6
+     - Score
+     - Mean halves
+   * - 4
+     - 8, 8
+     - any
+     - -3.858
+     - 10.38
+   * - 4
+     - 6, 6
+     - any
+     - -3.997
+     - 11.95
+   * - 5
+     - 8, 8
+     - 12, 13
+     - -4.173
+     - 10.37
+   * - 6
+     - 8, 8
+     - 13, 13
+     - -4.327
+     - 10.37
+   * - 6
+     - 8, 8
+     - 12, 13
+     - -4.355
+     - 10.37
+
+T5 = 12 is kept by a margin of 0.028, which is close to the spread between neighbouring settings. On 400 independent frames (seed 200001) at window 6, T5, T6 = 12, 13 scored -3.939 and 13, 13 scored -3.925, so the direction holds, and window 4 scored -3.585. The chosen settings are w5 = 8, w6 = 8, T5 = 12 and T6 = 13. A window of 6 gains about 0.02 dB in the six-iteration mode (see below), so software that selects the mode should also write the window as 6. The reset window stays 4, the largest value of the four-iteration mode in which the block resets.
+
+Running the measurement
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The curves below were measured as in the four-iteration mode, on the same frames (seed 1 onwards), 500 frames per point, steps of 0.05 dB and the default sweep of 4.30 to 5.20 dB. The weights come from the header and T5 = 12 is given on the command line:
+
+.. code-block:: sh
+
+   make ber BUILD_DIR=<folder> JOBS=3 BER_ARGS="--mode 6 --thresh 6,7,11,13,12,13"
+
+Add ``--window 6`` for the run with the veto in every iteration, and ``--kind 1 --snr 7.70:8.80:0.05`` for PM-16QAM. Each run took 41 to 65 s of wall time with three jobs.
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+.. list-table:: BI-AWGN, window 4: post-FEC BER, frames with an error and mean half-iterations
+   :header-rows: 1
+
+   * - Eb/N0 (dB)
+     - model
+     - float
+     - iBDD
+     - genie iBDD
+     - model N=4
+   * - 4.30
+     - 1.41e-03, 194, 11.45
+     - 4.29e-04, 98, 11.49
+     - 1.48e-02, 500, 12.00
+     - 1.05e-02, 500, 12.00
+     - 2.92e-03, 477, 8.00
+   * - 4.35
+     - 1.88e-04, 51, 10.51
+     - 3.77e-05, 17, 10.93
+     - 1.39e-02, 500, 12.00
+     - 9.51e-03, 500, 12.00
+     - 1.14e-03, 391, 8.00
+   * - 4.40
+     - 9.77e-06, 6, 9.50
+     - 2.10e-07, 1, 10.47
+     - 1.29e-02, 500, 12.00
+     - 8.43e-03, 500, 12.00
+     - 3.18e-04, 219, 8.00
+   * - 4.45
+     - 1.75e-07, 1, 8.63
+     - dropped
+     - 1.19e-02, 500, 12.00
+     - 7.21e-03, 500, 12.00
+     - 4.72e-05, 73, 8.00
+   * - 4.50
+     - dropped
+     -
+     - 1.09e-02, 500, 12.00
+     - 5.78e-03, 500, 12.00
+     - 2.66e-06, 12, 7.99
+   * - 4.55
+     -
+     -
+     - 9.80e-03, 500, 12.00
+     - 4.18e-03, 496, 12.00
+     - 1.40e-07, 1, 7.98
+   * - 4.60
+     -
+     -
+     - 8.70e-03, 500, 12.00
+     - 2.51e-03, 459, 11.99
+     - dropped
+   * - 4.65
+     -
+     -
+     - 7.51e-03, 500, 12.00
+     - 1.15e-03, 344, 11.88
+     -
+   * - 4.70
+     -
+     -
+     - 6.24e-03, 500, 12.00
+     - 3.98e-04, 195, 11.54
+     -
+   * - 4.75
+     -
+     -
+     - 4.81e-03, 498, 12.00
+     - 7.22e-05, 69, 10.80
+     -
+   * - 4.80
+     -
+     -
+     - 3.24e-03, 471, 11.97
+     - 7.77e-06, 16, 9.87
+     -
+   * - 4.85
+     -
+     -
+     - 1.83e-03, 396, 11.85
+     - 1.75e-07, 1, 8.98
+     -
+   * - 4.90
+     -
+     -
+     - 7.99e-04, 263, 11.46
+     - dropped
+     -
+   * - 4.95
+     -
+     -
+     - 2.73e-04, 132, 10.66
+     -
+     -
+   * - 5.00
+     -
+     -
+     - 5.97e-05, 50, 9.68
+     -
+     -
+   * - 5.05
+     -
+     -
+     - 8.44e-06, 9, 8.74
+     -
+     -
+   * - 5.10
+     -
+     -
+     - 0.00e+00, 0, 7.85
+     -
+     -
+
+A decoder is dropped from the points after the one at which its BER falls below 1e-6, so its later cells are empty.
+
+.. list-table:: Eb/N0 at post-FEC BER 1e-4, six-iteration mode
+   :header-rows: 1
+
+   * - Decoder
+     - BI-AWGN, window 4 (dB)
+     - BI-AWGN, window 6 (dB)
+     - PM-16QAM, window 4 (dB)
+   * - model
+     - 4.361
+     - 4.343
+     - 7.923
+   * - float
+     - 4.330
+     - 4.313
+     - 7.891
+   * - iBDD
+     - 4.983
+     - 4.983
+     - 8.591
+   * - genie iBDD
+     - 4.740
+     - 4.740
+     - 8.351
+   * - model N=4
+     - 4.430
+     - 4.430
+     - 7.997
+   * - gap of the model to float
+     - 0.031
+     - 0.031
+     - 0.032
+   * - gain of six over four iterations
+     - 0.070
+     - 0.087
+     - 0.074
+
+The six-iteration model loses 0.031 dB against the float decoder with the same schedule on BI-AWGN and meets the 0.2 dB target with a margin of 0.17 dB. Two more iterations gain 0.070 dB over the four-iteration model at window 4 and 0.087 dB at window 6. The model N=4 crossings equal those of the four-iteration measurement above, because the frames and settings are the same. With six iterations plain iBDD gains 0.07 dB and genie iBDD 0.10 dB over their four-iteration crossings, and the model stays 0.62 dB ahead of plain iBDD and 0.38 dB ahead of genie iBDD.
+
+At the crossing the six-iteration model runs about 10.5 of its 12 half-iterations on average, because the rising weight schedule leaves the early stop open in every half.
 
 Demapper loss
 -------------
