@@ -556,7 +556,7 @@ def check_six_relations(lib):
         wide_six = model_decode(lib, six_config(hard=hard, iters=6, window=6, early=0), frame_in)
         total += 1
 
-        # Halves 0 to 7 are the same in both modes, so their counters are
+        # Compare the counters of halves 0 to 7, which both modes run alike
         bad_prefix += int(six[1][6:14] != four[1][6:14] or four[1][14:] != [0] * 10)
         bad_same += int(not np.array_equal(four[0], four_in_six[0]) or four[1] != four_in_six[1])
         bad_clamp += int(not np.array_equal(four[0], over[0]) or four[1] != over[1])
