@@ -19,6 +19,7 @@ module mgw_sched_chan_chk #(
     input logic                                  slot_start,
     input logic                                  pend,
     input logic [`MGW_SET_W-1:0]                 pend_set,
+    input logic                                  pend_ready,
     input logic [    WAIT_W-1:0]                 wait_count,
     input logic [           1:0]                 live,
     input logic [           1:0][`MGW_SET_W-1:0] chan_set,
@@ -51,6 +52,11 @@ module mgw_sched_chan_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && dec_drop |-> pend && dec_drop_set == pend_set)
   else $error("drop of a frame that is not pending");
+
+  a_start_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && (dec_start || dec_drop) |-> pend_ready && slot_start)
+  else $error("start or drop before the frame's decode-start window");
 
   a_wait_limit :
   assert property (@(posedge clk) disable iff (!rst_n)

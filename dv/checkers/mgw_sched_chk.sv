@@ -8,6 +8,7 @@ module mgw_sched_chk (
     input logic [`MGW_STAMP_W-1:0] time_now,
     input logic                    fill_done,
     input logic [  `MGW_SET_W-1:0] fill_rec_set,
+    input logic [`MGW_STAMP_W-1:0] fill_rec_stamp,
     input logic [  `MGW_CFG_W-1:0] fill_rec_cfg,
     input logic [   `MGW_SETS-1:0] st_busy,
     input logic                    dec_start,
@@ -23,11 +24,15 @@ module mgw_sched_chk (
     input logic                    done_valid,
     input logic [  `MGW_SET_W-1:0] done_set,
     input logic [`MGW_STAMP_W-1:0] done_stamp,
-    input logic                    done_due
+    input logic                    done_due,
+    input logic                    done_mode
 );
 
   localparam int STAMP_W = `MGW_STAMP_W;
   localparam int SET_W = `MGW_SET_W;
+  localparam int CFG_W = `MGW_CFG_W;
+  localparam int HALF_W = `MGW_HALF_W;
+  localparam logic [STAMP_W-1:0] START_6 = STAMP_W'(`MGW_START_6);
   localparam int RETURN_LAT = `MGW_FB_RD_LAT + `MGW_LANE_LAT;
   localparam int WRITE_LAT = RETURN_LAT + `MGW_FB_WR_LAT;
   localparam int HALF_CYCLES = 2 * `MGW_SLOT;
@@ -39,10 +44,14 @@ module mgw_sched_chk (
   logic chan_now;
   logic pend;
   logic [SET_W-1:0] pend_set;
+  logic pend_mode;
+  logic [STAMP_W-1:0] pend_age;
+  logic pend_ready;
   logic [WAIT_W-1:0] wait_count;
   logic [1:0] live;
   logic [1:0][AGE_W-1:0] age;
   logic [1:0][SET_W-1:0] chan_set;
+  logic [1:0] chan_mode;
   logic [1:0] ending;
 
   mgw_sched_track #(
@@ -53,19 +62,25 @@ module mgw_sched_chk (
       .rst_n        (rst_n),
       .time_now     (time_now),
       .fill_done    (fill_done),
-      .fill_rec_set (fill_rec_set),
-      .dec_start    (dec_start),
-      .dec_start_set(dec_start_set),
-      .dec_drop     (dec_drop),
-      .chan_now     (chan_now),
-      .slot_start   (slot_start),
-      .pend         (pend),
-      .pend_set     (pend_set),
-      .wait_count   (wait_count),
-      .live         (live),
-      .age          (age),
-      .chan_set     (chan_set),
-      .ending       (ending)
+      .fill_rec_set  (fill_rec_set),
+      .fill_rec_stamp(fill_rec_stamp),
+      .fill_rec_mode (fill_rec_cfg[`MGW_CFG_MODE]),
+      .dec_start     (dec_start),
+      .dec_start_set (dec_start_set),
+      .dec_drop      (dec_drop),
+      .chan_now      (chan_now),
+      .slot_start    (slot_start),
+      .pend          (pend),
+      .pend_set      (pend_set),
+      .pend_mode     (pend_mode),
+      .pend_age      (pend_age),
+      .pend_ready    (pend_ready),
+      .wait_count    (wait_count),
+      .live          (live),
+      .age           (age),
+      .chan_set      (chan_set),
+      .chan_mode     (chan_mode),
+      .ending        (ending)
   );
 
   // Check starts, drops and channels on the same model
@@ -86,6 +101,7 @@ module mgw_sched_chk (
       .slot_start   (slot_start),
       .pend         (pend),
       .pend_set     (pend_set),
+      .pend_ready   (pend_ready),
       .wait_count   (wait_count),
       .live         (live),
       .chan_set     (chan_set),
@@ -95,7 +111,7 @@ module mgw_sched_chk (
   // Count the candidate slots of the pending frame
   logic [1:0] cands_reg;
   logic [1:0] cands_now;
-  assign cands_now = cands_reg + {1'b0, slot_start};
+  assign cands_now = cands_reg + {1'b0, slot_start && pend_ready};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -114,12 +130,24 @@ module mgw_sched_chk (
     st_busy_last_reg <= st_busy;
   end
 
+  // Keep the configuration of the pending frame and of each channel frame
+  logic [CFG_W-1:0] pend_cfg_reg;
+  logic [CFG_W-1:0] chan_cfg_reg[2];
+
+  always_ff @(posedge clk) begin
+    if (fill_done) pend_cfg_reg <= fill_rec_cfg;
+    for (int chan = 0; chan < 2; chan++) begin
+      if (dec_start && chan_now == chan) chan_cfg_reg[chan] <= pend_cfg_reg;
+    end
+  end
+
   // Take the channel frames as they stand in this cycle and follow their reads
   logic [1:0] active_now;
   logic [STAMP_W-1:0] age_now[2];
   logic [SET_W-1:0] set_now[2];
+  logic [CFG_W-1:0] cfg_now[2];
   logic [1:0] read_seen_reg;
-  logic [2:0] read_half_reg[2];
+  logic [HALF_W-1:0] read_half_reg[2];
   logic [STAMP_W-1:0] read_time_reg[2];
 
   always_comb begin
@@ -128,10 +156,12 @@ module mgw_sched_chk (
         active_now[chan] = 1'b1;
         age_now[chan]    = '0;
         set_now[chan]    = dec_start_set;
+        cfg_now[chan]    = pend_cfg_reg;
       end else begin
         active_now[chan] = live[chan];
         age_now[chan]    = STAMP_W'(age[chan]);
         set_now[chan]    = chan_set[chan];
+        cfg_now[chan]    = chan_cfg_reg[chan];
       end
     end
   end
@@ -153,13 +183,44 @@ module mgw_sched_chk (
 
   // Name the fields of a read
   logic rd_chan;
-  logic [2:0] rd_half;
+  logic [HALF_W-1:0] rd_half;
   logic [3:0] rd_stripe;
   logic [STAMP_W-1:0] since_read;
   assign rd_chan    = rd_tag[`MGW_TAG_CHAN];
   assign rd_half    = rd_tag[`MGW_TAG_HALF];
   assign rd_stripe  = rd_tag[`MGW_TAG_STRIPE];
   assign since_read = time_now - read_time_reg[rd_chan];
+
+  // Work out the fields a read of half h carries
+  // Half h uses weight w_j with j = floor((h-1)/2) + 1, and threshold and window test of
+  // iteration k = floor(h/2) + 1. Half 0 has no weight, so its field is not checked.
+  logic [CFG_W-1:0] rd_cfg;
+  logic [3:0] rd_final;
+  logic [`MGW_WEIGHT_W-1:0] rd_weight;
+  logic [`MGW_THRESH_W-1:0] rd_thresh;
+  logic rd_veto;
+
+  always_comb begin
+    rd_cfg = cfg_now[rd_chan];
+    rd_final = rd_cfg[`MGW_CFG_MODE] ? 4'd11 : 4'd7;
+    unique case ((int'(rd_half) + 1) / 2)
+      0, 1: rd_weight = rd_cfg[`MGW_CFG_W1];
+      2: rd_weight = rd_cfg[`MGW_CFG_W2];
+      3: rd_weight = rd_cfg[`MGW_CFG_W3];
+      4: rd_weight = rd_cfg[`MGW_CFG_W4];
+      5: rd_weight = rd_cfg[`MGW_CFG_W5];
+      default: rd_weight = rd_cfg[`MGW_CFG_W6];
+    endcase
+    unique case (int'(rd_half) / 2 + 1)
+      1: rd_thresh = rd_cfg[`MGW_CFG_T1];
+      2: rd_thresh = rd_cfg[`MGW_CFG_T2];
+      3: rd_thresh = rd_cfg[`MGW_CFG_T3];
+      4: rd_thresh = rd_cfg[`MGW_CFG_T4];
+      5: rd_thresh = rd_cfg[`MGW_CFG_T5];
+      default: rd_thresh = rd_cfg[`MGW_CFG_T6];
+    endcase
+    rd_veto = (int'(rd_half) / 2 + 1 <= int'(rd_cfg[`MGW_CFG_WINDOW]));
+  end
 
   // Reads
   a_read_slot :
@@ -176,8 +237,15 @@ module mgw_sched_chk (
   a_read_order :
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && rd_valid && read_seen_reg[rd_chan] && rd_half != read_half_reg[rd_chan] && !dec_start |->
-      rd_half == read_half_reg[rd_chan] + 3'd1 && since_read > STAMP_W'(WRITE_LAT))
+      rd_half == read_half_reg[rd_chan] + 4'd1 && since_read > STAMP_W'(WRITE_LAT))
   else $error("half read before the previous half was written back");
+
+  a_read_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && rd_valid |-> rd_half <= rd_final && rd_tag[`MGW_TAG_COL] == rd_half[0] &&
+      rd_tag[`MGW_TAG_FIRST] == (rd_half == '0) && rd_tag[`MGW_TAG_THRESH] == rd_thresh &&
+      rd_tag[`MGW_TAG_VETO] == rd_veto && (rd_half == '0 || rd_tag[`MGW_TAG_WEIGHT] == rd_weight))
+  else $error("read tag fields disagree with the frame configuration and half");
 
   a_read_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> rd_valid == ($past(
@@ -203,11 +271,36 @@ module mgw_sched_chk (
     rst_n && fill_done |-> !pend || dec_start || dec_drop)
   else $error("second frame while one is pending");
 
+  // Inputs that ingress and the register file guarantee
   a_config :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && fill_done |-> fill_rec_cfg[`MGW_CFG_ITERS] inside {[3'd1 : 3'd4]} &&
-      fill_rec_cfg[`MGW_CFG_WINDOW] <= 3'd4)
-  else $error("frame configuration out of range");
+    rst_n && fill_done && fill_rec_cfg[`MGW_CFG_MODE] == `MGW_MODE_4 |->
+      fill_rec_cfg[`MGW_CFG_ITERS] inside {[3'd1 : 3'd4]} && fill_rec_cfg[`MGW_CFG_WINDOW] <= 3'd4)
+  else $error("four-iteration frame configuration out of range");
+
+  a_config_6 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && fill_done && fill_rec_cfg[`MGW_CFG_MODE] == `MGW_MODE_6 |->
+      fill_rec_cfg[`MGW_CFG_ITERS] inside {[3'd1 : 3'd6]} && fill_rec_cfg[`MGW_CFG_WINDOW] <= 3'd6)
+  else $error("six-iteration frame configuration out of range");
+
+  a_fill_by_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && fill_done && fill_rec_cfg[`MGW_CFG_MODE] == `MGW_MODE_6 |->
+      STAMP_W'(time_now - fill_rec_stamp) <= START_6)
+  else $error("six-iteration frame filled after t0 + START_6");
+
+  a_record_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && $past(rst_n) && fill_done |-> fill_rec_stamp == $past(fill_rec_stamp))
+  else $error("frame stamp changed in the cycle before fill_done");
+
+  a_one_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && fill_done |-> (!live[0] || chan_mode[0] == fill_rec_cfg[`MGW_CFG_MODE]) &&
+      (!live[1] || chan_mode[1] == fill_rec_cfg[`MGW_CFG_MODE]) &&
+      (!pend || pend_mode == fill_rec_cfg[`MGW_CFG_MODE]))
+  else $error("frame of another mode while a frame waits or decodes");
 
   a_start_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -229,10 +322,23 @@ module mgw_sched_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !(dec_start && dec_drop))
   else $error("start and drop together");
 
+  a_start_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && pend && slot_start && cands_now inside {2'd1, 2'd2} &&
+      (!live[chan_now] || ending[chan_now]) && !st_busy_last_reg[pend_set] |-> dec_start)
+  else $error("frame not started at a candidate slot with a free channel and set");
+
   a_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && fill_done |-> ##[1:`MGW_WAIT_MAX] (dec_start || dec_drop))
+    rst_n && fill_done && fill_rec_cfg[`MGW_CFG_MODE] == `MGW_MODE_4 |->
+      ##[1:`MGW_WAIT_MAX] (dec_start || dec_drop))
   else $error("frame neither started nor dropped in time");
+
+  a_start_window_6 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && pend && pend_mode && (dec_start || dec_drop) |->
+      pend_age > START_6 && pend_age <= START_6 + STAMP_W'(`MGW_WAIT_MAX))
+  else $error("six-iteration frame started or dropped outside its window");
 
   // Decode end
   a_done :
@@ -240,10 +346,21 @@ module mgw_sched_chk (
     rst_n && done_valid |-> ending[chan_now] && done_set == chan_set[chan_now])
   else $error("done without a frame at its decode end");
 
+  a_done_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && done_valid |-> done_mode == chan_mode[chan_now])
+  else $error("done_mode differs from the mode of the finished frame");
+
   a_done_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && done_valid |-> done_due == (STAMP_W'(time_now - done_stamp) >= STAMP_W'(`MGW_LAUNCH)))
-  else $error("done_due disagrees with the age of the frame");
+    rst_n && done_valid |-> done_due == (STAMP_W'(time_now - done_stamp) >=
+      (done_mode ? STAMP_W'(`MGW_LAUNCH_6) : STAMP_W'(`MGW_LAUNCH))))
+  else $error("done_due disagrees with the age of the frame and its mode");
+
+  a_done_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && done_valid && live[!chan_now] |-> age[!chan_now] < age[chan_now])
+  else $error("frame finished ahead of one that started before it");
 
   a_done_due :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && ending[chan_now] |-> done_valid)
@@ -256,8 +373,9 @@ bind mgw_sched mgw_sched_chk u_sched_chk (
     .rst_n        (rst_n),
     .time_now     (time_now),
     .fill_done    (fill_done),
-    .fill_rec_set (fill_rec_set),
-    .fill_rec_cfg (fill_rec_cfg),
+    .fill_rec_set  (fill_rec_set),
+    .fill_rec_stamp(fill_rec_stamp),
+    .fill_rec_cfg  (fill_rec_cfg),
     .st_busy      (st_busy),
     .dec_start    (dec_start),
     .dec_start_set(dec_start_set),
@@ -272,5 +390,6 @@ bind mgw_sched mgw_sched_chk u_sched_chk (
     .done_valid   (done_valid),
     .done_set     (done_set),
     .done_stamp   (done_stamp),
-    .done_due     (done_due)
+    .done_due     (done_due),
+    .done_mode    (done_mode)
 );

@@ -12,8 +12,8 @@ module tb_sched_env #(
     input logic [  `MGW_SEQ_W-1:0] fill_rec_seq,
     input logic [`MGW_STAMP_W-1:0] fill_rec_stamp,
     input logic [  `MGW_CFG_W-1:0] fill_rec_cfg,
-    input logic [             7:0] plan_ok,
-    input logic [             7:0] plan_changed,
+    input logic [            11:0] plan_ok,
+    input logic [            11:0] plan_changed,
     input logic [             3:0] plan_stripe,
     input logic [   `MGW_SETS-1:0] force_busy
 );
@@ -24,6 +24,7 @@ module tb_sched_env #(
   localparam int MAX_SEQ = 1024;
   localparam int RETURN_LAT = `MGW_FB_RD_LAT + `MGW_LANE_LAT;
   localparam int DRAIN_DELAY = 8;
+  localparam int STAMP_MOD = 1 << `MGW_STAMP_W;
 
   typedef struct {
     longint time_min;
@@ -40,6 +41,7 @@ module tb_sched_env #(
     int stamp;
     int halves;
     int early;
+    int mode;
     int fails;
     int ones;
     int zeros;
@@ -67,12 +69,13 @@ module tb_sched_env #(
   logic [  `MGW_SEQ_W-1:0] done_seq;
   logic [`MGW_STAMP_W-1:0] done_stamp;
   logic                    done_due;
+  logic                    done_mode;
   logic [             3:0] done_halves;
   logic                    done_early;
   logic [       CNT_W-1:0] done_fails;
   logic                    ev_drop_decode;
   logic                    ev_half_valid;
-  logic [             1:0] ev_half_iter;
+  logic [ `MGW_ITER_W-1:0] ev_half_iter;
   logic [       CNT_W-1:0] ev_half_fails;
   logic [       CNT_W-1:0] ev_half_vetoes;
   logic                    ev_corr_valid;
@@ -116,6 +119,7 @@ module tb_sched_env #(
       .done_seq      (done_seq),
       .done_stamp    (done_stamp),
       .done_due      (done_due),
+      .done_mode     (done_mode),
       .done_halves   (done_halves),
       .done_early    (done_early),
       .done_fails    (done_fails),
@@ -131,8 +135,8 @@ module tb_sched_env #(
 
   // Frame table, indexed by sequence number
   logic [`MGW_CFG_W-1:0] frame_cfg[MAX_SEQ];
-  logic [7:0] frame_ok[MAX_SEQ];
-  logic [7:0] frame_changed[MAX_SEQ];
+  logic [11:0] frame_ok[MAX_SEQ];
+  logic [11:0] frame_changed[MAX_SEQ];
   logic [3:0] frame_stripe[MAX_SEQ];
   int frame_set[MAX_SEQ];
   int frame_stamp[MAX_SEQ];
@@ -152,6 +156,7 @@ module tb_sched_env #(
   int pend_seq;
   int pend_cands;
   longint chan_start[2];
+  int chan_decode[2];
   logic [TAG_W-1:0] exp_read[longint];
   done_t exp_done[longint];
   half_event_t exp_half[$];
@@ -198,8 +203,12 @@ module tb_sched_env #(
       1: return cfg[`MGW_CFG_W1];
       2: return cfg[`MGW_CFG_W2];
       3: return cfg[`MGW_CFG_W3];
-      default: return cfg[`MGW_CFG_W4];
+      4: return cfg[`MGW_CFG_W4];
+      5: return cfg[`MGW_CFG_W5];
+      6: return cfg[`MGW_CFG_W6];
+      default: fail($sformatf("weight index %0d of half %0d", j, half));
     endcase
+    return 0;
   endfunction
 
   function automatic int thresh_of(int seq, int half);
@@ -209,8 +218,34 @@ module tb_sched_env #(
       1: return cfg[`MGW_CFG_T1];
       2: return cfg[`MGW_CFG_T2];
       3: return cfg[`MGW_CFG_T3];
-      default: return cfg[`MGW_CFG_T4];
+      4: return cfg[`MGW_CFG_T4];
+      5: return cfg[`MGW_CFG_T5];
+      6: return cfg[`MGW_CFG_T6];
+      default: fail($sformatf("iteration of half %0d", half));
     endcase
+    return 0;
+  endfunction
+
+  // Mode figures of a frame
+  function automatic bit mode_6_of(int seq);
+    return frame_cfg[seq][`MGW_CFG_MODE] == `MGW_MODE_6;
+  endfunction
+
+  function automatic int decode_of(int seq);
+    return mode_6_of(seq) ? `MGW_DECODE_CYCLES_6 : `MGW_DECODE_CYCLES;
+  endfunction
+
+  function automatic int launch_of(int mode);
+    return mode ? `MGW_LAUNCH_6 : `MGW_LAUNCH;
+  endfunction
+
+  // Decide whether a slot start at cycle t is a candidate of the pending frame
+  // A six-iteration frame considers only slot starts strictly after t0 + START_6.
+  function automatic bit candidate(int seq, longint t);
+    int age;
+    age = int'((t - frame_stamp[seq]) % STAMP_MOD);
+    if (age < 0) age += STAMP_MOD;
+    return !mode_6_of(seq) || age > `MGW_START_6;
   endfunction
 
   // Decide how many halves a frame runs
@@ -287,8 +322,18 @@ module tb_sched_env #(
       while (pos > 0 && exp_half[pos-1].time_min > event_item.time_min) pos--;
       exp_half.insert(pos, event_item);
       if (h == halves - 1) begin
-        done_item = '{frame_set[seq], seq, frame_stamp[seq], halves, early, fails, ones, zeros};
-        exp_done[s+`MGW_DECODE_CYCLES] = done_item;
+        done_item = '{
+            frame_set[seq],
+            seq,
+            frame_stamp[seq],
+            halves,
+            early,
+            mode_6_of(seq),
+            fails,
+            ones,
+            zeros
+        };
+        exp_done[s+decode_of(seq)] = done_item;
       end
     end
   endtask
@@ -310,6 +355,8 @@ module tb_sched_env #(
       pend_valid = 0;
       chan_start[0] = -1;
       chan_start[1] = -1;
+      chan_decode[0] = `MGW_DECODE_CYCLES;
+      chan_decode[1] = `MGW_DECODE_CYCLES;
       exp_read.delete();
       exp_done.delete();
       exp_half.delete();
@@ -328,18 +375,19 @@ module tb_sched_env #(
       if (time_now !== now[`MGW_STAMP_W-1:0]) fail($sformatf("time_now %0d", time_now));
 
       // Evaluate a candidate slot start
-      if (pend_valid && now % `MGW_SLOT == 0) begin
+      if (pend_valid && now % `MGW_SLOT == 0 && candidate(pend_seq, now)) begin
         int chan, set;
         bit free;
         pend_cands++;
         chan = (now / `MGW_SLOT) % 2;
         set  = frame_set[pend_seq];
-        free = chan_start[chan] < 0 || now - chan_start[chan] >= `MGW_DECODE_CYCLES;
+        free = chan_start[chan] < 0 || now - chan_start[chan] >= chan_decode[chan];
         if (st_busy[set] !== busy_last[set]) fail("testbench changed st_busy at a slot start");
         exp_set_now = set;
         if (free && !st_busy[set]) begin
           exp_start_now = 1;
           chan_start[chan] = now;
+          chan_decode[chan] = decode_of(pend_seq);
           start_time[pend_seq] = now;
           launch(pend_seq, now);
           pend_valid = 0;
@@ -456,9 +504,11 @@ module tb_sched_env #(
                item.ones,
                item.zeros
                ));
-        // The frame is due once its age in this cycle reaches the launch time
+        // The frame is due once its age in this cycle reaches the launch time of its mode
         age = `MGW_STAMP_W'(now - item.stamp);
-        if (done_due !== (age >= `MGW_LAUNCH))
+        if (done_mode !== item.mode[0])
+          fail($sformatf("mode of frame %0d is %b", item.seq, done_mode));
+        if (done_due !== (age >= launch_of(item.mode)))
           fail($sformatf("due flag of frame %0d is %b at age %0d", item.seq, done_due, age));
         done_time[item.seq]  = now;
         busy_clear[item.set] = now + DRAIN_DELAY;
