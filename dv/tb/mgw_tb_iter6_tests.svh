@@ -43,7 +43,7 @@ class mgw_iter6_tests;
   endfunction
 
   function mgw_frame noisy_frame(string label);
-    return top.channel_frame(0, hard ? $urandom_range(720, 600) : $urandom_range(640, 480), label);
+    return top.channel_frame(0, hard ? $urandom_range(560, 420) : $urandom_range(640, 480), label);
   endfunction
 
   // Space a frame's start of frame from the previous one, sent just before it
@@ -154,7 +154,7 @@ class mgw_iter6_tests;
       mgw_frame        frame;
       if (draw % 5 == 0) frame = top.codeword_frame(1, 31, "codeword");
       else
-        frame = top.channel_frame(0, hard ? $urandom_range(820, 560) : $urandom_range(720, 400),
+        frame = top.channel_frame(0, hard ? $urandom_range(820, 420) : $urandom_range(720, 400),
                                   "stopping");
       model_run(cfg, frame, res, digest);
       if (res[RES_EARLY] && !picked.exists(res[RES_HALVES]) && res[RES_HALVES] inside {wanted}) begin
@@ -203,6 +203,11 @@ class mgw_iter6_tests;
       end
     env.expect_all_out(sent);
     check_mode6_results(0);
+    foreach (env.results[i]) begin
+      $display("mode6 iters: N=%0d l=%0d es=%0d gave status 0x%08h", env.results[i].expected.cfg.iters,
+               env.results[i].expected.cfg.window, env.results[i].expected.cfg.early,
+               env.results[i].status);
+    end
     foreach (env.results[i])
       for (int k = 5; k <= 6; k++) begin
         late_fails += env.results[i].expected.res[res_fail(k)];
@@ -267,8 +272,8 @@ class mgw_iter6_tests;
         index++;
       end
     end
-    $display("mode6 iters: early stops after %p halves, the same decisions without early stop",
-             wanted);
+    $display("mode6 iters: early stops after each of %0d to %0d halves, the same decisions without early stop",
+             wanted[0], wanted[$]);
   endtask
 
   // Write the configuration while six-iteration frames are in flight
