@@ -198,3 +198,65 @@ changes, and against the budgets. The rows continue the numbering above.
        energies are computed from it. A readable bit shows a pending commit,
        and flywheel group starts apply commits too.
      - ``dm_shadow_pending``, ``dm_commit_stopped``, ``rx_commit_every_group``
+
+Six-iteration mode
+------------------
+
+The plan of the six-iteration mode was reviewed in the same way before its
+specification and RTL were written, with cases of mode changes in flight,
+resets and byte writes, and against the latency bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 22
+     - ``presetn`` at cycle 300 in the six-iteration mode returns the
+       configuration to the four-iteration reset values. Frame Z (six
+       iterations, start of frame 240) launches at 883, and frame X (four
+       iterations, start of frame 470) takes slot 624 and is due at 905
+       while egress still sends Z, so X leaves late (latency 539) or out of
+       order. The plan tied the drain to a commit only.
+     - high
+     - The datapath keeps a running mode that ``rst_n`` alone sets. A start
+       of frame of another mode is dropped (DROP_SOF) while the decoder
+       holds any frame, whatever changed the mode, and the first such start
+       of frame with the decoder empty runs in the new mode.
+     - ``mode6_presetn``, ``mode_change``, ``mode_change_stall``,
+       ``mode6_rst_n``, ``unit-ingress``
+   * - 23
+     - With the mode bit outside CTRL byte 0, clearing it with
+       ``pstrb = 0010`` keeps N = 6 and l = 6 unclamped. The first
+       four-iteration frame then runs halves 0 to 11 in slots ``s`` to
+       ``s + 23`` while the next frame on its channel starts at ``s + 16``,
+       so two frames share lanes and read network, and it launches at
+       ``t0 + 435`` before its last write.
+     - medium
+     - The mode bit is CTRL bit 7, in byte 0 beside N and l, and a write
+       clamps N and l against the mode bit written with them.
+     - ``ctrl_bytes``, ``unit-regs``
+   * - 24
+     - The plan said that a mode change through ``mgw_rx`` drops the frames
+       of one group. The drain lasts until the last old frame has left (769
+       cycles after its start of frame in the six-iteration mode with
+       egress ready), so five frames over two groups are dropped in the
+       reviewer's case, and any number under backpressure.
+     - low
+     - The specification states the rule: frames are dropped from the group
+       start until the decoder is empty, not to a group boundary.
+     - ``rx_mode_commit``
+   * - 25
+     - Every six-iteration frame has a latency of 649 cycles against the
+       requirements' bound of 448. A fill of 128 beats and twelve halves of
+       32 cycles take at least 512, so no schedule on these lanes can meet
+       the bound.
+     - low
+     - None is possible in this architecture. The 441-cycle figure and the
+       bound hold in the four-iteration mode, and the known issues list the
+       six-iteration latency against the bound as a miss with this reason.
+     - ``mode6_latency`` (649 for every frame)
