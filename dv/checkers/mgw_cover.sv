@@ -61,6 +61,14 @@ module mgw_top_cover (
   cover property (@(posedge clk) stopped && done_halves == 4'd6);
   early_stop_half_6 :
   cover property (@(posedge clk) stopped && done_halves == 4'd7);
+  early_stop_half_7 :
+  cover property (@(posedge clk) stopped && done_halves == 4'd8);
+  early_stop_half_8 :
+  cover property (@(posedge clk) stopped && done_halves == 4'd9);
+  early_stop_half_9 :
+  cover property (@(posedge clk) stopped && done_halves == 4'd10);
+  early_stop_half_10 :
+  cover property (@(posedge clk) stopped && done_halves == 4'd11);
 
   sof_first_cycle_after_reset :
   cover property (@(posedge clk) first_open && llr_sof);
