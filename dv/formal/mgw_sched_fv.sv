@@ -31,6 +31,9 @@ module mgw_sched_fv (
   localparam int WAIT_W = 6;
   localparam int WRITE_LAT = `MGW_FB_RD_LAT + `MGW_LANE_LAT + `MGW_FB_WR_LAT;
   localparam logic [WAIT_W-1:0] WAIT_MAX = WAIT_W'(`MGW_WAIT_MAX);
+  localparam logic [STAMP_W-1:0] START_6 = STAMP_W'(`MGW_START_6);
+  localparam logic [STAMP_W-1:0] LAUNCH_4 = STAMP_W'(`MGW_LAUNCH);
+  localparam logic [STAMP_W-1:0] LAUNCH_6 = STAMP_W'(`MGW_LAUNCH_6);
 
   logic started = 1'b0;
 
@@ -44,6 +47,9 @@ module mgw_sched_fv (
   logic [`MGW_TAG_W-1:0] rd_tag;
   logic done_valid;
   logic [SET_W-1:0] done_set;
+  logic [STAMP_W-1:0] done_stamp;
+  logic done_due;
+  logic done_mode;
 
   // Fill side of the allocator, unused here
   logic [SET_W-1:0] fill_set;
@@ -76,7 +82,10 @@ module mgw_sched_fv (
       .res_ones      (res_ones),
       .res_zeros     (res_zeros),
       .done_valid    (done_valid),
-      .done_set      (done_set)
+      .done_set      (done_set),
+      .done_stamp    (done_stamp),
+      .done_due      (done_due),
+      .done_mode     (done_mode)
   );
 
   mgw_alloc u_alloc (
@@ -101,13 +110,22 @@ module mgw_sched_fv (
   always_ff @(posedge clk) started <= 1'b1;
 
   // Follow the pending frame and each channel
+  logic fill_mode;
+  logic [STAMP_W-1:0] fill_age;
+  logic [STAMP_W-1:0] stamp_last_reg;
+  logic [STAMP_W-1:0] done_launch;
   logic chan_now;
   logic slot_start;
   logic pend;
   logic [SET_W-1:0] pend_set;
+  logic pend_mode;
+  logic [STAMP_W-1:0] pend_age;
+  logic pend_ready;
   logic [WAIT_W-1:0] wait_count;
   logic [1:0] live;
+  logic [1:0][AGE_W-1:0] age;
   logic [1:0][SET_W-1:0] chan_set;
+  logic [1:0] chan_mode;
   logic [1:0] ending;
 
   mgw_sched_track #(
@@ -118,19 +136,25 @@ module mgw_sched_fv (
       .rst_n        (rst_n),
       .time_now     (time_now),
       .fill_done    (fill_done),
-      .fill_rec_set (fill_rec_set),
-      .dec_start    (dec_start),
-      .dec_start_set(dec_start_set),
-      .dec_drop     (dec_drop),
-      .chan_now     (chan_now),
-      .slot_start   (slot_start),
-      .pend         (pend),
-      .pend_set     (pend_set),
-      .wait_count   (wait_count),
-      .live         (live),
-      .age          (),
-      .chan_set     (chan_set),
-      .ending       (ending)
+      .fill_rec_set  (fill_rec_set),
+      .fill_rec_stamp(fill_rec_stamp),
+      .fill_rec_mode (fill_mode),
+      .dec_start     (dec_start),
+      .dec_start_set (dec_start_set),
+      .dec_drop      (dec_drop),
+      .chan_now      (chan_now),
+      .slot_start    (slot_start),
+      .pend          (pend),
+      .pend_set      (pend_set),
+      .pend_mode     (pend_mode),
+      .pend_age      (pend_age),
+      .pend_ready    (pend_ready),
+      .wait_count    (wait_count),
+      .live          (live),
+      .age           (age),
+      .chan_set      (chan_set),
+      .chan_mode     (chan_mode),
+      .ending        (ending)
   );
 
   // Follow the sets held and the sets egress reads
@@ -151,7 +175,13 @@ module mgw_sched_fv (
     write_valid = write_pipe_reg[WRITE_LAT-1];
     write_set = write_set_reg[WRITE_LAT-1];
     read_chan = rd_tag[`MGW_TAG_CHAN];
+    fill_mode = fill_rec_cfg[`MGW_CFG_MODE];
+    fill_age = time_now - fill_rec_stamp;
+    done_launch = done_mode ? LAUNCH_6 : LAUNCH_4;
   end
+
+  // Keep the stamp of the previous cycle
+  always_ff @(posedge clk) stamp_last_reg <= fill_rec_stamp;
 
   // Keep the inputs to what ingress, the register file and egress can do
   always_comb begin
@@ -160,8 +190,13 @@ module mgw_sched_fv (
       assume (!fill_done || !pend || dec_start || dec_drop);
       assume (!fill_done || !held_reg[fill_rec_set]);
       assume (!fill_done || (fill_rec_cfg[`MGW_CFG_ITERS] >= 3'd1 &&
-                             fill_rec_cfg[`MGW_CFG_ITERS] <= 3'd4));
-      assume (!fill_done || fill_rec_cfg[`MGW_CFG_WINDOW] <= 3'd4);
+                             fill_rec_cfg[`MGW_CFG_ITERS] <= (fill_mode ? 3'd6 : 3'd4)));
+      assume (!fill_done || fill_rec_cfg[`MGW_CFG_WINDOW] <= (fill_mode ? 3'd6 : 3'd4));
+      assume (!fill_done || !fill_mode || fill_age <= START_6);
+      assume (!fill_done || fill_rec_stamp == stamp_last_reg);
+      assume (!fill_done || !live[0] || chan_mode[0] == fill_mode);
+      assume (!fill_done || !live[1] || chan_mode[1] == fill_mode);
+      assume (!fill_done || !pend || pend_mode == fill_mode);
       assume (!eg_launch || (decoded_reg[eg_launch_set] && reading_reg == '0));
       assume (!eg_drain || reading_reg[eg_drain_set]);
     end
@@ -208,6 +243,12 @@ module mgw_sched_fv (
       assert (!rd_valid || (live[read_chan] && rd_tag[`MGW_TAG_SET] == chan_set[read_chan]) ||
               (dec_start && chan_now == read_chan && rd_tag[`MGW_TAG_SET] == dec_start_set));
       assert (!write_valid || !reading_now[write_set]);
+      assert (!(dec_start || dec_drop) || (pend_ready && slot_start));
+      assert (!(pend && pend_mode && (dec_start || dec_drop)) ||
+              (pend_age > START_6 && pend_age <= START_6 + STAMP_W'(`MGW_WAIT_MAX)));
+      assert (!done_valid || done_mode == chan_mode[chan_now]);
+      assert (!done_valid || done_due == (STAMP_W'(time_now - done_stamp) >= done_launch));
+      assert (!(done_valid && live[!chan_now]) || age[!chan_now] < age[chan_now]);
     end
   end
 
