@@ -22,7 +22,6 @@ class mgw_rx_frame;
   // Decoder occupancy: a frame dropped at its start of frame is never held, and a held frame
   // leaves at the edge in left_at
   bit            dropped = 0;
-  bit            held = 0;
   longint        left_at = -1;
 endclass
 
@@ -363,10 +362,7 @@ class mgw_rx_checker;
       frame.dropped = 1;
       mode_drops++;
     end
-    if (!frame.dropped) begin
-      frame.held = 1;
-      held.push_back(frame);
-    end
+    if (!frame.dropped) held.push_back(frame);
     sof_log.push_back(frame);
     if (verbose || frame.dropped)
       $display("[%0d] checker: seq %0d (group %0d frame %0d) in mode %0d %s, %0d frames held in mode %0d",
@@ -722,14 +718,14 @@ class mgw_rx_checker;
                       "%0d commits (%0d system), %0d decoder writes (%0d commits), ",
                       "%0d register events within two cycles of a start of frame, ",
                       "%0d frames expected, %0d checked, %0d against the source, %0d aborted ",
-                      "(%0d by resync, %0d by gaps), %0d dropped for their mode, %0d missing, ",
-                      "%0d flushed, %0d cut, latency exact for %0d frames and bounded for %0d, ",
-                      "output stalled in %0d cycles"},
+                      "(%0d by resync, %0d by gaps), %0d dropped for their mode, %0d mode changes, ",
+                      "%0d missing, %0d flushed, %0d cut, latency exact for %0d frames and bounded ",
+                      "for %0d, output stalled in %0d cycles"},
                      groups_started, flywheel_starts, resyncs, groups_demapped, groups_discarded,
                      commits_applied, sys_commits_applied, dec_writes, dec_commit_writes,
                      dec_events_near_sof + presetn_near_sof, frames_expected, frames_checked,
                      frames_clean, frames_aborted, aborted_by_resync, aborted_by_gap, mode_drops,
-                     frames_missing, frames_flushed, frames_cut, latency_exact, latency_bounded,
-                     info_stalls);
+                     mode_starts, frames_missing, frames_flushed, frames_cut, latency_exact,
+                     latency_bounded, info_stalls);
   endfunction
 endclass
