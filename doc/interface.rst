@@ -635,7 +635,10 @@ Modes
      - 192
 
 The mode of a frame is the mode bit of the configuration it takes at its
-start of frame, after any commit that the start of frame takes. The decoder
+start of frame, after any commit that the start of frame takes. The window
+resets to 4, the largest value of the four-iteration mode, so you should
+write l = 6 together with the mode bit when you select the six-iteration
+mode. The measured gain of the larger window is in ``doc/ber.rst``. The decoder
 runs in one mode at a time, the running mode, because a four-iteration frame
 that follows a six-iteration one would be due at egress before it.
 
@@ -879,7 +882,7 @@ return 0.
    * - 0x01C
      - ITER56
      - RW
-     - 0x0D0D0808
+     - 0x0D0C0808
      - [4:0] ``w_5``, [12:8] ``w_6``, [21:16] ``T_5``, [29:24] ``T_6``
    * - 0x020
      - ACT_CTRL

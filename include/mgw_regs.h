@@ -110,7 +110,7 @@
 #define MGW_RST_SCALE         0x00000007u
 #define MGW_RST_WEIGHTS       0x08060505u
 #define MGW_RST_THRESH        0x0D0B0706u
-#define MGW_RST_ITER56        0x0D0D0808u
+#define MGW_RST_ITER56        0x0D0C0808u
 #define MGW_RST_IRQ_ENABLE    0x00000000u
 
 /* Receive top windows */

@@ -147,7 +147,7 @@
 `define MGW_RST_MODE       1'b0
 `define MGW_RST_W5         5'd8
 `define MGW_RST_W6         5'd8
-`define MGW_RST_T5         6'd13
+`define MGW_RST_T5         6'd12
 `define MGW_RST_T6         6'd13
 
 `endif

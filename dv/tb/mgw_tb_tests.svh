@@ -1131,9 +1131,9 @@ class mgw_tests;
     expect_reg(12'h010, 32'h0806_0505, "WEIGHTS reset");
     expect_reg(12'h014, 32'h0D0B_0706, "THRESH reset");
     expect_reg(12'h018, 32'h0, "COMMIT reset");
-    expect_reg(12'h01C, 32'h0D0D_0808, "ITER56 reset");
+    expect_reg(12'h01C, 32'h0D0C_0808, "ITER56 reset");
     expect_reg(12'h020, reset_cfg.ctrl_word(), "ACT_CTRL reset");
-    expect_reg(12'h03C, 32'h0D0D_0808, "ACT_ITER56 reset");
+    expect_reg(12'h03C, 32'h0D0C_0808, "ACT_ITER56 reset");
     expect_reg(12'h030, 32'h0, "IRQ_STATUS reset");
     expect_reg(12'h034, 32'h0, "IRQ_ENABLE reset");
 

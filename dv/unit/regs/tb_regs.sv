@@ -36,7 +36,7 @@ module tb_regs;
   localparam [31:0] BUILD_SOFT = 32'h0002_1000;
   localparam [31:0] BUILD_HARD = 32'h0002_1001;
   localparam [31:0] RESET_CTRL = 32'h0000_0144;
-  localparam [31:0] RESET_ITER56 = 32'h0D0D_0808;
+  localparam [31:0] RESET_ITER56 = 32'h0D0C_0808;
   localparam [31:0] RESET_SCALE = 32'h0000_0007;
   localparam [31:0] RESET_WEIGHTS = 32'h0806_0505;
   localparam [31:0] RESET_THRESH = 32'h0D0B_0706;
