@@ -100,8 +100,10 @@ module mgw_ingress #(
   wire [BEAT_W-1:0] scaled;
 
   // Classify the beat
-  // Discard a beat on the edge that samples the reset, so it takes no commit and counts nothing
-  wire handshake = s_axis_llr_tvalid && tready_reg && rst_n;
+  // A beat on the edge that samples the reset is discarded by the reset of every register here.
+  // Only the commit take and the monitor events, which leave the reset domain, are gated by
+  // rst_n, so that the late reset input stays off the start-of-frame decision.
+  wire handshake = s_axis_llr_tvalid && tready_reg;
   wire sof_beat = handshake && s_axis_llr_tuser[0];
   wire data_beat = handshake && !s_axis_llr_tuser[0] && in_frame_reg;
   wire at_last_beat = (beat_reg == LAST_BEAT);
@@ -128,12 +130,12 @@ module mgw_ingress #(
   wire accept = sof_open || (data_good && !timeout_beat);
 
   assign s_axis_llr_tready = tready_reg;
-  assign cfg_take = sof_beat;
+  assign cfg_take = sof_beat && rst_n;
   assign fill_start = sof_open;
   assign fill_abort = abort;
-  assign ev_drop_sof = sof_drop;
+  assign ev_drop_sof = sof_drop && rst_n;
   // Count a one-beat frame that cuts a frame as two errors
-  assign ev_framing_err = {1'b0, abort} + {1'b0, sof_single};
+  assign ev_framing_err = rst_n ? ({1'b0, abort} + {1'b0, sof_single}) : 2'b00;
 
   // Compute the next frame state
   always @* begin
