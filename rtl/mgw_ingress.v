@@ -72,11 +72,18 @@ module mgw_ingress #(
   reg [`MGW_CFG_W-1:0] frame_cfg_reg;
 
   // Follow the frames the decoder holds and its running mode
-  reg [HELD_W-1:0] held_reg;
-  reg [HELD_W-1:0] held_next;
+  // The events of a cycle are registered and summed in the next one, so that the count and the
+  // mode check load nothing from the late stream inputs. held is the exact count of the current
+  // cycle: the frames started and not left in an earlier cycle.
+  reg [HELD_W-1:0] held_base_reg;
+  reg held_open_reg;
+  reg held_abort_reg;
+  reg held_drop_reg;
+  reg held_out_reg;
   reg run_mode_reg;
-  reg block_mode_4_reg;
-  reg block_mode_6_reg;
+  wire [HELD_W-1:0] held = held_base_reg + {{(HELD_W - 1) {1'b0}}, held_open_reg} -
+      {{(HELD_W - 1) {1'b0}}, held_abort_reg} - {{(HELD_W - 1) {1'b0}}, held_drop_reg} -
+      {{(HELD_W - 1) {1'b0}}, held_out_reg};
 
   // Stage the scaled beats
   reg scale_valid_reg;
@@ -114,10 +121,10 @@ module mgw_ingress #(
   wire timeout_beat = data_good && !at_last_beat && at_limit_reg;
 
   // Decide the start-of-frame outcome
-  // The mode check selects between two registered flags with the mode bit, because this
-  // decision already enables the frame record and the set pointer.
+  // The mode check comes from registers alone, because this decision already enables the frame
+  // record and the set pointer from the late stream inputs.
   wire sof_mode = cfg_next[`MGW_CFG_MODE];
-  wire mode_block = sof_mode ? block_mode_6_reg : block_mode_4_reg;
+  wire mode_block = (held != {HELD_W{1'b0}}) && (sof_mode != run_mode_reg);
   wire sof_drop = sof_beat && ((!in_frame_reg && !fill_free) || mode_block);
   wire sof_take = sof_beat && (in_frame_reg || fill_free) && !mode_block;
   wire sof_open = sof_take && !s_axis_llr_tlast;
@@ -186,26 +193,23 @@ module mgw_ingress #(
   // Count the held frames
   // Up to three frames leave in one cycle: one aborted here, one dropped at its decode start
   // and one whose last output beat is taken.
-  always @* begin
-    held_next = held_reg + {{(HELD_W - 1) {1'b0}}, sof_open} - {{(HELD_W - 1) {1'b0}}, abort} -
-        {{(HELD_W - 1) {1'b0}}, dec_drop} - {{(HELD_W - 1) {1'b0}}, frame_out};
-  end
-
-  // Register the mode decision of the next start of frame
   wire run_mode_next = sof_open ? sof_mode : run_mode_reg;
-  wire held_any_next = (held_next != {HELD_W{1'b0}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      held_reg <= {HELD_W{1'b0}};
-      run_mode_reg <= `MGW_MODE_4;
-      block_mode_4_reg <= 1'b0;
-      block_mode_6_reg <= 1'b0;
+      held_base_reg  <= {HELD_W{1'b0}};
+      held_open_reg  <= 1'b0;
+      held_abort_reg <= 1'b0;
+      held_drop_reg  <= 1'b0;
+      held_out_reg   <= 1'b0;
+      run_mode_reg   <= `MGW_MODE_4;
     end else begin
-      held_reg <= held_next;
-      run_mode_reg <= run_mode_next;
-      block_mode_4_reg <= held_any_next && (run_mode_next != `MGW_MODE_4);
-      block_mode_6_reg <= held_any_next && (run_mode_next != `MGW_MODE_6);
+      held_base_reg  <= held;
+      held_open_reg  <= sof_open;
+      held_abort_reg <= abort;
+      held_drop_reg  <= dec_drop;
+      held_out_reg   <= frame_out;
+      run_mode_reg   <= run_mode_next;
     end
   end
 

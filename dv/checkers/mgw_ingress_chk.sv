@@ -192,7 +192,7 @@ bind mgw_ingress mgw_ingress_chk u_ingress_chk (
     .cfg_take         (cfg_take),
     .dec_drop         (dec_drop),
     .frame_out        (frame_out),
-    .held             (held_reg),
+    .held             (held),
     .fill_start       (fill_start),
     .fill_abort       (fill_abort),
     .fill_free        (fill_free),

@@ -454,8 +454,8 @@ module tb_ingress;
         $error("%s: done %0d drop %0d framing %0d, expected %0d %0d %0d", name, n_done, n_drop,
                n_err, done, drop, err);
         errors = errors + 1;
-      end else if (dut.held_reg != held_tb) begin
-        $error("%s: %0d frames held, expected %0d", name, dut.held_reg, held_tb);
+      end else if (dut.held != held_tb) begin
+        $error("%s: %0d frames held, expected %0d", name, dut.held, held_tb);
         errors = errors + 1;
       end else begin
         $display("[%0d] %s: done %0d drop %0d framing %0d as expected", cycle, name, n_done,
