@@ -226,14 +226,28 @@ module mgw_ingress #(
   // Scale the beat
   // Every handshake loads the scaler's input and every start of frame its scale, so that the
   // framing and mode decisions stay off these wide enables. A discarded beat is never marked
-  // valid below, and a dropped start of frame leaves no frame that uses the old scale.
+  // valid below, and a dropped start of frame leaves no frame that uses the old scale. The
+  // enables take their own copy of the ready flag, which keeps their buffer trees off the
+  // handshake of the framing logic. Synthesis must not merge the copy.
+  (* keep *) reg load_ready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      load_ready_reg <= 1'b0;
+    end else begin
+      load_ready_reg <= 1'b1;
+    end
+  end
+
+  wire load_beat = s_axis_llr_tvalid && load_ready_reg;
+
   mgw_in_scale #(
       .HARD(HARD)
   ) u_scale (
       .clk       (clk),
-      .in_valid  (handshake),
+      .in_valid  (load_beat),
       .in_data   (s_axis_llr_tdata),
-      .scale_load(sof_beat),
+      .scale_load(load_beat && s_axis_llr_tuser[0]),
       .scale     (cfg_next[`MGW_CFG_SCALE]),
       .out_ch    (scaled)
   );
