@@ -117,23 +117,25 @@ $(addprefix synth-demap-,$(VARIANTS)): synth-demap-%:
 	@echo "PASS synth-demap-$*"
 
 # Gate-level runs of the synthesized netlists: make gate (soft) or make gate-hard
-# Each build leaves reset from x with known control outputs, then runs its smoke test.
+# Each build leaves reset from x with known control outputs, then runs its smoke test in each mode.
 # GATE_NETLIST replaces the netlist of synth-<build>.
 GATE_CELLS   = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
                $(PLATFORM_DIR)/verilog/stdcell/empty.v
 GATE_MODELS  := dv/models/fakeram7_64x256.v
 GATE_TEST_soft := smoke
 GATE_TEST_hard := hard_smoke
+GATE_TEST_6  := mode6_smoke
 GATE_SEED    ?= 1
 GATE_TIMEOUT ?= 7200
 
 .PHONY: gate top-macros $(addprefix gate-,$(VARIANTS)) $(addprefix gate-reset-,$(VARIANTS))
-.PHONY: $(addprefix gate-smoke-,$(VARIANTS)) $(addprefix gate-netlist-,$(VARIANTS))
+.PHONY: $(addprefix gate-smoke-,$(VARIANTS)) $(addprefix gate-smoke6-,$(VARIANTS))
+.PHONY: $(addprefix gate-netlist-,$(VARIANTS))
 
 gate: gate-soft
 
 $(addprefix gate-,$(VARIANTS)): gate-%:
-	@$(MAKE) --no-print-directory -k gate-reset-$* gate-smoke-$*
+	@$(MAKE) --no-print-directory -k gate-reset-$* gate-smoke-$* gate-smoke6-$*
 
 gate_netlist = $(or $(GATE_NETLIST),$(BUILD_DIR)/synth-$(1)/$(TOP).v)
 
@@ -163,6 +165,14 @@ $(addprefix gate-smoke-,$(VARIANTS)): gate-smoke-%: gate-netlist-%
 	@$(CURDIR)/scripts/sim_check.sh gate-$(GATE_TEST_$*)-$* $(BUILD_DIR)/gate-$*/$(GATE_TEST_$*).log \
 	  $(GATE_TIMEOUT) $(call gate_sim_cmd,$(BUILD_DIR)/gate-$*/tb.f,tb,$(GATE_SEED),$(BUILD_DIR)/gate-$*/$(TOP).v,\
 	  $(GATE_CELLS),$(GATE_MODELS) $(MODEL_C) +TEST=$(GATE_TEST_$*) +SEED=$(GATE_SEED) \
+	  $(call sim_param,$(PARAMS_$*)))
+
+# Run the six-iteration smoke test on the netlist
+$(addprefix gate-smoke6-,$(VARIANTS)): gate-smoke6-%: gate-netlist-%
+	@echo "gate $*: $(GATE_TEST_6)"
+	@$(CURDIR)/scripts/sim_check.sh gate-$(GATE_TEST_6)-$* $(BUILD_DIR)/gate-$*/$(GATE_TEST_6).log \
+	  $(GATE_TIMEOUT) $(call gate_sim_cmd,$(BUILD_DIR)/gate-$*/tb.f,tb,$(GATE_SEED),$(BUILD_DIR)/gate-$*/$(TOP).v,\
+	  $(GATE_CELLS),$(GATE_MODELS) $(MODEL_C) +TEST=$(GATE_TEST_6) +SEED=$(GATE_SEED) \
 	  $(call sim_param,$(PARAMS_$*)))
 
 # Gate-level runs of the demapper: make gate-demap (soft) or make gate-demap-hard

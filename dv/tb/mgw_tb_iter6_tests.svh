@@ -17,6 +17,7 @@ class mgw_iter6_tests;
   task run(string name, output bit taken);
     taken = 1;
     case (name)
+      "mode6_smoke": test_smoke();
       "mode6_latency": test_latency();
       "mode6_iters": test_iters();
       "mode6_writes": test_writes();
@@ -66,6 +67,24 @@ class mgw_iter6_tests;
     digest = 0;
     foreach (info[i]) digest = digest * 3 + info[i] + 1;
   endfunction
+
+  // Send one low-noise frame in the six-iteration mode
+  task test_smoke();
+    mgw_cfg   cfg = new();
+    int       snr = hard ? 750 : 700;
+    mgw_frame frame = top.channel_frame(0, snr, "six-iteration smoke");
+    cfg.mode   = 1;
+    cfg.iters  = 6;
+    cfg.window = 6;
+    cfg.normalise();
+    top.set_cfg(cfg);
+    frame.expect_clean = 1;
+    env.watchdog = env.cyc + 6000;
+    $display("mode6_smoke: one frame at Eb/N0 %0d.%02d dB, %s", snr / 100, snr % 100, cfg.text());
+    env.src.send(frame);
+    env.expect_all_out(1);
+    check_mode6_results(0);
+  endtask
 
   // Require the six-iteration latency and spacing of every frame out
   function void check_mode6_results(int first);
