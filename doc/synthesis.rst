@@ -285,6 +285,114 @@ depth of the logic, and a path near the top of ``estimate.txt`` is not
 necessarily deep. The netlist slack of the same path, with an ideal clock and
 no added buffers, is usually far larger.
 
+Six-iteration mode
+~~~~~~~~~~~~~~~~~~
+
+The six-iteration mode adds the running mode and held-frame count to
+ingress, the mode's launch time to the scheduler and the egress queue, the
+weights and thresholds of iterations 5 and 6 to the register file and the
+scheduler, and four counters to the monitor. Both builds were synthesized
+again on the final RTL of the mode, commit 5704859, at both periods with
+``make synth``, ``make synth-hard`` and ``SYNTH_PERIOD=1782``. No endpoint
+fails in any of the four runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Figure, commit 5704859
+     - Soft, 1876 ps
+     - Hard, 1876 ps
+     - Soft, 1782 ps
+     - Hard, 1782 ps
+   * - Cells
+     - 1,424,359
+     - 543,937
+     - 1,431,714
+     - 544,213
+   * - Registers
+     - 299,073
+     - 151,181
+     - 299,073
+     - 151,181
+   * - Macros
+     - 384
+     - 128
+     - 384
+     - 128
+   * - Area (um²)
+     - 785,694
+     - 277,164
+     - 786,107
+     - 277,188
+   * - Worst slack, estimate (ps)
+     - +16
+     - +12
+     - +24
+     - +18
+   * - Worst slack, netlist (ps)
+     - +102.5
+     - +68.1
+     - +79.4
+     - +71.7
+   * - Failing endpoints, netlist
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Nets over the slew limit, netlist
+     - 27,622
+     - 9,387
+     - 27,771
+     - 9,308
+   * - Nets over the capacitance limit, netlist
+     - 34
+     - 10
+     - 19
+     - 7
+   * - Peak memory
+     - 4.1 GB
+     - 1.7 GB
+     - 4.0 GB
+     - 1.7 GB
+
+The first runs of the mode failed in the netlist, each on the start-of-frame
+decision of ingress, which the mode had lengthened. The fixes are in the RTL,
+and neither latency changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 12 52
+
+   * - Commit
+     - Path
+     - Worst (ps)
+     - Fix
+   * - eb02b01, hard, 1876 ps
+     - ``rst_n`` through the beat handshake to ``beat_reg`` and the
+       allocator's ``fill_free_reg``
+     - -170.4
+     - Only the commit take and the monitor events leave the datapath's
+       reset domain, so only they are gated by ``rst_n``. Every register
+       behind the other decisions is reset at that edge anyway.
+   * - 4b9ffe1, soft, 1876 ps
+     - ``s_axis_llr_tvalid`` through the start of frame and the held-frame
+       sum to the registered mode flags
+     - -245.0
+     - The events of a cycle are registered and summed in the next cycle,
+       so the count, and the mode check taken from it, come from registers
+       alone and are ready before the stream inputs arrive.
+   * - 2f5d957, hard, 1876 ps
+     - ``s_axis_llr_tvalid`` through the buffer tree of the scaler's load
+       enables to ``beat_reg``
+     - -59.0
+     - The scaler's enables take a copy of the ready flag of their own, so
+       their buffer tree hangs off its own gate and not off the handshake of
+       the framing logic.
+
+The worst estimated path of all four final runs is the egress row check,
+from a copy of the buffer select to the stripe flags, as before the mode.
+
 Critical paths
 --------------
 
