@@ -482,6 +482,96 @@ Test plan
        the results must not depend on the soft settings.
      - Iterations, early stop, slot phase
 
+Six-iteration mode tests
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run in both builds. The testbench follows the mode of every
+frame from the registers it predicts, so the idle allowance, the latency and
+the launch are checked by the frame's mode in every test. A predictor of the
+frames the decoder holds gives each start of frame its fate (kept, dropped
+for its mode, dropped for lack of a set). The traffic tests add a black-box
+schedule predictor (``dv/tb/mgw_tb_sched_model.svh``) that follows the slot
+starts, channels, frame sets, decode starts and launches from the ports and
+the specification alone, and compares the surviving frames, by sequence
+number, with the output and with FRAMES_IN, DROP_SOF, DROP_DECODE,
+FRAMING_ERR and FRAMES_OUT. A case that the specification leaves to one
+cycle either way is marked unsure, and the tests fail on one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Test
+     - What it checks
+     - Cover points
+   * - ``mode6_throughput``
+     - 64 frames of six iterations with starts of frame 192 cycles apart,
+       once with the beats back to back and once spread at two thirds of a
+       beat a cycle: ``tready`` never falls, no drop, every frame exact at
+       649 cycles.
+     - Six iterations started, spread beats
+   * - ``mode6_latency``
+     - 24 frames with N = 1 to 6, early stop on and off, gaps inside frames
+       up to the allowance of 96 and starts 192 to 260 cycles apart: every
+       frame leaves after exactly 649 cycles (review case 25).
+     - Idle allowance of the mode reached
+   * - ``mode6_iters``
+     - Every N from 1 to 6 against every window from 0 to 6 against the
+       model (the hard build every N with early stop off and on), failures
+       and vetoes in iterations 5 and 6, and frames that stop early after
+       each of halves 1 to 10, sent again without early stop.
+     - ``iters_1_started_6`` to ``iters_6_started_6``,
+       ``early_stop_half_7`` to ``early_stop_half_10``
+   * - ``mode6_writes``
+     - Random writes of WEIGHTS, THRESH, ITER56, CTRL, SCALE and COMMIT
+       while six-iteration frames are in flight. Every frame keeps the
+       configuration of its start of frame.
+     - Writes in flight
+   * - ``ctrl_bytes``
+     - CTRL written byte by byte with and without the mode bit, read back,
+       ACT_CTRL after a commit and a decoded frame each time, including a
+       byte-0 write that clears the mode bit after N = 6 (review case 23).
+     - ``ctrl_clamp_four_iterations``, ``ctrl_clamp_six_iterations``
+   * - ``mode_change``
+     - A mode change each way by commit under line-rate traffic: the
+       predicted drops by sequence number, order and latency of every frame
+       that leaves, the first frame of the new mode exact, and a start of
+       frame in the cycle in which the last old frame leaves (review case
+       22).
+     - ``mode_change_to_6``, ``mode_change_to_4``, ``drop_mode_of_4``,
+       ``drop_mode_of_6``
+   * - ``mode_change_stall``
+     - A mode change with egress stalled and all four sets full, then
+       recovery: drops for the mode, for lack of a set and at decode start.
+     - ``mode_drop_info_stalled``
+   * - ``mode6_presetn``
+     - ``presetn`` in six-iteration traffic returns the configuration to the
+       four-iteration reset values. Starts of frame are dropped until the
+       last six-iteration frame has left, and the first four-iteration
+       frame leaves after it at 441 cycles. An access and a start of frame
+       in the first cycle after ``presetn`` ends (review case 22).
+     - Mode drop after ``presetn``
+   * - ``mode6_rst_n``
+     - ``rst_n`` in six-iteration traffic, three times, with an access and a
+       start of frame in the first cycle after it ends. The first frame
+       after the reset runs in the mode of its configuration.
+     - Mode change across ``rst_n``
+   * - ``mode6_close_starts``
+     - Starts of frame closer than 192 cycles in the mode: the drops at
+       start of frame and at decode start that the predictor gives, by
+       sequence number, order kept.
+     - ``drop_sof_mode_6``, ``drop_decode_mode_6``
+   * - ``rx_mode6_rate``
+     - ``mgw_rx`` in the six-iteration mode at 49 symbol beats in every 120
+       cycles: no drop, every frame exact.
+     - System top in the mode
+   * - ``rx_mode_commit``
+     - A system commit that changes the decoder's mode, each way, under
+       traffic: frames dropped from the group start until the decoder is
+       empty, by sequence number and counters, the first frame of the new
+       mode exact (review case 24).
+     - Mode change through ``mgw_rx``
+
 Demapper tests
 ~~~~~~~~~~~~~~
 
@@ -666,6 +756,18 @@ Targets
        1e-4
      - ``make ber``, on the model alone
      - BER curves of the bit-exact and floating-point decoders
+   * - Six-iteration mode: ``tready`` never falls and no frame is dropped
+       across 64 frames 192 cycles apart with egress ready
+     - ``make top TEST=mode6_throughput SEED=1101`` (part of ``make test``)
+     - Frames, drops and the latency of every frame
+   * - Six-iteration mode: latency identical for every frame (649 cycles,
+       listed against the bound of 448 in the known issues)
+     - ``make top TEST=mode6_latency SEED=1202`` (part of ``make test``)
+     - The latency of every frame
+   * - Six-iteration mode: at most 0.2 dB loss against floating-point
+       SABM-SR with six iterations at post-FEC BER 1e-4
+     - ``make ber BER_ARGS="--mode 6"``, on the model alone
+     - BER curves, the loss, and the gain over four iterations
 
 Coverage
 --------
@@ -767,9 +869,35 @@ by ``dv/checkers/mgw_cover.sv``:
    * - ``drop_sof``, ``drop_decode``
      - Ingress, top
      - A frame dropped at start of frame, at decode start
-   * - ``early_stop_half_1`` to ``early_stop_half_6``
+   * - ``early_stop_half_1`` to ``early_stop_half_10``
      - Top
-     - A frame stopped early after half 1 to 6
+     - A frame stopped early after half 1 to 10 (7 to 10 in the
+       six-iteration mode only)
+   * - ``iters_1_started_4`` to ``iters_4_started_4``,
+       ``iters_1_started_6`` to ``iters_6_started_6``
+     - Top
+     - A frame of each iteration count started in each mode
+   * - ``drop_sof_mode_6``, ``drop_decode_mode_6``, ``framing_mode_6``,
+       ``framing_idle_exceeded_mode_6``
+     - Ingress, top
+     - Each drop cause and framing error in the six-iteration mode
+   * - ``drop_mode_of_4``, ``drop_mode_of_6``, ``drop_mode_cuts_frame``,
+       ``mode_drop_info_stalled``
+     - Ingress, top
+     - A start of frame dropped for its mode, each way, when it cuts a
+       frame, and while egress is stalled
+   * - ``mode_change_to_6``, ``mode_change_to_4``,
+       ``commit_to_six_iterations``, ``commit_to_four_iterations``
+     - Ingress, registers
+     - A frame taken in the other mode than the one before it, and a commit
+       that changes the mode, each way
+   * - ``ctrl_clamp_four_iterations``, ``ctrl_clamp_six_iterations``
+     - Registers
+     - A CTRL write clamped against a mode bit of 0 and of 1
+   * - ``fail_iter5_counted``, ``fail_iter6_counted``,
+       ``veto_iter5_counted``, ``veto_iter6_counted``
+     - Monitor
+     - Counters 18 to 21 counting
    * - ``framing_sof_inside_frame``, ``framing_one_beat_frame``,
        ``framing_one_beat_cuts_frame``, ``framing_early_tlast``,
        ``framing_missing_tlast``, ``framing_idle_exceeded``,
