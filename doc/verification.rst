@@ -1426,6 +1426,30 @@ Known issues
 Each item is a check that is not met or not run, or a weakness found while
 testing, with its reason.
 
+* The latency of the six-iteration mode is 649 cycles for every frame
+  (``make top TEST=mode6_latency SEED=1202``), against the requirements'
+  bound of 448 cycles. This is a miss of the mode that no schedule on these
+  lanes can avoid: a fill of 128 beats and twelve half-iterations of 32
+  cycles alone take 512 cycles. The bound and the 441-cycle figure hold in
+  the four-iteration mode.
+* The testbench's predictor of the mode rule cannot see drops at decode
+  start from the ports. It marks a start of frame whose fate depends on one
+  as unsure and scores it as an ordinary frame, so the tests that need an
+  exact answer (``mode_change``, ``mode_change_stall``, ``mode6_presetn``,
+  ``mode6_close_starts``, ``ctrl_bytes``) check that no case was unsure. The
+  schedule predictor of the traffic tests also marks as unsure, and the tests
+  avoid, a start of frame in the cycle in which its set is launched or
+  dropped, and a decode start while egress makes its last reads of the set.
+* ``mode6_iters`` and ``mode6_writes`` search the model for frames that stop
+  early after each half and for writes that change a result. The searches
+  succeed on the listed seeds (1203, 1206, 1204, 1207), but another seed can
+  miss a half and fail the test without a fault in the design; with seed 1
+  ``mode6_iters`` finds no frame that stops after half 2.
+* The system checker of ``mgw_rx`` predicts drops for the mode but not drops
+  at decode start or for lack of a frame set, and ``rx_mode_commit`` runs
+  with the output always ready, so a drain lengthened by a stalled output is
+  tested only on ``mgw_top`` (``mode_change_stall``).
+
 * The frame-store banks (``mgw_fbuf_bank``, one frame set with 96 RAM
   macros and 49,152 ports) did not finish layout: global placement stalled
   for 28 minutes because every RAM data net ends at a port and crosses the
