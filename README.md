@@ -4,7 +4,7 @@ Mangawhai-FEC is a product-code FEC decoder for a coherent optical DSP. It
 decodes a 256 x 256 array of extended BCH(256,239) codewords (rate 0.87) with
 a soft-aided bit-marking decoder with scaled reliabilities (SABM-SR), one to
 four iterations on 16 component-decoder lanes, at one frame every 128 cycles
-of a 533 MHz clock. A hard-decision build runs iterative bounded-distance
+of a 533 MHz clock, or up to six iterations at two thirds of that rate. A hard-decision build runs iterative bounded-distance
 decoding on the same lanes. A streaming product encoder turns 239-bit
 information rows into coded frames at the same rate. The RTL is
 Verilog-2005.
@@ -20,7 +20,7 @@ Verilog-2005.
  s_axis_enc ──► mgw_enc: row parity, 256 column states, zero and parity rows ──► m_axis_enc
  (2 x 239 bits)                                                                 (2 x 256 bits)
 
- APB ◄──► mgw_regs (configuration, commit, interrupt) ◄── mgw_mon (18 counters of 48 bits)
+ APB ◄──► mgw_regs (configuration, commit, interrupt) ◄── mgw_mon (22 counters of 48 bits)
 ```
 
 ## Release 1.0
@@ -71,7 +71,22 @@ The demapper is the first feature after release 1.0. It is built and tested
 in both builds, and its closure figures and misses are in the table of
 measured results and the known issues.
 
-## Features
+## Six-iteration mode
+
+A mode bit in CTRL selects up to six iterations (N 1 to 6, window 0 to 6) on
+the same lanes, frame store and slots, with the weights and thresholds of
+iterations 5 and 6 in the register ITER56. A frame of the mode holds its
+channel for 24 slots, so the block takes one frame every 192 cycles, two
+thirds of the four-iteration rate, with an idle allowance of 96 cycles inside
+a frame and a constant latency of 649 cycles. The decoder runs one mode at a
+time: a start of frame of the other mode is dropped and counted while the
+decoder still holds a frame, and the first one that finds it empty changes
+the mode. The hard build has the mode too. The four-iteration mode stays the
+reset mode, with every figure it had. The latency of 649 cycles cannot meet
+the requirements' bound of 448, because a fill of 128 beats and twelve
+half-iterations of 32 cycles alone take 512 cycles, and it is listed as a
+miss of the mode.
+
 
 - SABM-SR as in "30% Reach Increase via Low-complexity Hybrid HD/SD FEC and
   Nonlinearity-tolerant 4D Modulation" (section II): marking by threshold,
@@ -93,7 +108,7 @@ measured results and the known issues.
   cut frames completed with zero rows so that every output frame is a
   codeword.
 - APB register file with shadow configuration committed at a frame boundary,
-  18 saturating 48-bit counters with snapshot (encoder frames and framing
+  22 saturating 48-bit counters with snapshot (encoder frames and framing
   errors among them), and a level interrupt.
 - Soft build (512 six-bit LLRs a beat) and hard build (512 bits a beat) from
   one parameter, `HARD`. The frame store is held in 384 (soft) or 128 (hard)
@@ -168,13 +183,17 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Latency, start of frame to first information row | constant, at most 448 cycles | 441 cycles for every frame | `make top TEST=target_latency SEED=202` |
 | `s_axis_llr_tready` over 64 back-to-back frames, four iterations | never low, no drop | never low, no drop, 128 cycles a frame | `make top TEST=target_throughput SEED=201` |
 | Loss of the bit-exact decoder against floating-point SABM-SR at post-FEC BER 1e-4, BI-AWGN, 500 frames a point | at most 0.2 dB | 0.027 dB (4.430 against 4.403 dB Eb/N0) | `make ber` |
+| Six-iteration mode: latency, start of frame to first information row | constant (the bound of 448 cannot hold) | 649 cycles for every frame, a miss of the bound | `make top TEST=mode6_latency SEED=1202` |
+| Six-iteration mode: `s_axis_llr_tready` over 64 frames 192 cycles apart, beats back to back and spread | never low, no drop | never low, no drop, every frame exact | `make top TEST=mode6_throughput SEED=1101` |
+| Six-iteration mode: loss against floating-point SABM-SR with six iterations at post-FEC BER 1e-4, BI-AWGN, 500 frames a point | at most 0.2 dB | 0.031 dB (4.361 against 4.330 dB); six iterations gain 0.070 dB over four | `make ber BER_ARGS="--mode 6"` |
+| Six-iteration mode through `mgw_rx` at two thirds of the symbol line rate (49 beats in 120 cycles) | no drop | 54 frames, no drop, every frame exact | `make top TEST=rx_mode6_rate SEED=985` |
 | Encoder, 64 back-to-back frames, output ready | one frame every 128 cycles | 8,192 cycles, input not ready 8 cycles a frame, latency 3 cycles for every beat | `make top TEST=enc_throughput SEED=503` |
-| Slack at 533 MHz, slow corner, full-size design | at least 0 | netlist as written +3.1 ps soft, +61.4 ps hard; estimate of the layout +43.7 ps soft, +9.7 ps hard; no failing endpoint (commit 216b222) | `make synth`, `make synth-hard` |
-| Slack at 95% of the period (1782 ps), full-size design | margin run | netlist +117.0 ps soft, +88.0 ps hard; estimate +10.5 ps soft, +16.8 ps hard; no failing endpoint (commit 216b222) | `make synth SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
+| Slack at 533 MHz, slow corner, full-size design | at least 0 | netlist as written +102.5 ps soft, +68.1 ps hard; estimate of the layout +16 ps soft, +12 ps hard; no failing endpoint (commit 5704859) | `make synth`, `make synth-hard` |
+| Slack at 95% of the period (1782 ps), full-size design | margin run | netlist +79.4 ps soft, +71.7 ps hard; estimate +24 ps soft, +18 ps hard; no failing endpoint (commit 5704859) | `make synth SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
 | Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in 19 blocks of the decoder, among them one lane and the 4-lane engine in both builds and the frame-store write network (the closest figure is +1.2 ps of hold at the fast corner), several at older RTL; missed by the frame-store read network (-1085.1 ps of setup slack after clock tree synthesis, not finished; hard build routed at -774.7 ps setup, -8.0 ps hold) and the hard-build frame store (-549.4 ps after clock tree synthesis, not finished); the banks of a whole frame set do not finish placement | `make pnr-<block>` |
 | Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 97.8% of lines, 99.5% of branches, 135 of 135 cover points hit (commit 399dc84) | `make coverage` |
 | Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 139 rows: 134 killed, 93 of them by top-level tests alone, 5 proved equivalent, none survived or waived (commit 399dc84; row m150 replaced m131 after it and was killed on its own) | `make mutants` |
-| Full-size netlists of both builds | smoke test passes, every control output known out of reset from x | both pass, latency 441 (commit 216b222) | `make gate`, `make gate-hard` |
+| Full-size netlists of both builds | smoke test in each mode passes, every control output known out of reset from x | both pass, latency 441 and 649 (commit 5704859) | `make gate`, `make gate-hard` |
 | Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 14 cycles soft, 12 hard, for frames 0, 1 and 2 | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
 | `s_axis_sym_tready` at the line rate (49 beats in 80 cycles), 66 frames | never low, no frame lost | never low; through `mgw_rx` 66 frames in and out, no drop or framing error | `make top TEST=dm_line_rate SEED=937`, `make top TEST=rx_line_rate SEED=961` |
 | Demapper with symbol beats offered every cycle | two beats in three cycles, nothing lost | 3,072 beats in 4,603 cycles, nothing lost | `make top TEST=dm_full_rate SEED=941` |
