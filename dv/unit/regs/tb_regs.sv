@@ -279,7 +279,7 @@ module tb_regs;
     c.t4 = 6'd13;
     c.w5 = 5'd8;
     c.w6 = 5'd8;
-    c.t5 = 6'd13;
+    c.t5 = 6'd12;
     c.t6 = 6'd13;
     return c;
   endfunction
