@@ -231,24 +231,149 @@ module mgw_sched_fv (
   // Start or drop the pending frame in time, one frame a channel, and no write under egress
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
-      assert (!(dec_start && dec_drop));
-      assert (!dec_start || (pend && dec_start_set == pend_set));
-      assert (!dec_drop || (pend && dec_drop_set == pend_set));
-      assert (!(pend && wait_count >= WAIT_MAX) || dec_start || dec_drop);
-      assert (!dec_start || slot_start);
-      assert (!dec_start || !live[chan_now] || ending[chan_now]);
-      assert (!done_valid || (ending[chan_now] && done_set == chan_set[chan_now]));
-      assert (!ending[0] || (done_valid && !chan_now));
-      assert (!ending[1] || (done_valid && chan_now));
-      assert (!rd_valid || (live[read_chan] && rd_tag[`MGW_TAG_SET] == chan_set[read_chan]) ||
-              (dec_start && chan_now == read_chan && rd_tag[`MGW_TAG_SET] == dec_start_set));
-      assert (!write_valid || !reading_now[write_set]);
-      assert (!(dec_start || dec_drop) || (pend_ready && slot_start));
-      assert (!(pend && pend_mode && (dec_start || dec_drop)) ||
-              (pend_age > START_6 && pend_age <= START_6 + STAMP_W'(`MGW_WAIT_MAX)));
-      assert (!done_valid || done_mode == chan_mode[chan_now]);
-      assert (!done_valid || done_due == (STAMP_W'(time_now - done_stamp) >= done_launch));
-      assert (!(done_valid && live[!chan_now]) || age[!chan_now] < age[chan_now]);
+      a_start_or_drop : assert (!(dec_start && dec_drop));
+      a_start_pending : assert (!dec_start || (pend && dec_start_set == pend_set && slot_start));
+      a_drop_pending : assert (!dec_drop || (pend && dec_drop_set == pend_set));
+      a_wait_limit : assert (!(pend && wait_count >= WAIT_MAX) || dec_start || dec_drop);
+      a_channel_free : assert (!dec_start || !live[chan_now] || ending[chan_now]);
+      a_channel_done : assert (!done_valid || (ending[chan_now] && done_set == chan_set[chan_now]));
+      a_channel_ends : assert (!(|ending) || (done_valid && ending == (2'b01 << chan_now)));
+      a_channel_reads : assert (!rd_valid ||
+          (live[read_chan] && rd_tag[`MGW_TAG_SET] == chan_set[read_chan]) ||
+          (dec_start && chan_now == read_chan && rd_tag[`MGW_TAG_SET] == dec_start_set));
+      a_no_write_under_egress : assert (!write_valid || !reading_now[write_set]);
+      a_start_ready : assert (!(dec_start || dec_drop) || (pend_ready && slot_start));
+      a_start_window_6 : assert (!(pend && pend_mode && (dec_start || dec_drop)) ||
+          (pend_age > START_6 && pend_age <= START_6 + STAMP_W'(`MGW_WAIT_MAX)));
+      a_done_mode : assert (!done_valid || done_mode == chan_mode[chan_now]);
+      a_done_flag : assert (!done_valid ||
+          done_due == (STAMP_W'(time_now - done_stamp) >= done_launch));
+      a_done_order : assert (!(done_valid && live[!chan_now]) || age[!chan_now] < age[chan_now]);
+    end
+  end
+
+  // Name the scheduler registers that the lemmas below tie to the model
+  logic [1:0] rtl_live;
+  logic [1:0] rtl_go;
+  logic [1:0] rtl_late;
+  logic [1:0][3:0] rtl_half;
+  logic [1:0][SET_W-1:0] rtl_set;
+  logic [1:0][STAMP_W-1:0] rtl_stamp;
+  logic [1:0] rtl_mode;
+
+  assign rtl_live  = {u_sched.g_chan[1].u_chan.live_reg, u_sched.g_chan[0].u_chan.live_reg};
+  assign rtl_go    = {u_sched.g_chan[1].u_chan.go_reg, u_sched.g_chan[0].u_chan.go_reg};
+  assign rtl_late  = {u_sched.g_chan[1].u_chan.late_reg, u_sched.g_chan[0].u_chan.late_reg};
+  assign rtl_half  = {u_sched.g_chan[1].u_chan.half_reg, u_sched.g_chan[0].u_chan.half_reg};
+  assign rtl_set   = {u_sched.g_chan[1].u_chan.set_reg, u_sched.g_chan[0].u_chan.set_reg};
+  assign rtl_stamp = {u_sched.g_chan[1].u_chan.stamp_reg, u_sched.g_chan[0].u_chan.stamp_reg};
+  assign rtl_mode  = {u_sched.g_chan[1].u_chan.cfg_reg[`MGW_CFG_MODE],
+                      u_sched.g_chan[0].u_chan.cfg_reg[`MGW_CFG_MODE]};
+
+  // Work out the slot phase, the channel holds and the launch targets
+  logic [3:0] phase;
+  logic [1:0][AGE_W-1:0] hold;
+  logic [1:0][STAMP_W-1:0] launch_ahead;
+  logic [STAMP_W-1:0] phase_late;
+  logic [STAMP_W-1:0] rtl_pend_age;
+  logic [STAMP_W-1:0] time_after;
+  logic time_next_chan;
+
+  always_comb begin
+    phase = time_now[3:0];
+    time_after = time_now + 1'b1;
+    time_next_chan = time_after[4];
+    phase_late = START_6 + STAMP_W'(phase);
+    rtl_pend_age = time_now - u_sched.pend_stamp_reg;
+    for (int chan = 0; chan < 2; chan++) begin
+      hold[chan] = chan_mode[chan] ? AGE_W'(`MGW_DECODE_CYCLES_6) : AGE_W'(`MGW_DECODE_CYCLES);
+      launch_ahead[chan] = rtl_mode[chan] ? LAUNCH_6 : LAUNCH_4;
+    end
+  end
+
+  // Note whether the previous cycle ran out of reset
+  logic run_reg = 1'b0;
+  always_ff @(posedge clk) run_reg <= rst_n;
+
+  // Follow the channel of each read to its write-back
+  logic [WRITE_LAT-1:0] write_chan_reg;
+  always_ff @(posedge clk) write_chan_reg <= {write_chan_reg[WRITE_LAT-2:0], read_chan};
+
+  // Tie the scheduler registers to the model
+  // These lemmas make the properties above inductive. A rewrite of the scheduler must update them.
+  always_ff @(posedge clk) begin
+    if (started && rst_n) begin
+
+      // Count time in slots from reset
+      assert (run_reg || (time_now == '0 && !u_sched.old_reg));
+      assert (u_sched.slot_edge_reg == (phase == 4'hf));
+      assert (u_sched.next_chan_reg == time_next_chan);
+
+      // Hold the pending record
+      assert (u_sched.pend_hold_reg == u_sched.pend_valid_reg);
+      assert (!u_sched.pend_second_reg || u_sched.pend_valid_reg);
+      assert (pend == (u_sched.pend_valid_reg || dec_start || dec_drop));
+      assert (!(dec_start || dec_drop) || !u_sched.pend_valid_reg);
+      assert (!pend || (u_sched.pend_set_reg == pend_set &&
+                        u_sched.pend_stamp_reg == u_track.pend_stamp_reg &&
+                        u_sched.pend_cfg_reg[`MGW_CFG_MODE] == pend_mode));
+      assert (!run_reg || u_sched.old_reg == (rtl_pend_age >= START_6));
+      assert (!run_reg || u_sched.pend_hold_reg || dec_start || dec_drop ||
+              u_sched.pend_stamp_reg == stamp_last_reg);
+
+      // Count the candidate slots of a four-iteration frame from its fill
+      assert (!(u_sched.pend_valid_reg && !pend_mode) ||
+              (u_track.wait_reg != '0 && {2'b00, u_track.wait_reg} <= {4'd1, phase} &&
+               u_sched.pend_second_reg == ({2'b00, u_track.wait_reg} > {4'd0, phase})));
+
+      // Count the candidate slots of a six-iteration frame from t0 + START_6
+      assert (!(u_sched.pend_valid_reg && pend_mode) ||
+              (pend_age <= phase_late + STAMP_W'(16) &&
+               u_sched.pend_second_reg == (pend_age > phase_late)));
+      assert (!(pend && pend_mode && pend_age > START_6) ||
+              STAMP_W'(u_track.wait_reg) + START_6 >= pend_age);
+
+      // Keep the channel records in step with the model
+      for (int chan = 0; chan < 2; chan++) begin
+        assert (rtl_live[chan] == ((live[chan] && !ending[chan]) || (dec_start && chan_now == chan)));
+        assert (!rtl_go[chan] || rtl_live[chan]);
+        assert (rtl_late[chan] == (dec_start && chan_now == chan));
+        assert (!(dec_start && chan_now == chan) ||
+                (rtl_half[chan] == '0 && rtl_set[chan] == dec_start_set));
+        assert (!(live[chan] && !ending[chan]) ||
+                (rtl_half[chan] == age[chan][8:5] && rtl_set[chan] == chan_set[chan] &&
+                 rtl_mode[chan] == chan_mode[chan]));
+        assert (!live[chan] ||
+                (age[chan][3:0] == phase && age[chan][4] == (time_now[4] ^ 1'(chan)) &&
+                 age[chan] != '0 && age[chan] <= hold[chan]));
+        assert (!run_reg || phase == 4'd1 || u_sched.due_ahead_reg[chan] ==
+                (STAMP_W'(time_now + 1'b1 - rtl_stamp[chan]) >= launch_ahead[chan]));
+        assert (!(pend && live[chan]) || (pend_mode == chan_mode[chan] && pend_set != chan_set[chan]));
+        assert (!live[chan] || (held_reg[chan_set[chan]] && !decoded_reg[chan_set[chan]] &&
+                                !reading_reg[chan_set[chan]] && st_busy[chan_set[chan]]));
+      end
+      assert (!(live[0] && live[1]) || (chan_mode[0] == chan_mode[1] && chan_set[0] != chan_set[1]));
+
+      // Read only from the channel of the slot
+      assert (rd_valid == (rtl_live[time_now[4]] && rtl_go[time_now[4]]));
+      assert (!rd_valid || (read_chan == time_now[4] && rd_tag[`MGW_TAG_SET] == rtl_set[read_chan]));
+
+      // Write back only into a set its channel still holds
+      for (int stage = 0; stage < WRITE_LAT; stage++) begin
+        assert (!write_pipe_reg[stage] ||
+                (live[write_chan_reg[stage]] &&
+                 chan_set[write_chan_reg[stage]] == write_set_reg[stage] &&
+                 age[write_chan_reg[stage]] + AGE_W'(WRITE_LAT) <=
+                 hold[write_chan_reg[stage]] + AGE_W'(stage)));
+      end
+
+      // Keep pending, decoded and egress sets apart
+      assert (!pend || (held_reg[pend_set] && !decoded_reg[pend_set]));
+      assert (!dec_start || !reading_reg[dec_start_set]);
+      for (int set = 0; set < SETS; set++) begin
+        assert (!decoded_reg[set] || (held_reg[set] && st_busy[set]));
+        assert (!reading_reg[set] || (st_busy[set] && !decoded_reg[set]));
+      end
     end
   end
 

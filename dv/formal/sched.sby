@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang mgw_popcount.v mgw_sched_chan.v mgw_sched.v mgw_alloc.v mgw_sched_track.sv mgw_sched_fv.sv --top mgw_sched_fv
