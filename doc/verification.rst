@@ -1004,13 +1004,17 @@ with ``DONE (PASS``, and a failed or undecided job stops the target.
      - Induction, depth 4
      - ``mgw_eg_queue_chk``
    * - ``sched``
-     - A completed fill starts or is dropped within 32 cycles, only at a slot
-       start and with its own set. A channel holds one frame at a time, for
-       exactly 256 cycles, and reports it done once at its end. No decode
-       write-back (read plus 16 cycles) lands in a set that egress is reading,
-       from its launch to the read of its stripe 15.
-     - Unbounded (PDR)
-     - ``mgw_sched_chan_chk``, ``mgw_set_use_chk``
+     - In both modes, a completed fill starts or is dropped within 32 cycles,
+       only at a slot start and with its own set. A six-iteration frame starts
+       or is dropped only in the two slots after ``t0 + 227``, within 32
+       cycles of it. A channel holds one frame at a time, for exactly 256 or
+       384 cycles by the mode, and reports it done once at its end, with its
+       mode, a due flag that matches the launch target of that mode, and never
+       ahead of a frame that started before it. No decode write-back (read
+       plus 16 cycles) lands in a set that egress is reading, from its launch
+       to the read of its stripe 15.
+     - Induction, depth 2
+     - ``mgw_sched_chan_chk``, ``mgw_sched_chk``, ``mgw_set_use_chk``
    * - ``enc_col``
      - A column of the encoder leaves its information rows unchanged, then rows
        239 to 254 equal the remainder of the column times x^16 divided by the
@@ -1041,10 +1045,22 @@ launch targets and due flags, the frame record, the column remainder, and the
 encoder's hold, fill and pipeline stages). A rewrite of those units must update
 these assertions.
 
-The scheduler proof takes the longest, 3.5 to 40 minutes depending on the load
-of the machine (3 min 32 s and 27 min 49 s in the last two runs of
-``make formal-sched``). The egress proof takes 2 to 6 minutes, the encoder
-framing proof about a minute, and the other jobs take seconds.
+The scheduler proof also closes by induction. Its harness ties the slot
+counter, the pending record and its candidate count, the aged-frame flag, each
+channel's half, set, mode and due flag, the read and write-back pipeline, and
+the state of each frame set to the tracking model, and a rewrite of the
+scheduler must update these assertions. The frame's mode and stamp are free
+inputs, so one job covers both modes and every stamp with the full 12-bit time
+arithmetic. The inputs are limited only to what ingress, the register file and
+egress guarantee. For the six-iteration mode these are its fill by
+``t0 + 227``, a record that is stable in the cycle before the fill, and one
+mode for all frames waiting or decoding (``a_fill_by_start``,
+``a_record_stable`` and ``a_one_mode`` in ``mgw_sched_chk``). Each property
+carries the label of its concurrent assertion.
+
+The egress proof takes 2 to 6 minutes depending on the load of the machine,
+the encoder framing proof about a minute, and the other jobs, the scheduler
+among them (4 s in the last run of ``make formal-sched``), take seconds.
 
 Bound checkers
 ~~~~~~~~~~~~~~
