@@ -561,6 +561,19 @@ def read_units():
     return set(words)
 
 
+def child_files(rel_path, base):
+    """RTL files of the modules that a file instantiates, at any depth."""
+    found, pending = [], [rel_path]
+    while pending:
+        text = (base / pending.pop()).read_text()
+        for name in re.findall(r"^\s*(mgw_\w+)\s*(?:#|u_|g_)", text, re.M):
+            child = f"rtl/{name}.v"
+            if child != rel_path and child not in found and (base / child).is_file():
+                found.append(child)
+                pending.append(child)
+    return found
+
+
 def equivalent(row, root):
     """Prove the mutated module equal to the original for each parameter set."""
     words = row["test"].split()
@@ -578,7 +591,8 @@ def equivalent(row, root):
             hide = "rename -hide */w:* */x:* %d */t:$*dff* %x:+[Q] */t:$*dff* %d %d\n"
         sides = []
         for name, base in (("gold", REPO), ("gate", root)):
-            sides.append(f"[{name}]\nread_verilog -sv -I{base / 'rtl'} {base / row['file']}\n"
+            files = " ".join(str(base / path) for path in [row["file"]] + child_files(row["file"], base))
+            sides.append(f"[{name}]\nread_verilog -sv -I{base / 'rtl'} {files}\n"
                          f"{chparam}prep -top {top}\n{hide}")
         job = root / f"equiv{index}.eqy"
         job.write_text("\n".join(sides) + "\n[strategy sat]\nuse sat\ndepth 1\n")

@@ -20,6 +20,7 @@ class mgw_iter6_tests;
       "mode6_smoke": test_smoke();
       "mode6_latency": test_latency();
       "mode6_iters": test_iters();
+      "mode6_early_weight": test_early_weight();
       "mode6_writes": test_writes();
       "ctrl_bytes": test_ctrl_bytes();
       default: taken = 0;
@@ -183,6 +184,53 @@ class mgw_iter6_tests;
         $display("mode6 iters: draw %0d stops after %0d halves", draw, res[RES_HALVES]);
       end
     end
+  endtask
+
+  // Hold early stop back with a last weight below the others
+  // A frame that rising weights stop after half h must run every half when w_6 is the
+  // smallest weight, because a later half would then weigh less than half h.
+  task test_early_weight();
+    mgw_cfg   rising = new();
+    mgw_cfg   falling;
+    mgw_frame picked[int];
+    mgw_cfg   picked_cfg[int];
+    mgw_frame previous;
+    int       wanted[$];
+    if (hard) $fatal(1, "mode6_early_weight: the hard build has no weights");
+    rising.mode   = 1;
+    rising.iters  = 6;
+    rising.window = 2;
+    rising.early  = 1;
+    rising.w      = '{4, 5, 6, 7, 8, 8};
+    rising.t      = '{6, 7, 9, 11, 12, 13};
+    rising.normalise();
+    falling = rising.copy();
+    falling.w[5] = 3;
+    falling.normalise();
+
+    // Find frames that stop in each weight's halves
+    for (int halves = 2; halves <= 11; halves++) wanted.push_back(halves);
+    find_stops(rising, wanted, 600, picked, picked_cfg);
+    for (int weight = 1; weight <= 5; weight++)
+      if (!picked.exists(2 * weight) && !picked.exists(2 * weight + 1))
+        $fatal(1, "mode6_early_weight: no frame stops in the halves of w_%0d", weight);
+
+    // Send them with w_6 below every other weight
+    env.baseline();
+    top.set_cfg(falling);
+    foreach (picked[halves]) begin
+      space_after(picked[halves], previous, 192);
+      $display("mode6_early_weight: %s, sent with %s", picked[halves].label, falling.text());
+      env.src.send(picked[halves]);
+      previous = picked[halves];
+    end
+    env.expect_all_out(picked.size());
+    check_mode6_results(0);
+    foreach (env.results[i])
+      if (env.results[i].status[`MGW_STS_EARLY])
+        $fatal(1, "mode6_early_weight: seq %0d stopped early with w_6 below w_1 to w_5",
+               env.results[i].expected.seq);
+    $display("mode6_early_weight: %0d frames ran every half", env.results.size());
   endtask
 
   // Sweep iterations and windows and stop early at many halves
