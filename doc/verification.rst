@@ -522,6 +522,15 @@ cycle either way is marked unsure, and the tests fail on one.
        each of halves 1 to 10, sent again without early stop.
      - ``iters_1_started_6`` to ``iters_6_started_6``,
        ``early_stop_half_7`` to ``early_stop_half_10``
+   * - ``mode6_early_weight``, soft build
+     - Frames that rising weights stop early in the halves of each of w_1
+       to w_5, sent with w_6 below every other weight: each must run all
+       twelve halves.
+     - Early stop held back by w_6
+   * - ``mode6_smoke``
+     - One low-noise frame with six iterations, decoded exactly at 649
+       cycles. It is also the six-iteration smoke test of ``make gate``.
+     - Default configuration of the mode
    * - ``mode6_writes``
      - Random writes of WEIGHTS, THRESH, ITER56, CTRL, SCALE and COMMIT
        while six-iteration frames are in flight. Every frame keeps the
@@ -1123,6 +1132,17 @@ wiring of ``mgw_top.v``). ``make mutants-aim AIM_ARGS="--at FILE:LINE
 it builds. Every row was committed before it was first run. Rows already in
 the table are never drawn again, and ``make mutants-draw`` adds drawn rows for
 one unit with the next free ids.
+
+Rows m151 to m170 were drawn for the six-iteration mode with
+``make mutants-draw DRAW_ARGS="--since 6a42967 --count N"``, which draws only
+from the RTL lines added or changed since that commit, the last before the
+mode. They fall on the clamp against the mode bit, the routing of counters 18
+to 21, the early-stop weight checks of w_5 and w_6, the weight, threshold and
+veto index of the tag, the channel hold, the due flag by mode and the gating
+of the ingress events, eleven of them in control logic. Rows m151 to m163 name the
+unit test of their file, and rows m164 to m170 were drawn for top-level tests
+alone. Twelve rows whose lines the mode replaced left the table (m18, m24,
+m38, m40, m41, m42, m45, m46, m49, m103, m148 and m149).
 
 After an RTL edit, ``make mutants-reline`` points each row at the line that now
 holds its text (the nearest copy when the text stands more than once), and
