@@ -1133,14 +1133,14 @@ it builds. Every row was committed before it was first run. Rows already in
 the table are never drawn again, and ``make mutants-draw`` adds drawn rows for
 one unit with the next free ids.
 
-Rows m151 to m170 were drawn for the six-iteration mode with
+Rows m151 to m171 were drawn for the six-iteration mode with
 ``make mutants-draw DRAW_ARGS="--since 6a42967 --count N"``, which draws only
 from the RTL lines added or changed since that commit, the last before the
 mode. They fall on the clamp against the mode bit, the routing of counters 18
 to 21, the early-stop weight checks of w_5 and w_6, the weight, threshold and
 veto index of the tag, the channel hold, the due flag by mode and the gating
 of the ingress events, eleven of them in control logic. Rows m151 to m163 name the
-unit test of their file, and rows m164 to m170 were drawn for top-level tests
+unit test of their file, and rows m164 to m171 were drawn for top-level tests
 alone. Twelve rows whose lines the mode replaced left the table (m18, m24,
 m38, m40, m41, m42, m45, m46, m49, m103, m148 and m149).
 
