@@ -145,15 +145,15 @@ port, hold and repair buffers.
      - Size laid out
    * - ``mgw_regs``
      - ``mgw_regs``, HARD=0
-     - 1,167
+     - 1,465
      - Whole unit
    * - ``mgw_mon``
      - ``mgw_mon``
-     - 7,618
+     - 9,304
      - Whole unit
    * - ``mgw_sched``
      - ``mgw_sched``, HARD=0
-     - 2,738
+     - 3,283
      - Whole unit
    * - ``mgw_sabm``
      - ``mgw_sabm``, HARD=0
@@ -169,15 +169,15 @@ port, hold and repair buffers.
      - Whole unit, past 40,000 cells
    * - ``mgw_engine``
      - ``mgw_engine``, HARD=0, LANES=4
-     - 177,078
+     - 176,889
      - Whole engine at reduced size (4 of 16 lanes)
    * - ``mgw_ingress``
      - ``mgw_ingress``, HARD=0
-     - 127,742
+     - 111,651
      - Whole unit, past 40,000 cells
    * - ``mgw_egress``
      - ``mgw_egress``, HARD=0
-     - 47,182
+     - 46,737
      - Whole unit, past 40,000 cells
    * - ``mgw_enc``
      - ``mgw_enc``
@@ -217,7 +217,7 @@ port, hold and repair buffers.
      - Frame-store sub-unit, whole, hard build, past 40,000 cells
    * - ``mgw_ingress_hard``
      - ``mgw_ingress``, HARD=1
-     - 15,712
+     - 16,236
      - Whole unit, hard build
    * - ``mgw_sabm_hard``
      - ``mgw_sabm``, HARD=1
@@ -233,11 +233,11 @@ port, hold and repair buffers.
      - Whole unit, hard build
    * - ``mgw_engine_hard``
      - ``mgw_engine``, HARD=1, LANES=4
-     - 57,660
+     - 57,682
      - Whole engine at reduced size (4 of 16 lanes), hard build
 
 The engine is laid out at its reduced size of four lanes (``mgw_engine`` with LANES=4), which
-synthesizes to 177,078 cells. One lane (``mgw_lane``) is also laid out whole, and its two
+synthesizes to 176,889 cells. One lane (``mgw_lane``) is also laid out whole, and its two
 halves on their own. The frame store
 (``mgw_fbuf``) synthesizes to 565,051 cells, and its read and write networks alone to 382,206
 (``mgw_fbuf_rd``) and 182,174 (``mgw_fbuf_wr``), both at the RTL of release 1.0. Their rotators
@@ -283,40 +283,40 @@ tap cells, and area is the area of those cells.
      - RTL commit
      - Make target
    * - ``mgw_regs``
-     - +186.0
-     - +17.0
-     - +475.4
-     - +4.3
+     - +180.5
+     - +18.1
+     - +477.1
+     - +7.4
      - 0
      - 0
-     - 2,194
-     - 235
-     - 63%
-     - c068e18
+     - 2,766
+     - 298
+     - 62%
+     - 376ad1b
      - ``make pnr-mgw_regs``
    * - ``mgw_mon``
-     - +681.2
-     - +31.7
-     - +1052.0
-     - +10.0
+     - +678.8
+     - +37.7
+     - +1006.1
+     - +12.5
      - 0
      - 0
-     - 8,771
-     - 1,183
+     - 10,716
+     - 1,449
      - 45%
-     - c068e18
+     - 5704859
      - ``make pnr-mgw_mon``
    * - ``mgw_sched``
-     - +184.4
-     - +21.6
-     - +477.9
-     - +8.3
+     - +172.5
+     - +17.2
+     - +474.0
+     - +6.0
      - 0
      - 0
-     - 3,416
-     - 461
-     - 47%
-     - 54f1980
+     - 4,008
+     - 539
+     - 46%
+     - 5704859
      - ``make pnr-mgw_sched``
    * - ``mgw_sabm``
      - +334.5
@@ -355,40 +355,40 @@ tap cells, and area is the area of those cells.
      - 35cd165
      - ``make pnr-mgw_lane``
    * - ``mgw_engine``
-     - +301.5
-     - +2.7
-     - +330.4
-     - +4.4
+     - +292.0
+     - +8.4
+     - +314.2
+     - +6.0
      - 0
      - 0
-     - 195,139
-     - 25,507
+     - 195,472
+     - 25,506
      - 43%
-     - ddeb518
+     - 5704859
      - ``make pnr-mgw_engine``
    * - ``mgw_ingress``
-     - +343.1
-     - +5.0
-     - +546.9
-     - +1.2
+     - +300.6
+     - +6.4
+     - +524.0
+     - +1.0
      - 0
      - 0
-     - 157,904
-     - 20,688
-     - 45%
-     - cfee8ee
+     - 137,594
+     - 18,169
+     - 46%
+     - 376ad1b
      - ``make pnr-mgw_ingress``
    * - ``mgw_egress``
-     - +531.2
-     - +11.3
-     - +640.8
-     - +5.4
+     - +474.0
+     - +9.9
+     - +614.8
+     - +5.6
      - 0
      - 0
-     - 59,997
-     - 8,365
+     - 58,166
+     - 8,100
      - 46%
-     - c068e18
+     - 5704859
      - ``make pnr-mgw_egress``
    * - ``mgw_enc``
      - +387.3
@@ -415,16 +415,16 @@ tap cells, and area is the area of those cells.
      - 4632b37
      - ``make pnr-mgw_alloc``
    * - ``mgw_ingress_hard``
-     - +367.2
-     - +24.7
-     - +558.5
-     - +5.5
+     - +332.3
+     - +20.4
+     - +546.3
+     - +4.4
      - 0
      - 0
-     - 21,718
-     - 2,909
-     - 49%
-     - 4632b37
+     - 22,103
+     - 2,956
+     - 48%
+     - 5704859
      - ``make pnr-mgw_ingress_hard``
    * - ``mgw_sabm_hard``
      - +315.5
@@ -463,16 +463,16 @@ tap cells, and area is the area of those cells.
      - f619dfe
      - ``make pnr-mgw_lane_hard``
    * - ``mgw_engine_hard``
-     - +284.9
-     - +22.0
-     - +324.6
-     - +8.7
+     - +256.0
+     - +32.0
+     - +310.4
+     - +10.7
      - 0
      - 0
-     - 66,943
-     - 9,908
-     - 44%
-     - 88f94d6
+     - 68,716
+     - 10,074
+     - 45%
+     - 5704859
      - ``make pnr-mgw_engine_hard``
    * - ``mgw_ram_ch``
      - +1058.5
@@ -551,15 +551,76 @@ Every block in the table but ``mgw_fbuf_hard``, ``mgw_fbuf_rd`` and ``mgw_fbuf_r
 unrouted net and no DRC violation, and meets setup and hold at both corners, so the total negative slack is 0
 in each. The hard read network routes with no unrouted net and no DRC violation, but misses setup at WC on
 5,130 endpoints and hold on 25 (WC) and 92 (BC), so it does not pass (see Not laid out). The fast-corner hold
-slack is the closest figure in every block but the 4-lane engine, because each input port has a
-minimum delay of 0. In the engine the closest figure is the slow-corner hold of +2.7 ps, from
-``in_valid`` to the enable latch of a lane's first clock gate. The egress is repaired with a hold margin of 10 ps
+slack is the closest figure in every block that passes, because each input port has a minimum
+delay of 0. The egress is repaired with a hold margin of 10 ps
 (``HOLD_SLACK_MARGIN``), because without it 15 of its stripe-buffer inputs missed hold at the
 fast corner by up to 2.0 ps once the routed wires were extracted.
 
 The synthesis estimate of the lane as a kept module gives the path from ``out_ok_reg`` to the
 success flags of ``out_st`` at -36.7 ps. The routed lane and 4-lane engine meet setup on every
 path at both corners, so the RTL is laid out unchanged.
+
+The register file, monitor, scheduler and egress, and the ingress and 4-lane engine of both
+builds, were laid out again for the six-iteration mode, which also widens the stripe tag from 24
+to 25 bits. The rows of these eight blocks come from that round (``make pnr-<block>`` with ``PNR_CORES=3``), at
+commits 376ad1b and 5704859, whose RTL is the same. Every block passed at the first attempt with
+the settings above, and no setting was added for the mode. The closest figure is the fast-corner
+hold of +1.0 ps in the ingress, from ``s_axis_llr_tdata[2089]`` to an input register of the
+scaler, against +1.2 ps before the mode. The worst setup path of the 4-lane engine at WC runs
+from ``in_valid`` to the enable latch of a lane's first clock gate in both builds, so the wider
+tag pipeline does not set its slack. The lane, its halves, the encoder and the frame-store blocks
+were not laid out again. Each routed netlist of the round was proved equal to its RTL with
+``make equiv-routed-<block>`` at the first attempt. The layout time includes synthesis, and both
+times are wall-clock times with two blocks running at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Layout (s)
+     - Routed cells
+     - RTL commit
+     - Result (``make equiv-routed-<block>``)
+   * - ``mgw_regs``
+     - 39
+     - 2,766
+     - 376ad1b
+     - equivalent (2 s)
+   * - ``mgw_mon``
+     - 50
+     - 10,716
+     - 5704859
+     - equivalent (5 s)
+   * - ``mgw_egress``
+     - 126
+     - 58,166
+     - 5704859
+     - equivalent (31 s)
+   * - ``mgw_ingress``
+     - 211
+     - 137,594
+     - 376ad1b
+     - equivalent (81 s)
+   * - ``mgw_ingress_hard``
+     - 63
+     - 22,103
+     - 5704859
+     - equivalent (5 s)
+   * - ``mgw_engine``
+     - 230
+     - 195,472
+     - 5704859
+     - equivalent (79 s)
+   * - ``mgw_engine_hard``
+     - 97
+     - 68,716
+     - 5704859
+     - equivalent (32 s)
+   * - ``mgw_sched``
+     - 38
+     - 4,008
+     - 5704859
+     - equivalent (4 s)
 
 The two RAM banks place their macros in two columns back to back with the pins facing outward
 (``syn/pnr/place_macros.tcl``), because the flow's macro placer put them against the die edge
