@@ -1362,11 +1362,13 @@ commit.
      - pass, latency 441
 
 Every routed netlist of ``make pnr`` (doc/layout.rst) was proved equal to
-the RTL of the commit it was laid out from. The RTL of ``mgw_sabm``,
-``mgw_ingress``, ``mgw_egress``, ``mgw_enc`` and ``mgw_sched``, and so of
-``mgw_lane`` and ``mgw_engine``, changed after those commits (see the known
-issues), and so did that of ``mgw_fbuf_wr`` (commits 18f5067 and 184aea2).
-No other RTL file of these blocks did.
+the RTL of the commit it was laid out from. The register file, monitor,
+scheduler, ingress and egress and the 4-lane engine of both builds were laid
+out again on the RTL of the six-iteration mode (commits 376ad1b and 5704859,
+which hold the same RTL), so their rows are current. The RTL of ``mgw_sabm``
+and ``mgw_enc``, and so of ``mgw_lane``, changed after their commits (see the
+known issues), and so did that of ``mgw_fbuf_wr`` (commits 18f5067 and
+184aea2). No other RTL file of these blocks did.
 
 .. list-table::
    :header-rows: 1
@@ -1376,16 +1378,16 @@ No other RTL file of these blocks did.
      - RTL commit
      - Result (``make equiv-routed-<block>``)
    * - ``mgw_regs``
-     - 2,194
-     - c068e18
+     - 2,766
+     - 376ad1b
      - equivalent
    * - ``mgw_mon``
-     - 8,771
-     - c068e18
+     - 10,716
+     - 5704859
      - equivalent
    * - ``mgw_sched``
-     - 3,416
-     - 54f1980
+     - 4,008
+     - 5704859
      - equivalent
    * - ``mgw_sabm``
      - 44,018
@@ -1396,12 +1398,12 @@ No other RTL file of these blocks did.
      - 6a56563
      - equivalent
    * - ``mgw_ingress``
-     - 157,904
-     - cfee8ee
+     - 137,594
+     - 376ad1b
      - equivalent
    * - ``mgw_egress``
-     - 59,997
-     - c068e18
+     - 58,166
+     - 5704859
      - equivalent
    * - ``mgw_enc``
      - 32,313
@@ -1412,8 +1414,8 @@ No other RTL file of these blocks did.
      - 4632b37
      - equivalent
    * - ``mgw_ingress_hard``
-     - 21,718
-     - 4632b37
+     - 22,103
+     - 5704859
      - equivalent
    * - ``mgw_sabm_hard``
      - 14,774
@@ -1436,16 +1438,16 @@ No other RTL file of these blocks did.
      - 35cd165
      - equivalent
    * - ``mgw_engine`` (LANES=4)
-     - 195,139
-     - ddeb518
+     - 195,472
+     - 5704859
      - equivalent
    * - ``mgw_lane_hard``
      - 16,504
      - f619dfe
      - equivalent
    * - ``mgw_engine_hard`` (LANES=4)
-     - 66,943
-     - 88f94d6
+     - 68,716
+     - 5704859
      - equivalent
    * - ``mgw_fbuf_wr``
      - 255,835
@@ -1592,12 +1594,12 @@ testing, with its reason.
   egress as they fall due, but only once or twice a run, and the testbench
   cannot see the age of a frame when egress takes it, so there is no cover
   point for that case.
-* The fan-out copies of ingress, egress and the encoder, the scheduler's
-  late record and the lane's simpler change flag came after the layouts of
-  ``mgw_sabm``, ``mgw_lane``, ``mgw_engine``, ``mgw_ingress``,
-  ``mgw_egress``, ``mgw_enc`` and ``mgw_sched`` and their routed-netlist
-  proofs, which were not run again. Their results in doc/layout.rst and the
-  table above are of the older RTL.
+* The encoder's fan-out copies and the lane's simpler change flag came after
+  the layouts of ``mgw_sabm``, ``mgw_lane`` and ``mgw_enc`` and their
+  routed-netlist proofs, which were not run again. Their results in
+  doc/layout.rst and the table above are of the older RTL. The ingress,
+  egress, scheduler and the 4-lane engine were laid out again on the RTL of
+  the six-iteration mode and are current.
 * The fault operators cannot swap the two indices of the column transpose
   or reorder the allocator's abort and start, so those mistakes have no
   planted-fault row. Row m65 is a sign slip in the transpose index instead.

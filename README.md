@@ -190,7 +190,7 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Encoder, 64 back-to-back frames, output ready | one frame every 128 cycles | 8,192 cycles, input not ready 8 cycles a frame, latency 3 cycles for every beat | `make top TEST=enc_throughput SEED=503` |
 | Slack at 533 MHz, slow corner, full-size design | at least 0 | netlist as written +102.5 ps soft, +68.1 ps hard; estimate of the layout +16 ps soft, +12 ps hard; no failing endpoint (commit 5704859) | `make synth`, `make synth-hard` |
 | Slack at 95% of the period (1782 ps), full-size design | margin run | netlist +79.4 ps soft, +71.7 ps hard; estimate +24 ps soft, +18 ps hard; no failing endpoint (commit 5704859) | `make synth SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
-| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in 19 blocks of the decoder, among them one lane and the 4-lane engine in both builds and the frame-store write network (the closest figure is +1.2 ps of hold at the fast corner), several at older RTL; missed by the frame-store read network (-1085.1 ps of setup slack after clock tree synthesis, not finished; hard build routed at -774.7 ps setup, -8.0 ps hold) and the hard-build frame store (-549.4 ps after clock tree synthesis, not finished); the banks of a whole frame set do not finish placement | `make pnr-<block>` |
+| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in 19 blocks of the decoder, among them one lane and the 4-lane engine in both builds and the frame-store write network; the register file, monitor, scheduler, ingress, egress and 4-lane engine of both builds laid out again on the RTL of the six-iteration mode (closest figure +1.0 ps of hold at the fast corner, ingress), some other blocks at older RTL; missed by the frame-store read network (-1085.1 ps of setup slack after clock tree synthesis, not finished; hard build routed at -774.7 ps setup, -8.0 ps hold) and the hard-build frame store (-549.4 ps after clock tree synthesis, not finished); the banks of a whole frame set do not finish placement | `make pnr-<block>` |
 | Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 97.8% of lines, 99.5% of branches, 135 of 135 cover points hit (commit 399dc84) | `make coverage` |
 | Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 139 rows: 134 killed, 93 of them by top-level tests alone, 5 proved equivalent, none survived or waived (commit 399dc84; row m150 replaced m131 after it and was killed on its own) | `make mutants` |
 | Full-size netlists of both builds | smoke test in each mode passes, every control output known out of reset from x | both pass, latency 441 and 649 (commit 5704859) | `make gate`, `make gate-hard` |
@@ -214,11 +214,13 @@ both builds, the hard build's whole frame store, and the demapper's input and
 output stages, register file and a slice of four symbol units. The read
 networks and the hard build's frame store do not pass, the banks of a whole
 frame set stall in placement, and the soft frame store as a whole and the
-full top level have not been laid out. Several blocks changed after their
-passing layouts (among them the lane, engine, ingress, egress, encoder,
-scheduler, the frame-store write network and the demapper's input and output
-stages), and their figures are of the older RTL. The full-size netlists of
-both builds pass their smoke test and leave reset from unknown values with
+full top level have not been laid out. The register file, monitor,
+scheduler, ingress, egress and the 4-lane engine of both builds were laid out
+again with the six-iteration mode and pass. Some blocks changed after their
+passing layouts (the lane, encoder, the frame-store write network and the
+demapper's input and output stages), and their figures are of the older RTL.
+The full-size netlists of
+both builds pass their smoke test in each mode and leave reset from unknown values with
 every control output known, and every routed netlist that was checked is
 proved equal to its RTL (`make equiv-routed-<block>`).
 The known issues are listed in [doc/verification.rst](doc/verification.rst).
