@@ -18,6 +18,7 @@ class mgw_iter6_tests;
     taken = 1;
     case (name)
       "mode6_smoke": test_smoke();
+      "mode6_stall": test_stall();
       "mode6_latency": test_latency();
       "mode6_iters": test_iters();
       "mode6_early_weight": test_early_weight();
@@ -85,6 +86,45 @@ class mgw_iter6_tests;
     env.src.send(frame);
     env.expect_all_out(1);
     check_mode6_results(0);
+  endtask
+
+  // Hold egress inside the first six-iteration frame
+  // A hold of 120 cycles makes the next frame wait for its predecessor's last beat, while every
+  // set is still freed in time for the frames behind it.
+  task test_stall();
+    mgw_cfg   cfg = random_cfg(1);
+    mgw_frame previous;
+    int       frames = 8;
+    int       late = 0;
+    cfg.iters = 6;
+    cfg.normalise();
+    top.set_cfg(cfg);
+    env.baseline();
+    env.watchdog = env.cyc + 260 * frames + 6000;
+    fork
+      for (int i = 0; i < frames; i++) begin
+        mgw_frame frame = noisy_frame("stalled six");
+        space_after(frame, previous, 192);
+        env.src.send(frame);
+        previous = frame;
+      end
+      begin
+        do @(posedge vif.clk); while (env.out_beat != 5);
+        env.sink.hold = 1;
+        $display("mode6_stall: egress held at cycle %0d for 120 cycles", env.cyc);
+        repeat (120) @(posedge vif.clk);
+        env.sink.hold = 0;
+      end
+    join
+    env.expect_all_out(frames);
+    foreach (env.results[i]) begin
+      if (!env.results[i].expected.cfg.mode)
+        $fatal(1, "mode6_stall: seq %0d ran in the four-iteration mode", env.results[i].expected.seq);
+      if (!env.results[i].latency_exact) late++;
+    end
+    if (late == 0) $fatal(1, "mode6_stall: no frame waited for the held one");
+    $display("mode6_stall: %0d of %0d frames left behind the hold, latency %0d to %0d", late, frames,
+             env.latency_min, env.latency_max);
   endtask
 
   // Require the six-iteration latency and spacing of every frame out

@@ -1106,8 +1106,14 @@ class mgw_rx_tests;
       mgw_rx_frame last_old;
       mgw_rx_frame first_new;
       longint      drain_end;
-      int          drops = 0;
-      int          old_mode = cfgs[k].mode;
+      int          drops;
+      int          old_mode;
+
+      // Start each change afresh, because a simulator may keep block variables across iterations
+      last_old  = null;
+      first_new = null;
+      drops     = 0;
+      old_mode  = cfgs[k].mode;
       foreach (chk.sof_log[i])
         if (chk.sof_log[i].group < change_group[k] && !chk.sof_log[i].dropped) last_old = chk.sof_log[i];
       drain_end = last_old.sof_first + (old_mode ? `MGW_LATENCY_6 : `MGW_LATENCY) + 119;
