@@ -531,6 +531,11 @@ cycle either way is marked unsure, and the tests fail on one.
      - One low-noise frame with six iterations, decoded exactly at 649
        cycles. It is also the six-iteration smoke test of ``make gate``.
      - Default configuration of the mode
+   * - ``mode6_stall``
+     - Egress held for 120 cycles inside the first of eight six-iteration
+       frames 192 cycles apart: the next frame waits for its predecessor's
+       last beat, the others leave at 649 cycles, and nothing is dropped.
+     - A six-iteration frame behind a stall
    * - ``mode6_writes``
      - Random writes of WEIGHTS, THRESH, ITER56, CTRL, SCALE and COMMIT
        while six-iteration frames are in flight. Every frame keeps the
