@@ -209,7 +209,7 @@ The curves below were measured as in the four-iteration mode, on the same frames
 
    make ber BUILD_DIR=<folder> JOBS=3 BER_ARGS="--mode 6 --thresh 6,7,11,13,12,13"
 
-Add ``--window 6`` for the run with the veto in every iteration, and ``--kind 1 --snr 7.70:8.80:0.05`` for PM-16QAM. Each run took 41 to 65 s of wall time with three jobs.
+The header has since taken T5 = 12 as its reset value, so ``BER_ARGS="--mode 6"`` alone now gives the same settings. Add ``--window 6`` for the run with the veto in every iteration, and ``--kind 1 --snr 7.70:8.80:0.05`` for PM-16QAM. Each run took 41 to 65 s of wall time with three jobs.
 
 Measured results
 ~~~~~~~~~~~~~~~~
