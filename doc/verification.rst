@@ -839,12 +839,17 @@ below 90% is raised with new tests, never with new exclusions.
 
 The demapper's testbench ``tb_dm`` is built for coverage once for each
 build and top (``mgw_demap`` alone and in ``mgw_rx``), and its runs are merged
-with the decoder's. In a run of ``.ci/run`` on a clean clone (commit 399dc84)
-``make coverage`` reached 97.8% of the lines and 99.5% of the branches of
-``rtl/``, with 135 of 135 cover points. Its list of points not fully taken
-(``build/coverage/uncovered.txt``) names, in the demapper and the shared
-counter bank, ``mgw_dm_in_gear.v`` lines 152 and 155, ``mgw_dm_regs.v`` line
-253 and ``mgw_sat_counters.v`` lines 67 and 78. The run before the tests
+with the decoder's. In a run of ``.ci/run`` on a clean clone (commit 1a630ab,
+with the six-iteration mode) ``make coverage`` reached 97.9% of the lines and
+99.5% of the branches of ``rtl/``, with 239 of 239 cover points. Its list of
+points not fully taken in every instance (``build/coverage/uncovered.txt``)
+names ten files. In the demapper and the shared counter bank these are
+``mgw_dm_in_gear.v`` lines 152 and 155, ``mgw_dm_regs.v`` line 253 and
+``mgw_sat_counters.v`` lines 67 and 78. In the register file they are the
+byte-strobe branches of the shadow writes and reads (``mgw_regs.v`` lines 195
+to 326), which the copy inside ``mgw_rx`` does not take. An earlier run of the
+same commit's tests, before ``mode6_stall`` was added, left one cover point
+not taken, a six-iteration frame leaving behind a stall. The run before the tests
 ``dm_counter_saturation``, ``dm_stalled_starts``, ``dm_resync_cut_frame`` and
 ``dm_point_strobes`` were added (commit 658607a) had left six demapper points
 not taken, among them the saturated state of a counter and a DM_POINT write
@@ -974,7 +979,7 @@ exclusions are the three generated constant tables.
      - 99.2% (379 of 382 points)
    * - Cover points
      - every point hit
-     - 135 of 135 hit
+     - 135 of 135 hit (239 of 239 with the six-iteration mode, commit 1a630ab)
 
 Formal proofs
 -------------
@@ -1703,10 +1708,10 @@ testing, with its reason.
   8d7567e. The output gearbox (commit b1b52e7) and the table-ready rule of
   the register file (commit 6a07045) changed after it, and ``make gate-demap``
   and ``make gate-demap-hard`` were not run again.
-* ``.ci/run`` took 59 minutes on eight cores (commit 399dc84) while the
-  machine also ran layouts and other simulations, so whether the steps run
-  side by side meet the aim of about 30 minutes on an idle machine is not
-  known. ``make coverage`` was the longest step.
+* ``.ci/run`` took 49 minutes on eight cores (commit 1a630ab) while the
+  machine also ran other simulations, so whether the steps run side by side
+  meet the aim of about 30 minutes on an idle machine is not known.
+  ``make coverage`` was the longest step (49 minutes).
 * The constant frame latency of the demapper (14 cycles soft, 12 hard) is
   shown by simulation only. The gearbox proof runs at a group of 4 beats and
   6 words and assumes at most two groups upstream of the output gearbox.

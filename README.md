@@ -154,12 +154,11 @@ start once both lint builds are done, because each lint build takes about
 `JOB_SLOTS` names), so that no more simulations, builds and proofs run at once
 than the machine has cores, and the planted faults run outside the slots on
 half the cores. Each step leaves its log in `build/ci/`. On a clean clone
-with eight cores, `.ci/run` took 59 minutes (176 passed, 0 failed) while the
-machine was also running two frame-store layouts and other simulations for
-its first half hour,
-with `make coverage` (59 minutes) the longest step and `make test`
-(46 minutes), `make formal` (29 minutes), `make mutants` (23 minutes) and
-`make lint` (10 minutes) beside it. The aim of 30 minutes on an idle machine
+with eight cores, `.ci/run` took 49 minutes (207 passed, 0 failed, commit
+1a630ab) while the machine was also running other simulations, with
+`make coverage` (49 minutes) the longest step and `make test` (35 minutes),
+`make formal` (19 minutes), `make mutants` (17 minutes) and `make lint`
+(5 minutes) beside it. The aim of 30 minutes on an idle machine
 has not been measured. `make test` runs
 every unit test and every top-level test in `dv/tests/tests.txt` side by side
 and ends with a line `N passed, N failed`. Single runs are `make unit-lane`
@@ -191,8 +190,8 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Slack at 533 MHz, slow corner, full-size design | at least 0 | netlist as written +102.5 ps soft, +68.1 ps hard; estimate of the layout +16 ps soft, +12 ps hard; no failing endpoint (commit 5704859) | `make synth`, `make synth-hard` |
 | Slack at 95% of the period (1782 ps), full-size design | margin run | netlist +79.4 ps soft, +71.7 ps hard; estimate +24 ps soft, +18 ps hard; no failing endpoint (commit 5704859) | `make synth SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
 | Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in 19 blocks of the decoder, among them one lane and the 4-lane engine in both builds and the frame-store write network; the register file, monitor, scheduler, ingress, egress and 4-lane engine of both builds laid out again on the RTL of the six-iteration mode (closest figure +1.0 ps of hold at the fast corner, ingress), some other blocks at older RTL; missed by the frame-store read network (-1085.1 ps of setup slack after clock tree synthesis, not finished; hard build routed at -774.7 ps setup, -8.0 ps hold) and the hard-build frame store (-549.4 ps after clock tree synthesis, not finished); the banks of a whole frame set do not finish placement | `make pnr-<block>` |
-| Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 97.8% of lines, 99.5% of branches, 135 of 135 cover points hit (commit 399dc84) | `make coverage` |
-| Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 139 rows: 134 killed, 93 of them by top-level tests alone, 5 proved equivalent, none survived or waived (commit 399dc84; row m150 replaced m131 after it and was killed on its own) | `make mutants` |
+| Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 97.9% of lines, 99.5% of branches, 239 of 239 cover points hit (commit 1a630ab) | `make coverage` |
+| Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 148 rows (21 of them on the six-iteration mode): 141 killed, 92 of them by top-level tests alone, 7 proved equivalent, none survived or waived (commit 1a630ab) | `make mutants` |
 | Full-size netlists of both builds | smoke test in each mode passes, every control output known out of reset from x | both pass, latency 441 and 649 (commit 5704859) | `make gate`, `make gate-hard` |
 | Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 14 cycles soft, 12 hard, for frames 0, 1 and 2 | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
 | `s_axis_sym_tready` at the line rate (49 beats in 80 cycles), 66 frames | never low, no frame lost | never low; through `mgw_rx` 66 frames in and out, no drop or framing error | `make top TEST=dm_line_rate SEED=937`, `make top TEST=rx_line_rate SEED=961` |
