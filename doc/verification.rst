@@ -1709,7 +1709,7 @@ testing, with its reason.
   the register file (commit 6a07045) changed after it, and ``make gate-demap``
   and ``make gate-demap-hard`` were not run again.
 * ``.ci/run`` took 49 minutes on eight cores (commit 1a630ab) while the
-  machine also ran other simulations, so whether the steps run side by side
+  machine ran two other simulations in its first minutes, so whether the steps run side by side
   meet the aim of about 30 minutes on an idle machine is not known.
   ``make coverage`` was the longest step (49 minutes).
 * The constant frame latency of the demapper (14 cycles soft, 12 hard) is

@@ -155,7 +155,7 @@ start once both lint builds are done, because each lint build takes about
 than the machine has cores, and the planted faults run outside the slots on
 half the cores. Each step leaves its log in `build/ci/`. On a clean clone
 with eight cores, `.ci/run` took 49 minutes (207 passed, 0 failed, commit
-1a630ab) while the machine was also running other simulations, with
+1a630ab), with two other simulations beside it in its first minutes, and with
 `make coverage` (49 minutes) the longest step and `make test` (35 minutes),
 `make formal` (19 minutes), `make mutants` (17 minutes) and `make lint`
 (5 minutes) beside it. The aim of 30 minutes on an idle machine
