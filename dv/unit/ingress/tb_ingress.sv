@@ -388,6 +388,21 @@ module tb_ingress;
     end
   endfunction
 
+  // Send a frame one idle cycle over the allowance and check the cycle of its abort
+  task automatic send_overrun(input integer allowance);
+    integer start;
+    begin
+      send_frame(BEATS, BEATS - 1, allowance + 1);
+      flush();
+      start = sof_cycle;
+      if (err_cycle != start + BEATS - 1 + allowance) begin
+        $error("over-long frame aborted in cycle %0d, expected %0d", err_cycle,
+               start + BEATS - 1 + allowance);
+        errors = errors + 1;
+      end
+    end
+  endtask
+
   // Send n beats with tlast on beat last_at and gaps idle cycles inside
   task automatic send_frame(input integer n, input integer last_at, input integer gaps);
     integer b, left;
@@ -531,13 +546,7 @@ module tb_ingress;
     expect_counts("gaps of G", 18, 0, 0);
 
     $display("[%0d] gaps of G+1", cycle);
-    send_frame(BEATS, BEATS - 1, G + 1);
-    flush();
-    t0 = sof_cycle;
-    if (err_cycle != t0 + BEATS - 1 + G) begin
-      $error("over-long frame aborted in cycle %0d, expected %0d", err_cycle, t0 + BEATS - 1 + G);
-      errors = errors + 1;
-    end
+    send_overrun(G);
     expect_counts("gaps of G+1", 18, 0, 1);
     send_frame(BEATS, BEATS - 1, 3);
     release_all();
@@ -770,26 +779,14 @@ module tb_ingress;
     expect_counts("six-iteration gaps of G", d0 + 9, p0 + 7, e0 + 1);
     release_all();
     $display("[%0d] six-iteration gaps of G+1", cycle);
-    send_frame(BEATS, BEATS - 1, G6 + 1);
-    flush();
-    t0 = sof_cycle;
-    if (err_cycle != t0 + BEATS - 1 + G6) begin
-      $error("over-long frame aborted in cycle %0d, expected %0d", err_cycle, t0 + BEATS - 1 + G6);
-      errors = errors + 1;
-    end
+    send_overrun(G6);
     expect_counts("six-iteration gaps of G+1", d0 + 9, p0 + 7, e0 + 2);
 
     // Keep the four-iteration allowance after the mode changes back
     $display("[%0d] four-iteration gaps of G+1 after a mode change", cycle);
     cfg_mode = `MGW_MODE_4;
     commit_cfg(8'h10);
-    send_frame(BEATS, BEATS - 1, G + 1);
-    flush();
-    t0 = sof_cycle;
-    if (err_cycle != t0 + BEATS - 1 + G) begin
-      $error("over-long frame aborted in cycle %0d, expected %0d", err_cycle, t0 + BEATS - 1 + G);
-      errors = errors + 1;
-    end
+    send_overrun(G);
     expect_counts("four-iteration gaps of G+1", d0 + 9, p0 + 7, e0 + 3);
 
     // Drop a six-iteration frame that finds no set free
