@@ -87,6 +87,14 @@
 `define MGW_TAG_THRESH     23:18
 `define MGW_TAG_VETO       24
 
+// Lane controls, the top bits of the tag, copied for each lane
+`define MGW_TAG_LANE       24:12
+`define MGW_LANE_W         13
+`define MGW_LANE_FIRST     0
+`define MGW_LANE_WEIGHT    5:1
+`define MGW_LANE_THRESH    11:6
+`define MGW_LANE_VETO      12
+
 // Half-iteration and iteration indexes, and the limits of the two modes
 `define MGW_HALF_W         4
 `define MGW_ITER_W         3

@@ -11,6 +11,7 @@ module mgw_engine #(
 
     input wire                                    in_valid,
     input wire [                  `MGW_TAG_W-1:0] in_tag,
+    input wire [            LANES*`MGW_LANE_W-1:0] in_lane,
     input wire [LANES*`MGW_N*`MGW_CH_W(HARD)-1:0] in_ch,
     input wire [LANES*`MGW_N*`MGW_ST_W(HARD)-1:0] in_st,
 
@@ -52,16 +53,18 @@ module mgw_engine #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [`MGW_LANE_W-1:0] controls = in_lane[lane*`MGW_LANE_W+:`MGW_LANE_W];
+
       mgw_lane #(
           .HARD(HARD)
       ) u_lane (
           .clk        (clk),
           .rst_n      (rst_n),
           .in_valid   (in_valid),
-          .in_first   (in_tag[`MGW_TAG_FIRST]),
-          .in_weight  (in_tag[`MGW_TAG_WEIGHT]),
-          .in_thresh  (in_tag[`MGW_TAG_THRESH]),
-          .in_veto_en (in_tag[`MGW_TAG_VETO]),
+          .in_first   (controls[`MGW_LANE_FIRST]),
+          .in_weight  (controls[`MGW_LANE_WEIGHT]),
+          .in_thresh  (controls[`MGW_LANE_THRESH]),
+          .in_veto_en (controls[`MGW_LANE_VETO]),
           .in_ch      (in_ch[lane*N*CH_W+:N*CH_W]),
           .in_st      (in_st[lane*N*ST_W+:N*ST_W]),
           .out_valid  (lane_valid[lane]),

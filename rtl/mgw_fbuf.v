@@ -9,7 +9,7 @@ module mgw_fbuf #(
     input                                            rst_n,
     input                                            ch_wr_valid,
     input  [                         `MGW_SET_W-1:0] ch_wr_set,
-    input  [                                    3:0] ch_wr_stripe,
+    input  [                         `MGW_BANKS*4-1:0] ch_wr_stripe,
     input  [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_wr_data,
     input                                            rd_next_valid,
     // Only the set, column and stripe fields address the banks.
@@ -20,6 +20,7 @@ module mgw_fbuf #(
     input  [                         `MGW_TAG_W-1:0] rd_tag,
     output                                           eng_in_valid,
     output [                         `MGW_TAG_W-1:0] eng_in_tag,
+    output [             `MGW_STRIPES*`MGW_LANE_W-1:0] eng_in_lane,
     output [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] eng_in_ch,
     output [`MGW_STRIPES*`MGW_N*`MGW_ST_W(HARD)-1:0] eng_in_st,
     input                                            eng_out_valid,
@@ -177,7 +178,8 @@ module mgw_fbuf #(
         end
 
         always @(posedge clk) begin
-          ch_addr_reg <= ch_write_hit[s] ? ch_wr_stripe : engine_addr[b*STRIPE_W+:STRIPE_W];
+          ch_addr_reg <= ch_write_hit[s] ? ch_wr_stripe[b*STRIPE_W+:STRIPE_W] :
+              engine_addr[b*STRIPE_W+:STRIPE_W];
           st_addr_reg <= st_write_hit[s] ? st_write_addr[b*STRIPE_W+:STRIPE_W] :
               egress_hit[s] ? eg_rd_stripe : engine_addr[b*STRIPE_W+:STRIPE_W];
         end
@@ -215,6 +217,8 @@ module mgw_fbuf #(
   ) u_rd (
       .clk             (clk),
       .rst_n           (rst_n),
+      .rd_next_valid   (rd_next_valid),
+      .rd_next_tag     (rd_next_tag),
       .rd_valid        (rd_valid),
       .rd_tag          (rd_tag),
       .eg_rd_valid     (eg_rd_valid),
@@ -224,6 +228,7 @@ module mgw_fbuf #(
       .st_rdata        (st_rdata),
       .eng_in_valid    (eng_in_valid),
       .eng_in_tag      (eng_in_tag),
+      .eng_in_lane     (eng_in_lane),
       .eng_in_ch       (eng_in_ch),
       .eng_in_st       (eng_in_st),
       .eg_rd_data_valid(eg_rd_data_valid),

@@ -7,6 +7,8 @@ module mgw_fbuf_rd #(
 ) (
     input                                                                 clk,
     input                                                                 rst_n,
+    input                                                                 rd_next_valid,
+    input  [                                              `MGW_TAG_W-1:0] rd_next_tag,
     input                                                                 rd_valid,
     input  [                                              `MGW_TAG_W-1:0] rd_tag,
     input                                                                 eg_rd_valid,
@@ -16,6 +18,7 @@ module mgw_fbuf_rd #(
     input  [`MGW_SETS*`MGW_BANKS*`MGW_TILE*`MGW_TILE*`MGW_ST_W(HARD)-1:0] st_rdata,
     output                                                                eng_in_valid,
     output [                                              `MGW_TAG_W-1:0] eng_in_tag,
+    output [                                   `MGW_STRIPES*`MGW_LANE_W-1:0] eng_in_lane,
     output [                     `MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] eng_in_ch,
     output [                     `MGW_STRIPES*`MGW_N*`MGW_ST_W(HARD)-1:0] eng_in_st,
     output                                                                eg_rd_data_valid,
@@ -376,6 +379,7 @@ module mgw_fbuf_rd #(
 
   assign eng_in_valid = out_valid_reg;
   assign eng_in_tag   = out_tag_reg;
+  assign eng_in_lane  = {`MGW_STRIPES{out_tag_reg[`MGW_TAG_LANE]}};
 
   // Rotate the decisions and order them by rows
   mgw_fbuf_rot #(

@@ -7,7 +7,7 @@ module mgw_fbuf_wr #(
 ) (
     input                                            clk,
     input                                            rst_n,
-    input  [               $clog2(`MGW_STRIPES)-1:0] ch_wr_stripe,
+    input  [    `MGW_BANKS*$clog2(`MGW_STRIPES)-1:0] ch_wr_stripe,
     input  [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_wr_data,
     input                                            eng_out_valid,
     input  [                         `MGW_SET_W-1:0] eng_out_set,
@@ -65,7 +65,7 @@ module mgw_fbuf_wr #(
   mgw_fbuf_rot #(
       .WORD_W (`MGW_TILE * `MGW_TILE * CH_W),
       .INVERSE(1),
-      .AMOUNTS(1)
+      .AMOUNTS(`MGW_BANKS)
   ) u_ch_rot (
       .amount  (ch_wr_stripe),
       .data_in (ch_tiles),

@@ -23,7 +23,7 @@ module mgw_ingress #(
     output                                           fill_abort,
     output                                           ch_wr_valid,
     output [                         `MGW_SET_W-1:0] ch_wr_set,
-    output [                                    3:0] ch_wr_stripe,
+    output [                         `MGW_BANKS*4-1:0] ch_wr_stripe,
     output [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_wr_data,
     output                                           fill_done,
     output [                         `MGW_SET_W-1:0] fill_rec_set,
@@ -348,7 +348,7 @@ module mgw_ingress #(
 
   assign ch_wr_valid = ch_wr_valid_reg;
   assign ch_wr_set = ch_wr_set_reg;
-  assign ch_wr_stripe = ch_wr_stripe_reg;
+  assign ch_wr_stripe = {`MGW_BANKS{ch_wr_stripe_reg}};
   assign ch_wr_data = staging;
   assign fill_done = fill_done_reg;
   assign fill_rec_set = rec_set_reg;

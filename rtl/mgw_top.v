@@ -69,7 +69,7 @@ module mgw_top #(
   wire                          fill_free;
   wire                          ch_wr_valid;
   wire [        `MGW_SET_W-1:0] ch_wr_set;
-  wire [                   3:0] ch_wr_stripe;
+  wire [   `MGW_BANKS*4-1:0] ch_wr_stripe;
   wire [       STRIPE_CH_W-1:0] ch_wr_data;
   wire                          fill_done;
   wire [        `MGW_SET_W-1:0] fill_rec_set;
@@ -91,6 +91,7 @@ module mgw_top #(
   // Frame store to engine and back
   wire                          eng_in_valid;
   wire [        `MGW_TAG_W-1:0] eng_in_tag;
+  wire [LANES*`MGW_LANE_W-1:0] eng_in_lane;
   wire [       STRIPE_CH_W-1:0] eng_in_ch;
   wire [       STRIPE_ST_W-1:0] eng_in_st;
   wire                          eng_out_valid;
@@ -192,6 +193,7 @@ module mgw_top #(
       .rd_tag          (rd_tag),
       .eng_in_valid    (eng_in_valid),
       .eng_in_tag      (eng_in_tag),
+      .eng_in_lane     (eng_in_lane),
       .eng_in_ch       (eng_in_ch),
       .eng_in_st       (eng_in_st),
       .eng_out_valid   (eng_out_valid),
@@ -272,6 +274,7 @@ module mgw_top #(
       .rst_n      (rst_n),
       .in_valid   (eng_in_valid),
       .in_tag     (eng_in_tag),
+      .in_lane    (eng_in_lane),
       .in_ch      (eng_in_ch),
       .in_st      (eng_in_st),
       .out_valid  (eng_out_valid),

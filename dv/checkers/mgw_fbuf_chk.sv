@@ -7,7 +7,7 @@ module mgw_fbuf_chk (
     input logic                              rst_n,
     input logic                              ch_wr_valid,
     input logic [            `MGW_SET_W-1:0] ch_wr_set,
-    input logic [                       3:0] ch_wr_stripe,
+    input logic [     `MGW_BANKS*4-1:0] ch_wr_stripe,
     input logic                              rd_next_valid,
     input logic [            `MGW_TAG_W-1:0] rd_next_tag,
     input logic                              rd_valid,
@@ -69,7 +69,7 @@ module mgw_fbuf_chk (
     end else begin
       ch_write_valid   <= ch_wr_valid;
       ch_write_set     <= ch_wr_set;
-      ch_write_stripe  <= ch_wr_stripe;
+      ch_write_stripe  <= ch_wr_stripe[3:0];
       tile_valid       <= eng_out_valid;
       tile_tag         <= eng_out_tag;
       st_write_valid   <= tile_valid;

@@ -20,7 +20,7 @@ module mgw_ingress_chk (
     input       in_frame,
     input       complete,
     input       ch_wr_valid,
-    input [3:0] ch_wr_stripe,
+    input [`MGW_BANKS*4-1:0] ch_wr_stripe,
     input       fill_done,
     input       ev_frame_in,
     input       ev_drop_sof,
@@ -95,13 +95,13 @@ module mgw_ingress_chk (
   // Time the fill completion
   a_fill_done_after_last_stripe :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && fill_done |-> $past(
-      ch_wr_valid && ch_wr_stripe == LAST_STRIPE, WRITE_LAT
+      ch_wr_valid && ch_wr_stripe[3:0] == LAST_STRIPE, WRITE_LAT
   ))
   else $error("fill_done not in the RAM write cycle of stripe 15");
 
   a_last_stripe_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && ch_wr_valid && ch_wr_stripe == LAST_STRIPE |-> ##WRITE_LAT fill_done)
+      rst_n && ch_wr_valid && ch_wr_stripe[3:0] == LAST_STRIPE |-> ##WRITE_LAT fill_done)
   else $error("stripe 15 written without fill_done");
 
   a_fill_latency :

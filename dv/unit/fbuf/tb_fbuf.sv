@@ -61,6 +61,7 @@ module tb_fbuf;
   logic ch_wr_valid;
   logic [`MGW_SET_W-1:0] ch_wr_set;
   logic [3:0] ch_wr_stripe;
+  logic [`MGW_STRIPES*`MGW_LANE_W-1:0] eng_in_lane;
   ch_stripe_t ch_wr_data;
   logic rd_next_valid;
   tag_t rd_next_tag;
@@ -136,7 +137,7 @@ module tb_fbuf;
       .rst_n           (rst_n),
       .ch_wr_valid     (ch_wr_valid),
       .ch_wr_set       (ch_wr_set),
-      .ch_wr_stripe    (ch_wr_stripe),
+      .ch_wr_stripe    ({`MGW_BANKS{ch_wr_stripe}}),
       .ch_wr_data      (ch_wr_data),
       .rd_next_valid   (rd_next_valid),
       .rd_next_tag     (rd_next_tag),
@@ -144,6 +145,7 @@ module tb_fbuf;
       .rd_tag          (rd_tag),
       .eng_in_valid    (eng_in_valid),
       .eng_in_tag      (eng_in_tag),
+      .eng_in_lane     (eng_in_lane),
       .eng_in_ch       (eng_in_ch),
       .eng_in_st       (eng_in_st),
       .eng_out_valid   (eng_out_valid),

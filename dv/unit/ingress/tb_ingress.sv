@@ -104,7 +104,7 @@ module tb_ingress;
   // Connect the design
   wire ch_wr_valid;
   wire [1:0] ch_wr_set;
-  wire [3:0] ch_wr_stripe;
+  wire [`MGW_BANKS*4-1:0] ch_wr_stripe;
   wire [STRIPE_W-1:0] ch_wr_data;
   wire fill_done;
   wire [1:0] fill_rec_set;
@@ -204,11 +204,11 @@ module tb_ingress;
     if (rst_n) begin
       if (ch_wr_valid) begin
         if (!occupied[ch_wr_set]) begin
-          $error("stripe %0d written to set %0d, which is not occupied", ch_wr_stripe, ch_wr_set);
+          $error("stripe %0d written to set %0d, which is not occupied", ch_wr_stripe[3:0], ch_wr_set);
           errors = errors + 1;
         end
-        store[ch_wr_set][ch_wr_stripe] = ch_wr_data;
-        if (ch_wr_stripe == 15) stripe15_cycle = cycle + 1;
+        store[ch_wr_set][ch_wr_stripe[3:0]] = ch_wr_data;
+        if (ch_wr_stripe[3:0] == 15) stripe15_cycle = cycle + 1;
       end
       if (ev_drop_sof) n_drop = n_drop + 1;
       if (ev_framing_err != 2'd0) begin
