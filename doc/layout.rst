@@ -157,7 +157,7 @@ port, hold and repair buffers.
      - Whole unit
    * - ``mgw_sabm``
      - ``mgw_sabm``, HARD=0
-     - 39,201
+     - 39,272
      - Lane sub-unit
    * - ``mgw_bdd``
      - ``mgw_bdd``, HARD=0
@@ -165,11 +165,11 @@ port, hold and repair buffers.
      - Lane sub-unit
    * - ``mgw_lane``
      - ``mgw_lane``, HARD=0
-     - 43,040
+     - 42,970
      - Whole unit, past 40,000 cells
    * - ``mgw_engine``
      - ``mgw_engine``, HARD=0, LANES=4
-     - 176,889
+     - 176,885
      - Whole engine at reduced size (4 of 16 lanes)
    * - ``mgw_ingress``
      - ``mgw_ingress``, HARD=0
@@ -181,7 +181,7 @@ port, hold and repair buffers.
      - Whole unit, past 40,000 cells
    * - ``mgw_enc``
      - ``mgw_enc``
-     - 29,238
+     - 28,832
      - Whole unit
    * - ``mgw_alloc``
      - ``mgw_alloc``
@@ -233,11 +233,11 @@ port, hold and repair buffers.
      - Whole unit, hard build
    * - ``mgw_engine_hard``
      - ``mgw_engine``, HARD=1, LANES=4
-     - 57,682
+     - 57,683
      - Whole engine at reduced size (4 of 16 lanes), hard build
 
 The engine is laid out at its reduced size of four lanes (``mgw_engine`` with LANES=4), which
-synthesizes to 176,889 cells. One lane (``mgw_lane``) is also laid out whole, and its two
+synthesizes to 176,885 cells. One lane (``mgw_lane``) is also laid out whole, and its two
 halves on their own. The frame store
 (``mgw_fbuf``) synthesizes to 565,051 cells, and its read and write networks alone to 382,206
 (``mgw_fbuf_rd``) and 182,174 (``mgw_fbuf_wr``), both at the RTL of release 1.0. Their rotators
@@ -319,16 +319,16 @@ tap cells, and area is the area of those cells.
      - 5704859
      - ``make pnr-mgw_sched``
    * - ``mgw_sabm``
-     - +334.5
-     - +12.0
-     - +348.8
-     - +2.7
+     - +303.4
+     - +15.3
+     - +343.9
+     - +3.8
      - 0
      - 0
-     - 44,018
-     - 5,848
+     - 44,009
+     - 5,839
      - 44%
-     - 6a56563
+     - 91bf478
      - ``make pnr-mgw_sabm``
    * - ``mgw_bdd``
      - +646.0
@@ -340,31 +340,31 @@ tap cells, and area is the area of those cells.
      - 4,049
      - 485
      - 44%
-     - 6a56563
+     - 91bf478
      - ``make pnr-mgw_bdd``
    * - ``mgw_lane``
-     - +311.4
-     - +25.3
-     - +342.3
-     - +10.4
+     - +300.3
+     - +30.9
+     - +334.7
+     - +12.3
      - 0
      - 0
-     - 47,429
-     - 6,233
+     - 47,666
+     - 6,274
      - 43%
-     - 35cd165
+     - 91bf478
      - ``make pnr-mgw_lane``
    * - ``mgw_engine``
-     - +292.0
-     - +8.4
-     - +314.2
-     - +6.0
+     - +316.0
+     - +20.2
+     - +338.8
+     - +10.1
      - 0
      - 0
-     - 195,472
-     - 25,506
+     - 195,918
+     - 25,561
      - 43%
-     - 5704859
+     - 91bf478
      - ``make pnr-mgw_engine``
    * - ``mgw_ingress``
      - +300.6
@@ -391,16 +391,16 @@ tap cells, and area is the area of those cells.
      - 5704859
      - ``make pnr-mgw_egress``
    * - ``mgw_enc``
-     - +387.3
-     - +9.7
-     - +567.4
-     - +2.3
+     - +348.7
+     - +14.6
+     - +556.0
+     - +5.1
      - 0
      - 0
-     - 32,313
-     - 4,611
+     - 31,678
+     - 4,502
      - 43%
-     - b139bb8
+     - 91bf478
      - ``make pnr-mgw_enc``
    * - ``mgw_alloc``
      - +945.9
@@ -436,7 +436,7 @@ tap cells, and area is the area of those cells.
      - 14,774
      - 2,215
      - 45%
-     - 8c0c5fc
+     - 91bf478
      - ``make pnr-mgw_sabm_hard``
    * - ``mgw_bdd_hard``
      - +646.7
@@ -448,7 +448,7 @@ tap cells, and area is the area of those cells.
      - 2,355
      - 299
      - 45%
-     - b139bb8
+     - 91bf478
      - ``make pnr-mgw_bdd_hard``
    * - ``mgw_lane_hard``
      - +307.5
@@ -460,19 +460,19 @@ tap cells, and area is the area of those cells.
      - 16,504
      - 2,453
      - 44%
-     - f619dfe
+     - 91bf478
      - ``make pnr-mgw_lane_hard``
    * - ``mgw_engine_hard``
-     - +256.0
-     - +32.0
-     - +310.4
-     - +10.7
+     - +285.5
+     - +31.9
+     - +326.0
+     - +5.4
      - 0
      - 0
-     - 68,716
-     - 10,074
+     - 68,103
+     - 9,982
      - 45%
-     - 5704859
+     - 91bf478
      - ``make pnr-mgw_engine_hard``
    * - ``mgw_ram_ch``
      - +1058.5
@@ -562,16 +562,16 @@ path at both corners, so the RTL is laid out unchanged.
 
 The register file, monitor, scheduler and egress, and the ingress and 4-lane engine of both
 builds, were laid out again for the six-iteration mode, which also widens the stripe tag from 24
-to 25 bits. The rows of these eight blocks come from that round (``make pnr-<block>`` with ``PNR_CORES=3``), at
-commits 376ad1b and 5704859, whose RTL is the same. Every block passed at the first attempt with
-the settings above, and no setting was added for the mode. The closest figure is the fast-corner
-hold of +1.0 ps in the ingress, from ``s_axis_llr_tdata[2089]`` to an input register of the
-scaler, against +1.2 ps before the mode. The worst setup path of the 4-lane engine at WC runs
-from ``in_valid`` to the enable latch of a lane's first clock gate in both builds, so the wider
-tag pipeline does not set its slack. The lane, its halves, the encoder and the frame-store blocks
-were not laid out again. Each routed netlist of the round was proved equal to its RTL with
-``make equiv-routed-<block>`` at the first attempt. The layout time includes synthesis, and both
-times are wall-clock times with two blocks running at once.
+to 25 bits (``make pnr-<block>`` with ``PNR_CORES=3``, at commits 376ad1b and 5704859, whose RTL
+is the same). The rows of the register file, monitor, scheduler, egress and both ingress builds
+come from that round. Every block passed at the first attempt with the settings above, and no
+setting was added for the mode. The closest figure is the fast-corner hold of +1.0 ps in the
+ingress, from ``s_axis_llr_tdata[2089]`` to an input register of the scaler, against +1.2 ps
+before the mode. In that round the worst setup path of the 4-lane engine at WC ran from
+``in_valid`` to the enable latch of a lane's first clock gate in both builds, so the wider tag
+pipeline did not set its slack. Each routed netlist of the round was proved equal to its RTL
+with ``make equiv-routed-<block>`` at the first attempt. The layout time includes synthesis, and
+both times are wall-clock times with two blocks running at once.
 
 .. list-table::
    :header-rows: 1
@@ -622,6 +622,76 @@ times are wall-clock times with two blocks running at once.
      - 5704859
      - equivalent (4 s)
 
+The 4-lane engine of both builds, the lane and its halves in both builds, the encoder and the
+demapper's output stage were laid out again at commit 91bf478, in the same way and with the same
+settings. At that commit the engine takes one set of lane controls per lane at its port
+(``in_lane``) in place of the control fields of the stripe tag, and the RTL of the other blocks
+had changed since their earlier rows. The rows of these ten blocks come from that round. Every
+block passed at the first attempt, and each routed netlist was proved equal to its RTL with
+``make equiv-routed-<block>`` at the first attempt. The closest figure is the fast-corner hold of
++3.8 ps in ``mgw_sabm``. The soft BDD and the three hard lane blocks give the same figures as at
+their earlier commits. The machine was shared with other jobs during this round, so its layout
+times are longer than those of the round above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Layout (s)
+     - Routed cells
+     - RTL commit
+     - Result (``make equiv-routed-<block>``)
+   * - ``mgw_engine``
+     - 378
+     - 195,918
+     - 91bf478
+     - equivalent (207 s)
+   * - ``mgw_dm_out``
+     - 372
+     - 141,998
+     - 91bf478
+     - equivalent (201 s)
+   * - ``mgw_engine_hard``
+     - 178
+     - 68,103
+     - 91bf478
+     - equivalent (66 s)
+   * - ``mgw_lane``
+     - 183
+     - 47,666
+     - 91bf478
+     - equivalent (90 s)
+   * - ``mgw_sabm``
+     - 284
+     - 44,009
+     - 91bf478
+     - equivalent (75 s)
+   * - ``mgw_enc``
+     - 293
+     - 31,678
+     - 91bf478
+     - equivalent (48 s)
+   * - ``mgw_lane_hard``
+     - 146
+     - 16,504
+     - 91bf478
+     - equivalent (33 s)
+   * - ``mgw_sabm_hard``
+     - 139
+     - 14,774
+     - 91bf478
+     - equivalent (26 s)
+   * - ``mgw_bdd``
+     - 127
+     - 4,049
+     - 91bf478
+     - equivalent (16 s)
+   * - ``mgw_bdd_hard``
+     - 110
+     - 2,355
+     - 91bf478
+     - equivalent (12 s)
+
 The two RAM banks place their macros in two columns back to back with the pins facing outward
 (``syn/pnr/place_macros.tcl``), because the flow's macro placer put them against the die edge
 and left a channel of 4 to 5 um that could not carry the 1,029 (state) and 2,023 (channel) nets
@@ -650,7 +720,7 @@ clock gate, and one slice is laid out whole in each build.
      - Whole unit
    * - ``mgw_dm_out``
      - ``mgw_dm_out``, HARD=0
-     - 86,378
+     - 117,940
      - Whole unit
    * - ``mgw_dm_regs``
      - ``mgw_dm_regs``, HARD=0
@@ -707,16 +777,16 @@ hold at both corners, so the total negative slack is 0 in each.
      - d82b811
      - ``make pnr-mgw_dm_in``
    * - ``mgw_dm_out``
-     - +170.5
-     - +22.3
-     - +464.9
-     - +10.4
+     - +169.1
+     - +14.3
+     - +461.8
+     - +5.4
      - 0
      - 0
-     - 102,843
-     - 14,037
-     - 44%
-     - d82b811
+     - 141,998
+     - 17,625
+     - 45%
+     - 91bf478
      - ``make pnr-mgw_dm_out``
    * - ``mgw_dm_regs``
      - +132.4
@@ -755,11 +825,12 @@ hold at both corners, so the total negative slack is 0 in each.
      - 8d7567e
      - ``make pnr-mgw_dm_slice4_hard``
 
-The input stage of commit 221a281 and the output stage of commit 2663f02 also passed, with
-+6.8 ps and +14.6 ps of BC hold. Both stages have changed since (commits c522521 and 9e4e62d,
-d067efb and b1b52e7), so their latest RTL has no layout. The register file's RTL has not
-changed since commit 9b2d762, whose layout, run with ``mgw_dm_energy.v`` added to that
-commit's file lists, gave the same figures.
+The output stage was laid out again at commit 91bf478 with the decoder's blocks, and its row and
+proof are given under Results. Its layouts of commits d82b811 and 2663f02 also passed, with
++10.4 ps and +14.6 ps of BC hold. The input stage of commit 221a281 also passed, with +6.8 ps of
+BC hold. The input stage has changed since (commits c522521 and 9e4e62d), so its latest RTL has
+no layout. The register file's RTL has not changed since commit 9b2d762, whose layout, run with
+``mgw_dm_energy.v`` added to that commit's file lists, gave the same figures.
 
 Both slices were laid out from commit 8d7567e, whose slice RTL is that of commit fd31daf.
 Hold repair after clock tree synthesis inserted 2,645 buffers at 1,698 endpoints of the soft
