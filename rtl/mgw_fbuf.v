@@ -9,7 +9,7 @@ module mgw_fbuf #(
     input                                            rst_n,
     input                                            ch_wr_valid,
     input  [                         `MGW_SET_W-1:0] ch_wr_set,
-    input  [                         `MGW_BANKS*4-1:0] ch_wr_stripe,
+    input  [                       `MGW_BANKS*4-1:0] ch_wr_stripe,
     input  [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_wr_data,
     input                                            rd_next_valid,
     // Only the set, column and stripe fields address the banks.
@@ -20,7 +20,7 @@ module mgw_fbuf #(
     input  [                         `MGW_TAG_W-1:0] rd_tag,
     output                                           eng_in_valid,
     output [                         `MGW_TAG_W-1:0] eng_in_tag,
-    output [             `MGW_STRIPES*`MGW_LANE_W-1:0] eng_in_lane,
+    output [           `MGW_STRIPES*`MGW_LANE_W-1:0] eng_in_lane,
     output [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] eng_in_ch,
     output [`MGW_STRIPES*`MGW_N*`MGW_ST_W(HARD)-1:0] eng_in_st,
     input                                            eng_out_valid,
@@ -137,18 +137,40 @@ module mgw_fbuf #(
       .addr  (st_write_addr)
   );
 
-  // Register the controls of every bank
-  // Protocol gives every store one user a cycle, so the set alone picks the owner of a port.
+  // Register the reset in every bank
+  // The RAM controls of a bank leave reset a cycle after rst_n rises, so the store takes no
+  // request in that cycle. They also enter reset a cycle late, so rst_n masks the requests
+  // before they fan out, and a request made in the first cycle of reset never reaches a RAM.
+  wire [`MGW_BANKS-1:0] bank_rst_n;
+  wire ch_write_request = ch_wr_valid && rst_n;
+  wire st_write_request = st_next_valid && rst_n;
+  wire engine_request = rd_next_valid && rst_n;
+  wire egress_request = eg_rd_valid && rst_n;
+
   genvar s;
   genvar b;
+  generate
+    for (b = 0; b < `MGW_BANKS; b = b + 1) begin : g_bank_reset
+      (* keep *) reg bank_rst_n_reg;
+
+      always @(posedge clk) begin
+        bank_rst_n_reg <= rst_n;
+      end
+
+      assign bank_rst_n[b] = bank_rst_n_reg;
+    end
+  endgenerate
+
+  // Register the controls of every bank
+  // Protocol gives every store one user a cycle, so the set alone picks the owner of a port.
   generate
     for (s = 0; s < `MGW_SETS; s = s + 1) begin : g_set
       localparam [`MGW_SET_W-1:0] SET = s;
 
-      assign ch_write_hit[s] = ch_wr_valid && (ch_wr_set == SET);
-      assign st_write_hit[s] = st_next_valid && (st_next_set == SET);
-      assign engine_hit[s]   = rd_next_valid && (rd_next_tag[`MGW_TAG_SET] == SET);
-      assign egress_hit[s]   = eg_rd_valid && (eg_rd_set == SET);
+      assign ch_write_hit[s] = ch_write_request && (ch_wr_set == SET);
+      assign st_write_hit[s] = st_write_request && (st_next_set == SET);
+      assign engine_hit[s]   = engine_request && (rd_next_tag[`MGW_TAG_SET] == SET);
+      assign egress_hit[s]   = egress_request && (eg_rd_set == SET);
 
       for (b = 0; b < `MGW_BANKS; b = b + 1) begin : g_bank
         localparam RAM = s * `MGW_BANKS + b;
@@ -164,7 +186,7 @@ module mgw_fbuf #(
         (* keep *) reg [STRIPE_W-1:0] st_addr_reg;
 
         always @(posedge clk) begin
-          if (!rst_n) begin
+          if (!bank_rst_n[b]) begin
             ch_en_reg <= 1'b0;
             ch_we_reg <= 1'b0;
             st_en_reg <= 1'b0;

@@ -8,7 +8,10 @@ module mgw_fbuf_rd #(
     input                                                                 clk,
     input                                                                 rst_n,
     input                                                                 rd_next_valid,
+    // Only the set, column and stripe fields go to the banks.
+    // verilator lint_off UNUSEDSIGNAL
     input  [                                              `MGW_TAG_W-1:0] rd_next_tag,
+    // verilator lint_on UNUSEDSIGNAL
     input                                                                 rd_valid,
     input  [                                              `MGW_TAG_W-1:0] rd_tag,
     input                                                                 eg_rd_valid,
@@ -18,7 +21,7 @@ module mgw_fbuf_rd #(
     input  [`MGW_SETS*`MGW_BANKS*`MGW_TILE*`MGW_TILE*`MGW_ST_W(HARD)-1:0] st_rdata,
     output                                                                eng_in_valid,
     output [                                              `MGW_TAG_W-1:0] eng_in_tag,
-    output [                                   `MGW_STRIPES*`MGW_LANE_W-1:0] eng_in_lane,
+    output [                                `MGW_STRIPES*`MGW_LANE_W-1:0] eng_in_lane,
     output [                     `MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] eng_in_ch,
     output [                     `MGW_STRIPES*`MGW_N*`MGW_ST_W(HARD)-1:0] eng_in_st,
     output                                                                eg_rd_data_valid,
@@ -71,10 +74,7 @@ module mgw_fbuf_rd #(
 
   // Egress request
   reg eg_access_valid_reg;
-  reg [`MGW_SET_W-1:0] eg_access_set_reg;
-  reg [STRIPE_W-1:0] eg_access_stripe_reg;
   reg eg_ram_valid_reg;
-  reg [STRIPE_W-1:0] eg_ram_stripe_reg;
   reg eg_select_valid_reg;
   reg eg_out_valid_reg;
 
@@ -111,21 +111,15 @@ module mgw_fbuf_rd #(
   // A request reaches the RAM one cycle after it is made, because the RAM controls are registered.
   always @(posedge clk) begin
     if (!rst_n) begin
-      eg_access_valid_reg  <= 1'b0;
-      eg_access_set_reg    <= {`MGW_SET_W{1'b0}};
-      eg_access_stripe_reg <= {STRIPE_W{1'b0}};
-      eg_ram_valid_reg     <= 1'b0;
-      eg_ram_stripe_reg    <= {STRIPE_W{1'b0}};
-      eg_select_valid_reg  <= 1'b0;
-      eg_out_valid_reg     <= 1'b0;
+      eg_access_valid_reg <= 1'b0;
+      eg_ram_valid_reg    <= 1'b0;
+      eg_select_valid_reg <= 1'b0;
+      eg_out_valid_reg    <= 1'b0;
     end else begin
-      eg_access_valid_reg  <= eg_rd_valid;
-      eg_access_set_reg    <= eg_rd_set;
-      eg_access_stripe_reg <= eg_rd_stripe;
-      eg_ram_valid_reg     <= eg_access_valid_reg;
-      eg_ram_stripe_reg    <= eg_access_stripe_reg;
-      eg_select_valid_reg  <= eg_ram_valid_reg;
-      eg_out_valid_reg     <= eg_select_valid_reg;
+      eg_access_valid_reg <= eg_rd_valid;
+      eg_ram_valid_reg    <= eg_access_valid_reg;
+      eg_select_valid_reg <= eg_ram_valid_reg;
+      eg_out_valid_reg    <= eg_select_valid_reg;
     end
   end
 
@@ -139,70 +133,80 @@ module mgw_fbuf_rd #(
   genvar i;
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+      (* keep *) reg bank_rst_n_reg;
+      (* keep *) reg bank_valid_reg;
+      (* keep *) reg [`MGW_SET_W-1:0] bank_set_reg;
+      (* keep *) reg [STRIPE_W-1:0] bank_stripe_reg;
+      (* keep *) reg bank_column_reg;
+      (* keep *) reg eg_bank_valid_reg;
+      (* keep *) reg [`MGW_SET_W-1:0] eg_bank_set_reg;
+      (* keep *) reg [STRIPE_W-1:0] eg_bank_stripe_reg;
+
+      // Register the reset and the requests in the bank
+      // These are the only registers that load across the die. The bank's copies leave reset a
+      // cycle after rst_n rises, so the store takes no request in that cycle.
+      always @(posedge clk) begin
+        bank_rst_n_reg <= rst_n;
+      end
+
+      always @(posedge clk) begin
+        if (!bank_rst_n_reg) begin
+          bank_valid_reg     <= 1'b0;
+          bank_set_reg       <= {`MGW_SET_W{1'b0}};
+          bank_stripe_reg    <= {STRIPE_W{1'b0}};
+          bank_column_reg    <= 1'b0;
+          eg_bank_valid_reg  <= 1'b0;
+          eg_bank_set_reg    <= {`MGW_SET_W{1'b0}};
+          eg_bank_stripe_reg <= {STRIPE_W{1'b0}};
+        end else begin
+          bank_valid_reg     <= rd_next_valid;
+          bank_set_reg       <= rd_next_tag[`MGW_TAG_SET];
+          bank_stripe_reg    <= rd_next_tag[`MGW_TAG_STRIPE];
+          bank_column_reg    <= rd_next_tag[`MGW_TAG_COL];
+          eg_bank_valid_reg  <= eg_rd_valid;
+          eg_bank_set_reg    <= eg_rd_set;
+          eg_bank_stripe_reg <= eg_rd_stripe;
+        end
+      end
 
       // Channel slices
       for (s = 0; s < CH_SLICES; s = s + 1) begin : g_ch
         localparam WORD_BIT = b * CH_WORD_W + s * SLICE_W;
         localparam SLICE_BIT = (s * BANKS + b) * SLICE_W;
 
-        (* keep *) reg ram_valid_copy_reg;
-        (* keep *) reg [`MGW_SET_W-1:0] ram_set_copy_reg;
-        (* keep *) reg select_valid_copy_reg;
-        (* keep *) reg [STRIPE_W-1:0] select_stripe_copy_reg;
-        (* keep *) reg rotate_valid_copy_reg;
-        (* keep *) reg rotate_column_copy_reg;
-
-        reg [SLICE_W-1:0] select_reg;
-        reg [SLICE_W-1:0] rotate_reg;
-        reg [SLICE_W-1:0] out_reg;
+        wire [`MGW_SETS*SLICE_W-1:0] ram_data;
         wire [SLICE_W-1:0] lane_group;
+        wire [SLICE_W-1:0] out_data;
 
-        // Copy the controls
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            ram_valid_copy_reg     <= 1'b0;
-            ram_set_copy_reg       <= {`MGW_SET_W{1'b0}};
-            select_valid_copy_reg  <= 1'b0;
-            select_stripe_copy_reg <= {STRIPE_W{1'b0}};
-            rotate_valid_copy_reg  <= 1'b0;
-            rotate_column_copy_reg <= 1'b0;
-          end else begin
-            ram_valid_copy_reg     <= rd_valid;
-            ram_set_copy_reg       <= rd_tag[`MGW_TAG_SET];
-            select_valid_copy_reg  <= ram_valid_reg;
-            select_stripe_copy_reg <= ram_tag_reg[`MGW_TAG_STRIPE];
-            rotate_valid_copy_reg  <= select_valid_reg;
-            rotate_column_copy_reg <= select_tag_reg[`MGW_TAG_COL];
-          end
+        for (i = 0; i < `MGW_SETS; i = i + 1) begin : g_set
+          assign ram_data[i*SLICE_W+:SLICE_W] = ch_rdata[i*CH_STRIPE_W+WORD_BIT+:SLICE_W];
         end
 
-        // Select the set, then register the rotated slice
-        always @(posedge clk) begin
-          if (ram_valid_copy_reg) begin
-            select_reg <= ch_rdata[ram_set_copy_reg*CH_STRIPE_W+WORD_BIT+:SLICE_W];
-          end
-          if (select_valid_copy_reg) begin
-            rotate_reg <= ch_tiles[SLICE_BIT+:SLICE_W];
-          end
-        end
-
-        assign select_ch[SLICE_BIT+:SLICE_W] = select_reg;
-        assign select_ch_stripes[(s*BANKS+b)*STRIPE_W+:STRIPE_W] = select_stripe_copy_reg;
-        assign rotate_ch[WORD_BIT+:SLICE_W] = rotate_reg;
-        assign rotate_ch_columns[b*CH_SLICES+s] = rotate_column_copy_reg;
+        mgw_fbuf_rd_slice #(
+            .WORD_W(SLICE_W)
+        ) u_slice (
+            .clk          (clk),
+            .bank_rst_n   (bank_rst_n_reg),
+            .bank_valid   (bank_valid_reg),
+            .bank_set     (bank_set_reg),
+            .bank_stripe  (bank_stripe_reg),
+            .bank_column  (bank_column_reg),
+            .ram_data     (ram_data),
+            .tile_data    (ch_tiles[SLICE_BIT+:SLICE_W]),
+            .lane_data    (lane_group),
+            .select_data  (select_ch[SLICE_BIT+:SLICE_W]),
+            .select_stripe(select_ch_stripes[(s*BANKS+b)*STRIPE_W+:STRIPE_W]),
+            .rotate_data  (rotate_ch[WORD_BIT+:SLICE_W]),
+            .rotate_column(rotate_ch_columns[b*CH_SLICES+s]),
+            .out_data     (out_data)
+        );
 
         // Gather tile b of the slice's lanes
         for (a = 0; a < CH_LANES; a = a + 1) begin : g_lane
           localparam LANE_CELL = (s * CH_LANES + a) * BANKS * TILE + b * TILE;
 
           assign lane_group[a*TILE*CH_W+:TILE*CH_W]   = ch_lanes[LANE_CELL*CH_W+:TILE*CH_W];
-          assign eng_in_ch[LANE_CELL*CH_W+:TILE*CH_W] = out_reg[a*TILE*CH_W+:TILE*CH_W];
-        end
-
-        always @(posedge clk) begin
-          if (rotate_valid_copy_reg) begin
-            out_reg <= lane_group;
-          end
+          assign eng_in_ch[LANE_CELL*CH_W+:TILE*CH_W] = out_data[a*TILE*CH_W+:TILE*CH_W];
         end
       end
 
@@ -211,70 +215,46 @@ module mgw_fbuf_rd #(
         localparam WORD_BIT = b * ST_WORD_W + s * SLICE_W;
         localparam SLICE_BIT = (s * BANKS + b) * SLICE_W;
 
-        (* keep *) reg ram_valid_copy_reg;
-        (* keep *) reg [`MGW_SET_W-1:0] ram_set_copy_reg;
-        (* keep *) reg select_valid_copy_reg;
-        (* keep *) reg [STRIPE_W-1:0] select_stripe_copy_reg;
-        (* keep *) reg rotate_valid_copy_reg;
-        (* keep *) reg rotate_column_copy_reg;
-
-        reg [SLICE_W-1:0] select_reg;
-        reg [SLICE_W-1:0] rotate_reg;
-        reg [SLICE_W-1:0] out_reg;
+        wire [`MGW_SETS*SLICE_W-1:0] ram_data;
         wire [SLICE_W-1:0] lane_group;
+        wire [SLICE_W-1:0] out_data;
 
-        // Copy the controls
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            ram_valid_copy_reg     <= 1'b0;
-            ram_set_copy_reg       <= {`MGW_SET_W{1'b0}};
-            select_valid_copy_reg  <= 1'b0;
-            select_stripe_copy_reg <= {STRIPE_W{1'b0}};
-            rotate_valid_copy_reg  <= 1'b0;
-            rotate_column_copy_reg <= 1'b0;
-          end else begin
-            ram_valid_copy_reg     <= rd_valid;
-            ram_set_copy_reg       <= rd_tag[`MGW_TAG_SET];
-            select_valid_copy_reg  <= ram_valid_reg;
-            select_stripe_copy_reg <= ram_tag_reg[`MGW_TAG_STRIPE];
-            rotate_valid_copy_reg  <= select_valid_reg;
-            rotate_column_copy_reg <= select_tag_reg[`MGW_TAG_COL];
-          end
+        for (i = 0; i < `MGW_SETS; i = i + 1) begin : g_set
+          assign ram_data[i*SLICE_W+:SLICE_W] = st_rdata[i*ST_STRIPE_W+WORD_BIT+:SLICE_W];
         end
 
-        // Select the set, then register the rotated slice
-        always @(posedge clk) begin
-          if (ram_valid_copy_reg) begin
-            select_reg <= st_rdata[ram_set_copy_reg*ST_STRIPE_W+WORD_BIT+:SLICE_W];
-          end
-          if (select_valid_copy_reg) begin
-            rotate_reg <= st_tiles[SLICE_BIT+:SLICE_W];
-          end
-        end
-
-        assign select_st[SLICE_BIT+:SLICE_W] = select_reg;
-        assign select_st_stripes[(s*BANKS+b)*STRIPE_W+:STRIPE_W] = select_stripe_copy_reg;
-        assign rotate_st[WORD_BIT+:SLICE_W] = rotate_reg;
-        assign rotate_st_columns[b*ST_SLICES+s] = rotate_column_copy_reg;
+        mgw_fbuf_rd_slice #(
+            .WORD_W(SLICE_W)
+        ) u_slice (
+            .clk          (clk),
+            .bank_rst_n   (bank_rst_n_reg),
+            .bank_valid   (bank_valid_reg),
+            .bank_set     (bank_set_reg),
+            .bank_stripe  (bank_stripe_reg),
+            .bank_column  (bank_column_reg),
+            .ram_data     (ram_data),
+            .tile_data    (st_tiles[SLICE_BIT+:SLICE_W]),
+            .lane_data    (lane_group),
+            .select_data  (select_st[SLICE_BIT+:SLICE_W]),
+            .select_stripe(select_st_stripes[(s*BANKS+b)*STRIPE_W+:STRIPE_W]),
+            .rotate_data  (rotate_st[WORD_BIT+:SLICE_W]),
+            .rotate_column(rotate_st_columns[b*ST_SLICES+s]),
+            .out_data     (out_data)
+        );
 
         // Gather tile b of the slice's lanes
         for (a = 0; a < ST_LANES; a = a + 1) begin : g_lane
           localparam LANE_CELL = (s * ST_LANES + a) * BANKS * TILE + b * TILE;
 
           assign lane_group[a*TILE*ST_W+:TILE*ST_W]   = st_lanes[LANE_CELL*ST_W+:TILE*ST_W];
-          assign eng_in_st[LANE_CELL*ST_W+:TILE*ST_W] = out_reg[a*TILE*ST_W+:TILE*ST_W];
-        end
-
-        always @(posedge clk) begin
-          if (rotate_valid_copy_reg) begin
-            out_reg <= lane_group;
-          end
+          assign eng_in_st[LANE_CELL*ST_W+:TILE*ST_W] = out_data[a*TILE*ST_W+:TILE*ST_W];
         end
       end
 
       // Egress word
       (* keep *) reg eg_ram_valid_copy_reg;
       (* keep *) reg [`MGW_SET_W-1:0] eg_ram_set_copy_reg;
+      (* keep *) reg [STRIPE_W-1:0] eg_ram_stripe_copy_reg;
       (* keep *) reg eg_select_valid_copy_reg;
       (* keep *) reg [STRIPE_W-1:0] eg_select_stripe_copy_reg;
 
@@ -284,18 +264,20 @@ module mgw_fbuf_rd #(
       wire [CELLS-1:0] eg_ram_h;
       wire [CELLS-1:0] eg_row_group;
 
-      // Copy the controls
+      // Pass the controls down the bank
       always @(posedge clk) begin
-        if (!rst_n) begin
+        if (!bank_rst_n_reg) begin
           eg_ram_valid_copy_reg     <= 1'b0;
           eg_ram_set_copy_reg       <= {`MGW_SET_W{1'b0}};
+          eg_ram_stripe_copy_reg    <= {STRIPE_W{1'b0}};
           eg_select_valid_copy_reg  <= 1'b0;
           eg_select_stripe_copy_reg <= {STRIPE_W{1'b0}};
         end else begin
-          eg_ram_valid_copy_reg     <= eg_access_valid_reg;
-          eg_ram_set_copy_reg       <= eg_access_set_reg;
-          eg_select_valid_copy_reg  <= eg_ram_valid_reg;
-          eg_select_stripe_copy_reg <= eg_ram_stripe_reg;
+          eg_ram_valid_copy_reg     <= eg_bank_valid_reg;
+          eg_ram_set_copy_reg       <= eg_bank_set_reg;
+          eg_ram_stripe_copy_reg    <= eg_bank_stripe_reg;
+          eg_select_valid_copy_reg  <= eg_ram_valid_copy_reg;
+          eg_select_stripe_copy_reg <= eg_ram_stripe_copy_reg;
         end
       end
 
@@ -377,9 +359,25 @@ module mgw_fbuf_rd #(
       .data_out(st_lanes)
   );
 
+  // Copy the lane controls into every lane
+  generate
+    for (i = 0; i < `MGW_STRIPES; i = i + 1) begin : g_lane_controls
+      (* keep *) reg [`MGW_LANE_W-1:0] out_lane_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          out_lane_reg <= {`MGW_LANE_W{1'b0}};
+        end else begin
+          out_lane_reg <= rotate_tag_reg[`MGW_TAG_LANE];
+        end
+      end
+
+      assign eng_in_lane[i*`MGW_LANE_W+:`MGW_LANE_W] = out_lane_reg;
+    end
+  endgenerate
+
   assign eng_in_valid = out_valid_reg;
   assign eng_in_tag   = out_tag_reg;
-  assign eng_in_lane  = {`MGW_STRIPES{out_tag_reg[`MGW_TAG_LANE]}};
 
   // Rotate the decisions and order them by rows
   mgw_fbuf_rot #(

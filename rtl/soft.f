@@ -16,6 +16,7 @@ rtl/mgw_engine.v
 rtl/mgw_fbuf.v
 rtl/mgw_fbuf_addr.v
 rtl/mgw_fbuf_bank.v
+rtl/mgw_fbuf_rd_slice.v
 rtl/mgw_fbuf_rd.v
 rtl/mgw_fbuf_rot.v
 rtl/mgw_fbuf_wr.v

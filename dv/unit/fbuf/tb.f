@@ -6,6 +6,7 @@ rtl/mgw_fbuf_rot.v
 rtl/mgw_fbuf_xpose.v
 rtl/mgw_fbuf_bank.v
 rtl/mgw_fbuf_wr.v
+rtl/mgw_fbuf_rd_slice.v
 rtl/mgw_fbuf_rd.v
 rtl/mgw_fbuf.v
 dv/checkers/mgw_fbuf_chk.sv
