@@ -3,40 +3,44 @@
 `include "mgw_defs.vh"
 
 module mgw_fbuf_chk (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              ch_wr_valid,
-    input logic [            `MGW_SET_W-1:0] ch_wr_set,
-    input logic [     `MGW_BANKS*4-1:0] ch_wr_stripe,
-    input logic                              rd_next_valid,
-    input logic [            `MGW_TAG_W-1:0] rd_next_tag,
-    input logic                              rd_valid,
-    input logic [            `MGW_TAG_W-1:0] rd_tag,
-    input logic                              eng_out_valid,
-    input logic [            `MGW_TAG_W-1:0] eng_out_tag,
-    input logic                              eg_rd_valid,
-    input logic [            `MGW_SET_W-1:0] eg_rd_set,
-    input logic [                       3:0] eg_rd_stripe,
-    input logic [  `MGW_SETS*`MGW_BANKS-1:0] ch_ram_en,
-    input logic [  `MGW_SETS*`MGW_BANKS-1:0] ch_ram_we,
-    input logic [`MGW_SETS*`MGW_BANKS*4-1:0] ch_ram_addr,
-    input logic [  `MGW_SETS*`MGW_BANKS-1:0] st_ram_en,
-    input logic [  `MGW_SETS*`MGW_BANKS-1:0] st_ram_we,
-    input logic [`MGW_SETS*`MGW_BANKS*4-1:0] st_ram_addr,
-    input logic                              fill_start,
-    input logic                              fill_abort,
-    input logic [            `MGW_SET_W-1:0] fill_set,
-    input logic                              fill_free,
-    input logic                              dec_start,
-    input logic [            `MGW_SET_W-1:0] dec_start_set,
-    input logic                              dec_drop,
-    input logic [            `MGW_SET_W-1:0] dec_drop_set,
-    input logic [             `MGW_SETS-1:0] st_busy,
-    input logic                              eg_launch,
-    input logic [            `MGW_SET_W-1:0] eg_launch_set,
-    input logic                              eg_drain,
-    input logic [            `MGW_SET_W-1:0] eg_drain_set,
-    input logic [             `MGW_SETS-1:0] occupied
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                ch_wr_valid,
+    input logic [              `MGW_SET_W-1:0] ch_wr_set,
+    input logic [            `MGW_BANKS*4-1:0] ch_wr_stripe,
+    input logic                                rd_next_valid,
+    input logic [              `MGW_TAG_W-1:0] rd_next_tag,
+    input logic                                rd_valid,
+    input logic [              `MGW_TAG_W-1:0] rd_tag,
+    input logic                                eng_in_valid,
+    input logic [              `MGW_TAG_W-1:0] eng_in_tag,
+    input logic [`MGW_STRIPES*`MGW_LANE_W-1:0] eng_in_lane,
+    input logic                                eng_out_valid,
+    input logic [              `MGW_TAG_W-1:0] eng_out_tag,
+    input logic                                eg_rd_valid,
+    input logic [              `MGW_SET_W-1:0] eg_rd_set,
+    input logic [                         3:0] eg_rd_stripe,
+    input logic                                st_next_valid,
+    input logic [    `MGW_SETS*`MGW_BANKS-1:0] ch_ram_en,
+    input logic [    `MGW_SETS*`MGW_BANKS-1:0] ch_ram_we,
+    input logic [  `MGW_SETS*`MGW_BANKS*4-1:0] ch_ram_addr,
+    input logic [    `MGW_SETS*`MGW_BANKS-1:0] st_ram_en,
+    input logic [    `MGW_SETS*`MGW_BANKS-1:0] st_ram_we,
+    input logic [  `MGW_SETS*`MGW_BANKS*4-1:0] st_ram_addr,
+    input logic                                fill_start,
+    input logic                                fill_abort,
+    input logic [              `MGW_SET_W-1:0] fill_set,
+    input logic                                fill_free,
+    input logic                                dec_start,
+    input logic [              `MGW_SET_W-1:0] dec_start_set,
+    input logic                                dec_drop,
+    input logic [              `MGW_SET_W-1:0] dec_drop_set,
+    input logic [               `MGW_SETS-1:0] st_busy,
+    input logic                                eg_launch,
+    input logic [              `MGW_SET_W-1:0] eg_launch_set,
+    input logic                                eg_drain,
+    input logic [              `MGW_SET_W-1:0] eg_drain_set,
+    input logic [               `MGW_SETS-1:0] occupied
 );
 
   localparam int BANKS = `MGW_BANKS;
@@ -192,6 +196,23 @@ module mgw_fbuf_chk (
   )))
   else $error("engine read differs from the request of the cycle before");
 
+  // Hold the store idle in the first cycle after reset
+  // The bank copies of the RAM and read controls take their reset from a register, so they
+  // leave reset a cycle after rst_n and would drop a request made in that cycle.
+  a_idle_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      rst_n
+  ) |-> !ch_wr_valid && !rd_next_valid && !eg_rd_valid && !st_next_valid)
+  else $error("frame store request in the first cycle after reset");
+
+  // Check the lane copies of the tag
+  for (genvar lane = 0; lane < `MGW_STRIPES; lane++) begin : g_lane
+    a_lane_controls :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eng_in_valid |-> eng_in_lane[lane*`MGW_LANE_W+:`MGW_LANE_W] == eng_in_tag[`MGW_TAG_LANE])
+    else $error("lane %0d controls differ from the tag", lane);
+  end
+
   // Allocator events
   a_fill_start_free :
   assert property (@(posedge clk) disable iff (!rst_n) fill_start && !fill_abort |-> fill_free)
@@ -258,11 +279,15 @@ bind mgw_fbuf mgw_fbuf_chk u_fbuf_chk (
     .rd_next_tag  (rd_next_tag),
     .rd_valid     (rd_valid),
     .rd_tag       (rd_tag),
+    .eng_in_valid (eng_in_valid),
+    .eng_in_tag   (eng_in_tag),
+    .eng_in_lane  (eng_in_lane),
     .eng_out_valid(eng_out_valid),
     .eng_out_tag  (eng_out_tag),
     .eg_rd_valid  (eg_rd_valid),
     .eg_rd_set    (eg_rd_set),
     .eg_rd_stripe (eg_rd_stripe),
+    .st_next_valid(st_next_valid),
     .ch_ram_en    (ch_ram_en),
     .ch_ram_we    (ch_ram_we),
     .ch_ram_addr  (ch_ram_addr),

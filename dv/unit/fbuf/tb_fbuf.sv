@@ -443,6 +443,11 @@ module tb_fbuf;
     alloc_ptr = 0;
     alloc_occupied = '0;
     alloc_busy = '0;
+
+    // Leave the first cycle after reset idle
+    // The bank copies of the controls leave reset a cycle after rst_n, and the checker fails a
+    // request made in that cycle.
+    idle_inputs();
     tick();
     alloc_check();
   endtask
