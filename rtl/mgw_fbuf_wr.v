@@ -81,14 +81,28 @@ module mgw_fbuf_wr #(
   end
 
   // Track the write-back
+  // The bank copies below leave reset a cycle after rst_n is released, so the valid is held low
+  // for that cycle as well. A write-back taken then would be steered by their reset values.
+  (* keep *) reg valid_rst_n_reg;
+
+  always @(posedge clk) begin
+    valid_rst_n_reg <= rst_n;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || !valid_rst_n_reg) begin
+      tile_valid_reg <= 1'b0;
+    end else begin
+      tile_valid_reg <= eng_out_valid;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      tile_valid_reg  <= 1'b0;
       tile_set_reg    <= {`MGW_SET_W{1'b0}};
       tile_column_reg <= 1'b0;
       tile_stripe_reg <= {STRIPE_W{1'b0}};
     end else begin
-      tile_valid_reg  <= eng_out_valid;
       tile_set_reg    <= eng_out_set;
       tile_column_reg <= eng_out_column;
       tile_stripe_reg <= eng_out_stripe;
@@ -112,11 +126,18 @@ module mgw_fbuf_wr #(
 
   // Copy the column flag and stripe into every slice of every bank
   // A slice is 256 bits of a tile or bank word. Synthesis must not merge the copies, because a
-  // merged copy puts one select net back across the networks of all 16 banks.
+  // merged copy puts one select net back across the networks of all 16 banks. For the same
+  // reason each bank resets its copies from its own register of rst_n.
   genvar b;
   genvar s;
   generate
     for (b = 0; b < `MGW_BANKS; b = b + 1) begin : g_bank
+      (* keep *) reg bank_rst_n_reg;
+
+      always @(posedge clk) begin
+        bank_rst_n_reg <= rst_n;
+      end
+
       for (s = 0; s < ST_SLICES; s = s + 1) begin : g_slice
         localparam WORD_BIT = (b * ST_SLICES + s) * SLICE_W;
         localparam SLICE_BIT = (s * `MGW_BANKS + b) * SLICE_W;
@@ -125,7 +146,7 @@ module mgw_fbuf_wr #(
         (* keep *) reg [STRIPE_W-1:0] tile_stripe_copy_reg;
 
         always @(posedge clk) begin
-          if (!rst_n) begin
+          if (!bank_rst_n_reg) begin
             tile_column_copy_reg <= 1'b0;
             tile_stripe_copy_reg <= {STRIPE_W{1'b0}};
           end else begin

@@ -336,6 +336,25 @@ module mgw_ingress #(
     end
   end
 
+  // Copy the stripe for every bank
+  // The stripe steers the write rotator of every bank, tens of thousands of loads. Each bank
+  // takes its own copy, which synthesis must not merge, and the register above serves only the
+  // fill completion here.
+  genvar bank;
+  generate
+    for (bank = 0; bank < `MGW_BANKS; bank = bank + 1) begin : g_bank
+      (* keep *) reg [STRIPE_W-1:0] stripe_copy_reg;
+
+      always @(posedge clk) begin
+        if (stage_valid_reg) begin
+          stripe_copy_reg <= stage_beat_reg[INDEX_W-1:PAIR_W];
+        end
+      end
+
+      assign ch_wr_stripe[bank*STRIPE_W+:STRIPE_W] = stripe_copy_reg;
+    end
+  endgenerate
+
   // Hold the record of the frame being completed
   always @(posedge clk) begin
     if (complete) begin
@@ -348,7 +367,6 @@ module mgw_ingress #(
 
   assign ch_wr_valid = ch_wr_valid_reg;
   assign ch_wr_set = ch_wr_set_reg;
-  assign ch_wr_stripe = {`MGW_BANKS{ch_wr_stripe_reg}};
   assign ch_wr_data = staging;
   assign fill_done = fill_done_reg;
   assign fill_rec_set = rec_set_reg;
