@@ -21,6 +21,7 @@ module mgw_ingress_chk (
     input       complete,
     input       ch_wr_valid,
     input [`MGW_BANKS*4-1:0] ch_wr_stripe,
+    input [3:0] stripe,
     input       fill_done,
     input       ev_frame_in,
     input       ev_drop_sof,
@@ -91,6 +92,20 @@ module mgw_ingress_chk (
   a_stripe_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && ch_wr_valid |=> !ch_wr_valid [* STRIPE_GAP])
   else $error("two stripe writes closer than 8 cycles");
+
+  // Keep every bank's stripe copy equal to the stripe
+  logic copies_equal;
+
+  always_comb begin
+    copies_equal = 1'b1;
+    for (int bank = 0; bank < `MGW_BANKS; bank++) begin
+      if (ch_wr_stripe[bank*4+:4] != stripe) copies_equal = 1'b0;
+    end
+  end
+
+  a_stripe_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ch_wr_valid |-> copies_equal)
+  else $error("stripe copies differ from the stripe in a write");
 
   // Time the fill completion
   a_fill_done_after_last_stripe :
@@ -200,6 +215,7 @@ bind mgw_ingress mgw_ingress_chk u_ingress_chk (
     .complete         (complete),
     .ch_wr_valid      (ch_wr_valid),
     .ch_wr_stripe     (ch_wr_stripe),
+    .stripe           (ch_wr_stripe_reg),
     .fill_done        (fill_done),
     .ev_frame_in      (ev_frame_in),
     .ev_drop_sof      (ev_drop_sof),

@@ -15,6 +15,8 @@ module tb_ingress;
   localparam integer G = `MGW_IDLE_MAX;
   localparam integer G6 = `MGW_IDLE_MAX_6;
   localparam integer SLOTS = 64;
+  localparam integer TILE_W = `MGW_TILE * `MGW_TILE * CH_W;
+  localparam integer ROW_W = `MGW_TILE * CH_W;
 
   // Generate clock, reset and time base
   reg clk = 1'b0;
@@ -154,8 +156,10 @@ module tb_ingress;
   reg [`MGW_CFG_W-1:0] sof_cfg[0:SLOTS-1];
   integer last_cycle[0:SLOTS-1];
 
-  // Model the channel store
-  reg [STRIPE_W-1:0] store[0:3][0:15];
+  // Model the channel store a bank at a time
+  // Bank b keeps tile (b - stripe) mod 16 of a stripe at the address its own stripe copy gives,
+  // so a wrong copy puts a tile in the wrong bank or at the wrong address.
+  reg [TILE_W-1:0] store[0:3][0:15][0:15];
   integer stripe15_cycle;
 
   // Count the complete frames that have not left, and the mode of the next commit
@@ -200,6 +204,10 @@ module tb_ingress;
   end
 
   // Record stripe writes and events
+  integer wr_bank, wr_row;
+  reg [3:0] wr_stripe;
+  reg [3:0] wr_tile;
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (ch_wr_valid) begin
@@ -207,7 +215,14 @@ module tb_ingress;
           $error("stripe %0d written to set %0d, which is not occupied", ch_wr_stripe[3:0], ch_wr_set);
           errors = errors + 1;
         end
-        store[ch_wr_set][ch_wr_stripe[3:0]] = ch_wr_data;
+        for (wr_bank = 0; wr_bank < `MGW_BANKS; wr_bank = wr_bank + 1) begin
+          wr_stripe = ch_wr_stripe[wr_bank*4+:4];
+          wr_tile   = wr_bank - wr_stripe;
+          for (wr_row = 0; wr_row < `MGW_TILE; wr_row = wr_row + 1) begin
+            store[ch_wr_set][wr_bank][wr_stripe][wr_row*ROW_W+:ROW_W] =
+                ch_wr_data[(wr_row*256+wr_tile*`MGW_TILE)*CH_W+:ROW_W];
+          end
+        end
         if (ch_wr_stripe[3:0] == 15) stripe15_cycle = cycle + 1;
       end
       if (ev_drop_sof) n_drop = n_drop + 1;
@@ -288,7 +303,7 @@ module tb_ingress;
             i   = (r % 2) * 256 + c;
             x   = sent[seq][k][i*IN_W+:IN_W];
             exp = expected_ch(x, scale);
-            got = store[fill_rec_set][s][(r*256+c)*CH_W+:CH_W];
+            got = store[fill_rec_set][(c/16+s)%16][s][(r*16+c%16)*CH_W+:CH_W];
             if (got !== exp && bad < 8) begin
               $error("frame %0d row %0d col %0d: x=%0d scale=%02h got %h expected %h",
                      fill_rec_seq, 16 * s + r, c, $signed(x), scale, got, exp);
