@@ -50,19 +50,13 @@ module mgw_mon (
   reg [COUNTERS*AMOUNT_W-1:0] amount_next;
 
   // Place iterations 5 and 6 after the encoder counters
-  function integer fail_index;
+  function integer iter_index;
+    input integer base_low;
+    input integer base_high;
     input integer iter;
     begin
-      if (iter < ITERS_LOW) fail_index = CNT_FAIL_ITER + iter;
-      else fail_index = CNT_FAIL_ITER5 + iter - ITERS_LOW;
-    end
-  endfunction
-
-  function integer veto_index;
-    input integer iter;
-    begin
-      if (iter < ITERS_LOW) veto_index = CNT_VETO_ITER + iter;
-      else veto_index = CNT_VETO_ITER5 + iter - ITERS_LOW;
+      if (iter < ITERS_LOW) iter_index = base_low + iter;
+      else iter_index = base_high + iter - ITERS_LOW;
     end
   endfunction
 
@@ -84,8 +78,10 @@ module mgw_mon (
     end
     for (iter = 0; iter < ITERATIONS; iter = iter + 1) begin
       if (ev_half_valid && ev_half_iter == iter[ITER_W-1:0]) begin
-        amount_next[fail_index(iter)*AMOUNT_W+:`MGW_CNT_W] = ev_half_fails;
-        amount_next[veto_index(iter)*AMOUNT_W+:`MGW_CNT_W] = ev_half_vetoes;
+        amount_next[iter_index(CNT_FAIL_ITER, CNT_FAIL_ITER5, iter)*AMOUNT_W+:`MGW_CNT_W] =
+            ev_half_fails;
+        amount_next[iter_index(CNT_VETO_ITER, CNT_VETO_ITER5, iter)*AMOUNT_W+:`MGW_CNT_W] =
+            ev_half_vetoes;
       end
     end
   end
