@@ -113,29 +113,35 @@ module mgw_sched_chan #(
   // Weight index j serves halves 2j-1 and 2j, and only iterations up to N count.
   wire [5:1] weight_ok_now;
 
+  genvar current;
+  genvar later;
   generate
     if (HARD) begin : g_hard_weights
       assign weight_ok_now = 5'b11111;
     end else begin : g_soft_weights
       wire [ITER_W-1:0] iters = cfg_reg[`MGW_CFG_ITERS];
-      wire [WEIGHT_W-1:0] weight_1 = cfg_reg[`MGW_CFG_W1];
-      wire [WEIGHT_W-1:0] weight_2 = cfg_reg[`MGW_CFG_W2];
-      wire [WEIGHT_W-1:0] weight_3 = cfg_reg[`MGW_CFG_W3];
-      wire [WEIGHT_W-1:0] weight_4 = cfg_reg[`MGW_CFG_W4];
-      wire [WEIGHT_W-1:0] weight_5 = cfg_reg[`MGW_CFG_W5];
-      wire [WEIGHT_W-1:0] weight_6 = cfg_reg[`MGW_CFG_W6];
+      wire [6*WEIGHT_W-1:0] weights = {
+        cfg_reg[`MGW_CFG_W6],
+        cfg_reg[`MGW_CFG_W5],
+        cfg_reg[`MGW_CFG_W4],
+        cfg_reg[`MGW_CFG_W3],
+        cfg_reg[`MGW_CFG_W2],
+        cfg_reg[`MGW_CFG_W1]
+      };
 
-      assign weight_ok_now[1] = (iters < 3'd2 || weight_2 >= weight_1) &&
-          (iters < 3'd3 || weight_3 >= weight_1) && (iters < 3'd4 || weight_4 >= weight_1) &&
-          (iters < 3'd5 || weight_5 >= weight_1) && (iters < 3'd6 || weight_6 >= weight_1);
-      assign weight_ok_now[2] = (iters < 3'd3 || weight_3 >= weight_2) &&
-          (iters < 3'd4 || weight_4 >= weight_2) && (iters < 3'd5 || weight_5 >= weight_2) &&
-          (iters < 3'd6 || weight_6 >= weight_2);
-      assign weight_ok_now[3] = (iters < 3'd4 || weight_4 >= weight_3) &&
-          (iters < 3'd5 || weight_5 >= weight_3) && (iters < 3'd6 || weight_6 >= weight_3);
-      assign weight_ok_now[4] = (iters < 3'd5 || weight_5 >= weight_4) &&
-          (iters < 3'd6 || weight_6 >= weight_4);
-      assign weight_ok_now[5] = (iters < 3'd6 || weight_6 >= weight_5);
+      // Compare each later weight with the current one
+      for (current = 1; current <= 5; current = current + 1) begin : g_current
+        wire [WEIGHT_W-1:0] weight_current = weights[(current-1)*WEIGHT_W+:WEIGHT_W];
+        wire [6:current+1] later_ok;
+
+        for (later = current + 1; later <= 6; later = later + 1) begin : g_later
+          localparam [ITER_W-1:0] LATER = later;
+          wire [WEIGHT_W-1:0] weight_later = weights[(later-1)*WEIGHT_W+:WEIGHT_W];
+          assign later_ok[later] = (iters < LATER) || (weight_later >= weight_current);
+        end
+
+        assign weight_ok_now[current] = &later_ok;
+      end
     end
   endgenerate
 
