@@ -23,7 +23,7 @@ module mgw_ingress #(
     output                                           fill_abort,
     output                                           ch_wr_valid,
     output [                         `MGW_SET_W-1:0] ch_wr_set,
-    output [                         `MGW_BANKS*4-1:0] ch_wr_stripe,
+    output [                       `MGW_BANKS*4-1:0] ch_wr_stripe,
     output [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_wr_data,
     output                                           fill_done,
     output [                         `MGW_SET_W-1:0] fill_rec_set,

@@ -132,7 +132,7 @@ module mgw_sched_chan #(
       // Compare each later weight with the current one
       for (current = 1; current <= 5; current = current + 1) begin : g_current
         wire [WEIGHT_W-1:0] weight_current = weights[(current-1)*WEIGHT_W+:WEIGHT_W];
-        wire [6:current+1] later_ok;
+        wire [ 6:current+1] later_ok;
 
         for (later = current + 1; later <= 6; later = later + 1) begin : g_later
           localparam [ITER_W-1:0] LATER = later;
