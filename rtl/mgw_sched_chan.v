@@ -135,7 +135,8 @@ module mgw_sched_chan #(
         wire [ 6:current+1] later_ok;
 
         for (later = current + 1; later <= 6; later = later + 1) begin : g_later
-          localparam [ITER_W-1:0] LATER = later;
+          localparam integer LATER_N = later;
+          localparam [ITER_W-1:0] LATER = LATER_N[ITER_W-1:0];
           wire [WEIGHT_W-1:0] weight_later = weights[(later-1)*WEIGHT_W+:WEIGHT_W];
           assign later_ok[later] = (iters < LATER) || (weight_later >= weight_current);
         end
