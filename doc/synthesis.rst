@@ -114,10 +114,86 @@ written, with an ideal clock, wire loads by fan-out and no buffers on nets of
 moderate fan-out. The slew and capacitance violations are on the same
 unbuffered nets, and the layout's repair step is expected to remove them.
 
-The table gives the runs of commit 216b222, which holds the fan-out copies of
-the decoder and the frame store (see Register fan-out). Both builds were
-synthesized at 1876 ps and at 95% of the period, 1782 ps (see Margin at 95%
-of the period), with ``SYNTH_PATHS`` of 5000 (soft) and 3000 (hard).
+The table gives the runs of commit 75f57d5, in which the frame store's
+controls reach its banks, slices and lanes through copies of their own (see
+Frame-store networks). Both builds were synthesized at 1876 ps and at 95% of
+the period, 1782 ps (see Margin at 95% of the period), with ``SYNTH_PATHS``
+of 5000 (soft) and 3000 (hard) and ``SYNTH_THREADS=3``. No endpoint fails in
+any of the four runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Figure, commit 75f57d5
+     - Soft, 1876 ps
+     - Hard, 1876 ps
+     - Soft, 1782 ps
+     - Hard, 1782 ps
+   * - Cells
+     - 1,429,068
+     - 545,539
+     - 1,430,006
+     - 547,400
+   * - Registers
+     - 300,252
+     - 152,381
+     - 300,252
+     - 152,381
+   * - Macros
+     - 384
+     - 128
+     - 384
+     - 128
+   * - Area (um²)
+     - 786,279
+     - 277,856
+     - 786,769
+     - 277,928
+   * - Worst slack, estimate (ps)
+     - +19.5
+     - +13.9
+     - +30.0
+     - +7.5
+   * - Worst slack, netlist (ps)
+     - +69.8
+     - +79.3
+     - +61.4
+     - +37.1
+   * - Failing endpoints, netlist
+     - 0
+     - 0
+     - 0
+     - 0
+   * - Nets over the slew limit, netlist
+     - 27,914
+     - 9,407
+     - 27,885
+     - 9,376
+   * - Nets over the capacitance limit, netlist
+     - 23
+     - 5
+     - 9
+     - 11
+   * - Run time on 3 threads
+     - 6 min 2 s
+     - 2 min 46 s
+     - 5 min 59 s
+     - 4 min 2 s
+   * - Peak memory
+     - 3.9 GB
+     - 1.7 GB
+     - 3.8 GB
+     - 1.6 GB
+
+The worst netlist path at 1876 ps runs from ``paddr`` to ``prdata`` in both
+builds. At 1782 ps it runs from ``s_axis_llr_tlast`` to the ingress
+``age_reg`` in the soft build and from ``s_axis_llr_tvalid`` to the ingress
+``beat_reg`` in the hard build. The worst estimated path of all four runs is
+the egress row check, from a copy of the buffer select to the stripe flags,
+as before.
+
+The runs of commit 216b222, before that rework, gave the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -396,10 +472,73 @@ from a copy of the buffer select to the stripe flags, as before the mode.
 Critical paths
 --------------
 
-The table lists the worst path of each unit. The netlist slack is that of the
-unit's worst endpoint in ``paths.txt``, with ``SYNTH_PATHS`` set to 5000 for
-the soft build and 3000 for the hard build so that every unit appears. The
-estimate slack is given where ``estimate.txt`` names the path.
+The tables list the worst path of each unit. The netlist slack is that of
+the unit's worst endpoint in ``paths.txt``, with ``SYNTH_PATHS`` set to 5000
+for the soft build and 3000 for the hard build so that every unit appears.
+The estimate slack is given where ``estimate.txt`` names the path. The first
+table gives the runs of commit 75f57d5 at 1876 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 20 20
+
+   * - Unit
+     - Start and end
+     - Soft (ps)
+     - Hard (ps)
+   * - Registers
+     - ``paddr`` to ``prdata``
+     - +69.8 (+79.1 estimate)
+     - +79.3 (+84.9 estimate)
+   * - Ingress
+     - ``s_axis_llr_tlast`` to ``age_reg`` (soft), ``rst_n`` to
+       ``seq_reg`` (hard)
+     - +168.5
+     - +308.9
+   * - Egress to frame store
+     - ``u_queue.head_reg`` to the frame store's ``st_addr_reg`` (soft)
+       and ``st_en_reg`` (hard)
+     - +260.2
+     - +183.7
+   * - Lane
+     - ``h_reg`` to ``out_ones_reg`` and ``out_zeros_reg``
+     - +314.9
+     - +330.0
+   * - Scheduler
+     - ``count_first_reg`` to the channel's ``ones_reg`` (soft),
+       ``next_chan_reg`` to ``ev_corr_ones_reg`` (hard)
+     - +322.1
+     - +320.1
+   * - Ingress scaler
+     - ``third_reg`` to ``sum_over_reg``
+     - +384.3
+     - Not present
+   * - Egress
+     - ``g_check_row[*].select_reg`` to ``stripe_flags_reg``
+     - +387.7 (+19.5 estimate)
+     - +525.1 (+13.9 estimate)
+   * - Ingress to scheduler
+     - ``u_ingress.fill_done_reg`` to ``u_sched.rd_tag_reg``
+     - +398.1
+     - +474.8
+   * - Ingress to frame store
+     - ``u_ingress.fill_done_reg`` to the frame store's ``ch_en_reg``
+     - +428.6
+     - +523.5
+   * - Monitor
+     - ``presetn`` to the counters' ``low_reg``
+     - +437.4 (+65.2 estimate)
+     - +388.5 (+69.4 estimate)
+   * - Encoder
+     - ``m_axis_enc_tready`` to ``code_data_reg`` (soft), ``code_beat_reg``
+       to the column ``remainder_reg`` (hard)
+     - +620.3
+     - +533.8
+
+The estimate of the lane on its own misses by 34.4 ps from ``out_ok_reg`` to
+the success flags of ``out_st`` in the soft build (34.1 ps at 1782 ps), as
+described below for the older runs. The table below gives the runs of commit
+4632b37.
 
 .. list-table::
    :header-rows: 1
@@ -582,9 +721,9 @@ and ``enc_random`` pass with the change. The table gives the runs of commit
      - 1.7 GB
 
 The first soft run took 2 min 53 s. The one in the table took 19 min 10 s,
-because the machine was far more heavily loaded then. The runs of commit
-216b222 at 1782 ps are in the table under Results, and both builds meet
-there.
+because the machine was far more heavily loaded then. The runs of commits
+216b222 and 75f57d5 at 1782 ps are in the tables under Results, and both
+builds meet in each.
 
 The worst path of the estimate is the egress check in both builds, as at
 1876 ps. The table lists the worst netlist path of each unit at 1782 ps, as
@@ -683,23 +822,26 @@ loads, or its loads are taken away where they only saved power. The table
 lists every register that had more than 1,000 loads in the first runs of
 ``make synth`` and ``make synth-hard`` (decoder RTL of commit ef963aa, with
 the frame store's networks part way through their rework) and its loads in
-the runs of commit 216b222.
+the runs of commits 216b222 and 75f57d5 at 1876 ps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 27 14 14 45
+   :widths: 22 13 13 13 39
 
    * - Register
      - First run, soft / hard
      - Commit 216b222, soft / hard
+     - Commit 75f57d5, soft / hard
      - Fix or reason
    * - ``u_ingress.stage_slot_reg`` (8 bits)
      - 4,096 / 1,024 each
+     - below 500
      - below 500
      - The slot enables of the staging register are copied for each of 16
        slices of the beat (``g_copy[*].slot_reg``).
    * - ``u_ingress.u_scale`` ``first_reg``, ``second_reg``, ``third_reg``
      - 2,563 to 3,097 / none
+     - below 500
      - below 500
      - The scale shifts are copied for each group of 16 LLRs
        (``g_copy[*]``). With one copy for 32 LLRs the path from a copy
@@ -708,11 +850,13 @@ the runs of commit 216b222.
    * - ``u_egress.check_buffer_reg``
      - 8,296 / 8,377
      - 517 / 528 at most
+     - 528 / 521 at most
      - The stripe buffer select is copied for each of the 16 rows of the
        check (``g_check_row[*].select_reg``). The original only releases the
        buffers.
    * - ``u_engine.g_lane[0].u_lane.u_sabm.out_valid_reg``
      - 8,720 / 4,365
+     - below 500
      - below 500
      - Synthesis joins the equal valid registers of the 16 lanes. The loads
        were the load enables of the frame store's write-back data, which now
@@ -720,40 +864,87 @@ the runs of commit 216b222.
    * - ``u_sched.count_valid_reg``
      - 8,204 / 4,115
      - below 500
+     - below 500
      - Joined with the write network's valid register of the same cycle, with
        the same loads as above.
    * - ``u_ingress.ch_wr_valid_reg``
      - 16,404 / 4,108
+     - below 500
      - below 500
      - The loads were the load enables of the frame store's channel data
        registers, which now load every cycle.
    * - ``u_ingress.ch_wr_stripe_reg`` (4 bits)
      - 32,781 to 49,104 / 8,204 to 12,308
      - 32,777 to 49,120 / 8,208 to 12,296
-     - Not fixed. The loads are the frame store's rotator of the ingress
-       write (``mgw_fbuf_wr.v``), which takes one amount for all 16 banks at
-       the port ``ch_wr_stripe``. Ingress can load a copy for each bank in the
-       same cycle as this register, with no change of latency, once the frame
-       store takes 16 amounts at that port.
+     - below 500
+     - Ingress loads a copy for each bank in the same cycle
+       (``g_bank[*].stripe_copy_reg``), and the write rotator takes one
+       amount a bank at ``ch_wr_stripe``. The original now serves only the
+       fill completion.
    * - ``u_fbuf.u_rd.out_tag_reg`` bits 11 to 16 (first flag and weight)
      - 10,384 to 23,616 / 8,192 (bit 11)
      - 9,616 to 23,744 / 8,192 (bit 11)
-     - Not fixed. The loads are the first flag and weight inputs of the 16
-       lanes, which reach all 256 positions of each lane. The lane cannot
-       register them without a change of its 10 cycles, so a copy for each
-       lane belongs in the output stage of the frame store's read network.
+     - below 500
+     - The output stage of the read network registers the lane controls
+       once for each lane (``g_lane_controls[*].out_lane_reg``), and each
+       lane takes its own copy at ``eng_in_lane``.
    * - Frame-store network controls (``select_tag_reg``,
        ``rotate_valid_reg``, ``ram_valid_reg``, ``select_valid_reg``,
        ``tile_stripe_reg``, ``eg_select_stripe_reg``,
        ``eg_select_valid_reg``, ``eg_ram_valid_reg``)
      - 4,100 to 73,490 / 4,100 to 24,515
      - 768 at most
+     - 768 at most
      - Copied for each slice of 256 bits of a bank word (see Frame-store
        networks below).
 
-Below 1,000 loads, the egress select copies, the lanes' thresholds
-(``thresh_reg``, 512) and, in the hard build, the monitor's snapshot take
-(``snap_take_reg``, 882) remain. The count adds under a minute to a run.
+Three registers still have more than 1,000 loads at commit 75f57d5. The
+loads below are those of the runs at 1876 ps. The 1782 ps runs give the same
+registers, with up to 1,508 loads on a weight bit. Only the snapshot take
+starts the worst path to any endpoint in ``paths.txt``, and only in the
+hard build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 30 32
+
+   * - Register
+     - Loads, soft / hard
+     - Loads
+     - Reason
+   * - ``u_ingress.g_bank[*].stripe_copy_reg`` (4 bits a bank)
+     - 2,053 to 3,082 / 517 to 777
+     - The selects of one level of the write rotator (``mgw_fbuf_rot.v``)
+       at the bank's word position, two or three pins for each of the 1,024
+       bits of a soft channel word (256 in the hard build). Bit 0 has the
+       fewest. Through the rotator they reach the ingress data registers
+       ``u_fbuf.u_wr.ch_data_reg``.
+     - The RTL gives the whole bank word one copy, and a soft word is four
+       slices of 256 bits. A copy for each slice, as the write-back has
+       (``tile_stripe_copy_reg``, 768 at most), would need a rotator a
+       slice and four amounts a bank at ``ch_wr_stripe``.
+   * - ``u_fbuf.u_rd.g_lane_controls[*].out_lane_reg`` bits 4 and 5 (weight
+       bits 3 and 4)
+     - 1,071 and 1,491 / not present
+     - The weight input of one lane, which reaches the magnitude registers
+       of all 256 positions (``g_soft_in.mag_reg``) and ``y_reg`` of that
+       lane's ``mgw_sabm``.
+     - The lane takes one weight at its port and uses it in its first
+       stage, so fewer loads need a weight port for each group of positions
+       or a register inside the lane, which would change its 10 cycles. The
+       other bits of the copies have 512 to 813 loads.
+   * - ``u_mon.u_counters.snap_take_reg``
+     - 1,080 / 1,079
+     - The load enables of the snapshot of all 22 counters (1,056 bits of
+       ``g_counter[*].snap_reg``).
+     - Every load is inside the monitor, which is laid out as a block of its
+       own, so the net does not cross the die. The four counters of the
+       six-iteration mode raised it from 882 loads (hard build, commit
+       216b222). Its worst path meets by +698.0 ps (hard, 1876 ps).
+
+Below 1,000 loads, the slice copies of the frame-store networks (768 at
+most), the egress select copies and the lanes' thresholds (``thresh_reg``,
+512) remain. The count adds under a minute to a run.
 
 Frame-store networks
 --------------------
@@ -762,17 +953,51 @@ Each stage of the frame store's read and write networks holds one word of
 every bank, and the stage's valid bit, set, stripe and column flag enable or
 select every register and mux of that word. Up to commit 69bff43 one register
 held each of them for all 16 banks, so one net reached every register of the
-stage across the whole store. Each slice of 256 bits of a bank word now has its
-own copy of these controls, marked ``(* keep *)``, and the netlists below keep
-every copy. The write networks' data registers load on every cycle, because a
-RAM takes them only together with a registered write enable. The latency and
-the cycles of the read, lane and write paths are unchanged.
+stage across the whole store. Each slice of 256 bits of a bank word now has
+its own copy of these controls, marked ``(* keep *)``, and the netlists keep
+every copy. The write networks' data registers load on every cycle, because
+a RAM takes them only together with a registered write enable.
 
-The networks were synthesized alone with ``make synth-soft
+At commit 75f57d5 a control net that crosses the store loads only one
+register for each bank or lane:
+
+* Each bank of the read network registers the engine and egress requests a
+  cycle ahead of the RAM, from ``rd_next_valid``, ``rd_next_tag``,
+  ``eg_rd_valid``, ``eg_rd_set`` and ``eg_rd_stripe`` (``bank_valid_reg``,
+  ``bank_set_reg``, ``bank_stripe_reg``, ``bank_column_reg`` and the
+  ``eg_bank_`` registers). Each slice (``mgw_fbuf_rd_slice.v``) loads its
+  first copy from these registers and every later copy from the stage
+  before it in the same slice. The egress copies are passed down the bank
+  in the same way.
+* Each bank registers its own copy of ``rst_n`` (``bank_rst_n_reg``) in the
+  read network, the RAM controls and the write network, and resets its
+  copies and RAM controls from it. Because these leave reset a cycle after
+  ``rst_n`` rises, the store takes no request in that cycle, and the
+  write-back valid is held low for it. The requests are masked with
+  ``rst_n`` before they fan out, so that a request made in the first cycle
+  of reset never reaches a RAM.
+* The output stage registers the lane controls (first flag, weight,
+  threshold and veto enable) once for each lane
+  (``g_lane_controls[*].out_lane_reg``), and the engine hands each lane its
+  own copy at ``eng_in_lane``.
+* Ingress registers a copy of the stripe for each bank
+  (``g_bank[*].stripe_copy_reg``) in the same cycle as
+  ``ch_wr_stripe_reg``, and the write rotator takes one amount a bank.
+
+The latency and the cycles of the read, lane and write paths are unchanged.
+In the full-size runs of commit 75f57d5 the worst netlist paths into the
+frame store start at the egress queue's ``head_reg`` (to ``st_en_reg`` and
+``st_addr_reg``, +183.7 ps hard and +260.2 ps soft at 1876 ps) and at
+``rst_n`` through the request masks and the set decode (+271.1 ps soft at
+1782 ps). The only paths in ``paths.txt`` that start inside the store run
+from the read network's ``out_valid_reg`` to the lanes' clock gates
+(+657.0 ps, hard, 1876 ps).
+
+Earlier, the networks were synthesized alone with ``make synth-soft
 SYNTH_TOP=mgw_fbuf_rd`` and ``SYNTH_TOP=mgw_fbuf_wr`` (the RTL of commit
-69bff43 through ``SYNTH_LIST``). Loads are counted through buffers and
-inverters, as ``fanout.txt`` gives them, and both netlists of each network
-meet the clock.
+69bff43 through ``SYNTH_LIST``). They were not synthesized alone at commit
+75f57d5. Loads are counted through buffers and inverters, as ``fanout.txt``
+gives them, and both netlists of each network meet the clock.
 
 .. list-table::
    :header-rows: 1
@@ -803,11 +1028,6 @@ meet the clock.
      - 173,901
      - 768 (stripe copies)
      - 128
-
-The ingress write still takes its stripe (``ch_wr_stripe``) straight from
-its port into the rotator of all 16 banks, because a copy per bank would
-need a register stage ahead of the write. In ``mgw_top`` that port is driven
-by one register of the ingress.
 
 Hard-build frame store
 ----------------------

@@ -1303,7 +1303,7 @@ the RTL with its macros in place of the behavioural arrays with
 
 ``make gate`` and ``make gate-hard`` take the full-size flat netlist of
 ``make synth`` or ``make synth-hard`` and simulate it with the platform's
-RVT cell models, without delays, and the macro model. Each runs two tests.
+RVT cell models, without delays, and the macro model. Each runs three tests.
 
 * Reset from x (``dv/gate/reset_tb.sv``). Nothing is initialized, so every
   register is x at time 0. Both resets are held low for 16 cycles and the
@@ -1315,6 +1315,8 @@ RVT cell models, without delays, and the macro model. Each runs two tests.
 * The build's smoke test (``smoke`` or ``hard_smoke``) on the netlist, with
   the model and scoreboard as in RTL. The bound checkers are left out,
   because they name RTL modules that the flat netlist lacks.
+* The six-iteration smoke test (``mode6_smoke``) on the netlist, in the same
+  way.
 
 ``make equiv-<block>`` synthesizes one block and proves that netlist equal to
 its RTL. ``make equiv-routed-<block>`` proves the routed netlist of a layout
@@ -1329,7 +1331,10 @@ The gate-level runs below took the netlists of ``make synth`` and
 ``make synth-hard`` at the default period. The runs of commit 585145e, the RTL
 of release 1.0, passed them with ``GATE_NETLIST``. The runs of commit 216b222,
 which holds the fan-out copies (doc/synthesis.rst), used the netlists of that
-commit.
+commit. The runs of commit 75f57d5, with the frame store's bank, slice and
+lane copies, used the 1876 ps netlists of that commit with ``make gate`` and
+``make gate-hard`` (``BUILD`` naming the folder of the synthesis run). The
+soft build's three tests took 1 min 54 s and the hard build's 1 min 5 s.
 
 .. list-table::
    :header-rows: 1
@@ -1370,6 +1375,30 @@ commit.
      - ``make gate-smoke-soft``
      - 216b222
      - pass, latency 441
+   * - Reset from x, soft build
+     - ``make gate-reset-soft``
+     - 75f57d5
+     - pass, 9 control outputs known from the first cycle
+   * - ``smoke`` on the soft netlist (1,429,068 cells, 384 macros)
+     - ``make gate-smoke-soft``
+     - 75f57d5
+     - pass, latency 441
+   * - ``mode6_smoke`` on the soft netlist
+     - ``make gate-smoke6-soft``
+     - 75f57d5
+     - pass, latency 649
+   * - Reset from x, hard build
+     - ``make gate-reset-hard``
+     - 75f57d5
+     - pass, 9 control outputs known from the first cycle
+   * - ``hard_smoke`` on the hard netlist (545,539 cells, 128 macros)
+     - ``make gate-smoke-hard``
+     - 75f57d5
+     - pass, latency 441
+   * - ``mode6_smoke`` on the hard netlist
+     - ``make gate-smoke6-hard``
+     - 75f57d5
+     - pass, latency 649
 
 Every routed netlist of ``make pnr`` (doc/layout.rst) was proved equal to
 the RTL of the commit it was laid out from. The register file, monitor,
