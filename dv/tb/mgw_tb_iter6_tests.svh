@@ -205,6 +205,182 @@ class mgw_iter6_tests;
              env.results.size(), `MGW_LATENCY_6, stopped, widest);
   endtask
 
+  // Sign a stored magnitude at scale 0x10
+  function byte level(byte value, int magnitude);
+    if (magnitude == 7) magnitude = $urandom_range(31, 7);
+    return mgw_frame::signed_llr(value, magnitude);
+  endfunction
+
+  // Encode random information with right signs of magnitude 2 to 7
+  function mgw_frame built_frame(string label);
+    mgw_frame frame = new();
+    byte      info[INFO_BITS];
+    foreach (info[i]) info[i] = $urandom_range(1, 0);
+    mgw_model_encode(info, frame.code);
+    frame.known_code = 1;
+    foreach (frame.llr[i]) frame.llr[i] = level(frame.code[i], $urandom_range(7, 2));
+    frame.label = label;
+    return frame;
+  endfunction
+
+  function void set_wrong(mgw_frame frame, int row, int column, int magnitude);
+    int index = row * 256 + column;
+    frame.llr[index] = level(byte'(frame.code[index] == 0), magnitude);
+  endfunction
+
+  function void set_right(mgw_frame frame, int row, int column, int magnitude);
+    int index = row * 256 + column;
+    frame.llr[index] = level(frame.code[index], magnitude);
+  endfunction
+
+  // Draw distinct values below limit
+  function void distinct(int count, int limit, ref int picked[$]);
+    int order[$];
+    for (int i = 0; i < limit; i++) order.push_back(i);
+    order.shuffle();
+    picked.delete();
+    for (int i = 0; i < count; i++) picked.push_back(order[i]);
+  endfunction
+
+  // Tell whether a word with these errors lies within two flips of a codeword
+  // A match of one or two locators counts whatever the parity, which rejects a few patterns that
+  // would fail but never passes one that decodes.
+  function bit near_codeword(int positions[$]);
+    int s1 = 0;
+    int s3 = 0;
+    foreach (positions[i]) begin
+      s1 ^= mgw_gf::locator(positions[i]);
+      s3 ^= mgw_gf::locator_cube(positions[i]);
+    end
+    if (s1 == 0) return s3 == 0;
+    if (mgw_gf::locator_cube(mgw_gf::position_of(s1)) == s3) return 1;
+    for (int x = 0; x < 255; x++) begin
+      int rest = s1 ^ mgw_gf::locator(x);
+      if (rest != 0 && (mgw_gf::locator_cube(x) ^ mgw_gf::locator_cube(mgw_gf::position_of(rest))) == s3)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Allow a stop after the given halves
+  function mgw_cfg stop_cfg(int halves);
+    mgw_cfg cfg = random_cfg();
+    cfg.iters = $urandom_range(6, (halves + 2) / 2);
+    cfg.early = 1;
+    cfg.scale = 'h10;
+    return cfg;
+  endfunction
+
+  // Keep w_1 to w_j below 7 and the rest at 7 or more, never falling
+  function void step_weights(mgw_cfg cfg, int j, int low, int high);
+    for (int k = 0; k < 6; k++)
+      if (k < j) cfg.w[k] = $urandom_range(high, low);
+      else if (k == j) cfg.w[k] = $urandom_range(10, 7);
+      else cfg.w[k] = $urandom_range(12, cfg.w[j]);
+  endfunction
+
+  // Stop after 2j+2 halves with one wrong bit of stored magnitude 7 (soft build)
+  // The bit comes back wrong in every half whose weight is below 7, so half 2j+1 is the first quiet one.
+  function void wrong_bit_case(int j, int low, int error_magnitude, output mgw_frame frame,
+                                output mgw_cfg cfg);
+    cfg = stop_cfg(2 * j + 2);
+    cfg.window = 0;
+    step_weights(cfg, j, low, 6);
+    cfg.normalise();
+    frame = built_frame($sformatf("one wrong bit for %0d halves", 2 * j + 2));
+    begin
+      int index = $urandom_range(FRAME_BITS - 1, 0);
+      frame.llr[index] = mgw_frame::signed_llr(byte'(frame.code[index] == 0), error_magnitude);
+    end
+    frame.expect_clean = 1;
+  endfunction
+
+  // Fail one row until its columns leave the window (soft build)
+  // The row holds three wrong bits of magnitude 7 and a right bit of magnitude 1. Attempt A fails
+  // on three errors, and attempt B flips the weak right bit into four errors that no codeword lies
+  // within two flips of. Each column holds one wrong bit, vetoed while the window lasts.
+  function void failing_row(mgw_frame frame);
+    int row = $urandom_range(255, 0);
+    int columns[$];
+    do distinct(4, 255, columns); while (near_codeword(columns));
+    for (int i = 0; i < 3; i++) set_wrong(frame, row, columns[i], 7);
+    set_right(frame, row, columns[3], 1);
+  endfunction
+
+  // Stop after 2j+3 halves: columns vetoed in iterations 1 to j correct the row in half 2j+1
+  function void failing_row_case(int j, output mgw_frame frame, output mgw_cfg cfg);
+    cfg = stop_cfg(2 * j + 3);
+    cfg.window = j;
+    step_weights(cfg, j, 1, 5);
+    for (int k = 0; k < j; k++) cfg.t[k] = $urandom_range(7, 2);
+    cfg.normalise();
+    frame = built_frame($sformatf("failing row for %0d halves", 2 * j + 3));
+    failing_row(frame);
+    frame.expect_clean = 1;
+  endfunction
+
+  // Stop after g+2 halves with a band of rows of three wrong bits each (hard build)
+  // Row i holds band columns i to i+2, so only the two columns at each end hold fewer than three
+  // wrong bits. Columns and rows then correct the band from both ends, the last of them in half g.
+  // A single wrong bit, corrected in half 0, stands for g = 0.
+  function void band_case(int halves, output mgw_frame frame, output mgw_cfg cfg);
+    int rows[$];
+    int columns[$];
+    int g = halves - 2;
+    cfg = stop_cfg(halves);
+    cfg.normalise();
+    frame = built_frame($sformatf("band for %0d halves", halves));
+    if (g == 0) set_wrong(frame, $urandom_range(255, 0), $urandom_range(255, 0), 7);
+    else begin
+      distinct(2 * g - 1, 256, rows);
+      distinct(2 * g + 1, 256, columns);
+      foreach (rows[i])
+        for (int d = 0; d < 3; d++) set_wrong(frame, rows[i], columns[i+d], 7);
+    end
+    frame.expect_clean = 1;
+  endfunction
+
+  // Build a stop after the given halves
+  function void stop_case(int halves, output mgw_frame frame, output mgw_cfg cfg);
+    if (hard) band_case(halves, frame, cfg);
+    else if (halves % 2 == 0) wrong_bit_case(halves / 2 - 1, 1, $urandom_range(31, 7), frame, cfg);
+    else failing_row_case((halves - 3) / 2, frame, cfg);
+  endfunction
+
+  // Fail and veto in iterations 5 and 6
+  function void late_failure_case(output mgw_frame frame, output mgw_cfg cfg);
+    cfg = random_cfg();
+    cfg.iters = 6;
+    cfg.scale = 'h10;
+    frame = built_frame("failing through iteration 6");
+    if (hard) begin
+      int rows[$];
+      int columns[$];
+      distinct(3, 256, rows);
+      distinct(3, 256, columns);
+      foreach (rows[i])
+        foreach (columns[k]) set_wrong(frame, rows[i], columns[k], 7);
+    end else begin
+      cfg.window = 6;
+      for (int k = 0; k < 6; k++) begin
+        cfg.w[k] = $urandom_range(5, 1);
+        cfg.t[k] = $urandom_range(7, 2);
+      end
+      failing_row(frame);
+    end
+    cfg.normalise();
+  endfunction
+
+  // Check the stop in the model
+  function void expect_stop(mgw_cfg cfg, mgw_frame frame, int halves);
+    int              res[24];
+    longint unsigned digest;
+    model_run(cfg, frame, res, digest);
+    if (!res[RES_EARLY] || res[RES_HALVES] != halves)
+      $fatal(1, "%s: frame built to stop after %0d halves gave %0d halves, early %0d (%s)",
+             top.name, halves, res[RES_HALVES], res[RES_EARLY], cfg.text());
+  endfunction
+
   // Pick frames that stop early at each half the model reaches
   task find_stops(mgw_cfg cfg, int wanted[$], int draws, ref mgw_frame picked[int],
                   ref mgw_cfg picked_cfg[int]);
@@ -273,18 +449,15 @@ class mgw_iter6_tests;
     $display("mode6_early_weight: %0d frames ran every half", env.results.size());
   endtask
 
-  // Sweep iterations and windows and stop early at many halves
+  // Sweep iterations and windows, fail late and stop early after every half
   task test_iters();
-    longint unsigned delta[`MGW_COUNTERS];
     mgw_frame        previous;
+    mgw_frame        late_frame;
+    mgw_cfg          late_cfg;
     mgw_frame        picked[int];
     mgw_cfg          picked_cfg[int];
-    mgw_cfg          stop_cfg = new();
-    mgw_cfg          flat_cfg;
     int              wanted[$];
     int              sent = 0;
-    int              late_fails = 0;
-    int              late_vetoes = 0;
     env.watchdog = 400000;
 
     // Sweep every iteration count against every window, or early stop in the hard build
@@ -308,6 +481,14 @@ class mgw_iter6_tests;
         previous = frame;
         sent++;
       end
+
+    // Send a frame that still fails, and vetoes in the soft build, in iterations 5 and 6
+    late_failure_case(late_frame, late_cfg);
+    space_after(late_frame, previous, 192);
+    top.set_cfg(late_cfg);
+    $display("mode6 iters: %s, %s", late_frame.label, late_cfg.text());
+    env.src.send(late_frame);
+    sent++;
     env.expect_all_out(sent);
     check_mode6_results(0);
     foreach (env.results[i]) begin
@@ -315,36 +496,24 @@ class mgw_iter6_tests;
                env.results[i].expected.cfg.window, env.results[i].expected.cfg.early,
                env.results[i].status);
     end
-    foreach (env.results[i])
-      for (int k = 5; k <= 6; k++) begin
-        late_fails += env.results[i].expected.res[res_fail(k)];
-        late_vetoes += env.results[i].expected.res[res_veto(k)];
-      end
-    $display("mode6 iters: %0d sweep frames, %0d failed and %0d vetoed codewords in iterations 5 and 6",
-             sent, late_fails, late_vetoes);
-    if (late_fails == 0 || (!hard && late_vetoes == 0))
-      $fatal(1, "mode6 iters: the sweep left iterations 5 and 6 without failures or vetoes");
+    for (int k = 5; k <= 6; k++) begin
+      int fails = env.results[sent-1].expected.res[res_fail(k)];
+      int vetoes = env.results[sent-1].expected.res[res_veto(k)];
+      $display("mode6 iters: iteration %0d, %0d failed and %0d vetoed codewords", k, fails, vetoes);
+      if (fails == 0 || (!hard && vetoes == 0))
+        $fatal(1, "mode6 iters: the failing frame left iteration %0d without failures or vetoes", k);
+    end
 
-    // Stop early at each half the claim lists
+    // Build a frame for every early stop, after 2 to 11 halves
     for (int halves = 2; halves <= 11; halves++) wanted.push_back(halves);
-    stop_cfg.mode   = 1;
-    stop_cfg.iters  = 6;
-    stop_cfg.window = hard ? 0 : 2;
-    stop_cfg.early  = 1;
-    stop_cfg.w      = '{4, 5, 6, 7, 8, 8};
-    stop_cfg.t      = '{6, 7, 9, 11, 12, 13};
-    stop_cfg.normalise();
-    find_stops(stop_cfg, wanted, 500, picked, picked_cfg);
+    wanted.shuffle();
+    foreach (wanted[i]) begin
+      stop_case(wanted[i], picked[wanted[i]], picked_cfg[wanted[i]]);
+      expect_stop(picked_cfg[wanted[i]], picked[wanted[i]], wanted[i]);
+    end
+    wanted.sort();
 
-    // Search on with flat weights above every channel magnitude, which lets row halves stop
-    flat_cfg   = stop_cfg.copy();
-    flat_cfg.w = '{8, 8, 8, 8, 8, 8};
-    find_stops(flat_cfg, wanted, 800, picked, picked_cfg);
-    foreach (wanted[i])
-      if (!picked.exists(wanted[i]))
-        $fatal(1, "mode6 iters: no frame found that stops early after %0d halves", wanted[i]);
-
-    // Send the picked frames with early stop on, then off
+    // Send the built frames with early stop on, then off
     env.baseline();
     previous = null;
     for (int early = 1; early >= 0; early--) begin
@@ -366,9 +535,9 @@ class mgw_iter6_tests;
         mgw_result on = env.results[index];
         mgw_result off = env.results[index+picked.size()];
         if (on.status[`MGW_STS_HALVES] != halves || !on.status[`MGW_STS_EARLY])
-          $fatal(1, "mode6 iters: frame picked for %0d halves gave status 0x%08h", halves,
+          $fatal(1, "mode6 iters: frame built for %0d halves gave status 0x%08h", halves,
                  on.status);
-        if (off.status[`MGW_STS_HALVES] != 12 || off.status[`MGW_STS_EARLY])
+        if (off.status[`MGW_STS_HALVES] != 2 * picked_cfg[halves].iters || off.status[`MGW_STS_EARLY])
           $fatal(1, "mode6 iters: frame without early stop gave status 0x%08h", off.status);
         if (on.status[31:21] != off.status[31:21])
           $fatal(1, "mode6 iters: status 0x%08h with early stop, 0x%08h without", on.status,
