@@ -11,6 +11,8 @@ class mgw_coverage;
   int idle_inside;
   int phase;
   int framing_kind;
+  int write_kind;
+  bit write_later;
 
   covergroup frame_cg;
     cp_iters: coverpoint iters {bins n[] = {[1 : 4]};}
@@ -48,11 +50,23 @@ class mgw_coverage;
     }
   endgroup
 
+  covergroup write6_cg;
+    cp_register: coverpoint write_kind {
+      bins ctrl = {0};
+      bins scale = {1};
+      bins weights = {2};
+      bins thresh = {3};
+      bins iter56 = {4};
+    }
+    cp_later: coverpoint write_later;
+  endgroup
+
   function new();
     frame_cg   = new();
     frame6_cg  = new();
     ingress_cg = new();
     framing_cg = new();
+    write6_cg  = new();
   endfunction
 
   function void sample_frame(mgw_cfg cfg, bit [31:0] status, bit latency_exact);
@@ -78,11 +92,18 @@ class mgw_coverage;
     framing_cg.sample();
   endfunction
 
+  function void sample_write(int kind, bit later);
+    write_kind  = kind;
+    write_later = later;
+    write6_cg.sample();
+  endfunction
+
   function void report();
 `ifndef VERILATOR
-    $display("coverage: frames %0.1f%%, six-iteration frames %0.1f%%, ingress %0.1f%%, framing %0.1f%%",
+    $display("coverage: frames %0.1f%%, six-iteration frames %0.1f%%, ingress %0.1f%%, framing %0.1f%%, writes in flight %0.1f%%",
              frame_cg.get_inst_coverage(), frame6_cg.get_inst_coverage(),
-             ingress_cg.get_inst_coverage(), framing_cg.get_inst_coverage());
+             ingress_cg.get_inst_coverage(), framing_cg.get_inst_coverage(),
+             write6_cg.get_inst_coverage());
 `endif
   endfunction
 endclass

@@ -565,16 +565,171 @@ class mgw_iter6_tests;
     endcase
   endtask
 
-  task test_writes();
-    mgw_frame previous;
-    mgw_cfg   later[int];
-    int       count = 16;
-    int       sensitive = 0;
-    int       writes = 0;
-    bit       running = 1;
-    env.watchdog = 300 * count + 8000;
-    top.set_cfg(random_cfg());
+  function bit [31:0] register_word(mgw_cfg cfg, int kind);
+    case (kind)
+      0: return cfg.ctrl_word();
+      1: return cfg.scale_word();
+      2: return cfg.weights_word();
+      3: return cfg.thresh_word();
+      default: return cfg.iter56_word();
+    endcase
+  endfunction
 
+  function bit same_cfg(mgw_cfg a, mgw_cfg b);
+    for (int kind = 0; kind < 5; kind++)
+      if (register_word(a, kind) != register_word(b, kind)) return 0;
+    return 1;
+  endfunction
+
+  function bit same_output(mgw_result a, mgw_result b);
+    if (a.status[31:16] != b.status[31:16]) return 0;
+    for (int i = 0; i < INFO_BITS; i++) if (a.info[i] != b.info[i]) return 0;
+    return 1;
+  endfunction
+
+  function void take_register(mgw_cfg cfg, mgw_cfg source, int kind);
+    case (kind)
+      0: cfg.write_ctrl(source.ctrl_word());
+      1: cfg.write_scale(source.scale_word());
+      2: cfg.write_weights(source.weights_word());
+      3: cfg.write_thresh(source.thresh_word());
+      default: cfg.write_iter56(source.iter56_word());
+    endcase
+  endfunction
+
+  // Build a frame and a change of one register that changes the frame's result
+  // In the hard build only CTRL can change a result, so a change of any other register is built to
+  // leave it as it was.
+  function void write_case(int kind, output mgw_frame frame, output mgw_cfg own_cfg,
+                           output mgw_cfg new_cfg);
+    int halves = $urandom_range(11, 2);
+    int j = kind == 1 ? $urandom_range(4, 1) : (kind == 2 ? $urandom_range(3, 0) : (kind == 3 ? 0 : 4));
+    if (kind == 0 || hard) stop_case(halves, frame, own_cfg);
+    else wrong_bit_case(j, kind == 1 ? 4 : 1, kind == 1 ? $urandom_range(8, 7) : $urandom_range(31, 7),
+                         frame, own_cfg);
+    new_cfg = own_cfg.copy();
+    if (hard && kind != 0) begin
+      do begin
+        new_cfg = own_cfg.copy();
+        take_register(new_cfg, random_cfg(), kind);
+      end while (register_word(new_cfg, kind) == register_word(own_cfg, kind));
+    end else case (kind)
+
+      // Stop early no more, or end before the stop
+      0: if ($urandom_range(1, 0)) new_cfg.early = 0;
+         else new_cfg.iters = $urandom_range(halves / 2, 1);
+
+      // Store the wrong bit at 4 or less, which no weight is below
+      1: new_cfg.scale = $urandom_range(8'h08, 8'h04);
+
+      // Lower the first weight of 7 or more, so that its halves change the bit again
+      2: new_cfg.w[j] = $urandom_range(6, 1);
+
+      // Open a window of one iteration and bring T_1 down to the wrong bit, which is vetoed
+      3: begin
+        own_cfg.window = 1;
+        own_cfg.t[0] = $urandom_range(14, 8);
+        new_cfg = own_cfg.copy();
+        new_cfg.t[0] = $urandom_range(7, 2);
+      end
+
+      // Lower w_5 below the wrong bit, so that no half can stop
+      default: new_cfg.w[4] = $urandom_range(6, 1);
+    endcase
+    own_cfg.normalise();
+    new_cfg.normalise();
+  endfunction
+
+  // Write each register while a frame is in flight, then send the frame again after the commit
+  task test_writes();
+    bit [11:0]       address[5] = '{12'h008, 12'h00C, 12'h010, 12'h014, 12'h01C};
+    string           register_name[5] = '{"CTRL", "SCALE", "WEIGHTS", "THRESH", "ITER56"};
+    int              kinds[$] = '{0, 1, 2, 3, 4};
+    int              later = $urandom_range(4, 0);
+    int              first[5];
+    int              copies[5];
+    bit              changes[5];
+    mgw_cfg          own_cfgs[5];
+    mgw_cfg          new_cfgs[5];
+    mgw_frame        previous;
+    int              sent = 0;
+    int              count = 16;
+    int              sensitive = 0;
+    int              writes = 0;
+    bit              running = 1;
+    env.watchdog = env.cyc + 20000;
+
+    kinds.shuffle();
+    foreach (kinds[i]) begin
+      int              kind = kinds[i];
+      mgw_frame        frame;
+      int              own_res[24];
+      int              new_res[24];
+      longint unsigned own_digest;
+      longint unsigned new_digest;
+      write_case(kind, frame, own_cfgs[kind], new_cfgs[kind]);
+      model_run(own_cfgs[kind], frame, own_res, own_digest);
+      model_run(new_cfgs[kind], frame, new_res, new_digest);
+      changes[kind] = own_digest != new_digest || own_res[RES_HALVES] != new_res[RES_HALVES] ||
+                      own_res[RES_EARLY] != new_res[RES_EARLY] ||
+                      own_res[RES_FAILS] != new_res[RES_FAILS];
+      if (changes[kind] != (kind == 0 || !hard))
+        $fatal(1, "mode6 writes: %s change built to %s the result %s it (%0d halves, then %0d)",
+               register_name[kind], hard && kind != 0 ? "keep" : "change",
+               changes[kind] ? "changes" : "keeps", own_res[RES_HALVES], new_res[RES_HALVES]);
+      $display("mode6 writes: %s in flight%s, %0d halves before, %0d after, %s then %s",
+               register_name[kind], kind == later ? ", committed one frame later" : "",
+               own_res[RES_HALVES], new_res[RES_HALVES], own_cfgs[kind].text(),
+               new_cfgs[kind].text());
+
+      // Write while the frame is in flight, and commit in its flight or in the next copy's
+      top.set_cfg(own_cfgs[kind]);
+      first[kind]  = sent;
+      copies[kind] = kind == later ? 3 : 2;
+      for (int copy = 0; copy < copies[kind]; copy++) begin
+        int start = env.sof_count;
+        space_after(frame, previous, $urandom_range(240, 192));
+        fork
+          env.src.send(frame);
+          if (copy < copies[kind] - 1) begin
+            while (env.sof_count <= start) @(posedge vif.clk);
+            repeat ($urandom_range(450, 1)) @(posedge vif.clk);
+            if (copy == 0) env.apb.write(address[kind], register_word(new_cfgs[kind], kind));
+            if (copy == copies[kind] - 2) env.apb.write(12'h018, 32'd1);
+          end
+        join
+        previous = frame;
+        sent++;
+      end
+    end
+    env.expect_all_out(sent);
+    check_mode6_results(0);
+
+    // Check the configuration and output of every copy
+    for (int kind = 0; kind < 5; kind++) begin
+      int last = first[kind] + copies[kind] - 1;
+      for (int copy = 0; copy < copies[kind]; copy++) begin
+        mgw_cfg wanted = copy == copies[kind] - 1 ? new_cfgs[kind] : own_cfgs[kind];
+        if (!same_cfg(env.results[first[kind]+copy].expected.cfg, wanted))
+          $fatal(1, "mode6 writes: %s copy %0d took %s, expected %s", register_name[kind], copy,
+                 env.results[first[kind]+copy].expected.cfg.text(), wanted.text());
+      end
+      if (copies[kind] == 3 && !same_output(env.results[first[kind]], env.results[first[kind]+1]))
+        $fatal(1, "mode6 writes: %s written without a commit changed the next frame",
+               register_name[kind]);
+      if (same_output(env.results[first[kind]], env.results[last]) == changes[kind])
+        $fatal(1, "mode6 writes: %s commit gave status 0x%08h, then 0x%08h", register_name[kind],
+               env.results[first[kind]].status, env.results[last].status);
+      env.coverage.sample_write(kind, copies[kind] == 3);
+    end
+    $display("mode6 writes: CTRL, SCALE, WEIGHTS, THRESH and ITER56 each written in flight, %s committed a frame later",
+             register_name[later]);
+
+    // Write at random while frames are in flight
+    env.baseline();
+    env.watchdog = env.cyc + 300 * count + 8000;
+    previous = null;
+    top.set_cfg(random_cfg());
     fork
       begin
         for (int i = 0; i < count; i++) begin
@@ -610,10 +765,8 @@ class mgw_iter6_tests;
           res[RES_FAILS] != own[RES_FAILS])
         sensitive++;
     end
-    $display("mode6 writes: %0d writes, %0d frames that a later configuration would change",
+    $display("mode6 writes: %0d random writes, %0d frames that a later configuration would change",
              writes, sensitive);
-    if (sensitive < 4) $fatal(1, "mode6 writes: only %0d frames tell the configurations apart",
-                              sensitive);
   endtask
 
   // Write CTRL by bytes and decode a frame under each setting
