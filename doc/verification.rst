@@ -516,12 +516,16 @@ cycle either way is marked unsure, and the tests fail on one.
        frame leaves after exactly 649 cycles (review case 25).
      - Idle allowance of the mode reached
    * - ``mode6_iters``
-     - Every N from 1 to 6 against every window from 0 to 6 against the
-       model (the hard build every N with early stop off and on), failures
-       and vetoes in iterations 5 and 6, and frames that stop early after
-       each of halves 1 to 10, sent again without early stop.
-     - ``iters_1_started_6`` to ``iters_6_started_6``,
-       ``early_stop_half_7`` to ``early_stop_half_10``
+     - Every N from 1 to 6 against every window from 0 to 6 on random
+       frames (the hard build every N with early stop off and on). Built
+       frames then fail in iterations 5 and 6, with vetoes in the soft build,
+       and stop early after each of halves 1 to 10. Each stop is sent again
+       without early stop and must give the same decisions after all 2N
+       halves.
+     - On every seed: ``iters_1_started_6`` to ``iters_6_started_6``,
+       ``early_stop_half_1`` to ``early_stop_half_10``,
+       ``fail_iter5_counted``, ``fail_iter6_counted``, and in the soft build
+       ``veto_iter5_counted`` and ``veto_iter6_counted``
    * - ``mode6_early_weight``, soft build
      - Frames that rising weights stop early in the halves of each of w_1
        to w_5, sent with w_6 below every other weight: each must run all
@@ -537,10 +541,18 @@ cycle either way is marked unsure, and the tests fail on one.
        last beat, the others leave at 649 cycles, and nothing is dropped.
      - A six-iteration frame behind a stall
    * - ``mode6_writes``
-     - Random writes of WEIGHTS, THRESH, ITER56, CTRL, SCALE and COMMIT
-       while six-iteration frames are in flight. Every frame keeps the
-       configuration of its start of frame.
-     - Writes in flight
+     - A built frame for each of CTRL, SCALE, WEIGHTS, THRESH and ITER56.
+       The register is written and committed while the frame is in flight,
+       and the frame is sent again after the commit. The first copy must keep
+       its result and the second must take the new configuration, whose
+       result differs in the soft build. One register, drawn at random, is
+       committed only in the flight of a second copy, which must decode like
+       the first. In the hard build only CTRL changes a result, and the other
+       four registers are written to new values that must leave it alone.
+       Random writes of all six registers follow while 16 frames are in
+       flight, and every frame keeps the configuration of its start of frame.
+     - On every seed: writes in flight of each register, and a commit one
+       frame after its write
    * - ``ctrl_bytes``
      - CTRL written byte by byte with and without the mode bit, read back,
        ACT_CTRL after a commit and a decoded frame each time, including a
@@ -585,6 +597,74 @@ cycle either way is marked unsure, and the tests fail on one.
        empty, by sequence number and counters, the first frame of the new
        mode exact (review case 24).
      - Mode change through ``mgw_rx``
+
+The built frames of ``mode6_iters`` and ``mode6_writes`` start from a random
+codeword of the encoder model at scale 0x10, with right signs of magnitude 2
+to 7. Every frame goes to the model before it is sent, and the test fails if
+the model's result misses the case. The wrong bits have magnitude 7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Case
+     - Frame
+     - Configuration
+   * - Stop after 2j+2 halves, soft build (j = 0 to 4)
+     - One wrong bit. It is corrected in half 0 and comes back wrong in every
+       half whose weight is below 7, so half 2j+1 is the first quiet one.
+     - l = 0, w_1 to w_j below 7, w_(j+1) and every later weight 7 or more
+   * - Stop after 2j+3 halves, soft build (j = 0 to 4)
+     - One row with three wrong bits and a right bit of magnitude 1, in four
+       positions that lie more than two flips from any codeword once the
+       right bit is flipped. Attempts A and B fail on the row, and the
+       column vetoes hold the wrong bits until half 2j+1 corrects them.
+     - l = j, T_1 to T_j at 7 or less, w_1 to w_j at 5 or less, w_(j+1) and
+       every later weight 7 or more
+   * - Stop after g+2 halves, hard build (g = 1 to 9)
+     - A band of 2g-1 rows, row i with wrong bits in band columns i to i+2.
+       The two columns at each end hold fewer than three, so the band is
+       corrected from both ends, the last codewords in half g. A single
+       wrong bit stops after 2 halves.
+     - Any soft settings
+   * - Failures and vetoes in iterations 5 and 6
+     - The row of three wrong bits in the soft build, and a 3 x 3 block of
+       wrong bits in the hard build, which never decode.
+     - N = 6, and in the soft build l = 6, every T at 7 or less and every
+       weight at 5 or less
+
+A row or column with exactly three errors never decodes, because a codeword
+within two flips of it would lie within five flips of the sent one, below the
+code's distance of 6. The four positions of the failing row are drawn again
+until no one or two locators cancel their syndromes (``mgw_gf`` in the
+testbench), so attempt B fails as well.
+
+The frames of ``mode6_writes`` are stops from the table above, and the
+written register changes their result in the soft build as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Register
+     - Frame
+     - Change
+   * - CTRL
+     - Any stop, in both builds
+     - Early stop off, or N lowered to half the stop's halves or less
+   * - SCALE
+     - Stop after 2j+2 halves (j = 1 to 4), the wrong bit at input
+       magnitude 7 or 8, w_1 to w_j from 4 to 6
+     - Scale 0x04 to 0x08, which stores the wrong bit at 4 or less
+   * - WEIGHTS
+     - Stop after 2j+2 halves (j = 0 to 3)
+     - w_(j+1) lowered below 7
+   * - THRESH
+     - Stop after 2 halves, with l = 1 and T_1 from 8 to 14
+     - T_1 lowered to 7 or less, which vetoes the wrong bit in half 0
+   * - ITER56
+     - Stop after 10 halves
+     - w_5 lowered below 7, so no half can stop
 
 Demapper tests
 ~~~~~~~~~~~~~~
@@ -872,9 +952,10 @@ Cover points
 
 The covergroups of the testbench (``dv/tb/mgw_tb_cov.svh``) sample the
 configuration cross, halves run, early and uncorrectable flags, exact
-latency, idle cycles, slot phase and framing kinds. The test plan's remaining
-cover points are cover properties on internal signals, bound into the units
-by ``dv/checkers/mgw_cover.sv``:
+latency, idle cycles, slot phase, framing kinds and the register written in
+flight. ``mode6_writes`` hits every bin of the last on every seed. The test
+plan's remaining cover points are cover properties on internal signals, bound
+into the units by ``dv/checkers/mgw_cover.sv``:
 
 .. list-table::
    :header-rows: 1
@@ -891,7 +972,8 @@ by ``dv/checkers/mgw_cover.sv``:
    * - ``early_stop_half_1`` to ``early_stop_half_10``
      - Top
      - A frame stopped early after half 1 to 10 (7 to 10 in the
-       six-iteration mode only)
+       six-iteration mode only). ``mode6_iters`` hits all ten on every seed
+       in both builds.
    * - ``iters_1_started_4`` to ``iters_4_started_4``,
        ``iters_1_started_6`` to ``iters_6_started_6``
      - Top
@@ -916,7 +998,8 @@ by ``dv/checkers/mgw_cover.sv``:
    * - ``fail_iter5_counted``, ``fail_iter6_counted``,
        ``veto_iter5_counted``, ``veto_iter6_counted``
      - Monitor
-     - Counters 18 to 21 counting
+     - Counters 18 to 21 counting. ``mode6_iters`` hits the failure points
+       on every seed in both builds and the veto points in the soft build.
    * - ``framing_sof_inside_frame``, ``framing_one_beat_frame``,
        ``framing_one_beat_cuts_frame``, ``framing_early_tlast``,
        ``framing_missing_tlast``, ``framing_idle_exceeded``,
@@ -1488,11 +1571,9 @@ testing, with its reason.
   schedule predictor of the traffic tests also marks as unsure, and the tests
   avoid, a start of frame in the cycle in which its set is launched or
   dropped, and a decode start while egress makes its last reads of the set.
-* ``mode6_iters`` and ``mode6_writes`` search the model for frames that stop
-  early after each half and for writes that change a result. The searches
-  succeed on the listed seeds (1203, 1206, 1204, 1207), but another seed can
-  miss a half and fail the test without a fault in the design; with seed 1
-  ``mode6_iters`` finds no frame that stops after half 2.
+* ``mode6_early_weight`` still searches random frames for stops in the
+  halves of each of w_1 to w_5. It succeeds on its listed seed (1210), but
+  another seed can miss a weight and fail without a fault in the design.
 * The system checker of ``mgw_rx`` predicts drops for the mode but not drops
   at decode start or for lack of a frame set, and ``rx_mode_commit`` runs
   with the output always ready, so a drain lengthened by a stalled output is
