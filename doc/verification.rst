@@ -542,12 +542,12 @@ cycle either way is marked unsure, and the tests fail on one.
      - A six-iteration frame behind a stall
    * - ``mode6_writes``
      - A built frame for each of CTRL, SCALE, WEIGHTS, THRESH and ITER56.
-       The register is written and committed while the frame is in flight,
+       The register is written and committed during the frame's ingress,
        and the frame is sent again after the commit. The first copy must keep
        its result and the second must take the new configuration, whose
        result differs in the soft build. One register, drawn at random, is
-       committed only in the flight of a second copy, which must decode like
-       the first. In the hard build only CTRL changes a result, and the other
+       committed only during the ingress of a second copy, which must decode
+       like the first. In the hard build only CTRL changes a result, and the other
        four registers are written to new values that must leave it alone.
        Random writes of all six registers follow while 16 frames are in
        flight, and every frame keeps the configuration of its start of frame.

@@ -615,9 +615,12 @@ class mgw_iter6_tests;
       end while (register_word(new_cfg, kind) == register_word(own_cfg, kind));
     end else case (kind)
 
-      // Stop early no more, or end before the stop
+      // Stop early no more, or end before the stop, which can leave wrong bits
       0: if ($urandom_range(1, 0)) new_cfg.early = 0;
-         else new_cfg.iters = $urandom_range(halves / 2, 1);
+         else begin
+           new_cfg.iters = $urandom_range(halves / 2, 1);
+           frame.expect_clean = 0;
+         end
 
       // Store the wrong bit at 4 or less, which no weight is below
       1: new_cfg.scale = $urandom_range(8'h08, 8'h04);
@@ -682,7 +685,9 @@ class mgw_iter6_tests;
                own_res[RES_HALVES], new_res[RES_HALVES], own_cfgs[kind].text(),
                new_cfgs[kind].text());
 
-      // Write while the frame is in flight, and commit in its flight or in the next copy's
+      // Write and commit in the frame's ingress, or commit in the next copy's
+      // Both land before beat 127, so a frame that took a setting at its decode start or later
+      // would decode like the copy after the commit.
       top.set_cfg(own_cfgs[kind]);
       first[kind]  = sent;
       copies[kind] = kind == later ? 3 : 2;
@@ -693,7 +698,7 @@ class mgw_iter6_tests;
           env.src.send(frame);
           if (copy < copies[kind] - 1) begin
             while (env.sof_count <= start) @(posedge vif.clk);
-            repeat ($urandom_range(450, 1)) @(posedge vif.clk);
+            repeat ($urandom_range(100, 1)) @(posedge vif.clk);
             if (copy == 0) env.apb.write(address[kind], register_word(new_cfgs[kind], kind));
             if (copy == copies[kind] - 2) env.apb.write(12'h018, 32'd1);
           end
