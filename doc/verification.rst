@@ -613,14 +613,15 @@ the model's result misses the case. The wrong bits have magnitude 7.
    * - Stop after 2j+2 halves, soft build (j = 0 to 4)
      - One wrong bit. It is corrected in half 0 and comes back wrong in every
        half whose weight is below 7, so half 2j+1 is the first quiet one.
-     - l = 0, w_1 to w_j below 7, w_(j+1) and every later weight 7 or more
+     - l = 0, w_1 to w_j below 7, w_(j+1) at 7 or more and no later weight
+       below it
    * - Stop after 2j+3 halves, soft build (j = 0 to 4)
      - One row with three wrong bits and a right bit of magnitude 1, in four
        positions that lie more than two flips from any codeword once the
        right bit is flipped. Attempts A and B fail on the row, and the
        column vetoes hold the wrong bits until half 2j+1 corrects them.
-     - l = j, T_1 to T_j at 7 or less, w_1 to w_j at 5 or less, w_(j+1) and
-       every later weight 7 or more
+     - l = j, T_1 to T_j at 7 or less, w_1 to w_j at 5 or less, w_(j+1) at 7
+       or more and no later weight below it
    * - Stop after g+2 halves, hard build (g = 1 to 9)
      - A band of 2g-1 rows, row i with wrong bits in band columns i to i+2.
        The two columns at each end hold fewer than three, so the band is

@@ -271,7 +271,7 @@ class mgw_iter6_tests;
     return cfg;
   endfunction
 
-  // Keep w_1 to w_j below 7 and the rest at 7 or more, never falling
+  // Keep w_1 to w_j below 7, w_(j+1) at 7 or more and no later weight below it
   function void step_weights(mgw_cfg cfg, int j, int low, int high);
     for (int k = 0; k < 6; k++)
       if (k < j) cfg.w[k] = $urandom_range(high, low);
