@@ -521,7 +521,8 @@ cycle either way is marked unsure, and the tests fail on one.
        frames then fail in iterations 5 and 6, with vetoes in the soft build,
        and stop early after each of halves 1 to 10. Each stop is sent again
        without early stop and must give the same decisions after all 2N
-       halves.
+       halves, and once more with N = 6 and every later weight equal to the
+       weight of the stop's half, which must still stop.
      - On every seed: ``iters_1_started_6`` to ``iters_6_started_6``,
        ``early_stop_half_1`` to ``early_stop_half_10``,
        ``fail_iter5_counted``, ``fail_iter6_counted``, and in the soft build
@@ -613,15 +614,15 @@ the model's result misses the case. The wrong bits have magnitude 7.
    * - Stop after 2j+2 halves, soft build (j = 0 to 4)
      - One wrong bit. It is corrected in half 0 and comes back wrong in every
        half whose weight is below 7, so half 2j+1 is the first quiet one.
-     - l = 0, w_1 to w_j below 7, w_(j+1) at 7 or more and no later weight
-       below it
+     - l = 0, w_1 to w_j below 7, w_(j+1) at 7 or more and every later
+       weight above it
    * - Stop after 2j+3 halves, soft build (j = 0 to 4)
      - One row with three wrong bits and a right bit of magnitude 1, in four
        positions that lie more than two flips from any codeword once the
        right bit is flipped. Attempts A and B fail on the row, and the
        column vetoes hold the wrong bits until half 2j+1 corrects them.
      - l = j, T_1 to T_j at 7 or less, w_1 to w_j at 5 or less, w_(j+1) at 7
-       or more and no later weight below it
+       or more and every later weight above it
    * - Stop after g+2 halves, hard build (g = 1 to 9)
      - A band of 2g-1 rows, row i with wrong bits in band columns i to i+2.
        The two columns at each end hold fewer than three, so the band is

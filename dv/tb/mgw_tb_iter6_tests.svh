@@ -271,12 +271,24 @@ class mgw_iter6_tests;
     return cfg;
   endfunction
 
-  // Keep w_1 to w_j below 7, w_(j+1) at 7 or more and no later weight below it
+  // Keep w_1 to w_j below 7, w_(j+1) at 7 or more and every later weight above it
   function void step_weights(mgw_cfg cfg, int j, int low, int high);
     for (int k = 0; k < 6; k++)
       if (k < j) cfg.w[k] = $urandom_range(high, low);
       else if (k == j) cfg.w[k] = $urandom_range(10, 7);
-      else cfg.w[k] = $urandom_range(12, cfg.w[j]);
+      else cfg.w[k] = $urandom_range(12, cfg.w[j] + 1);
+  endfunction
+
+  // Give every later weight the stop's own weight, with all six iterations in play
+  // The rule allows a stop on equal weights, so this copy tells a stop held back by a strict
+  // comparison from a stop allowed.
+  function mgw_cfg flat_after_stop(mgw_cfg cfg, int halves);
+    mgw_cfg flat = cfg.copy();
+    int     stop_index = (halves - 2) / 2;
+    flat.iters = 6;
+    for (int k = stop_index + 1; k < 6; k++) flat.w[k] = flat.w[stop_index];
+    flat.normalise();
+    return flat;
   endfunction
 
   // Stop after 2j+2 halves with one wrong bit of stored magnitude 7 (soft build)
@@ -456,6 +468,7 @@ class mgw_iter6_tests;
     mgw_cfg          late_cfg;
     mgw_frame        picked[int];
     mgw_cfg          picked_cfg[int];
+    mgw_cfg          flat_cfg[int];
     int              wanted[$];
     int              sent = 0;
     env.watchdog = 400000;
@@ -509,17 +522,19 @@ class mgw_iter6_tests;
     wanted.shuffle();
     foreach (wanted[i]) begin
       stop_case(wanted[i], picked[wanted[i]], picked_cfg[wanted[i]]);
+      flat_cfg[wanted[i]] = flat_after_stop(picked_cfg[wanted[i]], wanted[i]);
       expect_stop(picked_cfg[wanted[i]], picked[wanted[i]], wanted[i]);
+      expect_stop(flat_cfg[wanted[i]], picked[wanted[i]], wanted[i]);
     end
     wanted.sort();
 
-    // Send the built frames with early stop on, then off
+    // Send the built frames with early stop on, then off, then on with flat later weights
     env.baseline();
     previous = null;
-    for (int early = 1; early >= 0; early--) begin
+    for (int pass_index = 0; pass_index < 3; pass_index++) begin
       foreach (picked[halves]) begin
-        mgw_cfg cfg = picked_cfg[halves].copy();
-        cfg.early = early;
+        mgw_cfg cfg = pass_index == 2 ? flat_cfg[halves] : picked_cfg[halves].copy();
+        cfg.early = pass_index != 1;
         top.set_cfg(cfg);
         space_after(picked[halves], previous, 192);
         $display("mode6 iters: %s, %s", picked[halves].label, cfg.text());
@@ -527,16 +542,20 @@ class mgw_iter6_tests;
         previous = picked[halves];
       end
     end
-    env.expect_all_out(2 * picked.size());
+    env.expect_all_out(3 * picked.size());
     check_mode6_results(0);
     begin
       int index = 0;
       foreach (picked[halves]) begin
         mgw_result on = env.results[index];
         mgw_result off = env.results[index+picked.size()];
+        mgw_result flat = env.results[index+2*picked.size()];
         if (on.status[`MGW_STS_HALVES] != halves || !on.status[`MGW_STS_EARLY])
           $fatal(1, "mode6 iters: frame built for %0d halves gave status 0x%08h", halves,
                  on.status);
+        if (flat.status[`MGW_STS_HALVES] != halves || !flat.status[`MGW_STS_EARLY])
+          $fatal(1, "mode6 iters: frame built for %0d halves gave status 0x%08h with flat weights",
+                 halves, flat.status);
         if (off.status[`MGW_STS_HALVES] != 2 * picked_cfg[halves].iters || off.status[`MGW_STS_EARLY])
           $fatal(1, "mode6 iters: frame without early stop gave status 0x%08h", off.status);
         if (on.status[31:21] != off.status[31:21])
