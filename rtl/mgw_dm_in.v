@@ -44,13 +44,18 @@ module mgw_dm_in (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Classify the beat
-  // Discard a beat on the edge that samples the reset.
-  wire handshake = s_axis_sym_tvalid && tready_reg && rst_n;
+  // The gearbox takes the beat's events without the reset, because its state is reset with the
+  // rest and this keeps rst_n off its slots and the ready. The events leaving the block drop a
+  // beat on the edge that samples the reset.
+  wire offer = s_axis_sym_tvalid && tready_reg;
   wire marked = s_axis_sym_tuser[0];
   wire at_start = (pos_reg == {POS_W{1'b0}});
-  wire start = handshake && (synced_reg ? (at_start || marked) : marked);
-  wire resync = handshake && synced_reg && marked && !at_start;
-  wire keep = handshake && (start ? table_ready : (synced_reg && demap_reg));
+  wire opens = offer && (synced_reg ? (at_start || marked) : marked);
+  wire cuts = offer && synced_reg && marked && !at_start;
+  wire keep = offer && (opens ? table_ready : (synced_reg && demap_reg));
+  wire handshake = offer && rst_n;
+  wire start = opens && rst_n;
+  wire resync = cuts && rst_n;
 
   assign s_axis_sym_tready = tready_reg;
   assign group_start = start;
@@ -89,8 +94,8 @@ module mgw_dm_in (
   ) u_gear (
       .clk         (clk),
       .rst_n       (rst_n),
-      .start       (start),
-      .flush       (resync),
+      .start       (opens),
+      .flush       (cuts),
       .in_valid    (keep),
       .in_data     (s_axis_sym_tdata),
       .advance     (advance),

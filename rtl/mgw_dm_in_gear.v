@@ -58,8 +58,10 @@ module mgw_dm_in_gear #(
   wire [FILL_W-1:0] need = at_last ? SHORT_Q : WORD_Q;
   wire key = (index_reg == {INDEX_W{1'b0}}) || (index_reg == KEY1) || (index_reg == KEY2);
   wire recent = fresh_reg && (fill_reg < need + BEAT_Q);
-  wire load = rst_n && advance && !flush && (fill_reg >= need) && !(key && recent);
-  wire [FILL_W-1:0] removed = load ? need : {FILL_W{1'b0}};
+  wire take = advance && (fill_reg >= need) && !(key && recent);
+  wire step = take && !flush;
+  wire load = rst_n && step;
+  wire [FILL_W-1:0] removed = step ? need : {FILL_W{1'b0}};
   wire load_old = load && (old_reg != {FILL_W{1'b0}});
 
   // Drop only the cut group at a flush
@@ -95,23 +97,43 @@ module mgw_dm_in_gear #(
   assign word_last  = last_reg;
   assign word_young = young_reg;
 
+  // Place the offered beat behind the fill whether or not it is taken
+  // Slots past the fill hold nothing, so neither the handshake nor the take of a word reaches the
+  // placement. A flush keeps the slots and places the beat at old_reg, and both places come from
+  // registers, so the flush is left as the last select of every slot bit.
+  wire [FILL_W-1:0] base_go = fill_reg - (take ? need : {FILL_W{1'b0}});
+
   // Shift out the word and append the beat
+  // Both outcomes are kept as nets of their own, so that synthesis does not fold the flush into
+  // the placement.
+  reg [SLOTS*QUARTER_W-1:0] slot_go_value;
+  reg [SLOTS*QUARTER_W-1:0] slot_cut_value;
+  (* keep *) wire [SLOTS*QUARTER_W-1:0] slot_go = slot_go_value;
+  (* keep *) wire [SLOTS*QUARTER_W-1:0] slot_cut = slot_cut_value;
   integer slot;
   integer part;
   always @* begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_next[slot*QUARTER_W+:QUARTER_W] = slot_reg[slot*QUARTER_W+:QUARTER_W];
-      if (removed == WORD_Q && slot + 3 < SLOTS) begin
-        slot_next[slot*QUARTER_W+:QUARTER_W] = slot_reg[(slot+3)*QUARTER_W+:QUARTER_W];
-      end else if (removed == SHORT_Q && slot + 1 < SLOTS) begin
-        slot_next[slot*QUARTER_W+:QUARTER_W] = slot_reg[(slot+1)*QUARTER_W+:QUARTER_W];
+      slot_go_value[slot*QUARTER_W+:QUARTER_W]  = slot_reg[slot*QUARTER_W+:QUARTER_W];
+      slot_cut_value[slot*QUARTER_W+:QUARTER_W] = slot_reg[slot*QUARTER_W+:QUARTER_W];
+      if (take && need == WORD_Q && slot + 3 < SLOTS) begin
+        slot_go_value[slot*QUARTER_W+:QUARTER_W] = slot_reg[(slot+3)*QUARTER_W+:QUARTER_W];
+      end else if (take && need == SHORT_Q && slot + 1 < SLOTS) begin
+        slot_go_value[slot*QUARTER_W+:QUARTER_W] = slot_reg[(slot+1)*QUARTER_W+:QUARTER_W];
       end
       for (part = 0; part < 4; part = part + 1) begin
-        if (in_valid && ({{(32 - FILL_W) {1'b0}}, base} + part == slot)) begin
-          slot_next[slot*QUARTER_W+:QUARTER_W] = in_data[part*QUARTER_W+:QUARTER_W];
+        if ({{(32 - FILL_W) {1'b0}}, base_go} + part == slot) begin
+          slot_go_value[slot*QUARTER_W+:QUARTER_W] = in_data[part*QUARTER_W+:QUARTER_W];
+        end
+        if ({{(32 - FILL_W) {1'b0}}, old_reg} + part == slot) begin
+          slot_cut_value[slot*QUARTER_W+:QUARTER_W] = in_data[part*QUARTER_W+:QUARTER_W];
         end
       end
     end
+  end
+
+  always @* begin
+    slot_next = flush ? slot_cut : slot_go;
   end
 
   // Update the buffer state
@@ -158,8 +180,9 @@ module mgw_dm_in_gear #(
     end
   end
 
+  // Load the word data on every take, because stage 0 is not valid after one that loads no word
   always @(posedge clk) begin
-    if (load) begin
+    if (take) begin
       word_reg <= at_last ? {{(2 * QUARTER_W) {1'b0}}, slot_reg[0+:QUARTER_W]}
                           : slot_reg[0+:3*QUARTER_W];
     end
