@@ -42,7 +42,9 @@ module mgw_dm_in_gear #(
   reg [FILL_W-1:0] fill_reg;
   reg [FILL_W-1:0] old_reg;
   reg [INDEX_W-1:0] index_reg;
-  reg fresh_reg;
+  reg at_last_reg;
+  reg take_reg;
+  reg [FILL_W-1:0] base_go_reg;
   reg head_first_reg;
   reg [3*QUARTER_W-1:0] word_reg;
   reg valid_reg;
@@ -51,14 +53,11 @@ module mgw_dm_in_gear #(
   reg young_reg;
 
   // Decide whether the word at the head moves to stage 0
-  // Hold a frame's first word one edge when its last quarter arrived at the previous edge.
-  // This keeps the frame latency the same for all three frames of a group, because a
-  // word that completes right behind a two-word beat would otherwise start one edge late.
-  wire at_last = (index_reg == LAST_WORD);
+  // The take is predicted at the previous edge from advance_next, so advance must be that value
+  // registered, as the output stage drives it.
+  wire at_last = at_last_reg;
   wire [FILL_W-1:0] need = at_last ? SHORT_Q : WORD_Q;
-  wire key = (index_reg == {INDEX_W{1'b0}}) || (index_reg == KEY1) || (index_reg == KEY2);
-  wire recent = fresh_reg && (fill_reg < need + BEAT_Q);
-  wire take = advance && (fill_reg >= need) && !(key && recent);
+  wire take = take_reg;
   wire step = take && !flush;
   wire load = rst_n && step;
   wire [FILL_W-1:0] removed = step ? need : {FILL_W{1'b0}};
@@ -74,21 +73,52 @@ module mgw_dm_in_gear #(
       restart ? {INDEX_W{1'b0}} : (load ? (at_last ? {INDEX_W{1'b0}} : index_reg + 1'b1) : index_reg);
   wire [FILL_W-1:0] old_next = start ? base : old_reg - (load_old ? need : {FILL_W{1'b0}});
 
-  // Predict the next edge's load to keep tready up while a word leaves
-  wire at_last_next = (index_next == LAST_WORD);
-  wire [FILL_W-1:0] need_next = at_last_next ? SHORT_Q : WORD_Q;
-  wire key_next = (index_next == {INDEX_W{1'b0}}) || (index_next == KEY1) || (index_next == KEY2);
-  wire recent_next = in_valid && (fill_next < need_next + BEAT_Q);
-  wire load_next = advance_next && (fill_next >= need_next) && !(key_next && recent_next);
-  wire [FILL_W-1:0] left_next = fill_next - (load_next ? need_next : {FILL_W{1'b0}});
+  // Predict the next edge's take for each outcome of the beat
+  // Every outcome is formed from registers, and the beat's handshake and flush only pick one of
+  // the four at the end.
+  // Hold a frame's first word one edge when its last quarter arrives at this edge. This keeps
+  // the frame latency the same for all three frames of a group, because a word that completes
+  // right behind a two-word beat would otherwise start one edge late.
+  // The table copies load on the first-word flag alone, which keeps the input ports off their
+  // load enables. The flag also rises at edges that load no word (a hold, a flush or a frame's
+  // waiting first word), and a copy loaded then is harmless, because stage 0 then takes no word.
+  localparam integer OUTCOMES = 4;
+  wire [OUTCOMES-1:0] take_case;
+  wire [OUTCOMES-1:0] at_last_case;
+  wire [OUTCOMES-1:0] head_first_case;
+  wire [OUTCOMES-1:0] room_case;
+  wire [OUTCOMES*FILL_W-1:0] left_case;
+  genvar outcome;
+  generate
+    for (outcome = 0; outcome < OUTCOMES; outcome = outcome + 1) begin : g_outcome
+      wire beat = (outcome % 2) == 1;
+      wire cut = outcome >= 2;
+      wire [FILL_W-1:0] base_then = cut ? old_reg : fill_reg - (take ? need : {FILL_W{1'b0}});
+      wire [FILL_W-1:0] fill_then = base_then + (beat ? BEAT_Q : {FILL_W{1'b0}});
+      wire restart_then = cut && (old_reg == {FILL_W{1'b0}});
+      wire [INDEX_W-1:0] index_then = restart_then ? {INDEX_W{1'b0}} :
+          ((take && !cut) ? (at_last ? {INDEX_W{1'b0}} : index_reg + 1'b1) : index_reg);
+      wire at_last_then = (index_then == LAST_WORD);
+      wire [FILL_W-1:0] need_then = at_last_then ? SHORT_Q : WORD_Q;
+      wire key_then = (index_then == {INDEX_W{1'b0}}) || (index_then == KEY1) || (index_then == KEY2);
+      wire recent_then = beat && (fill_then < need_then + BEAT_Q);
+      wire take_then = advance_next && (fill_then >= need_then) && !(key_then && recent_then);
+      wire [FILL_W-1:0] left_then = fill_then - (take_then ? need_then : {FILL_W{1'b0}});
+      assign take_case[outcome] = take_then;
+      assign at_last_case[outcome] = at_last_then;
+      assign head_first_case[outcome] = (index_then == {INDEX_W{1'b0}}) && (fill_then >= WORD_Q);
+      assign room_case[outcome] = (left_then <= SLOTS_ROOM);
+      assign left_case[outcome*FILL_W+:FILL_W] = left_then;
+    end
+  endgenerate
 
-  // Flag a complete first word at the head for the next edge
-  // The table copies load on this flag alone, which keeps the input ports off their load enables.
-  // It also rises at edges that load no word (a hold, a flush or a frame's waiting first word),
-  // and a copy loaded then is harmless, because stage 0 then takes no word.
-  wire head_first_next = (index_next == {INDEX_W{1'b0}}) && (fill_next >= WORD_Q);
+  wire [1:0] outcome_pick = {flush, in_valid};
+  wire take_next = take_case[outcome_pick];
+  wire at_last_next = at_last_case[outcome_pick];
+  wire head_first_next = head_first_case[outcome_pick];
+  wire [FILL_W-1:0] base_go_next = left_case[outcome_pick*FILL_W+:FILL_W];
 
-  assign room_next  = (left_next <= SLOTS_ROOM);
+  assign room_next  = room_case[outcome_pick];
   assign load_first = load && (index_reg == {INDEX_W{1'b0}});
   assign head_first = head_first_reg;
   assign word_data  = word_reg;
@@ -101,8 +131,6 @@ module mgw_dm_in_gear #(
   // Slots past the fill hold nothing, so neither the handshake nor the take of a word reaches the
   // placement. A flush keeps the slots and places the beat at old_reg, and both places come from
   // registers, so the flush is left as the last select of every slot bit.
-  wire [FILL_W-1:0] base_go = fill_reg - (take ? need : {FILL_W{1'b0}});
-
   // Shift out the word and append the beat
   // Both outcomes are kept as nets of their own, so that synthesis does not fold the flush into
   // the placement.
@@ -116,13 +144,13 @@ module mgw_dm_in_gear #(
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       slot_go_value[slot*QUARTER_W+:QUARTER_W]  = slot_reg[slot*QUARTER_W+:QUARTER_W];
       slot_cut_value[slot*QUARTER_W+:QUARTER_W] = slot_reg[slot*QUARTER_W+:QUARTER_W];
-      if (take && need == WORD_Q && slot + 3 < SLOTS) begin
+      if (take && !at_last && slot + 3 < SLOTS) begin
         slot_go_value[slot*QUARTER_W+:QUARTER_W] = slot_reg[(slot+3)*QUARTER_W+:QUARTER_W];
-      end else if (take && need == SHORT_Q && slot + 1 < SLOTS) begin
+      end else if (take && at_last && slot + 1 < SLOTS) begin
         slot_go_value[slot*QUARTER_W+:QUARTER_W] = slot_reg[(slot+1)*QUARTER_W+:QUARTER_W];
       end
       for (part = 0; part < 4; part = part + 1) begin
-        if ({{(32 - FILL_W) {1'b0}}, base_go} + part == slot) begin
+        if ({{(32 - FILL_W) {1'b0}}, base_go_reg} + part == slot) begin
           slot_go_value[slot*QUARTER_W+:QUARTER_W] = in_data[part*QUARTER_W+:QUARTER_W];
         end
         if ({{(32 - FILL_W) {1'b0}}, old_reg} + part == slot) begin
@@ -142,13 +170,17 @@ module mgw_dm_in_gear #(
       fill_reg <= {FILL_W{1'b0}};
       old_reg <= {FILL_W{1'b0}};
       index_reg <= {INDEX_W{1'b0}};
-      fresh_reg <= 1'b0;
+      at_last_reg <= 1'b0;
+      take_reg <= 1'b0;
+      base_go_reg <= {FILL_W{1'b0}};
       head_first_reg <= 1'b0;
     end else begin
       fill_reg <= fill_next;
       old_reg <= old_next;
       index_reg <= index_next;
-      fresh_reg <= in_valid;
+      at_last_reg <= at_last_next;
+      take_reg <= take_next;
+      base_go_reg <= base_go_next;
       head_first_reg <= head_first_next;
     end
   end
