@@ -15,6 +15,7 @@ module mgw_dm_in_chk (
     input        table_ready,
     input        synced,
     input        advance,
+    input        advance_next,
     input        load,
     input        load_first,
     input        load_last,
@@ -97,6 +98,15 @@ module mgw_dm_in_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && load |-> advance && !flow_flush)
   else $error("word loaded without advance");
 
+  // Follow the predicted advance, which the gearbox's registered take relies on
+  a_advance_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n
+  ) |-> advance == $past(
+      advance_next
+  ))
+  else $error("advance differs from the advance predicted at the previous edge");
+
   a_stage0_hold :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && !advance |=> $stable(
       word_first
@@ -175,6 +185,7 @@ bind mgw_dm_in mgw_dm_in_chk u_dm_in_chk (
     .table_ready      (table_ready),
     .synced           (synced_reg),
     .advance          (advance),
+    .advance_next     (flow_advance_next),
     .load             (u_gear.load),
     .load_first       (u_gear.load_first),
     .load_last        (u_gear.at_last),
