@@ -56,8 +56,8 @@ module mgw_dm_gearbox_fv (
   logic word_last;
   logic word_young;
 
-  // Form the beat events as the input unit does
-  wire accept = offer && tready_reg && rst_n;
+  // Form the beat events as the input unit does, without the reset
+  wire accept = offer && tready_reg;
   wire in_start = accept && (gpos_reg == 2'd0 || marked);
   wire in_flush = accept && marked && gpos_reg != 2'd0;
   wire in_valid = accept && (in_start ? table_ready : keep_reg);
