@@ -901,7 +901,7 @@ Results of the demapper
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The demapper holds its 96 symbol units in 24 slices of four, each slice with
-its own table copy. The figures below are from the RTL of commit b1b52e7, with
+its own table copy. The figures below are from the RTL of commit 8e52937, with
 ``make synth-demap SYNTH_THREADS=3`` and ``make synth-demap-hard
 SYNTH_THREADS=3``.
 
@@ -913,35 +913,38 @@ SYNTH_THREADS=3``.
      - Soft build (``make synth-demap``)
      - Hard build (``make synth-demap-hard``)
    * - Cells
-     - 3,032,029
-     - 2,584,720
+     - 3,054,067
+     - 2,608,232
    * - Registers
-     - 297,262
-     - 235,520
+     - 297,268
+     - 235,526
    * - Area (um²)
-     - 416,967
-     - 363,086
+     - 420,300
+     - 366,489
    * - Cells of one symbol unit (target at most 30,000)
      - 27,054
-     - 23,388 to 23,448
+     - 23,390 to 23,461
    * - Cells of the 24 slices
      - 2,815,200, of which 218,016 outside the units
-     - 2,467,296, of which 218,568 outside the units
+     - 2,467,392, of which 218,568 outside the units
    * - Cells outside the slices
-     - 216,829
-     - 117,424
+     - 238,867
+     - 140,840
    * - Worst slack, estimate (ps)
-     - +5.6
-     - -4.9
+     - -99
+     - -36
    * - Worst slack, netlist (ps)
-     - -222.7
-     - -276.5
+     - -140.1
+     - -104.6
    * - Total negative slack, netlist (ps)
-     - -323,035
-     - -803,836
+     - -292.8
+     - -104.6
+   * - Failing endpoints, netlist
+     - 4
+     - 1
    * - Peak memory
-     - 4.4 GB
-     - 3.8 GB
+     - 4.5 GB
+     - 4.0 GB
 
 The symbol unit meets its cap in both builds, but neither build meets the
 clock (see the failing paths below). Before these changes (commit 39c7e61) a
@@ -989,11 +992,21 @@ brought it under the cap, and the later runs changed the gearboxes only.
      - 27,103
      - 3,012,275
      - -165.1, input gearbox
-   * - Soft, final
+   * - Soft
      - b1b52e7
      - 27,054
      - 3,032,029
      - -222.7, input gearbox
+   * - Soft
+     - ebb566e
+     - 27,054
+     - 3,064,701
+     - -69.5, input gearbox
+   * - Soft, final
+     - 8e52937
+     - 27,054
+     - 3,054,067
+     - -140.1, input ready
    * - Hard, before
      - 39c7e61
      - 39,003
@@ -1004,11 +1017,21 @@ brought it under the cap, and the later runs changed the gearboxes only.
      - 23,382 to 23,457
      - 2,584,048
      - -98.6, output gearbox
-   * - Hard, final
+   * - Hard
      - b1b52e7
      - 23,388 to 23,448
      - 2,584,720
      - -276.5, input gearbox
+   * - Hard
+     - ebb566e
+     - 23,383 to 23,454
+     - 2,619,262
+     - -359.0, input ready
+   * - Hard, final
+     - 8e52937
+     - 23,390 to 23,461
+     - 2,608,232
+     - -104.6, input ready
 
 Every table-copy load enable now comes from registers only. The input
 gearbox flags a complete first word at its head one cycle ahead from its own
@@ -1021,7 +1044,7 @@ failed by -551.7 ps at commit 39c7e61, met by +61.9 ps from
 ``head_first_reg`` at fd31daf, and no table-copy register fails in any run
 above.
 
-The remaining failing endpoints are on the gearboxes and one unit border.
+The failing endpoints of each run are on the gearboxes and one unit border.
 
 .. list-table::
    :header-rows: 1
@@ -1055,6 +1078,23 @@ The remaining failing endpoints are on the gearboxes and one unit border.
      - Input gearbox ``word_reg``
      - Unit stage 1, ``product_reg``
      - -60.1 at 48, then -18.5 at 36
+   * - Soft, ebb566e
+     - Input gearbox ``index_reg``
+     - Input gearbox ``slot_reg``
+     - -69.5 at 154, and ``u_in/tready_reg`` at -54.1 from
+       ``s_axis_sym_tvalid``
+   * - Hard, ebb566e
+     - ``s_axis_sym_tvalid``
+     - ``u_in/tready_reg``
+     - -359.0, and ``head_first_reg`` at -26.1 and ``old_reg`` at -11.1
+   * - Soft, 8e52937
+     - ``s_axis_sym_tvalid``
+     - ``u_in/tready_reg``
+     - -140.1, and ``base_go_reg`` at -92.8 to -12.7
+   * - Hard, 8e52937
+     - ``s_axis_sym_tvalid``
+     - ``u_in/tready_reg``
+     - -104.6, the only failing endpoint
 
 The output ready reaches every slot of the output gearbox through its shift.
 Synthesis folded the shift into the placement of the slots and drove it
@@ -1063,21 +1103,46 @@ the shift from registers, and commit b1b52e7 keeps the shift and both
 outcomes as nets of their own, so that the shift stays the last select. No
 output-gearbox register fails in either build at b1b52e7.
 
-The input gearbox places each accepted beat by a select that follows the
-handshake (``s_axis_sym_tvalid``, ``rst_n``) and the resynchronisation test
-(``s_axis_sym_tuser``), and that select reaches its 12,288 slot bits through
-inverters that synthesis leaves at 29 to 119 loads (slews of 390 to 514
-ps). Its RTL is the same in all runs above, and it met at c522521. The same
-rewrite as in the output gearbox was tried and timed on ``mgw_dm_in``
-alone, where it made the path worse (-128.1 ps against +125.3 ps), so it
-was not kept. The fix to make is in the RTL: place every offered beat behind
-the fill whether or not it is taken, because slots past the fill hold
-nothing, and take the resynchronisation's place for the beat from registers,
-so that no input port reaches the placement.
+Up to b1b52e7 the input gearbox placed each accepted beat by a select that
+followed the handshake (``s_axis_sym_tvalid``, ``rst_n``) and the
+resynchronisation test (``s_axis_sym_tuser``). That select reached its
+12,288 slot bits through inverters that synthesis left at 29 to 119 loads
+(slews of 390 to 514 ps). Its RTL was the same in all runs up to b1b52e7,
+and it met at c522521. The same rewrite as in the output gearbox was tried
+and timed on ``mgw_dm_in`` alone, where it made the path worse (-128.1 ps
+against +125.3 ps), so it was not kept.
+
+Commit ebb566e places every offered beat behind the fill whether or not it
+is taken, because slots past the fill hold nothing. At a flush the slots
+hold and the beat is placed at ``old_reg``, so both places come from
+registers and the flush is only the last select of every slot bit. The
+gearbox also takes the beat's events without ``rst_n``, because its state is
+reset with the rest, and the word register loads on every take, because
+stage 0 is not valid after a take that loads no word. No input port then
+reached the placement. The worst soft path moved to the take itself, from
+``index_reg`` through the fill compare to the place of the beat. In the hard
+build every slot met, but the ready failed. Synthesis drives the flush
+through a buffer tree of about 700 ps, and the prediction of the ready hung
+behind it.
+
+Commit 8e52937 takes the take, the short-word flag and the place of the beat
+from registers. They are predicted one edge ahead for each of the four
+outcomes of the beat (taken or not, flush or not), and the handshake and the
+flush only pick one. The ready and the first-word flag are predicted in the
+same way. Note that the registered take relies on ``advance`` being
+``advance_next`` registered, as the output stage drives it, and the bound
+checker asserts this. Every slot bit meets in both builds. The ready and the
+predicted place still fail from ``s_axis_sym_tvalid``, because synthesis
+merges the pick back into the adders of the four outcomes, and the path
+then runs through them. Keeping the four outcomes as nets of their own, as
+the output gearbox keeps its shift, was not tried. The latency is unchanged
+(``make top TEST=dm_line_rate SEED=937``, 14 cycles, and ``SEED=938
+VARIANT=hard``, 12 cycles).
 
 The hard build's path into ``product_reg`` crosses the border of the symbol
 unit, which synthesis leaves unbuffered. The unit alone meets it by +83.5 ps
-with 30% of the period at its port.
+with 30% of the period at its port, and it met in both builds at ebb566e and
+8e52937.
 
 Earlier runs
 ~~~~~~~~~~~~
