@@ -1222,6 +1222,14 @@ model's.
      - Make target
      - RTL commit
      - Result
+   * - Reset from x and one group, soft netlist (3,054,067 cells)
+     - ``make gate-demap``
+     - 8e52937
+     - pass, 196,608 LLRs and 43,292 saturations as the model gives
+   * - Reset from x and one group, hard netlist (2,608,232 cells)
+     - ``make gate-demap-hard``
+     - 8e52937
+     - pass, 196,608 label bits as the model gives
    * - Reset from x and one group, soft netlist (4,752,670 cells)
      - ``make gate-demap``
      - 39c7e61
