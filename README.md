@@ -187,18 +187,18 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Six-iteration mode: loss against floating-point SABM-SR with six iterations at post-FEC BER 1e-4, BI-AWGN, 500 frames a point | at most 0.2 dB | 0.031 dB (4.361 against 4.330 dB); six iterations gain 0.070 dB over four | `make ber BER_ARGS="--mode 6"` |
 | Six-iteration mode through `mgw_rx` at two thirds of the symbol line rate (49 beats in 120 cycles) | no drop | 54 frames, no drop, every frame exact | `make top TEST=rx_mode6_rate SEED=985` |
 | Encoder, 64 back-to-back frames, output ready | one frame every 128 cycles | 8,192 cycles, input not ready 8 cycles a frame, latency 3 cycles for every beat | `make top TEST=enc_throughput SEED=503` |
-| Slack at 533 MHz, slow corner, full-size design | at least 0 | netlist as written +102.5 ps soft, +68.1 ps hard; estimate of the layout +16 ps soft, +12 ps hard; no failing endpoint (commit 5704859) | `make synth`, `make synth-hard` |
-| Slack at 95% of the period (1782 ps), full-size design | margin run | netlist +79.4 ps soft, +71.7 ps hard; estimate +24 ps soft, +18 ps hard; no failing endpoint (commit 5704859) | `make synth SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
+| Slack at 533 MHz, slow corner, full-size design | at least 0 | netlist as written +69.8 ps soft, +79.3 ps hard; estimate of the layout +19.5 ps soft, +13.9 ps hard; no failing endpoint (commit 75f57d5) | `make synth`, `make synth-hard` |
+| Slack at 95% of the period (1782 ps), full-size design | margin run | netlist +61.4 ps soft, +37.1 ps hard; estimate +30.0 ps soft, +7.5 ps hard; no failing endpoint (commit 75f57d5) | `make synth SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
 | Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in 19 blocks of the decoder, among them one lane and the 4-lane engine in both builds and the frame-store write network; the register file, monitor, scheduler, ingress, egress and 4-lane engine of both builds laid out again on the RTL of the six-iteration mode (closest figure +1.0 ps of hold at the fast corner, ingress), some other blocks at older RTL; missed by the frame-store read network (-1085.1 ps of setup slack after clock tree synthesis, not finished; hard build routed at -774.7 ps setup, -8.0 ps hold) and the hard-build frame store (-549.4 ps after clock tree synthesis, not finished); the banks of a whole frame set do not finish placement | `make pnr-<block>` |
 | Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 97.9% of lines, 99.5% of branches, 239 of 239 cover points hit (commit 1a630ab) | `make coverage` |
 | Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 148 rows (21 of them on the six-iteration mode): 141 killed, 92 of them by top-level tests alone, 7 proved equivalent, none survived or waived (commit 1a630ab) | `make mutants` |
-| Full-size netlists of both builds | smoke test in each mode passes, every control output known out of reset from x | both pass, latency 441 and 649 (commit 5704859) | `make gate`, `make gate-hard` |
+| Full-size netlists of both builds | smoke test in each mode passes, every control output known out of reset from x | both pass, latency 441 and 649 (commit 75f57d5) | `make gate`, `make gate-hard` |
 | Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 14 cycles soft, 12 hard, for frames 0, 1 and 2 | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
 | `s_axis_sym_tready` at the line rate (49 beats in 80 cycles), 66 frames | never low, no frame lost | never low; through `mgw_rx` 66 frames in and out, no drop or framing error | `make top TEST=dm_line_rate SEED=937`, `make top TEST=rx_line_rate SEED=961` |
 | Demapper with symbol beats offered every cycle | two beats in three cycles, nothing lost | 3,072 beats in 4,603 cycles, nothing lost | `make top TEST=dm_full_rate SEED=941` |
 | Loss of the bit-exact demapper and decoder against floating-point max-log and SABM-SR at post-FEC BER 1e-4, 4D AWGN, 500 frames a point | at most 0.2 dB | 0.093 dB PM-8QAM, 0.074 dB ring-switched format, with the specified cut of products and energies | `make ber-dm` |
 | Cells of one demapper symbol unit, soft build | at most 30,000 | 27,054 (hard build 23,448 at most) | `make synth-demap` |
-| Slack of the whole demapper at 533 MHz | at least 0 | soft: netlist -222.7 ps (missed); hard: netlist -276.5 ps (missed), both on the input gearbox's slots | `make synth-demap`, `make synth-demap-hard` |
+| Slack of the whole demapper at 533 MHz | at least 0 | soft: netlist -140.1 ps at 4 endpoints (missed; -69.5 ps at 155 endpoints at commit ebb566e); hard: netlist -104.6 ps at 1 endpoint (missed), on the input ready from `s_axis_sym_tvalid` (commit 8e52937) | `make synth-demap`, `make synth-demap-hard` |
 | Demapper layout at 533 MHz | as the decoder's blocks | register file and 4-unit slice of both builds pass at commit 8d7567e (slice WC setup +258.9 ps soft, +256.4 ps hard; BC hold +6.3 ps, +8.3 ps) and are proved equal to their RTL; input and output stages passed at earlier RTL | `make pnr-mgw_dm_<block>`, `make equiv-routed-mgw_dm_<block>` |
 
 The synthesis figures and the worst path of each unit are in
