@@ -7,6 +7,28 @@ typedef enum {
   RX_FRAME_DROPPED
 } mgw_rx_fate_e;
 
+// Where a frame stands in the decoder's schedule
+typedef enum {
+  RX_SCHED_NONE,
+  RX_SCHED_FILL,
+  RX_SCHED_WAIT,
+  RX_SCHED_DECODE,
+  RX_SCHED_OUT,
+  RX_SCHED_DROP_SET,
+  RX_SCHED_DROP_DECODE,
+  RX_SCHED_ABORT
+} mgw_rx_sched_e;
+
+// What the schedule knows of a set, a channel or a read at a given edge
+typedef enum {
+  RX_FREE,
+  RX_BUSY,
+  RX_LATER,
+  RX_UNSURE
+} mgw_rx_state_e;
+
+typedef class mgw_rx_expect;
+
 // A frame from its first LLR beat on, with the edges where the decoder may take its start
 class mgw_rx_frame;
   int            seq;
@@ -22,7 +44,25 @@ class mgw_rx_frame;
   // Decoder occupancy: a frame dropped at its start of frame is never held, and a held frame
   // leaves at the edge in left_at
   bit            dropped = 0;
+  bit            mode_dropped = 0;
   longint        left_at = -1;
+
+  // Schedule: the set, the edges of beat 127 at the decoder, the decode start or drop, and the
+  // launch and reads that egress shows
+  mgw_rx_sched_e sched = RX_SCHED_NONE;
+  int            set = -1;
+  bit            keep_pending = 0;
+  longint        fill_lo = -1;
+  longint        fill_hi = -1;
+  longint        start_lo = -1;
+  longint        start_hi = -1;
+  longint        drop_lo = -1;
+  longint        drop_hi = -1;
+  longint        due = -1;
+  longint        launch = -1;
+  longint        read_at = -1;
+  longint        done_at = -1;
+  mgw_rx_expect  record;
 endclass
 
 class mgw_rx_expect;
@@ -132,6 +172,40 @@ class mgw_rx_checker;
   int                  frame_stalls = 0;
   int                  latency_exact = 0;
   int                  latency_bounded = 0;
+
+  // Decoder schedule
+  bit                  predict_drops = 0;
+  longint              c0 = 0;
+  mgw_rx_frame         set_owner[`MGW_SETS];
+  mgw_rx_frame         set_reader[`MGW_SETS];
+  int                  fill_pointer = 0;
+  longint              channel_lo[2] = '{0, 0};
+  longint              channel_hi[2] = '{0, 0};
+  mgw_rx_frame         set_q[$];
+  mgw_rx_frame         decode_q[$];
+  mgw_rx_frame         launch_q[$];
+  mgw_rx_frame         fill_open;
+  mgw_rx_frame         keep_open;
+  bit                  out_valid_seen = 0;
+  int                  set_drops = 0;
+  int                  decode_drops = 0;
+  int                  decode_starts = 0;
+  int                  gap_keeps_by_next = 0;
+
+  // A frame's last LLR beat reaches the decoder no earlier than LAT_DM - 1 cycles after the
+  // symbol beat that completes it, the pipeline without the first word's wait, and before the
+  // next frame's first beat. With no next frame it is taken to come within fill_cap cycles.
+  int                  fill_cap = 64;
+
+  // Egress reads the decision store ahead of its beats. A set counts as read once the last beat
+  // is taken and as unread until beat read_beat is taken.
+  int                  read_beat = 95;
+
+  // Output sink of the drop tests
+  bit                  sink_on = 0;
+  int                  sink_ready_percent = 100;
+  mgw_rx_frame         sink_forced;
+  int                  sink_holds = 0;
 
   // Output hold
   bit                  info_held = 0;
@@ -269,6 +343,9 @@ class mgw_rx_checker;
     mgw_rx_frame frame = open_frame;
     longint      first_edge;
     longint      last_edge;
+    if (keep_open != null)
+      $fatal(1, "checker: resync at cycle %0d before the start of frame that would keep seq %0d, not predicted",
+             cyc, keep_open.seq);
     if (frame != null) begin
       first_edge = frame.t_first + lat_dm - 1;
       last_edge  = exact() ? frame.t_first + lat_dm : frame.sof_last;
@@ -293,6 +370,7 @@ class mgw_rx_checker;
         cut_pending = frame;
         push_aborted(frame);
         aborted_by_resync++;
+        schedule_abort(frame);
       end
     end
     if (last_closed != null && last_closed.group == groups_started - 1 &&
@@ -330,6 +408,7 @@ class mgw_rx_checker;
       end
       frame.cfg     = dec_active.copy();
       frame.started = 1;
+      next_start(frame);
       decoder_take(frame);
       sof_taken.push_back(cyc);
       if (verbose)
@@ -359,10 +438,12 @@ class mgw_rx_checker;
       if (frame.cfg.mode != running_mode) mode_starts++;
       running_mode = frame.cfg.mode;
     end else if (frame.cfg.mode != running_mode) begin
-      frame.dropped = 1;
+      frame.dropped      = 1;
+      frame.mode_dropped = 1;
       mode_drops++;
     end
     if (!frame.dropped) held.push_back(frame);
+    if (!frame.dropped && predict_drops) set_q.push_back(frame);
     sof_log.push_back(frame);
     if (verbose || frame.dropped)
       $display("[%0d] checker: seq %0d (group %0d frame %0d) in mode %0d %s, %0d frames held in mode %0d",
@@ -424,18 +505,26 @@ class mgw_rx_checker;
       return;
     end
 
-    // The decoder aborts a frame whose beats take longer than the idle allowance of its mode
+    // The decoder aborts a frame whose beats take longer than the idle allowance of its mode.
+    // With its start of frame at a known edge, a frame is surely aborted once its last beat,
+    // LAT_DM - 1 cycles or more after its symbols, misses the allowance, and a span between
+    // that and the keep margin is kept if the next start of frame comes within 128 + G cycles.
     span = int'(frame.t_last - frame.t_first);
     keep_span = 127 + frame.cfg.idle_allowance() -
         (frame.sof_first == frame.sof_last ? keep_margin_exact : keep_margin_other);
-    abort_span = 127 + frame.cfg.idle_allowance() + abort_margin;
-    if (span > keep_span && span < abort_span)
-      $fatal(1, "checker: seq %0d spans %0d cycles of symbol beats, between %0d (kept) and %0d (aborted), not predicted",
-             frame.seq, span, keep_span, abort_span);
+    abort_span = frame.sof_first == frame.sof_last ? 129 + frame.cfg.idle_allowance() :
+        127 + frame.cfg.idle_allowance() + abort_margin;
+    if (span > keep_span && span < abort_span) begin
+      if (frame.sof_first != frame.sof_last)
+        $fatal(1, "checker: seq %0d spans %0d cycles of symbol beats, between %0d (kept) and %0d (aborted), not predicted",
+               frame.seq, span, keep_span, abort_span);
+      frame.keep_pending = 1;
+    end
     if (span >= abort_span) begin
       frame.left_at = frame.sof_last + 127 + frame.cfg.idle_allowance();
       push_aborted(frame);
       aborted_by_gap++;
+      schedule_abort(frame);
       return;
     end
     if (span > longest_kept_span) longest_kept_span = span;
@@ -454,6 +543,7 @@ class mgw_rx_checker;
     record.frame = f;
     record.source_frame = frame;
     record.cfg   = frame.cfg;
+    frame.record = record;
     record.cfg.to_model(hard, model_cfg);
     mgw_rx_model_decode(model_cfg, llr, info, record.res);
     record.info = info;
@@ -462,6 +552,8 @@ class mgw_rx_checker;
       record.sent = src.started[record.group].info[f];
     expect_q.push_back(record);
     frames_expected++;
+    fill_done(frame);
+    if (frame.keep_pending) keep_open = frame;
     if (verbose)
       $display("[%0d] checker: seq %0d expected from group %0d frame %0d, %s, status 0x%08h", cyc,
                record.seq, record.group, f, record.cfg.text(), record.status);
@@ -577,7 +669,7 @@ class mgw_rx_checker;
       $fatal(1, "checker: seq %0d (group %0d frame %0d) left, but the decoder should have aborted it",
              seq, record.group, record.frame);
     if (record.fate == RX_FRAME_DROPPED)
-      $fatal(1, "checker: seq %0d (group %0d frame %0d) left, but the decoder should have dropped it at its start of frame",
+      $fatal(1, "checker: seq %0d (group %0d frame %0d) left, but the decoder should have dropped it",
              seq, record.group, record.frame);
     record.source_frame.left_at = cyc;
     check_latency(record);
@@ -638,6 +730,286 @@ class mgw_rx_checker;
     frame_stalls = 0;
   endfunction
 
+  static function longint lowest(longint values[$]);
+    lowest = values[0];
+    foreach (values[i]) if (values[i] < lowest) lowest = values[i];
+  endfunction
+
+  static function longint highest(longint values[$]);
+    highest = values[0];
+    foreach (values[i]) if (values[i] > highest) highest = values[i];
+  endfunction
+
+  // Slot starts and channels
+  function longint slot_after(longint t);
+    longint base = c0 + 15;
+    if (t < base) return base;
+    return base + `MGW_SLOT * ((t - base) / `MGW_SLOT + 1);
+  endfunction
+
+  function int channel_of(longint slot);
+    return int'(((slot - c0 - 15) / `MGW_SLOT) % 2);
+  endfunction
+
+  // Tell whether the set of owner is free for a start of frame in cycle t. A launch shows as the
+  // first output beat EG_OUT_LAT cycles later, so a launch before t is known by t + 5.
+  function mgw_rx_state_e set_state(mgw_rx_frame owner, longint t);
+    if (owner == null) return RX_FREE;
+    case (owner.sched)
+      RX_SCHED_FILL: return RX_BUSY;
+      RX_SCHED_WAIT: return RX_LATER;
+      RX_SCHED_DECODE, RX_SCHED_OUT: begin
+        if (owner.launch >= 0) return owner.launch < t ? RX_FREE : RX_BUSY;
+        if (t <= owner.due || cyc >= t + `MGW_EG_OUT_LAT - 1) return RX_BUSY;
+        return RX_LATER;
+      end
+      RX_SCHED_DROP_DECODE: begin
+        if (owner.drop_hi < t) return RX_FREE;
+        if (owner.drop_lo >= t) return RX_BUSY;
+        return RX_UNSURE;
+      end
+      default: return RX_FREE;
+    endcase
+  endfunction
+
+  function mgw_rx_state_e channel_state(int channel, longint slot);
+    if (channel_hi[channel] <= slot) return RX_FREE;
+    if (channel_lo[channel] > slot) return RX_BUSY;
+    return RX_UNSURE;
+  endfunction
+
+  // Read state of a set at a slot start
+  function mgw_rx_state_e read_state(int set, longint t);
+    mgw_rx_frame reader = set_reader[set];
+    if (reader == null) return RX_FREE;
+    if (reader.done_at >= 0 && reader.done_at < t) return RX_FREE;
+    if (reader.read_at >= 0 && reader.read_at < t) return RX_UNSURE;
+    return RX_BUSY;
+  endfunction
+
+  // Apply the set rule to each start of frame kept for its mode
+  function void set_step();
+    while (set_q.size() > 0) begin
+      mgw_rx_frame   frame = set_q[0];
+      mgw_rx_frame   owner = set_owner[fill_pointer];
+      mgw_rx_state_e first = set_state(owner, frame.sof_first);
+      mgw_rx_state_e last = set_state(owner, frame.sof_last);
+      if (first == RX_LATER || last == RX_LATER) return;
+      void'(set_q.pop_front());
+      if (first == RX_UNSURE || last == RX_UNSURE || first != last)
+        $fatal(1, "checker: start of seq %0d meets set %0d (seq %0d) as it is freed, not predicted",
+               frame.seq, fill_pointer, owner.seq);
+      if (first == RX_BUSY) begin
+        frame.sched   = RX_SCHED_DROP_SET;
+        frame.dropped = 1;
+        frame.left_at = frame.sof_first - 1;
+        set_drops++;
+        $display("[%0d] checker: seq %0d (group %0d frame %0d) dropped at its start, set %0d still holds seq %0d",
+                 cyc, frame.seq, frame.group, frame.frame, fill_pointer, owner.seq);
+      end else begin
+        frame.sched = RX_SCHED_FILL;
+        frame.set   = fill_pointer;
+        set_owner[fill_pointer] = frame;
+        if (verbose) $display("[%0d] checker: seq %0d fills set %0d", cyc, frame.seq, frame.set);
+      end
+    end
+  endfunction
+
+  // End a fill and move the fill pointer
+  function void fill_done(mgw_rx_frame frame);
+    if (!predict_drops) return;
+    if (frame.sched != RX_SCHED_FILL)
+      $fatal(1, "checker: seq %0d complete before its set was decided", frame.seq);
+    frame.sched   = RX_SCHED_WAIT;
+    frame.fill_lo = cyc + lat_dm - 1;
+    fill_pointer  = (frame.set + 1) % `MGW_SETS;
+    decode_q.push_back(frame);
+    fill_open = frame;
+  endfunction
+
+  // Give an aborted frame's set back
+  function void schedule_abort(mgw_rx_frame frame);
+    mgw_rx_frame still[$];
+    if (!predict_drops || frame.dropped) return;
+    if (frame.sched == RX_SCHED_NONE)
+      $fatal(1, "checker: seq %0d aborted before its set was decided, not predicted", frame.seq);
+    frame.sched  = RX_SCHED_ABORT;
+    fill_pointer = frame.set;
+    foreach (decode_q[i]) if (decode_q[i] != frame) still.push_back(decode_q[i]);
+    decode_q = still;
+    if (fill_open == frame) fill_open = null;
+  endfunction
+
+  // Bound the previous frame's beat 127 by this start of frame
+  function void next_start(mgw_rx_frame frame);
+    if (keep_open != null) begin
+      mgw_rx_frame open = keep_open;
+      keep_open = null;
+      if (frame.sof_first != frame.sof_last || frame.sof_last - open.sof_first > 128 + open.cfg.idle_allowance())
+        $fatal(1, "checker: seq %0d starts %0d cycles after seq %0d, whose span is near its idle allowance, not predicted",
+               frame.seq, frame.sof_last - open.sof_first, open.seq);
+      open.keep_pending = 0;
+      gap_keeps_by_next++;
+      if (verbose) $display("[%0d] checker: seq %0d kept, seq %0d starts %0d cycles after it", cyc,
+                            open.seq, frame.seq, frame.sof_last - open.sof_first);
+    end
+    if (fill_open != null) begin
+      fill_open.fill_hi = frame.sof_last - 1;
+      fill_open = null;
+    end
+  endfunction
+
+  // Collect the outcomes at slot starts first and first + 16
+  function void decode_outcomes(mgw_rx_frame frame, longint first, ref longint starts[$],
+                                ref longint drops[$], ref int unsure_reads);
+    for (int k = 0; k < 2; k++) begin
+      longint        slot = first + `MGW_SLOT * k;
+      mgw_rx_state_e channel = channel_state(channel_of(slot), slot);
+      mgw_rx_state_e read = read_state(frame.set, slot);
+      if (channel == RX_BUSY || read == RX_BUSY) begin
+        if (k == 1) drops.push_back(slot);
+        continue;
+      end
+      starts.push_back(slot);
+      if (channel == RX_FREE && read == RX_FREE) return;
+      if (read == RX_UNSURE) unsure_reads++;
+      if (k == 1) drops.push_back(slot);
+    end
+  endfunction
+
+  // Decide decode starts in frame order
+  function void decode_step();
+    while (decode_q.size() > 0) begin
+      mgw_rx_frame frame = decode_q[0];
+      longint      firsts[$];
+      longint      starts[$];
+      longint      drops[$];
+      int          unsure_reads = 0;
+      int          hold = frame.cfg.mode ? `MGW_DECODE_CYCLES_6 : `MGW_DECODE_CYCLES;
+      if (frame.keep_pending) return;
+      if (frame.cfg.mode) begin
+        for (longint t = frame.sof_first; t <= frame.sof_last; t++) begin
+          longint slot = slot_after(t + `MGW_START_6);
+          if (firsts.size() == 0 || firsts[$] != slot) firsts.push_back(slot);
+        end
+      end else begin
+        longint last = frame.fill_lo + fill_cap;
+        if (frame.fill_hi < 0 && cyc < last) return;
+        if (frame.fill_hi >= 0 && frame.fill_hi < last) last = frame.fill_hi;
+        for (longint t = frame.fill_lo; t <= last; t++) begin
+          longint slot = slot_after(t + `MGW_FILL_LAT);
+          if (firsts.size() == 0 || firsts[$] != slot) firsts.push_back(slot);
+        end
+      end
+      if (cyc < firsts[$] + `MGW_SLOT) return;
+      void'(decode_q.pop_front());
+      foreach (firsts[i]) decode_outcomes(frame, firsts[i], starts, drops, unsure_reads);
+      if (starts.size() != 0 && drops.size() != 0)
+        $fatal(1, "checker: decode start of seq %0d in set %0d between %0d and %0d may start or drop (%0d unsure reads), not predicted",
+               frame.seq, frame.set, firsts[0], firsts[$] + `MGW_SLOT, unsure_reads);
+      if (drops.size() != 0) begin
+        frame.sched   = RX_SCHED_DROP_DECODE;
+        frame.drop_lo = lowest(drops);
+        frame.drop_hi = highest(drops);
+        frame.left_at = frame.drop_hi;
+        frame.record.fate = RX_FRAME_DROPPED;
+        frames_expected--;
+        decode_drops++;
+        $display("[%0d] checker: seq %0d (group %0d frame %0d) dropped at decode start %0d, set %0d still read for seq %0d",
+                 cyc, frame.seq, frame.group, frame.frame, frame.drop_hi, frame.set,
+                 set_reader[frame.set] == null ? -1 : set_reader[frame.set].seq);
+        continue;
+      end
+
+      // Hold each channel the frame may take
+      for (int channel = 0; channel < 2; channel++) begin
+        longint times[$];
+        foreach (starts[i]) if (channel_of(starts[i]) == channel) times.push_back(starts[i]);
+        if (times.size() == 0) continue;
+        if (times.size() == starts.size()) begin
+          channel_lo[channel] = lowest(times) + hold;
+          channel_hi[channel] = highest(times) + hold;
+        end else begin
+          if (lowest(times) + hold < channel_lo[channel]) channel_lo[channel] = lowest(times) + hold;
+          if (highest(times) + hold > channel_hi[channel]) channel_hi[channel] = highest(times) + hold;
+        end
+      end
+      frame.sched    = RX_SCHED_DECODE;
+      frame.start_lo = lowest(starts);
+      frame.start_hi = highest(starts);
+      frame.due      = frame.sof_first + (frame.cfg.mode ? `MGW_LAUNCH_6 : `MGW_LAUNCH);
+      set_reader[frame.set] = frame;
+      launch_q.push_back(frame);
+      decode_starts++;
+      if (verbose)
+        $display("[%0d] checker: seq %0d starts decoding in set %0d at %0d to %0d", cyc, frame.seq,
+                 frame.set, frame.start_lo, frame.start_hi);
+    end
+  endfunction
+
+  // Follow egress launches and reads
+  function void egress_step();
+    mgw_rx_frame head;
+    if (!predict_drops) return;
+    head = launch_q.size() > 0 ? launch_q[0] : null;
+    if (vif.info_tvalid === 1'b1 && out_beat == 0 && !out_valid_seen) begin
+      out_valid_seen = 1;
+      if (head == null) $fatal(1, "checker: output frame with no decoded frame waiting");
+      head.launch = cyc - `MGW_EG_OUT_LAT;
+    end
+    if (!(vif.info_tvalid && vif.info_tready) || head == null) return;
+    if (out_beat == read_beat) head.read_at = cyc;
+    if (out_beat != 119) return;
+    if (vif.info_tuser[17:2] != head.seq)
+      $fatal(1, "checker: output frame seq %0d, the schedule has seq %0d next", vif.info_tuser[17:2],
+             head.seq);
+    head.done_at = cyc;
+    head.sched   = RX_SCHED_OUT;
+    out_valid_seen = 0;
+    void'(launch_q.pop_front());
+  endfunction
+
+  // Find the decode window of the frame waiting for a set
+  function void decode_window(int set, mgw_rx_frame reader, output longint first, output longint last);
+    mgw_rx_frame frame = set_owner[set];
+    first = -1;
+    last  = -1;
+    if (frame == null || frame == reader || !(frame.sched inside {RX_SCHED_FILL, RX_SCHED_WAIT})) return;
+    last = 64'h7FFF_FFFF_FFFF;
+    if (frame.cfg.mode) begin
+      first = slot_after(frame.sof_first + `MGW_START_6);
+      last  = slot_after(frame.sof_last + `MGW_START_6) + `MGW_SLOT;
+    end else if (frame.sched == RX_SCHED_FILL) begin
+      first = slot_after(frame.sof_first + 127 + `MGW_FILL_LAT);
+    end else begin
+      first = slot_after(frame.fill_lo + `MGW_FILL_LAT);
+      if (frame.fill_hi >= 0)
+        last = slot_after((frame.fill_hi < frame.fill_lo + fill_cap ? frame.fill_hi : frame.fill_lo + fill_cap) +
+                          `MGW_FILL_LAT) + `MGW_SLOT;
+    end
+  endfunction
+
+  // Drive m_axis_info_tready at random. Hold beat read_beat unless the rest of the frame can be
+  // taken back to back before the next decode start into its set, or that start has passed,
+  // because the specification leaves a decode start during the last reads open.
+  function void sink_step();
+    bit          ready = $urandom_range(99, 0) < sink_ready_percent;
+    mgw_rx_frame reader = launch_q.size() > 0 ? launch_q[0] : null;
+    if (reader != null && out_beat == read_beat && sink_forced != reader) begin
+      longint first;
+      longint last;
+      longint taken = cyc + 1;
+      decode_window(reader.set, reader, first, last);
+      if (first < 0 || taken + 119 - read_beat + 2 < first) sink_forced = reader;
+      else if (taken < last) begin
+        ready = 0;
+        sink_holds++;
+      end
+    end
+    if (reader != null && reader == sink_forced && out_beat >= read_beat) ready = 1;
+    vif.info_tready <= ready;
+  endfunction
+
   // Drop what the datapath held
   function void datapath_reset();
     frames_flushed += expect_q.size() + sof_q.size();
@@ -654,6 +1026,19 @@ class mgw_rx_checker;
     last_closed = null;
     held.delete();
     cut_pending = null;
+    set_owner    = '{default: null};
+    set_reader   = '{default: null};
+    fill_pointer = 0;
+    channel_lo   = '{0, 0};
+    channel_hi   = '{0, 0};
+    set_q.delete();
+    decode_q.delete();
+    launch_q.delete();
+    fill_open    = null;
+    keep_open    = null;
+    out_valid_seen = 0;
+    sink_forced  = null;
+    c0           = cyc + 2;
     last_frame_out_at = -1000000;
     first_beat_stalled = 0;
     frame_stalls = 0;
@@ -673,8 +1058,14 @@ class mgw_rx_checker;
       end else begin
         decoder_sof_step();
         symbol_step();
+        egress_step();
         output_step();
+        if (predict_drops) begin
+          set_step();
+          decode_step();
+        end
       end
+      if (sink_on) sink_step();
       rst_n_prev = vif.rst_n;
 
       // Reset the registers at the end of the cycle
@@ -718,14 +1109,15 @@ class mgw_rx_checker;
                       "%0d commits (%0d system), %0d decoder writes (%0d commits), ",
                       "%0d register events within two cycles of a start of frame, ",
                       "%0d frames expected, %0d checked, %0d against the source, %0d aborted ",
-                      "(%0d by resync, %0d by gaps), %0d dropped for their mode, %0d mode changes, ",
+                      "(%0d by resync, %0d by gaps), %0d dropped for their mode, %0d for want of a set, ",
+                      "%0d at decode start, %0d mode changes, ",
                       "%0d missing, %0d flushed, %0d cut, latency exact for %0d frames and bounded ",
                       "for %0d, output stalled in %0d cycles"},
                      groups_started, flywheel_starts, resyncs, groups_demapped, groups_discarded,
                      commits_applied, sys_commits_applied, dec_writes, dec_commit_writes,
                      dec_events_near_sof + presetn_near_sof, frames_expected, frames_checked,
                      frames_clean, frames_aborted, aborted_by_resync, aborted_by_gap, mode_drops,
-                     mode_starts, frames_missing, frames_flushed, frames_cut, latency_exact,
-                     latency_bounded, info_stalls);
+                     set_drops, decode_drops, mode_starts, frames_missing, frames_flushed, frames_cut,
+                     latency_exact, latency_bounded, info_stalls);
   endfunction
 endclass

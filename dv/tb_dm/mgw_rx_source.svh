@@ -102,6 +102,7 @@ class mgw_rx_source;
   int                  info_stall_percent = 0;
   int                  info_stall_max = 8;
   int                  info_stall_left = 0;
+  bit                  info_drive = 1;
   int                  first_after_reset_taken = 0;
   int                  first_after_reset_missed = 0;
 
@@ -218,7 +219,7 @@ class mgw_rx_source;
       if (info_stall_left > 0) info_stall_left--;
       else if ($urandom_range(99, 0) < info_stall_percent)
         info_stall_left = $urandom_range(info_stall_max, 1);
-      vif.info_tready <= info_stall_left == 0;
+      if (info_drive) vif.info_tready <= info_stall_left == 0;
     end
   endtask
 
