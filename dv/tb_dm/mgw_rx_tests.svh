@@ -37,7 +37,8 @@ class mgw_rx_tests;
     case (name)
       "rx_loop", "rx_sys_commit", "rx_commit_every_group", "rx_regs", "rx_resets",
       "rx_line_rate", "rx_dec_writes", "rx_presetn_sof", "rx_gaps_few", "rx_gaps_many",
-      "rx_info_stall", "rx_resync_line", "rx_mode6_rate", "rx_mode_commit": ;
+      "rx_info_stall", "rx_resync_line", "rx_mode6_rate", "rx_mode_commit",
+      "rx_mode_commit_stall", "rx_info_drops": ;
       default: begin
         taken = 1'b0;
         return;
@@ -60,7 +61,9 @@ class mgw_rx_tests;
       "rx_info_stall":         tests.test_info_stall();
       "rx_resync_line":        tests.test_resync_line();
       "rx_mode6_rate":         tests.test_mode6_rate();
-      "rx_mode_commit":        tests.test_mode_commit();
+      "rx_mode_commit":        tests.test_mode_commit(0);
+      "rx_mode_commit_stall":  tests.test_mode_commit(1);
+      "rx_info_drops":         tests.test_info_drops();
       default: ;
     endcase
     $display("%s: %s", name, tests.chk.summary());
@@ -78,8 +81,21 @@ class mgw_rx_tests;
       chk.monitor();
     join_none
     @(posedge vif.clk);
+
+    // Count the slots from the release of rst_n in the checker's cycles
+    @(negedge vif.clk);
+    chk.c0 = env.rst_n_release + 1 - (env.cyc - chk.cyc);
     $display("%s: %s build", name, hard ? "hard" : "soft");
   endtask
+
+  // Predict the drops at start of frame and decode start, with the output driven at random in
+  // ready_percent of cycles
+  function void drop_sink(int ready_percent);
+    chk.predict_drops = 1;
+    chk.sink_on = 1;
+    chk.sink_ready_percent = ready_percent;
+    src.info_drive = 0;
+  endfunction
 
   function void set_watchdog(longint cycles);
     chk.watchdog = cycles;
@@ -603,6 +619,7 @@ class mgw_rx_tests;
     longint          start;
     set_watchdog(60000);
     chk.check_sent = 1;
+    chk.predict_drops = 1;
     cfg.iters = 4;
     cfg.early = 0;
     write_table(RX_FORMAT_8QAM, 0);
@@ -818,31 +835,53 @@ class mgw_rx_tests;
     foreach (chk.halves_seen[h]) $display("%s: %0d frames ran %0d halves", name, chk.halves_seen[h], h);
   endtask
 
-  // Symbol beats left out inside frames: a few, which every frame survives, or many, which
-  // abort the frame as a framing error and leave every later frame exact
+  // Symbol beats left out inside frames. Few: 1, 2 or 3 line-rate beats, which the frame
+  // survives, or just more than its idle allowance takes, which aborts it. At the line rate n
+  // pattern beats take floor or ceil of 80n/49 cycles. A frame is kept when the next start of
+  // frame comes at most 128 + G = 144 cycles after its own, which holds for up to 2 beats in
+  // frame 0 (88 beats to the next frame) and 3 in frames 1 and 2 (85 + 3). It is aborted when its
+  // own span is 145 cycles or more, which holds from 4 beats in frame 0 (85 + 4) and 5 in frames 1
+  // and 2. Many: 20 to 40 beats left out inside one frame of each group.
   task test_gaps(bit many);
     int              groups = 9;
     int              planned = 0;
+    int              keep_limit[3] = '{2, 3, 3};
+    int              abort_limit[3] = '{4, 5, 5};
+    int              left_out[int];
+    int              kept_by_count[int];
+    int              expect_kept = 0;
+    int              expect_aborted = 0;
     longint unsigned start_counts[`MGW_COUNTERS];
     longint unsigned after[`MGW_COUNTERS];
     set_watchdog(80000);
     chk.check_sent = 1;
+    chk.predict_drops = 1;
     src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
     write_table(RX_FORMAT_8QAM, 0);
     commit(2'b01);
 
-    // Few: one line-rate beat left out inside each frame, which the idle allowance covers. Many:
-    // 20 to 40 beats left out inside one frame of each group, kept clear of the frame borders.
+    // Place the gaps clear of the frame borders, split in two places now and then
     for (int g = 0; g < groups; g++) begin
       int first[3] = '{8, 94, 180};
       int last[3] = '{78, 162, 248};
       if (many) begin
         int f = g % 3;
         src.leave_out(g, $urandom_range(last[f], first[f]), $urandom_range(40, 20));
+        left_out[3*g+f] = 40;
         planned++;
       end else begin
         for (int f = 0; f < 3; f++) begin
-          src.leave_out(g, $urandom_range(last[f], first[f]), 1);
+          int choice = (g + 2 * f) % 4;
+          int beats = choice < 3 ? choice + 1 : abort_limit[f] + $urandom_range(2, 0);
+          int middle = (first[f] + last[f]) / 2;
+          if (beats > keep_limit[f] && beats < abort_limit[f]) beats = keep_limit[f];
+          if (beats > 1 && $urandom_range(1, 0)) begin
+            src.leave_out(g, $urandom_range(middle - 2, first[f]), beats / 2);
+            src.leave_out(g, $urandom_range(last[f], middle + 2), beats - beats / 2);
+          end else src.leave_out(g, $urandom_range(last[f], first[f]), beats);
+          left_out[3*g+f] = beats;
+          if (beats <= keep_limit[f]) expect_kept++;
+          else expect_aborted++;
           planned++;
         end
       end
@@ -855,18 +894,39 @@ class mgw_rx_tests;
     src.send(groups);
     wait_out();
     apb.read_counters(0, after);
-    $display("%s: %0d gaps, %0d beats left out, longest span of a kept frame %0d cycles", name,
-             planned, src.beats_left_out, chk.longest_kept_span);
+    $display("%s: %0d gaps, %0d beats left out, longest span of a kept frame %0d cycles, %0d kept by the next start of frame",
+             name, planned, src.beats_left_out, chk.longest_kept_span, chk.gap_keeps_by_next);
     $display("%s: decoder counters %s", name, dec_counter_text(after));
+
+    // Compare each frame's fate with the plan
+    foreach (chk.sof_log[i]) begin
+      mgw_rx_frame frame = chk.sof_log[i];
+      int          beats = left_out[3*frame.group+frame.frame];
+      bit          kept = frame.record != null;
+      bit          expected = many ? 0 : beats <= keep_limit[frame.frame];
+      if (!left_out.exists(3 * frame.group + frame.frame)) continue;
+      if (kept != expected)
+        $fatal(1, "%s: seq %0d (group %0d frame %0d) with %0d beats left out %s, expected %s", name,
+               frame.seq, frame.group, frame.frame, beats, kept ? "kept" : "aborted",
+               expected ? "kept" : "aborted");
+      if (kept) kept_by_count[beats]++;
+    end
     if (many) begin
       if (chk.aborted_by_gap != planned || chk.frames_checked != 3 * groups - planned)
         $fatal(1, "%s: %0d frames aborted by gaps and %0d checked, expected %0d and %0d", name,
                chk.aborted_by_gap, chk.frames_checked, planned, 3 * groups - planned);
     end else begin
-      if (chk.frames_checked != 3 * groups || chk.frames_aborted != 0)
-        $fatal(1, "%s: %0d frames checked and %0d aborted, expected %0d and 0", name,
-               chk.frames_checked, chk.frames_aborted, 3 * groups);
-      if (chk.longest_kept_span < 140)
+      for (int beats = 1; beats <= 3; beats++) begin
+        $display("%s: %0d frames kept with %0d beats left out", name,
+                 kept_by_count.exists(beats) ? kept_by_count[beats] : 0, beats);
+        if (!kept_by_count.exists(beats))
+          $fatal(1, "%s: no frame kept with %0d beats left out", name, beats);
+      end
+      if (chk.frames_checked != expect_kept || chk.aborted_by_gap != expect_aborted ||
+          chk.frames_aborted != expect_aborted)
+        $fatal(1, "%s: %0d frames checked and %0d aborted, expected %0d and %0d", name,
+               chk.frames_checked, chk.frames_aborted, expect_kept, expect_aborted);
+      if (chk.longest_kept_span < 142 || chk.gap_keeps_by_next == 0)
         $fatal(1, "%s: no frame took longer than %0d cycles, the gaps missed the frames", name,
                chk.longest_kept_span);
     end
@@ -879,12 +939,67 @@ class mgw_rx_tests;
       $fatal(1, "%s: %0d of %0d frames equal to the source", name, chk.frames_clean, chk.frames_checked);
   endtask
 
+  // Random backpressure on m_axis_info at the line rate, heavy enough in the middle groups that
+  // egress falls behind. Frames are dropped at their start for want of a set and at decode start
+  // while their set is still read, and every drop is predicted by sequence number.
+  task test_info_drops();
+    int              groups = 14;
+    int              levels[3] = '{45, 60, 75};
+    longint unsigned first_counts[`MGW_COUNTERS];
+    longint unsigned after[`MGW_COUNTERS];
+    longint unsigned delta[`MGW_COUNTERS];
+    set_watchdog(120000);
+    chk.check_sent = 1;
+    drop_sink(100);
+    src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
+    write_table(RX_FORMAT_8QAM, 0);
+    commit(2'b01);
+    src.pace = RX_PACE_LINE;
+    apb.read_counters(0, first_counts);
+    fork
+      src.encode(3 * groups);
+      src.send(groups);
+
+      // Stall the output harder from group 2 and let it drain over the last three groups
+      for (int g = 0; g < groups; g++) begin
+        while (chk.groups_started <= g) @(posedge vif.clk);
+        chk.sink_ready_percent = g >= 2 && g < groups - 3 ? levels[$urandom_range(2, 0)] : 100;
+        $display("[%0d] %s: group %0d, output ready in %0d%% of cycles", chk.cyc, name, g,
+                 chk.sink_ready_percent);
+      end
+    join
+    wait_out();
+    apb.read_counters(0, after);
+    counter_delta(first_counts, after, delta);
+    $display("%s: decoder counters %s", name, dec_counter_text(delta));
+    $display("%s: %0d dropped for want of a set, %0d at decode start, %0d decode starts, %0d holds of beat %0d",
+             name, chk.set_drops, chk.decode_drops, chk.decode_starts, chk.sink_holds, chk.read_beat);
+    if (chk.set_drops == 0 || chk.decode_drops == 0)
+      $fatal(1, "%s: %0d drops at start of frame and %0d at decode start, expected some of each", name,
+             chk.set_drops, chk.decode_drops);
+    if (chk.frames_checked + chk.set_drops + chk.decode_drops != 3 * groups ||
+        chk.frames_dropped != chk.set_drops + chk.decode_drops || chk.frames_checked != chk.frames_expected)
+      $fatal(1, "%s: %0d frames checked, %0d expected, %0d passed over as dropped, of %0d sent", name,
+             chk.frames_checked, chk.frames_expected, chk.frames_dropped, 3 * groups);
+    if (delta[1] != chk.set_drops || delta[2] != chk.decode_drops || delta[3] != 0 ||
+        delta[0] != chk.frames_checked + chk.decode_drops || delta[4] != chk.frames_checked)
+      $fatal(1, "%s: decoder counted %s, expected %0d in, %0d dropped at start, %0d at decode start, %0d out",
+             name, dec_counter_text(delta), chk.frames_checked + chk.decode_drops, chk.set_drops,
+             chk.decode_drops, chk.frames_checked);
+    if (chk.frames_clean != chk.frames_checked)
+      $fatal(1, "%s: %0d of %0d frames equal to the source", name, chk.frames_clean, chk.frames_checked);
+    if (src.sym_ready_low_count != 0)
+      $fatal(1, "%s: s_axis_sym_tready low in %0d cycles", name, src.sym_ready_low_count);
+    apb.read_expect(13'h0030, 32'h00000001, "IRQ_STATUS");
+  endtask
+
   // Random stalls of m_axis_info at the line rate
   task test_info_stall();
     int              groups = 16;
     longint unsigned counts[`MGW_COUNTERS];
     set_watchdog(100000);
     chk.check_sent = 1;
+    chk.predict_drops = 1;
     src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
     write_table(RX_FORMAT_8QAM, 0);
     commit(2'b01);
@@ -916,6 +1031,7 @@ class mgw_rx_tests;
     longint unsigned dm[`MGW_COUNTERS];
     set_watchdog(80000);
     chk.check_sent = 1;
+    chk.predict_drops = 1;
     src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
     write_table(RX_FORMAT_8QAM, 0);
     commit(2'b01);
@@ -1039,8 +1155,10 @@ class mgw_rx_tests;
   // System commits that change the decoder's mode under traffic, four to six iterations and
   // back. The groups of the six-iteration mode come at two thirds of the line rate. From the
   // frame 0 of the commit's group on, every start of frame is dropped until the decoder is
-  // empty, and the checker predicts each one from the decoder's occupancy.
-  task test_mode_commit();
+  // empty, and the checker predicts each one from the decoder's occupancy. With stall, the
+  // output is ready in 65% of cycles at random, which lengthens the drain and drops frames for
+  // want of a set or at decode start as well.
+  task test_mode_commit(bit stall);
     int              total = 13;
     int              change_group[2] = '{3, 8};
     mgw_rx_dec_cfg   cfgs[3];
@@ -1059,6 +1177,8 @@ class mgw_rx_tests;
     cfgs[2].iters = 7 - cfgs[0].iters;
     cfgs[2].early = 0;
     for (int k = 0; k < 3; k++) $display("%s: settings %0d %s", name, k, cfgs[k].text());
+    chk.predict_drops = 1;
+    if (stall) drop_sink(65);
     write_table(RX_FORMAT_8QAM, 0);
     write_dec(cfgs[0]);
     commit(2'b10);
@@ -1096,12 +1216,13 @@ class mgw_rx_tests;
       if (frame.cfg.mode != cfgs[k].mode || frame.cfg.iters != cfgs[k].iters)
         $fatal(1, "%s: seq %0d (group %0d frame %0d) took %s, expected %s", name, frame.seq,
                frame.group, frame.frame, frame.cfg.text(), cfgs[k].text());
-      if (frame.dropped) dropped++;
+      if (frame.mode_dropped) dropped++;
       else kept++;
     end
 
     // Drop exactly the frames of the new mode that start no later than the last frame of the
-    // old mode leaves, which is its latency and 119 beats after its start with the output ready
+    // old mode leaves, which is its latency and 119 beats after its start with the output ready.
+    // Under backpressure it is the cycle of its last beat, or of its drop at decode start.
     for (int k = 0; k < 2; k++) begin
       mgw_rx_frame last_old;
       mgw_rx_frame first_new;
@@ -1114,20 +1235,28 @@ class mgw_rx_tests;
       first_new = null;
       drops     = 0;
       old_mode  = cfgs[k].mode;
-      foreach (chk.sof_log[i])
-        if (chk.sof_log[i].group < change_group[k] && !chk.sof_log[i].dropped) last_old = chk.sof_log[i];
-      drain_end = last_old.sof_first + (old_mode ? `MGW_LATENCY_6 : `MGW_LATENCY) + 119;
+      drain_end = -1;
+      foreach (chk.sof_log[i]) begin
+        mgw_rx_frame frame = chk.sof_log[i];
+        longint      left = stall ? frame.left_at :
+                                    frame.sof_first + (old_mode ? `MGW_LATENCY_6 : `MGW_LATENCY) + 119;
+        if (frame.group >= change_group[k] || frame.dropped) continue;
+        if (k == 1 && frame.group < change_group[0]) continue;
+        last_old = frame;
+        if (left > drain_end) drain_end = left;
+      end
       foreach (chk.sof_log[i]) begin
         mgw_rx_frame frame = chk.sof_log[i];
         int          k_frame = frame.group >= change_group[1] ? 1 : (frame.group >= change_group[0] ? 0 : -1);
         bit          drop = k_frame == k && frame.sof_first <= drain_end;
         if (k_frame >= 0 && k_frame != k) continue;
-        if (frame.dropped != drop)
+        if (frame.mode_dropped != drop)
           $fatal(1, "%s: seq %0d (group %0d frame %0d) starting %0d cycles after the last old frame %s, expected %s",
                  name, frame.seq, frame.group, frame.frame, frame.sof_first - last_old.sof_first,
                  frame.dropped ? "dropped" : "kept", drop ? "dropped" : "kept");
         if (drop) drops++;
-        if (k_frame == k && !frame.dropped && first_new == null) first_new = frame;
+        if (k_frame == k && !frame.dropped && first_new == null &&
+            chk.status_seen.exists(frame.seq)) first_new = frame;
       end
       if (drops == 0 || first_new == null)
         $fatal(1, "%s: change %0d dropped %0d frames", name, k, drops);
@@ -1143,15 +1272,27 @@ class mgw_rx_tests;
     // Compare the counters and the frames out with the prediction
     if (src.sym_ready_low_count != 0)
       $fatal(1, "%s: s_axis_sym_tready low in %0d cycles", name, src.sym_ready_low_count);
-    if (kept + dropped != 3 * total || chk.mode_drops != dropped || chk.frames_dropped != dropped)
-      $fatal(1, "%s: %0d starts of frame logged, %0d dropped, checker %0d and %0d", name,
-             kept + dropped, dropped, chk.mode_drops, chk.frames_dropped);
-    if (delta[1] != dropped || delta[0] != kept || delta[4] != kept || delta[2] != 0 || delta[3] != 0)
-      $fatal(1, "%s: decoder counted %s, expected %0d in and out and %0d dropped at their start",
-             name, dec_counter_text(delta), kept, dropped);
-    if (chk.frames_checked != kept || chk.frames_clean != kept || chk.latency_exact != kept)
+    $display("%s: %0d dropped for their mode, %0d for want of a set, %0d at decode start", name,
+             dropped, chk.set_drops, chk.decode_drops);
+    if (!stall && chk.set_drops + chk.decode_drops != 0)
+      $fatal(1, "%s: %0d drops for want of a set and %0d at decode start with the output ready", name,
+             chk.set_drops, chk.decode_drops);
+    kept -= chk.set_drops + chk.decode_drops;
+    if (kept + dropped + chk.set_drops + chk.decode_drops != 3 * total || chk.mode_drops != dropped ||
+        chk.frames_dropped != dropped + chk.set_drops + chk.decode_drops)
+      $fatal(1, "%s: %0d starts of frame logged, %0d dropped for their mode, checker %0d and %0d dropped in all",
+             name, kept + dropped + chk.set_drops + chk.decode_drops, dropped, chk.mode_drops,
+             chk.frames_dropped);
+    if (delta[1] != dropped + chk.set_drops || delta[0] != kept + chk.decode_drops || delta[4] != kept ||
+        delta[2] != chk.decode_drops || delta[3] != 0)
+      $fatal(1, "%s: decoder counted %s, expected %0d in, %0d out, %0d dropped at their start and %0d at decode start",
+             name, dec_counter_text(delta), kept + chk.decode_drops, kept, dropped + chk.set_drops,
+             chk.decode_drops);
+    if (chk.frames_checked != kept || chk.frames_clean != kept || !stall && chk.latency_exact != kept)
       $fatal(1, "%s: %0d frames checked, %0d equal to the source, %0d with exact latency, expected %0d",
              name, chk.frames_checked, chk.frames_clean, chk.latency_exact, kept);
+    if (stall && chk.info_stalls < 500)
+      $fatal(1, "%s: output stalled in only %0d cycles", name, chk.info_stalls);
     apb.read_expect(13'h0030, 32'h00000001, "IRQ_STATUS");
     apb.read_expect(13'h0020, cfgs[2].ctrl_word(), "ACT_CTRL");
     foreach (chk.halves_seen[h]) $display("%s: %0d frames ran %0d halves", name, chk.halves_seen[h], h);
