@@ -585,6 +585,12 @@ cycle either way is marked unsure, and the tests fail on one.
        empty, by sequence number and counters, the first frame of the new
        mode exact (review case 24).
      - Mode change through ``mgw_rx``
+   * - ``rx_mode_commit_stall``
+     - ``rx_mode_commit`` with the output ready in 65% of cycles at random:
+       the drain lasts until the last old frame's last beat is taken, and
+       the drops for the mode, for want of a set and at decode start are
+       predicted by sequence number and counters.
+     - Mode change through ``mgw_rx`` under backpressure
 
 Demapper tests
 ~~~~~~~~~~~~~~
@@ -611,11 +617,36 @@ predicts the frames that the decoder aborts: the frame cut by a
 resynchronisation, and a frame whose symbol beats span more than the idle
 allowance. The latency of a frame's last LLR beat is not specified, so a
 span is taken as kept up to 141 cycles (138 off the pattern) and as aborted
-from 160 cycles, and a span in between, or a resynchronisation that may or
-may not catch a frame's first or last LLR beat, stops the test as not
-predicted. The demapper's own tests measured the span at the output within
-one cycle of the span at the input at the line rate, and up to four cycles
-longer above it. The symbol unit also has a unit testbench
+from 160 cycles off the pattern. On the pattern the checker uses two bounds
+that follow from the specification: the last beat reaches the decoder no
+earlier than ``LAT_DM - 1`` cycles after the symbol beat that completes it
+(the pipeline without the first word's wait), and before the next frame's
+first beat. A frame that spans 145 cycles or more is therefore aborted, and a
+frame with a longer span than 141 cycles is kept when the next start of frame
+comes at most ``128 + G`` cycles after its own. Any other span, or a
+resynchronisation that may or may not catch a frame's first or last LLR
+beat, stops the test as not predicted. The demapper's own tests measured the
+span at the output within one cycle of the span at the input at the line
+rate, and up to four cycles longer above it.
+
+Tests that set ``predict_drops`` also predict the decoder's schedule from the
+ports (``mgw_rx_check.svh``). The checker counts slot starts from the release
+of ``rst_n``, gives each kept start of frame the set at the fill pointer,
+places beat 127 of each frame between the two bounds above, and takes the
+decode start at the first of the two slot starts that follow whose channel is
+free and whose set egress has read. A frame is dropped at its start when the
+owner of its set was not launched in a cycle before it, and the launch is
+read off the output as the cycle 6 cycles before the frame's first beat is
+valid. A set counts as read once its last output beat is taken and as unread
+until beat 95 is taken, as in the schedule predictor of ``dv/tb``. Each drop
+is predicted by sequence number, the frame must never leave, the frames that
+leave must come in the predicted order, and DROP_SOF, DROP_DECODE, FRAMES_IN
+and FRAMES_OUT must match. A case where the outcome depends on what the
+specification leaves open stops the test as not predicted. To avoid a decode
+start during the last reads of its set, the random output sink of the drop
+tests takes beat 95 only where the remaining beats can be taken back to back
+before the next decode start into that set, or after that decode start has
+passed. The symbol unit also has a unit testbench
 (``make unit-dm_sym``) that runs a soft and a hard unit side by side on
 200,000 symbols a seed against the model, with every table field driven at
 its own stage and tables that change between single symbols.
@@ -725,15 +756,27 @@ its own stage and tables that change between single symbols.
        edges before to two after a decoder start of frame, under line-rate
        traffic, each followed by a new table, new settings and a system
        commit. Every frame is checked against the model and the source.
-   * - ``rx_gaps_few``, ``rx_gaps_many``
-     - One line-rate beat left out inside every frame, within the idle
-       allowance, so every frame leaves exact. Then 20 to 40 beats left out
-       inside one frame of each group: that frame is aborted and counted in
-       FRAMING_ERR, and every other frame is exact.
+   * - ``rx_gaps_few``
+     - One, two or three line-rate beats left out inside a frame, in one
+       place or two, and frames with just more beats left out than the idle
+       allowance takes (4 to 6 in frame 0 of a group, 5 to 7 in frames 1 and
+       2). Frame 0 takes up to two beats and frames 1 and 2 up to three. The
+       frames within the allowance leave exact, each of one, two and three
+       beats at least once, and the others are aborted and counted in
+       FRAMING_ERR.
+   * - ``rx_gaps_many``
+     - 20 to 40 beats left out inside one frame of each group: that frame is
+       aborted and counted in FRAMING_ERR, and every other frame is exact.
    * - ``rx_info_stall``
      - Random stalls of ``m_axis_info`` (a stall of 1 to 10 cycles starting
        in 2% of cycles) at the line rate: no drop, every frame exact, and
        each stalled beat held unchanged.
+   * - ``rx_info_drops``
+     - Random backpressure on ``m_axis_info`` at the line rate, ready in 45%,
+       60% or 75% of cycles from group 2 to group 10 of 14, with the schedule
+       predicted. Frames are dropped for want of a set and at decode start,
+       at least one of each, every drop by sequence number, and DROP_SOF,
+       DROP_DECODE, FRAMES_IN and FRAMES_OUT match the prediction.
    * - ``rx_resync_line``
      - A resync inside a frame of every other group at the line rate: the
        cut frame is aborted, FRAMING_ERR and RESYNCS count each once, and
@@ -1493,10 +1536,19 @@ testing, with its reason.
   succeed on the listed seeds (1203, 1206, 1204, 1207), but another seed can
   miss a half and fail the test without a fault in the design; with seed 1
   ``mode6_iters`` finds no frame that stops after half 2.
-* The system checker of ``mgw_rx`` predicts drops for the mode but not drops
-  at decode start or for lack of a frame set, and ``rx_mode_commit`` runs
-  with the output always ready, so a drain lengthened by a stalled output is
-  tested only on ``mgw_top`` (``mode_change_stall``).
+* The schedule prediction of the system checker rests on two figures that
+  the specification does not give. A set counts as read by egress only once
+  its last output beat is taken and as unread until beat 95 is taken, and the
+  drop tests' sink keeps decode starts out of that window, so a decode start
+  during egress's last reads of a set is not tested at system level. A
+  frame's last LLR beat is taken to reach the decoder within 64 cycles of its
+  last symbol beat when no next frame follows. Tests that run off the
+  line-rate pattern or with resets (``rx_loop``, ``rx_sys_commit``,
+  ``rx_commit_every_group``, ``rx_resets``, ``rx_dec_writes``,
+  ``rx_presetn_sof``, ``rx_mode6_rate``) run without it and check that no
+  frame is dropped. Off the pattern a start of frame is known only within 40
+  cycles, and the channel a frame takes then becomes too uncertain to decide
+  later decode starts.
 
 * The frame-store banks (``mgw_fbuf_bank``, one frame set with 96 RAM
   macros and 49,152 ports) did not finish layout: global placement stalled
@@ -1689,11 +1741,12 @@ testing, with its reason.
   cycles. The hard build and the full suite have not been measured with
   these tests.
 * At the line rate a frame's LLRs take about 139 cycles to reach the decoder,
-  within its limit of 143 cycles from start of frame to last beat, so in
-  ``mgw_rx`` the symbol stream can leave out only one line-rate beat inside
-  a frame and be sure to keep it. ``rx_gaps_few`` leaves out one (frames of
-  140 and 141 cycles). Two beats come within a cycle of the limit and are
-  not tested. ``mgw_demap`` alone takes any gaps.
+  within its limit of 143 cycles from start of frame to last beat. With
+  three beats left out of frame 0 of a group, or four out of frame 1 or 2,
+  the frame spans 143 or 144 cycles and the next start of frame comes 145 or
+  146 cycles after its own, so the specification does not decide whether the
+  frame is kept, and ``rx_gaps_few`` does not send those cases. ``mgw_demap``
+  alone takes any gaps.
 * The system checker knows the edge of the decoder's start of frame only
   while the symbols follow the line-rate pattern. At full rate and after
   ``rst_n`` it stops a test with "not predicted" when a decoder register
