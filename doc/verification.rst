@@ -1548,7 +1548,11 @@ testing, with its reason.
   ``rx_presetn_sof``, ``rx_mode6_rate``) run without it and check that no
   frame is dropped. Off the pattern a start of frame is known only within 40
   cycles, and the channel a frame takes then becomes too uncertain to decide
-  later decode starts.
+  later decode starts. The drop tests do not pin the slot phase: with the
+  checker's slot count moved 8 cycles late, ``rx_info_drops`` still passed
+  (seed 991), because the sink keeps every decode start clear of the reads of
+  its set, and each drop then follows from whether those reads end before or
+  after the whole decode window.
 
 * The frame-store banks (``mgw_fbuf_bank``, one frame set with 96 RAM
   macros and 49,152 ports) did not finish layout: global placement stalled
