@@ -1552,7 +1552,12 @@ testing, with its reason.
   checker's slot count moved 8 cycles late, ``rx_info_drops`` still passed
   (seed 991), because the sink keeps every decode start clear of the reads of
   its set, and each drop then follows from whether those reads end before or
-  after the whole decode window.
+  after the whole decode window. The prediction does not hold for every seed:
+  ``make top TEST=rx_info_drops SEED=7`` stops as not predicted at the decode
+  start of seq 27 (slot starts 4669 and 4685), where the channels of earlier
+  frames are known only as ranges, because each frame's beat 127 is known only
+  to within the cycles before the next frame's first beat. Seeds 991, 992 and
+  8 (hard build) pass.
 
 * The frame-store banks (``mgw_fbuf_bank``, one frame set with 96 RAM
   macros and 49,152 ports) did not finish layout: global placement stalled
