@@ -1238,6 +1238,22 @@ Bound checkers
      - 128 beats a frame with the start and last flags on beats 0 and 127,
        every kept information row once and in order, zero rows after a cut,
        and every column a codeword with even parity
+   * - ``mgw_fbuf_chk``
+     - ``mgw_fbuf``
+     - One user of each store a cycle, the bank skew of every access, no
+       request of any user in the first cycle after ``rst_n`` rises
+       (``a_idle_after_reset``), because the bank copies of the reset release
+       the network controls a cycle late, and each lane's copy of the lane
+       controls equal to those of ``eng_in_tag`` whenever ``eng_in_valid``
+   * - ``mgw_ingress_chk``
+     - ``mgw_ingress``
+     - Every bank's stripe copy equal to the stripe whenever ``ch_wr_valid``,
+       besides the framing, fill and mode rules
+   * - ``mgw_dm_in_chk``
+     - ``mgw_dm_in``
+     - The gearbox's advance equal to the advance predicted at the edge
+       before (``a_advance_follows``), on which its registered take relies,
+       besides the group, resynchronisation and discard rules
 
 The scheduler, frame-set, encoder framing, register and monitor checkers and
 the checkers of ingress, lane, decoder, encoder and egress start an assertion
@@ -1281,6 +1297,21 @@ of the ingress events, eleven of them in control logic. Rows m151 to m163 name t
 unit test of their file, and rows m164 to m171 were drawn for top-level tests
 alone. Twelve rows whose lines the mode replaced left the table (m18, m24,
 m38, m40, m41, m42, m45, m46, m49, m103, m148 and m149).
+
+The rework of the frame store's control distribution and of the
+demapper's input gearbox added rows m172 to m221, aimed at every changed
+line where an operator applies: the per-bank registers of the reset and the
+requests, the masking of the requests by ``rst_n``, the slice copies and the
+lane-control copies of the read network (m172 to m180, m190), the write
+network's bank reset copies and write-back hold, the ingress stripe copies,
+the weight-check loop and the monitor's index function (m181 to m187, m189),
+the engine's lane-control copies (m188), and the take, placement and
+prediction of the input gearbox (m191 to m221). Rows m04, m58, m102, m117,
+m118, m122, m139, m151, m153, m165, m166 and m171 left the table because
+their lines are gone. Row m143 left because its fault named the central
+egress stripe register that the read network no longer has, so its copy no
+longer built under lint, and m190 plants the same kind of fault (the
+egress rotator taking the request's stripe) on the copies.
 
 After an RTL edit, ``make mutants-reline`` points each row at the line that now
 holds its text (the nearest copy when the text stands more than once), and
