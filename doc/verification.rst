@@ -1794,13 +1794,18 @@ testing, with its reason.
   record a cycle before ``fill_done``, which the scheduler's proof and checkers
   do not assume, and the decision must stay in the fill cycle, because the
   441-cycle latency has no spare cycle (see below).
-* ``u_ingress.ch_wr_stripe_reg`` drives 32,777 to 49,120 loads in the soft
-  netlist (commit 216b222, ``fanout.txt``), all in the frame store's rotator of
-  the ingress write, which takes one amount for all 16 banks. The register
-  was not copied, because the frame store has no port for a copy per bank
-  (doc/synthesis.rst, Register fan-out). The same holds for the read
-  network's ``out_tag_reg`` first flag and weight bits (9,616 to 23,744
-  loads), whose loads are the inputs of the 16 lanes.
+* Three registers still drive more than about 1,000 loads in the soft
+  netlist of commit 75f57d5 (``make synth``, ``fanout.txt``). The ingress
+  stripe copies (``u_ingress.g_bank[*].stripe_copy_reg``, 2,053 to 3,082
+  loads, against 32,777 to 49,120 on one register before) each set the
+  selects of one bank's 1,024-bit word in the ingress write rotator, because
+  the frame store takes one amount a bank, not one a 256-bit slice. The
+  weight bits of a lane's copy of the lane controls
+  (``u_fbuf.u_rd.g_lane_controls[*].out_lane_reg``, up to 1,491 loads) reach
+  all 256 positions of that lane, which takes one weight at its port and uses
+  it in its first stage. The monitor's snapshot take (1,080 loads) stays
+  inside the monitor. Each reason is in doc/synthesis.rst, and every path from
+  these registers meets the clock in both builds at 1876 and 1782 ps.
 * A frame that uses the whole idle allowance and then waits a full channel
   period finishes decoding on its launch cycle, 435 cycles after its start
   of frame, so the 441-cycle latency has no spare cycle in that case. Only
@@ -1808,12 +1813,6 @@ testing, with its reason.
   egress as they fall due, but only once or twice a run, and the testbench
   cannot see the age of a frame when egress takes it, so there is no cover
   point for that case.
-* The encoder's fan-out copies and the lane's simpler change flag came after
-  the layouts of ``mgw_sabm``, ``mgw_lane`` and ``mgw_enc`` and their
-  routed-netlist proofs, which were not run again. Their results in
-  doc/layout.rst and the table above are of the older RTL. The ingress,
-  egress, scheduler and the 4-lane engine were laid out again on the RTL of
-  the six-iteration mode and are current.
 * The fault operators cannot swap the two indices of the column transpose
   or reorder the allocator's abort and start, so those mistakes have no
   planted-fault row. Row m65 is a sign slip in the transpose index instead.
@@ -1851,25 +1850,26 @@ testing, with its reason.
   This limits the power saving of the early stop, not its correctness.
 * The channel generators of the model use the C library's ``log`` and
   ``cos``, so the exact LLRs of a seed may differ on another C library.
-* ``make synth-demap`` and ``make synth-demap-hard`` fail on timing at
-  commit b1b52e7 (-222.7 ps soft, -276.5 ps hard in the netlist), though the
-  symbol unit meets its cap (27,054 cells soft, 23,388 to 23,448 hard) and
-  no table-copy or output-gearbox register fails. Nearly all failing
-  endpoints are the slots of the input gearbox, on the path from
-  ``rst_n`` and ``s_axis_sym_tvalid`` through the handshake to the
-  placement of a beat. That path met at commit c522521 with the same RTL.
-  In the hard build 36 product registers also fail (-18.5 ps) on the path
-  from the input gearbox across the border of a symbol unit. The fix to
-  make and the runs are in ``synthesis.rst``.
+* ``make synth-demap`` and ``make synth-demap-hard`` still fail on timing
+  after two rounds of changes to the input gearbox, though the symbol unit
+  meets its cap (27,054 cells soft, 23,390 to 23,461 hard). At commit 8e52937
+  the soft netlist misses by -140.1 ps at 4 endpoints and the hard netlist by
+  -104.6 ps at 1, from ``s_axis_sym_tvalid`` to the input's ``tready_reg``
+  (soft also ``base_go_reg``, -92.8 to -12.7 ps). The best soft figure was
+  -69.5 ps at 155 endpoints (commit ebb566e, the first round). The gearbox
+  now places every offered beat behind its fill and takes the beat's place,
+  the word take and the short-word flag from registers predicted for each
+  outcome of the beat, so every slot register meets in both builds, but
+  synthesis merges the pick among the four outcomes back into their adders
+  and the flush reaches the slot selects through a deep buffer tree. Keeping
+  the four outcome nets apart, as the output gearbox keeps its shift, was
+  not tried. The runs are in ``synthesis.rst``.
 * The 24 slice clock-gate latches are listed among the violators of
   ``make synth-demap`` with a slack of exactly 0 ps from ``rst_n``, which
   the target does not count as failing.
-* The synthesis estimate of the demapper misses by 16.8 ps (soft, commit
-  c522521) and 4.9 ps (hard, commit b1b52e7) on the border of a symbol unit
-  inside a slice. The soft build's flat netlist meets that path, and the
-  hard build's fails it by 18.5 ps (see above). The estimate
-  cannot time paths across the borders of a module that synthesis builds
-  once.
+* The synthesis estimate of the demapper misses by 99 ps (soft) and 36 ps
+  (hard) at commit 8e52937, against -140.1 ps and -104.6 ps in the netlists
+  (see above).
 * The demapper's input and output stages were laid out at commits 221a281
   and 2663f02 and changed later (commits c522521 and 9e4e62d in the input
   stage, d067efb and b1b52e7 in the output stage), so their latest RTL has
@@ -1877,7 +1877,7 @@ testing, with its reason.
   register file and both 4-unit slices are laid out and proved equal at
   commit 8d7567e (doc/layout.rst).
 * The gate-level runs of the demapper (``make gate-demap``,
-  ``make gate-demap-hard``, passing on the netlists of commit 8d7567e)
+  ``make gate-demap-hard``, passing on the netlists of commit 8e52937)
   have no delays and cover one group per build.
 * ``dm_counter_saturation``, ``dm_stalled_starts``, ``dm_resync_cut_frame``
   and ``dm_point_strobes`` were written for the six points of the
@@ -1903,16 +1903,13 @@ testing, with its reason.
   while the symbols follow the line-rate pattern. At full rate and after
   ``rst_n`` it stops a test with "not predicted" when a decoder register
   write, a commit or ``presetn`` falls in the 40 cycles where the start may
-  come, so those cases are tested at the line rate only. Its margins for
-  the latency of a frame's last LLR beat (kept up to a span of 141 cycles,
-  aborted from 160) are the testbench's, because the specification gives no
-  latency for that beat. A fault that made the demapper window also decode
+  come, so those cases are tested at the line rate only. Its figures for
+  the latency of a frame's last LLR beat (no earlier than the demapper's
+  frame latency less one cycle after its last symbol beat, and within 64
+  cycles when no frame follows) are the testbench's, because the
+  specification gives no latency for that beat. A fault that made the demapper window also decode
   ``paddr[11]`` is not caught, because offsets 0x800 to 0xFFF are unmapped
   in both windows.
-* The gate-level runs of the demapper passed on the netlists of commit
-  8d7567e. The output gearbox (commit b1b52e7) and the table-ready rule of
-  the register file (commit 6a07045) changed after it, and ``make gate-demap``
-  and ``make gate-demap-hard`` were not run again.
 * ``.ci/run`` took 49 minutes on eight cores (commit 1a630ab) while the
   machine ran two other simulations in its first minutes, so whether the steps run side by side
   meet the aim of about 30 minutes on an idle machine is not known.
