@@ -63,7 +63,7 @@ rows 14 to 16.
      - high
      - A frame never starts later than the wait bound and is dropped instead.
        Ingress drops a frame whose set still holds an unlaunched frame.
-     - ``sets_full_stall``
+     - ``sets_full_stall``, ``rx_info_drops``
    * - 7
      - The encoder had no start of frame, so a reset in mid-frame turned the
        old frame's tail into an extra padded frame.
@@ -249,7 +249,7 @@ resets and byte writes, and against the latency bound.
      - low
      - The specification states the rule: frames are dropped from the group
        start until the decoder is empty, not to a group boundary.
-     - ``rx_mode_commit``
+     - ``rx_mode_commit``, ``rx_mode_commit_stall``
    * - 25
      - Every six-iteration frame has a latency of 649 cycles against the
        requirements' bound of 448. A fill of 128 beats and twelve halves of
