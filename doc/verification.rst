@@ -778,6 +778,22 @@ its own stage and tables that change between single symbols.
        with and without backpressure, so that a new resync comes while the
        output is inside a frame already cut. At least four such resyncs are
        required.
+   * - ``dm_resync_no_table``
+     - Resyncs at beats 1, 2, 3, 85, 86, 87, 127, 128, 170, 171, 172, 254
+       and 255 of a group while no table is valid, before the first commit
+       and after ``presetn``, and the same cuts of demapped groups once a
+       commit is applied. Commits are applied at a resync and at a flywheel
+       start, each followed by resyncs one and two beats later. Twelve
+       groups demapped before ``presetn`` are each cut by a resync into a
+       group with no table: with one of their LLR beats held on
+       ``m_axis_llr``, with their words waiting in the input buffer behind a
+       held output, or one or two beats after the beat that completes the
+       first word of frame 1 or 2. The last part runs with random gaps and
+       backpressure, with the commit written while a discarded group
+       streams in. At each step the test reads GROUPS, RESYNCS, DISCARDED,
+       DM_COMMIT and interrupt bits 0, 1 and 4, and compares them and the
+       number of whole frames out with values it works out from the group
+       rules alone.
    * - ``rx_loop``
      - Encoder, mapper, 4D AWGN channel, demapper and decoder with
        PM-8QAM and the ring-switched format at high SNR: every frame leaves

@@ -9,6 +9,95 @@ typedef enum {
   SYMS_SMALL
 } mgw_dm_syms_e;
 
+// Group accounting expected from the synchronisation and commit rules, entered beat by beat as
+// a test queues its stimulus
+class mgw_dm_sync_plan;
+  bit       synced = 0;
+  int       position = 0;
+  bit       demapped = 0;
+  bit       valid = 0;
+  bit       pending = 0;
+  int       lag = 0;
+  bit [4:0] irq = 0;
+
+  // Counters since the last presetn
+  int       groups = 0;
+  int       resyncs = 0;
+  int       discarded = 0;
+
+  // Totals since the start
+  int       groups_total = 0;
+  int       resyncs_total = 0;
+  int       discarded_total = 0;
+  int       resyncs_discarded = 0;
+  int       cuts_demapped = 0;
+  int       frames_min = 0;
+  int       frames_max = 0;
+
+  // Frames 0 and 1 end inside group beats 85 and 170, so a cut group lets out at most these
+  static function int frames_in(int beats);
+    return int'(beats >= 86) + int'(beats >= 171);
+  endfunction
+
+  function void start(bit resync);
+    if (resync) begin
+      resyncs++;
+      resyncs_total++;
+      irq[IRQ_RESYNC] = 1;
+
+      // Up to lag beats before the cut may still be inside the demapper and are lost with it
+      if (demapped) begin
+        cuts_demapped++;
+        frames_max += frames_in(position);
+        frames_min += frames_in(position - lag);
+      end
+    end
+    if (pending) begin
+      valid   = 1;
+      pending = 0;
+      irq[IRQ_COMMIT] = 1;
+    end
+    demapped = valid;
+    if (demapped) begin
+      groups++;
+      groups_total++;
+    end else begin
+      discarded++;
+      discarded_total++;
+      irq[IRQ_DISCARD] = 1;
+      if (resync) resyncs_discarded++;
+    end
+    position = 0;
+  endfunction
+
+  function void take(bit mark);
+    if (!synced && !mark) return;
+    if (!synced) begin
+      synced = 1;
+      start(0);
+    end else if (position == GROUP_BEATS) start(0);
+    else if (mark) start(1);
+    position++;
+    if (position == GROUP_BEATS && demapped) begin
+      frames_min += 3;
+      frames_max += 3;
+    end
+  endfunction
+
+  function void commit();
+    pending = 1;
+  endfunction
+
+  function void regs_reset();
+    valid     = 0;
+    pending   = 0;
+    irq       = 0;
+    groups    = 0;
+    resyncs   = 0;
+    discarded = 0;
+  endfunction
+endclass
+
 class mgw_dm_tests;
   virtual mgw_dm_tb_if vif;
   bit                  hard;
@@ -75,6 +164,7 @@ class mgw_dm_tests;
       "dm_stalled_starts": test_stalled_starts();
       "dm_resync_cut_frame": test_resync_cut_frame();
       "dm_presetn_group_edge": test_presetn_group_edge();
+      "dm_resync_no_table": test_resync_no_table();
       default: $fatal(1, "tb_dm: unknown test %s", name);
     endcase
     pass();
@@ -1001,5 +1091,219 @@ class mgw_dm_tests;
     if (env.groups != 2 || env.discarded != 1 || env.frames_out != 6)
       $fatal(1, "%s: %0d groups demapped, %0d discarded, %0d frames out, expected 2, 1 and 6",
              name, env.groups, env.discarded, env.frames_out);
+  endtask
+  // Queue beats of random symbols and enter them in the plan, the first marked if asked
+  function void plan_beats(mgw_dm_sync_plan plan, int count, bit mark);
+    for (int k = 0; k < count; k++) begin
+      env.push_beat(beat(SYMS_RANDOM), mark && k == 0);
+      plan.take(mark && k == 0);
+    end
+  endfunction
+
+  function string list_text(int values[$]);
+    string text = "";
+    foreach (values[i]) text = {text, i > 0 ? ", " : "", $sformatf("%0d", values[i])};
+    return text;
+  endfunction
+
+  // Compare counters, frames, DM_COMMIT and interrupt bits with the plan, then clear the bits
+  task plan_check(mgw_dm_sync_plan plan, string step);
+    longint unsigned values[4];
+    bit [31:0]       status;
+    env.wait_sent();
+    env.check_all();
+    env.read_counters(values);
+    $display("%s: %s, GROUPS %0d RESYNCS %0d DISCARDED %0d, %0d frames out (%0d to %0d planned)",
+             name, step, values[CNT_GROUPS], values[CNT_RESYNCS], values[CNT_DISCARDED],
+             env.frames_out, plan.frames_min, plan.frames_max);
+    if (values[CNT_GROUPS] != plan.groups || values[CNT_RESYNCS] != plan.resyncs ||
+        values[CNT_DISCARDED] != plan.discarded)
+      $fatal(1, "%s: %s, GROUPS, RESYNCS and DISCARDED read %0d, %0d and %0d, planned %0d, %0d, %0d",
+             name, step, values[CNT_GROUPS], values[CNT_RESYNCS], values[CNT_DISCARDED],
+             plan.groups, plan.resyncs, plan.discarded);
+    if (env.groups != plan.groups_total || env.discarded != plan.discarded_total ||
+        env.resyncs != plan.resyncs_total)
+      $fatal(1, "%s: %s, monitor saw %0d demapped, %0d discarded, %0d resyncs, planned %0d, %0d, %0d",
+             name, step, env.groups, env.discarded, env.resyncs, plan.groups_total,
+             plan.discarded_total, plan.resyncs_total);
+    if (env.frames_out < plan.frames_min || env.frames_out > plan.frames_max)
+      $fatal(1, "%s: %s, %0d frames out, planned %0d to %0d", name, step, env.frames_out,
+             plan.frames_min, plan.frames_max);
+    env.expect_reg(REG_COMMIT, {29'd0, plan.valid, 1'b0, plan.pending}, step);
+    env.reg_read(REG_IRQ_STATUS, status);
+    if ((status[4:0] & 5'h13) != (plan.irq & 5'h13))
+      $fatal(1, "%s: %s, DM_IRQ_STATUS reads 0x%02h, planned 0x%02h in bits 4, 1 and 0", name, step,
+             status[4:0], plan.irq);
+    env.reg_write(REG_IRQ_STATUS, 32'h13);
+    plan.irq = 0;
+  endtask
+
+  // Resyncs while no table is valid, before the first commit and after presetn, and resyncs
+  // around the commits that end each stretch
+  task test_resync_no_table();
+    mgw_dm_sync_plan plan = new();
+    int              cuts[$] = '{1, 2, 3, 85, 86, 87, 127, 128, 170, 171, 172, 254, 255};
+    int              next_to_key[4] = '{87, 172, 88, 173};
+    int              sent;
+    int              serial;
+    env.watchdog = 120000;
+    env.src.pattern(GAP_LINE, 100, $urandom_range(79, 0));
+    plan.lag = 30;
+
+    // Send five beats ahead of the first mark, cut groups at several beats before any commit,
+    // then mark the flywheel position and leave the next start unmarked
+    cuts.shuffle();
+    $display("%s: no table, cuts after %s beats", name, list_text(cuts));
+    plan_beats(plan, 5, 0);
+    foreach (cuts[i]) plan_beats(plan, cuts[i], 1);
+    plan_beats(plan, GROUP_BEATS, 1);
+    plan_beats(plan, GROUP_BEATS, 1);
+    plan_beats(plan, GROUP_BEATS, 0);
+    plan_beats(plan, 100, 0);
+    plan_check(plan, "before the first commit");
+    if (env.unsynced_beats != 5)
+      $fatal(1, "%s: %0d beats before the first mark, sent 5", name, env.unsynced_beats);
+
+    // Commit with the stream stopped in a discarded group, apply it at a resync and cut the new
+    // group at its second beat
+    env.write_table(format_table(2));
+    plan.commit();
+    env.expect_reg(REG_COMMIT, 32'd1, "commit pending with no table");
+    plan_beats(plan, 1, 1);
+    plan_beats(plan, GROUP_BEATS, 1);
+    plan_beats(plan, GROUP_BEATS, 0);
+
+    // Apply the next commit at a flywheel start, then resync at beats 1 and 2
+    env.wait_sent();
+    write_random_table();
+    plan.commit();
+    plan_beats(plan, 1, 0);
+    plan_beats(plan, 2, 1);
+    plan_beats(plan, 3, 1);
+
+    // Cut demapped groups at the same beats, every other one with the output drained first
+    cuts.shuffle();
+    $display("%s: table valid, cuts after %s beats", name, list_text(cuts));
+    foreach (cuts[i]) begin
+      plan_beats(plan, cuts[i], 1);
+      if (i % 2) begin
+        env.wait_quiet();
+        plan.lag = 0;
+      end else plan.lag = 30;
+    end
+    plan.lag = 30;
+    plan_beats(plan, GROUP_BEATS, 1);
+    plan_beats(plan, GROUP_BEATS, 0);
+    plan_check(plan, "after the first commits");
+
+    // Pulse presetn in a demapped group, which keeps its table until a resync starts a group
+    // with none
+    plan_beats(plan, 120, 1);
+    env.wait_sent();
+    env.pulse_presetn(3);
+    plan.regs_reset();
+    repeat (4) @(posedge vif.clk);
+    plan_beats(plan, 30, 0);
+    cuts.shuffle();
+    $display("%s: presetn, then cuts after 150 and %s beats", name, list_text(cuts));
+    foreach (cuts[i]) plan_beats(plan, cuts[i], 1);
+    plan_beats(plan, GROUP_BEATS, 1);
+    plan_beats(plan, GROUP_BEATS, 0);
+    plan_beats(plan, 60, 0);
+    plan_check(plan, "after presetn");
+
+    // Commit, pulse presetn, then resync into a group with no table. The cut group either holds
+    // an LLR beat on the output, or has words waiting in the input buffer behind a held output,
+    // or took the beat that completes the first word of frame 1 or 2 one or two beats before
+    for (int r = 0; r < 12; r++) begin
+      int kind = r % 3;
+      int position = kind == 2 ? next_to_key[(r / 3) % 4] : $urandom_range(240, 20);
+      int stalled = env.stalled_resyncs;
+      int resyncs_before;
+      env.wait_sent();
+      env.write_table(format_table(r % 3));
+      plan.commit();
+      case (kind)
+        0: begin
+          plan_beats(plan, position - 2, 1);
+          env.wait_quiet();
+          env.pulse_presetn(2);
+          plan.regs_reset();
+          env.sink.hold = 1;
+          repeat (4) @(posedge vif.clk);
+          plan_beats(plan, 2, 0);
+          for (int t = 0; t < 80 && vif.llr_tvalid !== 1'b1; t++) @(posedge vif.clk);
+          resyncs_before = env.resyncs;
+          plan.lag = 2;
+          plan_beats(plan, 40, 1);
+          for (int t = 0; t < 80 && env.resyncs == resyncs_before; t++) @(posedge vif.clk);
+          repeat ($urandom_range(12, 1)) @(posedge vif.clk);
+          env.sink.hold = 0;
+          if (env.stalled_resyncs == stalled)
+            $fatal(1, "%s: the resync after %0d beats was not taken while the output held a beat",
+                   name, position);
+        end
+        1: begin
+          plan_beats(plan, position - 12, 1);
+          env.wait_sent();
+          env.pulse_presetn(2);
+          plan.regs_reset();
+          env.sink.hold = 1;
+          plan.lag = 40;
+          plan_beats(plan, 12, 0);
+          plan_beats(plan, 40, 1);
+          repeat ($urandom_range(60, 10)) @(posedge vif.clk);
+          env.sink.hold = 0;
+        end
+        default: begin
+          plan_beats(plan, 30, 1);
+          env.wait_sent();
+          env.pulse_presetn(2);
+          plan.regs_reset();
+          env.src.pattern(r % 2 ? GAP_NONE : GAP_LINE, 100, $urandom_range(79, 0));
+          plan.lag = 30;
+          plan_beats(plan, position - 30, 0);
+          plan_beats(plan, 40, 1);
+          env.wait_sent();
+          env.src.pattern(GAP_LINE, 100, $urandom_range(79, 0));
+        end
+      endcase
+      $display("%s: resync after %0d beats, %s", name, position,
+               kind == 0 ? "output holding a beat" :
+               (kind == 1 ? "words waiting behind the held output" : "next to a frame's first word"));
+    end
+    plan.lag = 30;
+    plan_check(plan, "after resyncs with the output held");
+
+    // Add random gaps and backpressure, write the commit while a discarded group streams in, and
+    // cut the group that applies it at its second beat
+    env.sink.mode = SINK_RANDOM;
+    env.sink.ready_percent = 60;
+    env.src.pattern(GAP_RANDOM, 70);
+    plan.lag = GROUP_BEATS;
+    cuts.shuffle();
+    for (int i = 0; i < 5; i++) plan_beats(plan, cuts[i], 1);
+    env.wait_sent();
+    sent = env.beats_in;
+    plan_beats(plan, 250, 1);
+    while (env.beats_in < sent + 4) @(posedge vif.clk);
+    serial = env.group.serial;
+    env.write_table(format_table(1));
+    if (env.group.serial != serial)
+      $fatal(1, "%s: the group streamed out before the commit was written", name);
+    plan.commit();
+    plan_beats(plan, 1, 1);
+    plan_beats(plan, 2, 1);
+    cuts.shuffle();
+    $display("%s: backpressure, cuts after %s beats", name, list_text(cuts));
+    foreach (cuts[i]) plan_beats(plan, cuts[i], 1);
+    plan_beats(plan, GROUP_BEATS, 1);
+    plan_beats(plan, GROUP_BEATS, 0);
+    plan_check(plan, "with backpressure");
+
+    $display("%s: %0d resyncs, %0d into a group with no table, %0d cutting a demapped group", name,
+             plan.resyncs_total, plan.resyncs_discarded, plan.cuts_demapped);
+    $display("%s: %0d groups demapped and %0d discarded, %0d frames out", name, plan.groups_total,
+             plan.discarded_total, env.frames_out);
   endtask
 endclass
