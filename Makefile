@@ -382,12 +382,8 @@ PNR_FLOW_mgw_fbuf_hard    := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' \
 # Give each bank of the read network its own stretch of the die edge, because with its ports
 # spread over the whole edge the registers of one bank, and the loads of each control copy,
 # were placed up to a die width apart.
-# Do the same for the write words and stripe amount of each bank in the write network, because
-# with them spread over the edge the amount of one bank crossed the die to its rotator and missed
-# setup at WC.
 PNR_FLOW_mgw_fbuf_wr      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' CORE_UTILIZATION=10 \
-                             GPL_TIMING_DRIVEN=0 \
-                             PRE_IO_PLACEMENT_TCL=$(abspath syn/pnr/place_fbuf_wr_pins.tcl)
+                             GPL_TIMING_DRIVEN=0
 PNR_FLOW_mgw_fbuf_rd      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' CORE_UTILIZATION=3 \
                              GPL_TIMING_DRIVEN=0 \
                              PRE_IO_PLACEMENT_TCL=$(abspath syn/pnr/place_fbuf_rd_pins.tcl)
