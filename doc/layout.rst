@@ -153,7 +153,7 @@ port, hold and repair buffers.
      - Whole unit
    * - ``mgw_sched``
      - ``mgw_sched``, HARD=0
-     - 3,283
+     - 3,279
      - Whole unit
    * - ``mgw_sabm``
      - ``mgw_sabm``, HARD=0
@@ -173,7 +173,7 @@ port, hold and repair buffers.
      - Whole engine at reduced size (4 of 16 lanes)
    * - ``mgw_ingress``
      - ``mgw_ingress``, HARD=0
-     - 111,651
+     - 112,193
      - Whole unit, past 40,000 cells
    * - ``mgw_egress``
      - ``mgw_egress``, HARD=0
@@ -201,23 +201,23 @@ port, hold and repair buffers.
      - One state bank of a frame set, reduced size
    * - ``mgw_fbuf_hard``
      - ``mgw_fbuf``, HARD=1
-     - 227,603 and 128 RAM macros
+     - 231,198 and 128 RAM macros
      - Whole unit, hard build, the soft frame store's reduced size
    * - ``mgw_fbuf_wr``
      - ``mgw_fbuf_wr``, HARD=0
-     - 181,546
+     - 176,826
      - Frame-store sub-unit, whole, past 40,000 cells
    * - ``mgw_fbuf_rd``
      - ``mgw_fbuf_rd``, HARD=0
-     - 391,254
+     - 371,342
      - Frame-store sub-unit, whole, past 40,000 cells (does not pass)
    * - ``mgw_fbuf_rd_hard``
      - ``mgw_fbuf_rd``, HARD=1
-     - 159,258
+     - 152,779
      - Frame-store sub-unit, whole, hard build, past 40,000 cells
    * - ``mgw_ingress_hard``
      - ``mgw_ingress``, HARD=1
-     - 16,236
+     - 16,428
      - Whole unit, hard build
    * - ``mgw_sabm_hard``
      - ``mgw_sabm``, HARD=1
@@ -243,9 +243,10 @@ halves on their own. The frame store
 (``mgw_fbuf_rd``) and 182,174 (``mgw_fbuf_wr``), both at the RTL of release 1.0. Their rotators
 and transposes are combinational and span every bank, so each network is laid out whole, past
 40,000 cells, beside the allocator and the RAM banks. Since commit 184aea2 every slice of 256
-bits of a bank word has its own copy of the network's controls (doc/synthesis.rst), and the
-read network synthesizes to 391,254 cells for the layout. The write network was laid out at
-commit bf82bef, before that change, and has not been laid out since. The banks
+bits of a bank word has its own copy of the network's controls (doc/synthesis.rst). Since
+commit 4d723d0 each bank also registers its own reset and requests, and the read network
+passes its controls down each slice from stage to stage. At that commit the read network
+synthesizes to 371,342 cells and the write network to 176,826 for the layout. The banks
 contain 96 ``fakeram7_64x256`` macros and have 49,152 ports.
 The ingress and egress have no reduced size, because the beat width is a fixed definition in
 ``mgw_defs.vh``, and their sub-units do not cover them, so both are laid out whole. Note that
@@ -304,19 +305,19 @@ tap cells, and area is the area of those cells.
      - 10,716
      - 1,449
      - 45%
-     - 5704859
+     - 4d723d0
      - ``make pnr-mgw_mon``
    * - ``mgw_sched``
-     - +172.5
-     - +17.2
-     - +474.0
-     - +6.0
+     - +146.1
+     - +12.9
+     - +459.2
+     - +3.3
      - 0
      - 0
-     - 4,008
-     - 539
+     - 3,999
+     - 540
      - 46%
-     - 5704859
+     - 4d723d0
      - ``make pnr-mgw_sched``
    * - ``mgw_sabm``
      - +303.4
@@ -367,16 +368,16 @@ tap cells, and area is the area of those cells.
      - 91bf478
      - ``make pnr-mgw_engine``
    * - ``mgw_ingress``
-     - +300.6
-     - +6.4
-     - +524.0
-     - +1.0
+     - +411.9
+     - +12.4
+     - +576.6
+     - +4.2
      - 0
      - 0
-     - 137,594
-     - 18,169
+     - 137,967
+     - 18,150
      - 46%
-     - 376ad1b
+     - 4d723d0
      - ``make pnr-mgw_ingress``
    * - ``mgw_egress``
      - +474.0
@@ -415,16 +416,16 @@ tap cells, and area is the area of those cells.
      - 4632b37
      - ``make pnr-mgw_alloc``
    * - ``mgw_ingress_hard``
-     - +332.3
-     - +20.4
-     - +546.3
-     - +4.4
+     - +385.8
+     - +17.7
+     - +570.4
+     - +5.6
      - 0
      - 0
-     - 22,103
-     - 2,956
-     - 48%
-     - 5704859
+     - 22,361
+     - 3,001
+     - 49%
+     - 4d723d0
      - ``make pnr-mgw_ingress_hard``
    * - ``mgw_sabm_hard``
      - +315.5
@@ -508,19 +509,19 @@ tap cells, and area is the area of those cells.
      - Not known
      - Not known
      - Not known
-     - f7a4b9f, 90e6cc8, 4b73663
+     - f7a4b9f, 90e6cc8, 4b73663, 4d723d0
      - ``make pnr-mgw_fbuf_hard``
    * - ``mgw_fbuf_wr``
-     - +284.1
-     - +5.9
-     - +779.3
-     - +3.3
+     - -27.5 (-194.6)
+     - +46.3
+     - +456.2
+     - +14.4
      - 0
      - 0
-     - 255,835
-     - 32,263
-     - 13%
-     - bf82bef
+     - 279,153
+     - 33,281
+     - 14%
+     - 4d723d0
      - ``make pnr-mgw_fbuf_wr``
    * - ``mgw_fbuf_rd``
      - Not routed
@@ -532,7 +533,7 @@ tap cells, and area is the area of those cells.
      - Not known
      - Not known
      - 3% before layout
-     - 634959a, a989e57, 294373a
+     - 634959a, a989e57, 294373a, 4d723d0
      - ``make pnr-mgw_fbuf_rd``
    * - ``mgw_fbuf_rd_hard``
      - -774.7 (-983,788.2)
@@ -544,13 +545,17 @@ tap cells, and area is the area of those cells.
      - 276,552
      - 35,868
      - 5%
-     - c94b6d5
+     - c94b6d5, changed since (4d723d0 not routed)
      - ``make pnr-mgw_fbuf_rd_hard``
 
-Every block in the table but ``mgw_fbuf_hard``, ``mgw_fbuf_rd`` and ``mgw_fbuf_rd_hard`` routes with no
-unrouted net and no DRC violation, and meets setup and hold at both corners, so the total negative slack is 0
-in each. The hard read network routes with no unrouted net and no DRC violation, but misses setup at WC on
-5,130 endpoints and hold on 25 (WC) and 92 (BC), so it does not pass (see Not laid out). The fast-corner hold
+Every block in the table but the four frame-store blocks ``mgw_fbuf_hard``, ``mgw_fbuf_wr``,
+``mgw_fbuf_rd`` and ``mgw_fbuf_rd_hard`` routes with no unrouted net and no DRC violation, and
+meets setup and hold at both corners, so the total negative slack is 0 in each. The write
+network routes with no unrouted net and no DRC violation, but misses setup at WC by -27.5 ps on
+31 endpoints. The hard read network's row comes from RTL older than 4d723d0 and misses setup at
+WC on 5,130 endpoints and hold on 25 (WC) and 92 (BC). Its layout at 4d723d0 met setup and hold
+through global routing but did not finish detailed routing. Neither block passes (see Not laid
+out). The fast-corner hold
 slack is the closest figure in every block that passes, because each input port has a minimum
 delay of 0. The egress is repaired with a hold margin of 10 ps
 (``HOLD_SLACK_MARGIN``), because without it 15 of its stripe-buffer inputs missed hold at the
@@ -563,11 +568,12 @@ path at both corners, so the RTL is laid out unchanged.
 The register file, monitor, scheduler and egress, and the ingress and 4-lane engine of both
 builds, were laid out again for the six-iteration mode, which also widens the stripe tag from 24
 to 25 bits (``make pnr-<block>`` with ``PNR_CORES=3``, at commits 376ad1b and 5704859, whose RTL
-is the same). The rows of the register file, monitor, scheduler, egress and both ingress builds
-come from that round. Every block passed at the first attempt with the settings above, and no
-setting was added for the mode. The closest figure is the fast-corner hold of +1.0 ps in the
-ingress, from ``s_axis_llr_tdata[2089]`` to an input register of the scaler, against +1.2 ps
-before the mode. In that round the worst setup path of the 4-lane engine at WC ran from
+is the same). The rows of the register file and egress come from that round, and the monitor,
+scheduler and both ingress builds were laid out again later (see below). Every block passed at
+the first attempt with the settings above, and no setting was added for the mode. The closest
+figure of that round was the fast-corner hold of +1.0 ps in the ingress, from
+``s_axis_llr_tdata[2089]`` to an input register of the scaler, against +1.2 ps before the
+mode. In that round the worst setup path of the 4-lane engine at WC ran from
 ``in_valid`` to the enable latch of a lane's first clock gate in both builds, so the wider tag
 pipeline did not set its slack. Each routed netlist of the round was proved equal to its RTL
 with ``make equiv-routed-<block>`` at the first attempt. The layout time includes synthesis, and
@@ -691,6 +697,47 @@ times are longer than those of the round above.
      - 2,355
      - 91bf478
      - equivalent (12 s)
+
+The blocks whose RTL the frame-store rework changed were laid out again at commit 4d723d0, with
+``make pnr-<block> BUILD=build/pnr`` and ``PNR_CORES`` of 1 to 4, up to four blocks at once on a
+loaded machine. At that commit each bank of the read network registers its own reset and
+requests, the write network and the RAM controls reset from a register per bank, the ingress
+gives each bank its own stripe copy, and the monitor and scheduler were rewritten without a
+change of behaviour. The rows of the monitor, scheduler and both ingress builds come from that
+round. Each of these four passed at the first attempt with the settings above, and its routed
+netlist was proved equal to its RTL with ``make equiv-routed-<block>``. The monitor gives the
+same figures as before, and the closest figure of the scheduler is now its fast-corner hold of
++3.3 ps. The layout time includes synthesis. The frame-store networks and the hard frame
+store do not pass, and their runs are described under Not laid out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Layout (s)
+     - Routed cells
+     - RTL commit
+     - Result (``make equiv-routed-<block>``)
+   * - ``mgw_ingress``
+     - 1,542
+     - 137,967
+     - 4d723d0
+     - equivalent (284 s)
+   * - ``mgw_ingress_hard``
+     - 361
+     - 22,361
+     - 4d723d0
+     - equivalent (40 s)
+   * - ``mgw_mon``
+     - 126
+     - 10,716
+     - 4d723d0
+     - equivalent (25 s)
+   * - ``mgw_sched``
+     - 127
+     - 3,999
+     - 4d723d0
+     - equivalent (16 s)
 
 The two RAM banks place their macros in two columns back to back with the pins facing outward
 (``syn/pnr/place_macros.tcl``), because the flow's macro placer put them against the die edge
@@ -898,14 +945,14 @@ two changes made the proof decide was not tested.
 Not laid out
 ------------
 
-The following blocks have not been laid out, so their figures are not known:
+The following blocks do not pass, or have not been laid out:
 
 * The frame-store banks of a whole frame set (``mgw_fbuf_bank``). Their run was stopped in
   global placement after 28 minutes, because all 49,152 RAM data nets of the block end at ports
   on the die edge and cross the macro array. ``make pnr`` fails on this block. One channel bank
   and one state bank, the units that a frame set repeats 16 times, pass at reduced size
   (``mgw_ram_ch``, ``mgw_ram_st``).
-* The hard-build frame store (``mgw_fbuf_hard``) does not finish in any of its three runs of
+* The hard-build frame store (``mgw_fbuf_hard``) does not finish in any of its four runs of
   ``make pnr-mgw_fbuf_hard``. The frame-store RTL is the same in the first two.
 
   The first run, at 40% utilization with timing-driven placement (RTL of f7a4b9f), stopped in
@@ -935,7 +982,24 @@ The following blocks have not been laid out, so their figures are not known:
   worst path at the end ran from ``rst_n``. Hold was repaired to +12.4 ps with 17,671 buffers. The run then stopped,
   44 minutes after its start, because the disk was full when it wrote the clock tree's
   database, so global routing, where the first two runs ran short of tracks, was not reached.
-* The frame-store read network (``mgw_fbuf_rd``) does not pass in any of its three runs of
+
+  The fourth run (RTL of 4d723d0, where every bank registers its own reset for the RAM controls
+  and the read network takes its first-stage controls from ``rd_next_valid`` and
+  ``rd_next_tag``) used the settings of the third. Placement took 45 minutes on a loaded
+  machine. After placement the worst setup slack at WC was -1289.0 ps, from the port
+  ``rd_next_tag[2]`` through the engine address logic to the RAM address register
+  ``g_set[2].g_bank[8].st_addr_reg[3]``. The repair after clock tree synthesis started from
+  -2930.7 ps with 832 failing endpoints and ended at -1507.1 ps with 682, the worst endpoint
+  being the RAM enable ``g_set[3].g_bank[14].ch_en_reg``. The run was stopped in the hold
+  repair, 55 minutes after its start, to leave memory to the read networks. The read network
+  no longer sets the worst path. The control registers of all 128 macros load in one cycle from
+  the request ports (``ch_wr_valid``, ``ch_wr_set``, ``rd_next_valid``, ``rd_next_tag``,
+  ``eg_rd_valid``) through the decode of the set, the address logic and the mask with
+  ``rst_n``, and each sits at its macro across the 1,080 um die. No layout setting shortens
+  these paths. The RTL would have to register each request in every bank and decode
+  the set and address there, which delays the RAM access by a cycle unless the requests are
+  made a cycle earlier.
+* The frame-store read network (``mgw_fbuf_rd``) does not pass in any of its four runs of
   ``make pnr-mgw_fbuf_rd``. None of them finished.
 
   The first run (RTL of 634959a, the RTL of release 1.0) placed in 10 minutes, and clock tree
@@ -969,19 +1033,67 @@ The following blocks have not been laid out, so their figures are not known:
   their own slice from stage to stage, first-stage copies taken a cycle earlier from the
   request that already addresses the RAMs (``rd_next_valid``, ``rd_next_tag``), and a reset
   registered per bank.
-* The hard build's read network (``mgw_fbuf_rd_hard``, RTL of c94b6d5, whose frame-store files
-  are those of 184aea2) routes with no unrouted net and no DRC violation on a die of 885 um
-  (``make pnr-mgw_fbuf_rd_hard``, 22 minutes with synthesis), but misses setup at WC by
-  -774.7 ps and hold by -5.0 ps (WC) and -8.0 ps (BC). The worst setup path runs from
+
+  The fourth run (RTL of 4d723d0) has these changes, with the settings of the third. The core
+  is 1,372 um square, and placement took 68 minutes on a loaded machine. After placement the worst
+  setup slack at WC was -619.28 ps, from the output register
+  ``g_bank[0].g_st[0].u_slice.out_reg[111]`` to its port ``eng_in_st[1551]`` through 34 slew
+  buffers, and the worst path between registers was -507.78 ps, from
+  ``g_bank[4].g_st[1].u_slice.ram_set_copy_reg[0]`` to ``select_reg[150]`` of the same slice.
+  Neither worst path starts at a request port or at ``rst_n``, as those of the third run did.
+  Clock tree synthesis built a tree of 26 levels for the 84,220 registers. The repair after it
+  started from -643.1 ps with 16,792 failing endpoints (worst ``eng_in_st[1551]``) and stood at
+  -867.0 ps with 36,304 after its third pass, when the run was stopped, 82 minutes after its
+  start, because the repair had grown to 16 GB beside the hard read network's detailed routing.
+  The worst paths now cross the die as data. An output register takes its lanes from the
+  transpose of all 16 banks and drives a port in its own bank's stretch of the edge, so it is
+  placed between the two, and the select registers of a slice lie between its RAM ports and the
+  rotator. Both rotator and transpose are combinational across the die, so the RTL would need a
+  register stage at the far side of each crossing, for example a second output register beside
+  the port.
+* The hard build's read network (``mgw_fbuf_rd_hard``) does not pass. At RTL of c94b6d5, whose
+  frame-store files are those of 184aea2, it routes with no unrouted net and no DRC violation on a
+  die of 885 um (``make pnr-mgw_fbuf_rd_hard``, 22 minutes with synthesis), but misses setup at WC
+  by -774.7 ps and hold by -5.0 ps (WC) and -8.0 ps (BC). The worst setup path runs from
   ``g_bank[14].eg_ram_valid_copy_reg`` to ``g_bank[14].eg_select_h_reg[149]``, an enable of 256
-  registers that were placed beside the state ports of bank 14 in four sets, which the pin
-  placer had spread over the die edge. After clock tree synthesis the worst path ran from
-  ``rst_n`` to a column copy, at -749.4 ps. This run was made without the pin regions per bank.
-  A second run with them (``BUILD=build/pnr2``) was -602.17 ps after placement (against
-  -2716.07 ps) and -871.5 ps after the repair after clock tree synthesis, with 199 failing
-  endpoints (against 2,497), the worst from ``rst_n`` to an egress set copy. Hold was repaired
-  to +5.5 ps. Global routing still had about 50 gcell edges short of tracks after 30 passes,
-  and the run was stopped there for time, 30 minutes after its start.
+  registers that were placed beside the state ports of bank 14 in four sets, which the pin placer
+  had spread over the die edge. After clock tree synthesis the worst path ran from ``rst_n`` to a
+  column copy, at -749.4 ps. This run was made without the pin regions per bank. A second run with
+  them (``BUILD=build/pnr2``) was -602.17 ps after placement (against -2716.07 ps) and -871.5 ps
+  after the repair after clock tree synthesis, with 199 failing endpoints (against 2,497), the
+  worst from ``rst_n`` to an egress set copy. Hold was repaired to +5.5 ps. Global routing still
+  had about 50 gcell edges short of tracks after 30 passes, and the run was stopped there for
+  time, 30 minutes after its start.
+
+  A third run at RTL of 4d723d0, with the pin regions, meets setup and hold through global routing
+  but was stopped in detailed routing. After placement the worst setup slack at WC was -694.76 ps,
+  from the port ``eg_rd_set[1]`` to ``g_bank[0].eg_bank_set_reg[1]`` through 18 slew buffers, a
+  request that must reach the bank registers all round the core of 879 um. The repair after clock
+  tree synthesis started from -715.5 ps on 31 endpoints and met setup at +171.1 ps, and hold was
+  repaired from -22.7 ps to +5.4 ps with 22,825 buffers. Global routing took 36 minutes, from
+  144,450 gcell edges short of tracks at the first route to none, after its extra iterations and
+  after it dropped the wide-wire rule of four clock nets. The most crowded places are at the
+  centre of the die and on its right edge, and 6.5% of the die asks for more than detailed routing
+  can fill. The repair after global routing started from -191.3 ps on 274 endpoints and ended at
+  +99.9 ps for setup and +0.5 ps for hold, with 4,934 more hold buffers, and the timing after
+  global routing was +72.1 ps at WC. The incremental route after the repair left 93 gcell edges
+  short of tracks for detailed routing, near the left edge and the centre. The first pass of
+  detailed routing had run for over 30 minutes when the run was stopped for time, 126 minutes
+  after its start, so its routed figures are not known.
+* The write network (``mgw_fbuf_wr``, RTL of 4d723d0) routes with no unrouted net and no DRC
+  violation on a core of 490 um (``make pnr-mgw_fbuf_wr``, 32 minutes with synthesis), but
+  misses setup at WC by -27.5 ps on 31 endpoints. The worst path runs from the stripe amount
+  port ``ch_wr_stripe[15]`` (bank 3) through a chain of 18 buffers with up to 27 loads each,
+  to one mux of the ingress rotator and ``ch_data_reg[3554]``. After clock tree synthesis
+  the repair had left -102.2 ps on 721 endpoints of this kind. Each bit of a bank's amount
+  selects the 1,024 muxes of one rotator level in that bank position, and the muxes of the
+  earlier levels feed other bank positions as well, so the loads of one amount lie across the
+  die and the net starts at a port with 30% of the period as input delay. A second run with a
+  sixteenth of the die edge per bank for the write words and stripe amounts (as in the read
+  network) was worse, -475.6 ps on 9,917 endpoints after clock tree synthesis, from
+  ``ch_wr_stripe[6]`` to ``ch_data_reg[1609]``, and was stopped there. The regions were taken
+  out again. The RTL would have to register the stripe amount in the write network, one copy
+  for each level and slice of the rotator, which takes the ingress write a cycle later.
 * The soft frame store as a whole.
 * The full-size top level.
 
