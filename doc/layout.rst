@@ -763,7 +763,7 @@ clock gate, and one slice is laid out whole in each build.
      - Size laid out
    * - ``mgw_dm_in``
      - ``mgw_dm_in``
-     - 64,530
+     - 96,454
      - Whole unit
    * - ``mgw_dm_out``
      - ``mgw_dm_out``, HARD=0
@@ -812,16 +812,16 @@ hold at both corners, so the total negative slack is 0 in each.
      - RTL commit
      - Make target
    * - ``mgw_dm_in``
-     - +401.5
-     - +24.7
-     - +573.5
-     - +7.9
+     - +500.5
+     - +13.3
+     - +625.4
+     - +4.2
      - 0
      - 0
-     - 77,194
-     - 10,862
-     - 45%
-     - d82b811
+     - 116,163
+     - 15,638
+     - 44%
+     - d4a9727
      - ``make pnr-mgw_dm_in``
    * - ``mgw_dm_out``
      - +169.1
@@ -874,10 +874,13 @@ hold at both corners, so the total negative slack is 0 in each.
 
 The output stage was laid out again at commit 91bf478 with the decoder's blocks, and its row and
 proof are given under Results. Its layouts of commits d82b811 and 2663f02 also passed, with
-+10.4 ps and +14.6 ps of BC hold. The input stage of commit 221a281 also passed, with +6.8 ps of
-BC hold. The input stage has changed since (commits c522521 and 9e4e62d), so its latest RTL has
-no layout. The register file's RTL has not changed since commit 9b2d762, whose layout, run with
-``mgw_dm_energy.v`` added to that commit's file lists, gave the same figures.
++10.4 ps and +14.6 ps of BC hold. The input stage was laid out again at commit d4a9727, whose input-stage RTL is that of commit
+8e52937, the final round of the gearbox's timing changes (doc/synthesis.rst). It took 576 s with
+synthesis on two threads, on an otherwise busy machine. Its layouts of commits d82b811 and
+221a281 also passed, with +7.9 ps and +6.8 ps of BC hold. The register file's row is of commit 8d7567e. Its RTL changed after it in one line, the
+table-ready rule at ``presetn`` (commit 6a07045), and has not been laid out since. Before that,
+its RTL had not changed since commit 9b2d762, whose layout, run with ``mgw_dm_energy.v`` added
+to that commit's file lists, gave the same figures.
 
 Both slices were laid out from commit 8d7567e, whose slice RTL is that of commit fd31daf.
 Hold repair after clock tree synthesis inserted 2,645 buffers at 1,698 endpoints of the soft
@@ -896,6 +899,10 @@ The routed netlists were proved equal to their RTL with
      - Routed cells
      - RTL commit
      - Result
+   * - ``mgw_dm_in``
+     - 116,163
+     - d4a9727
+     - equivalent (101 s)
    * - ``mgw_dm_in``
      - 77,194
      - d82b811
