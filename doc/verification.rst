@@ -1724,66 +1724,53 @@ testing, with its reason.
   macro array. On a second attempt the banks were laid out at reduced size,
   one channel bank and one state bank (``mgw_ram_ch``, ``mgw_ram_st``), and
   both pass.
-* The hard build's whole frame store (``mgw_fbuf_hard``, 227,603 cells and
-  128 RAM macros at commit 4b73663) did not route in three attempts
-  (``make pnr-mgw_fbuf_hard``). At 40% utilization global routing stopped on
-  congestion after 78 minutes, with 4,575 routing-grid edges short of
-  tracks, most of them between the die edge and the nearest macro rows where
-  ``ch_wr_data`` enters. At 20% utilization about 700 edges were still short
-  after 45 minutes, and the setup slack after clock tree synthesis was
-  -1820.6 ps, from ``u_rd.rotate_valid_reg``, which enabled all 8,192 output
-  registers of the read network. The third run had the copies per slice,
-  macro channels of equal width at the die edge and the ingress data on the
-  bottom edge. Its setup slack after clock tree synthesis was -1211.9 ps
-  before repair and -549.4 ps after it, at the stripe copies of the read
-  network, which all load from the one register ``u_rd.ram_tag_reg`` and
-  from ``rst_n`` across the 1,080 um die. It stopped 44 minutes after its
-  start on a full disk, before global routing, so whether the new macro
-  channels relieve the congestion is not known.
-* The hard build's read network laid out alone (``mgw_fbuf_rd_hard``,
-  ``make pnr-mgw_fbuf_rd_hard``, commit c94b6d5) routes with no unrouted net
-  and no DRC violation and is proved equal to its RTL, but misses setup by
-  -774.7 ps at WC (5,130 endpoints) and hold by -5.0 ps (WC) and -8.0 ps
-  (BC). Its worst path is an egress valid copy enabling 256 registers that
-  the pin placer had pulled to ports all over the die edge. It was laid out
-  without the pin regions per bank that its settings now name. A second run
-  with them reached -871.5 ps (199 endpoints) after clock tree synthesis and
-  was stopped for time in global routing, with about 50 routing-grid edges
-  still short of tracks.
-* The soft build's frame-store read network (``mgw_fbuf_rd``) did not pass
-  in three layout runs (``make pnr-mgw_fbuf_rd``), and none finished. At
-  release 1.0 one register enabled all 16,384 select registers of the
-  channel data, and the setup slack was -2465.85 ps after clock tree
-  synthesis and -1468.8 ps after global routing. Since commit 184aea2 each
-  slice of 256 bits of a bank word has its own copy of the valid, set,
-  stripe and column controls, and no register of the network drives more
-  than 768 loads (73,669 before). The second run (391,254 cells, a die of
-  1,383 um) was still -5439.8 ps when the repair after clock tree synthesis
-  began and -2779.6 ps when it was stopped, because the pin placer spread
-  each bank's ports over the whole die edge. The third run gave each bank
-  its own stretch of the edge: -2523.80 ps after placement, -2628.97 ps
-  before and -1085.07 ps after the repair after clock tree synthesis, at the
-  first-stage copies that load from the request ports and ``rst_n`` across
-  the die. It was stopped at hold repair for time. Stage-to-stage copies,
-  first-stage copies taken a cycle early from ``rd_next_*``, and a reset
-  registered per bank are not yet made. The soft frame store as a whole and
-  the full top level have not been laid out.
-* The write network (``mgw_fbuf_wr``) routed whole and met timing at commit
-  bf82bef. Commits 18f5067 and 184aea2 changed it (copies of the stripe and
-  column per slice, data registers without load enables, the write-back
-  transpose moved behind its input register), and it has not been laid out
-  or proved equal to a routed netlist since. Its ingress rotator still takes
-  the stripe from one port, which ``u_ingress.ch_wr_stripe_reg`` drives in
-  ``mgw_top``.
+* The frame store does not pass layout, a miss of release 1.0 that the
+  rework of its control distribution (commit 4d723d0) has narrowed but not
+  closed. Every figure below is at WC and 1876 ps, and doc/layout.rst (Not
+  laid out) gives each run.
+
+  - The hard build's read network (``make pnr-mgw_fbuf_rd_hard``) now meets
+    setup and hold after clock tree synthesis (+171.1 ps, hold +5.4 ps) and
+    after global routing (+99.9 ps, hold +0.5 ps), where it missed by
+    -774.7 ps before, but its run was stopped in detailed routing for time,
+    with 93 routing-grid edges still short of tracks, so it has no routed
+    figures and no proof.
+  - The soft read network (``make pnr-mgw_fbuf_rd``) no longer has a worst
+    path from a request port or ``rst_n``. It was -619.3 ps after placement
+    (-2523.8 ps before) and -867.0 ps when the repair after clock tree
+    synthesis was stopped for memory (16 GB) and time. Its worst paths are
+    data that crosses the die through the combinational rotator and
+    transpose, from an output register to its port and from a set copy to
+    the select registers of its slice. A register stage at the far side of
+    each crossing would be needed, and no second attempt was run.
+  - The hard build's whole frame store (``make pnr-mgw_fbuf_hard``) was
+    -1289.0 ps after placement and -1507.1 ps when stopped in the hold
+    repair after clock tree synthesis. Its worst paths now run from the
+    request ports through the set decode, the address skew and the mask
+    with ``rst_n`` to the RAM control registers of all 128 macros across the
+    1,080 um die (``rd_next_tag`` to ``st_addr_reg``, and the RAM enables).
+    Registering each request in every bank and decoding it there needs a
+    cycle that the 441-cycle latency does not have, unless the requests are
+    made a cycle earlier. No second attempt was run.
+  - The write network (``make pnr-mgw_fbuf_wr``) routes with no unrouted net
+    and no DRC violation but misses setup by -27.5 ps at 31 endpoints, from
+    a bank's stripe amount port through a buffer chain to the ingress
+    rotator and ``ch_data_reg``. A second attempt with a stretch of the die
+    edge per bank made it worse (-475.6 ps after clock tree synthesis) and
+    was taken out. Registering the amount in the network, one copy for each
+    rotator level and slice, would take the ingress write a cycle later.
+
+  The soft frame store as a whole and the full top level have not been laid
+  out, and the soft read network's global routing needs nearly the whole
+  machine's memory.
 * The ingress and egress are laid out whole, past 40,000 cells, because the
   beat width is a fixed definition in ``mgw_defs.vh`` and they have no
   reduced size.
 * Hold slack is thin in some blocks after layout, because every input port
-  has a minimum delay of 0: at the fast corner ingress +1.2 ps, encoder
-  +2.3 ps, ``mgw_sabm`` +2.7 ps and the frame-store write network +3.3 ps,
-  and in the 4-lane engine +2.7 ps at the
-  slow corner, from ``in_valid`` to the enable latch of a lane's first clock
-  gate.
+  has a minimum delay of 0: at the fast corner the scheduler +3.3 ps,
+  ``mgw_sabm`` +3.8 ps, ingress +4.2 ps, the demapper's input stage +4.2 ps,
+  the encoder +5.1 ps, and the hard 4-lane engine and the demapper's output
+  stage +5.4 ps, in the layouts of commits 91bf478, 4d723d0 and d4a9727.
 * The fast-corner cell library has an unconditional A-to-Y arc on the XOR2
   and XNOR2 cells that the slow-corner library lacks, and every layout step
   skips it with a warning. The conditional arcs of those cells are still
@@ -1886,12 +1873,11 @@ testing, with its reason.
 * The synthesis estimate of the demapper misses by 99 ps (soft) and 36 ps
   (hard) at commit 8e52937, against -140.1 ps and -104.6 ps in the netlists
   (see above).
-* The demapper's input and output stages were laid out at commits 221a281
-  and 2663f02 and changed later (commits c522521 and 9e4e62d in the input
-  stage, d067efb and b1b52e7 in the output stage), so their latest RTL has
-  no layout, and the hard build's output stage has never been laid out. The
-  register file and both 4-unit slices are laid out and proved equal at
-  commit 8d7567e (doc/layout.rst).
+* The demapper's input and output stages are laid out and proved equal at
+  their final RTL (commits d4a9727 and 91bf478), and both 4-unit slices at
+  commit 8d7567e. The hard build's output stage has never been laid out. The
+  register file's row is of commit 8d7567e, and its table-ready rule at
+  ``presetn`` (commit 6a07045) changed after it without a new layout.
 * The gate-level runs of the demapper (``make gate-demap``,
   ``make gate-demap-hard``, passing on the netlists of commit 8e52937)
   have no delays and cover one group per build.
