@@ -1575,14 +1575,14 @@ soft build's three tests took 1 min 54 s and the hard build's 1 min 5 s.
      - 75f57d5
      - pass, latency 649
 
-Every routed netlist of ``make pnr`` (doc/layout.rst) was proved equal to
-the RTL of the commit it was laid out from. The register file, monitor,
-scheduler, ingress and egress and the 4-lane engine of both builds were laid
-out again on the RTL of the six-iteration mode (commits 376ad1b and 5704859,
-which hold the same RTL), so their rows are current. The RTL of ``mgw_sabm``
-and ``mgw_enc``, and so of ``mgw_lane``, changed after their commits (see the
-known issues), and so did that of ``mgw_fbuf_wr`` (commits 18f5067 and
-184aea2). No other RTL file of these blocks did.
+Every routed netlist of ``make pnr`` (doc/layout.rst) that passed was
+proved equal to the RTL of the commit it was laid out from. The rows below
+are the latest proof of each block. Every block whose RTL changed in the
+rework of the frame store's controls was laid out again, and those that
+passed were proved at commits 91bf478 and 4d723d0, whose RTL of these blocks
+is the final one. The write network and the hard read network were proved
+only at older RTL, because their layouts of the final RTL do not pass
+(known issues). The demapper's blocks are in doc/layout.rst.
 
 .. list-table::
    :header-rows: 1
@@ -1597,47 +1597,47 @@ known issues), and so did that of ``mgw_fbuf_wr`` (commits 18f5067 and
      - equivalent
    * - ``mgw_mon``
      - 10,716
-     - 5704859
+     - 4d723d0
      - equivalent
    * - ``mgw_sched``
-     - 4,008
-     - 5704859
+     - 3,999
+     - 4d723d0
      - equivalent
    * - ``mgw_sabm``
-     - 44,018
-     - 6a56563
+     - 44,009
+     - 91bf478
      - equivalent
    * - ``mgw_bdd``
      - 4,049
-     - 6a56563
+     - 91bf478
      - equivalent
    * - ``mgw_ingress``
-     - 137,594
-     - 376ad1b
+     - 137,967
+     - 4d723d0
      - equivalent
    * - ``mgw_egress``
      - 58,166
      - 5704859
      - equivalent
    * - ``mgw_enc``
-     - 32,313
-     - b139bb8
+     - 31,678
+     - 91bf478
      - equivalent
    * - ``mgw_alloc``
      - 94
      - 4632b37
      - equivalent
    * - ``mgw_ingress_hard``
-     - 22,103
-     - 5704859
+     - 22,361
+     - 4d723d0
      - equivalent
    * - ``mgw_sabm_hard``
      - 14,774
-     - 8c0c5fc
+     - 91bf478
      - equivalent
    * - ``mgw_bdd_hard``
      - 2,355
-     - b139bb8
+     - 91bf478
      - equivalent
    * - ``mgw_ram_ch``
      - 5,159
@@ -1648,29 +1648,29 @@ known issues), and so did that of ``mgw_fbuf_wr`` (commits 18f5067 and
      - 9e0adfc
      - equivalent
    * - ``mgw_lane``
-     - 47,429
-     - 35cd165
+     - 47,666
+     - 91bf478
      - equivalent
    * - ``mgw_engine`` (LANES=4)
-     - 195,472
-     - 5704859
+     - 195,918
+     - 91bf478
      - equivalent
    * - ``mgw_lane_hard``
      - 16,504
-     - f619dfe
+     - 91bf478
      - equivalent
    * - ``mgw_engine_hard`` (LANES=4)
-     - 68,716
-     - 5704859
+     - 68,103
+     - 91bf478
      - equivalent
    * - ``mgw_fbuf_wr``
      - 255,835
      - bf82bef
-     - equivalent
+     - equivalent, at RTL older than the rework of its controls
    * - ``mgw_fbuf_rd_hard``
      - 276,552
      - c94b6d5
-     - equivalent (321 s), though the layout misses setup and hold
+     - equivalent (321 s), at RTL older than the rework, though the layout misses setup and hold
 
 Known issues
 ------------
