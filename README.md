@@ -36,16 +36,21 @@ synthesized at 533 MHz and at 95% of its period with no failing endpoint.
 For release 1.0, `make pnr` passed for the register file, monitor,
 scheduler, allocator, encoder, ingress and egress, for one lane and the
 4-lane engine in both builds with the lane's two halves, for the hard build's
-ingress, for one channel bank and one state bank of the frame store, and for
-the frame-store write network, and each routed netlist was proved equal to
-its RTL. The frame store's read network does not pass, and this is a miss of
-the release. With its control fan-out cut to at most 768 loads a register,
-its better layout run still had -1085.1 ps of setup slack after clock tree
-synthesis and did not finish (`make pnr-mgw_fbuf_rd`), and the hard build's
-read network routes with -774.7 ps of setup slack
-(`make pnr-mgw_fbuf_rd_hard`). The hard build's whole frame store, the banks
-of a whole frame set, the soft frame store as a whole and the full top level
-are not laid out. What is not met or not run is listed in the known issues of
+ingress, and for one channel bank and one state bank of the frame store, and
+each routed netlist was proved equal to its RTL. Each of these blocks passes
+at its final RTL. The frame store does not pass layout, and this is a miss
+of the release. Its networks now give every control that reaches more than
+one bank a cycle of its own to cross the die, from a register in each bank,
+and each bank registers its own reset. The hard build's read network then
+meets timing through global routing (+99.9 ps of setup slack), but its run
+was stopped in detailed routing (`make pnr-mgw_fbuf_rd_hard`). The write
+network routes with -27.5 ps of setup slack (`make pnr-mgw_fbuf_wr`), the soft
+read network stood at -867.0 ps after clock tree synthesis
+(`make pnr-mgw_fbuf_rd`), and the hard build's whole frame store at
+-1507.1 ps (`make pnr-mgw_fbuf_hard`), each on paths that need a further
+register stage in the RTL. The banks of a whole frame set, the soft frame
+store as a whole and the full top level are not laid out. What is not met or
+not run is listed in the known issues of
 [doc/verification.rst](doc/verification.rst).
 
 ## 4D demapper
@@ -189,7 +194,7 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Encoder, 64 back-to-back frames, output ready | one frame every 128 cycles | 8,192 cycles, input not ready 8 cycles a frame, latency 3 cycles for every beat | `make top TEST=enc_throughput SEED=503` |
 | Slack at 533 MHz, slow corner, full-size design | at least 0 | netlist as written +69.8 ps soft, +79.3 ps hard; estimate of the layout +19.5 ps soft, +13.9 ps hard; no failing endpoint (commit 75f57d5) | `make synth`, `make synth-hard` |
 | Slack at 95% of the period (1782 ps), full-size design | margin run | netlist +61.4 ps soft, +37.1 ps hard; estimate +30.0 ps soft, +7.5 ps hard; no failing endpoint (commit 75f57d5) | `make synth SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
-| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in 19 blocks of the decoder, among them one lane and the 4-lane engine in both builds and the frame-store write network; the register file, monitor, scheduler, ingress, egress and 4-lane engine of both builds laid out again on the RTL of the six-iteration mode (closest figure +1.0 ps of hold at the fast corner, ingress), some other blocks at older RTL; missed by the frame-store read network (-1085.1 ps of setup slack after clock tree synthesis, not finished; hard build routed at -774.7 ps setup, -8.0 ps hold) and the hard-build frame store (-549.4 ps after clock tree synthesis, not finished); the banks of a whole frame set do not finish placement | `make pnr-<block>` |
+| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in 22 blocks at their final RTL, among them the register file, monitor, scheduler, ingress and egress, one lane, its halves and the 4-lane engine in both builds, the encoder, and the demapper's input and output stages and 4-unit slices (closest figure +3.3 ps of hold at the fast corner, scheduler); missed by the frame store: hard read network +99.9 ps after global routing but not finished, write network routed at -27.5 ps setup, soft read network -867.0 ps and hard frame store -1507.1 ps after clock tree synthesis, not finished; the banks of a whole frame set do not finish placement | `make pnr-<block>` |
 | Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 97.9% of lines, 99.5% of branches, 239 of 239 cover points hit (commit 1a630ab) | `make coverage` |
 | Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 148 rows (21 of them on the six-iteration mode): 141 killed, 92 of them by top-level tests alone, 7 proved equivalent, none survived or waived (commit 1a630ab) | `make mutants` |
 | Full-size netlists of both builds | smoke test in each mode passes, every control output known out of reset from x | both pass, latency 441 and 649 (commit 75f57d5) | `make gate`, `make gate-hard` |
@@ -210,14 +215,12 @@ lane and the 4-lane engine whole in both builds with the lane's two halves on
 their own, the hard build's ingress, one channel and one state bank of the
 frame store at reduced size, the frame-store write and read networks whole in
 both builds, the hard build's whole frame store, and the demapper's input and
-output stages, register file and a slice of four symbol units. The read
-networks and the hard build's frame store do not pass, the banks of a whole
-frame set stall in placement, and the soft frame store as a whole and the
-full top level have not been laid out. The register file, monitor,
-scheduler, ingress, egress and the 4-lane engine of both builds were laid out
-again with the six-iteration mode and pass. Some blocks changed after their
-passing layouts (the lane, encoder, the frame-store write network and the
-demapper's input and output stages), and their figures are of the older RTL.
+output stages, register file and a slice of four symbol units. The
+frame-store networks and the hard build's frame store do not pass, the banks
+of a whole frame set stall in placement, and the soft frame store as a whole
+and the full top level have not been laid out. Every other block passes at
+its final RTL, but for the demapper's register file, whose layout is one
+line of RTL older.
 The full-size netlists of
 both builds pass their smoke test in each mode and leave reset from unknown values with
 every control output known, and every routed netlist that was checked is
