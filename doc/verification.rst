@@ -1763,6 +1763,39 @@ testing, with its reason.
   The soft frame store as a whole and the full top level have not been laid
   out, and the soft read network's global routing needs nearly the whole
   machine's memory.
+* The frame store's bank copies of ``rst_n`` release the network and RAM
+  controls a cycle after ``rst_n`` rises, so the frame store takes no request
+  in that cycle. No unit makes one then, because every request follows a
+  filled frame, and ``mgw_fbuf_chk`` asserts it (``a_idle_after_reset``), but
+  a unit that could request at once after reset would lose its request. The
+  requests are masked with ``rst_n`` before they fan out, so none made in
+  the first cycle of a reset reaches a RAM.
+* The lane-control copies of the read network reset from ``rst_n`` directly,
+  with the central tag, which adds 208 loads to that net in the lanes'
+  region. The checker compares them with the tag only while
+  ``eng_in_valid`` is high.
+* The ingress stripe copies load on ``stage_valid_reg`` through an enable,
+  so that register and the stripe source still reach all 16 copies across
+  the die in one cycle. Loading the copies every cycle would take the enable
+  away and give the same value in every write cycle.
+* The read network's channel and state loops (``g_ch``, ``g_st`` in
+  ``mgw_fbuf_rd.v``) instantiate the one slice module at two widths with the
+  same wiring, and the register of ``rst_n`` per bank stands in three files
+  (``mgw_fbuf.v``, ``mgw_fbuf_rd.v``, ``mgw_fbuf_wr.v``). Neither was folded
+  further, because the layouts, proofs and planted-fault rows of these
+  blocks were run on this RTL.
+* The demapper input gearbox's registered take relies on the output stage's
+  advance being its predicted advance of the edge before, which
+  ``mgw_dm_in_chk`` asserts (``a_advance_follows``). In the hard netlist of
+  commit 8e52937, ``head_first_reg`` reaches the table-copy load enables
+  through an inverter of the smallest size with a slew of about 2.5 ns, and
+  the path still meets by +61.9 ps.
+* ``dm_resync_no_table`` checks the number of whole frames out after a cut
+  that was not drained against a lower bound of the testbench's own (30 to
+  40 beats still inside the demapper), not a figure of the specification,
+  and under backpressure only the upper bound.
+* The built frames of ``mode6_iters`` and ``mode6_writes`` all use the
+  scale 0x10 except where the SCALE register is the change under test.
 * The ingress and egress are laid out whole, past 40,000 cells, because the
   beat width is a fixed definition in ``mgw_defs.vh`` and they have no
   reduced size.
