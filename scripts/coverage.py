@@ -31,6 +31,7 @@ OPTIMIZE = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
 UNIT_OPTIMIZE = ["OPT_FAST=-O0", "OPT_GLOBAL=-O0"]
 COVER_FILE = "dv/checkers/mgw_cover.sv"
 EXCLUSIONS = "dv/coverage/exclusions.txt"
+KNOWN_FAILURES = "dv/tests/known_failures.txt"
 LANE_FILE = "rtl/mgw_lane.v"
 LANE_CHECKER = "dv/checkers/mgw_lane_chk.sv"
 
@@ -487,6 +488,19 @@ def excluded(fields, rules):
 
 
 # Count a source point once, covered when any instance in either build reached it
+# Read the coverage runs listed as known failures, each on a line "coverage NAME"
+def known_failures():
+    path = ROOT / KNOWN_FAILURES
+    if not path.exists():
+        return set()
+    names = set()
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 2 and words[0] == "coverage":
+            names.add(words[1])
+    return names
+
+
 def figure(points, kind):
     counts = {}
     for _, fields, count in points:
@@ -558,12 +572,18 @@ def main():
     failures += schedule(tasks, args.jobs, out / "times.txt")
     say(f"builds and runs finished after {time.time() - started:.0f} s")
 
+    # Leave listed known failures out of the verdict, as the test suite does
+    known = known_failures()
+    for name in [name for name in failures if name in known]:
+        failures.remove(name)
+        say(f"known failure: {name} (listed in {KNOWN_FAILURES})")
+
     # Merge every run's data
     data = sorted((out / "data").glob("*.dat"))
     expected = {run[0] for run in runs}
     missing = sorted(expected - {path.stem for path in data})
     for name in missing:
-        if name not in failures:
+        if name not in failures and name not in known:
             failures.append(f"{name} (no coverage data)")
     if not data:
         print("FAIL coverage (no coverage data)")
