@@ -196,7 +196,7 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Slack at 95% of the period (1782 ps), full-size design | margin run | netlist +61.4 ps soft, +37.1 ps hard; estimate +30.0 ps soft, +7.5 ps hard; no failing endpoint (commit 75f57d5) | `make synth SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
 | Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in 22 blocks at their final RTL, among them the register file, monitor, scheduler, ingress and egress, one lane, its halves and the 4-lane engine in both builds, the encoder, and the demapper's input and output stages and 4-unit slices (closest figure +3.3 ps of hold at the fast corner, scheduler); missed by the frame store: hard read network +99.9 ps after global routing but not finished, write network routed at -27.5 ps setup, soft read network -867.0 ps and hard frame store -1507.1 ps after clock tree synthesis, not finished; the banks of a whole frame set do not finish placement | `make pnr-<block>` |
 | Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 97.9% of lines, 99.5% of branches, 239 of 239 cover points hit (commit 1a630ab) | `make coverage` |
-| Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 148 rows (21 of them on the six-iteration mode): 141 killed, 92 of them by top-level tests alone, 7 proved equivalent, none survived or waived (commit 1a630ab) | `make mutants` |
+| Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 185 rows (50 of them on the frame store's control rework and the demapper's input gearbox): 179 killed, 116 of them by top-level tests alone, 6 proved equivalent, none survived or waived (commit 7c996f3) | `make mutants` |
 | Full-size netlists of both builds | smoke test in each mode passes, every control output known out of reset from x | both pass, latency 441 and 649 (commit 75f57d5) | `make gate`, `make gate-hard` |
 | Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 14 cycles soft, 12 hard, for frames 0, 1 and 2 | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
 | `s_axis_sym_tready` at the line rate (49 beats in 80 cycles), 66 frames | never low, no frame lost | never low; through `mgw_rx` 66 frames in and out, no drop or framing error | `make top TEST=dm_line_rate SEED=937`, `make top TEST=rx_line_rate SEED=961` |
