@@ -983,9 +983,11 @@ below 90% is raised with new tests, never with new exclusions.
 
 The demapper's testbench ``tb_dm`` is built for coverage once for each
 build and top (``mgw_demap`` alone and in ``mgw_rx``), and its runs are merged
-with the decoder's. In a run of ``.ci/run`` on a clean clone (commit 1a630ab,
-with the six-iteration mode) ``make coverage`` reached 97.9% of the lines and
-99.5% of the branches of ``rtl/``, with 239 of 239 cover points. Its list of
+with the decoder's. In a run of ``.ci/run`` on a clean clone (commit 7c996f3,
+after the rework of the frame store's controls) ``make coverage`` reached
+98.0% of the lines and 99.5% of the branches of ``rtl/``, with 246 of 246
+cover points, while the three runs now listed as known failures left no
+data. At commit 1a630ab it reached 97.9% and 99.5%, with 239 of 239. Its list of
 points not fully taken in every instance (``build/coverage/uncovered.txt``)
 names ten files. In the demapper and the shared counter bank these are
 ``mgw_dm_in_gear.v`` lines 152 and 155, ``mgw_dm_regs.v`` line 253 and
@@ -1961,10 +1963,13 @@ testing, with its reason.
   specification gives no latency for that beat. A fault that made the demapper window also decode
   ``paddr[11]`` is not caught, because offsets 0x800 to 0xFFF are unmapped
   in both windows.
-* ``.ci/run`` took 49 minutes on eight cores (commit 1a630ab) while the
-  machine ran two other simulations in its first minutes, so whether the steps run side by side
-  meet the aim of about 30 minutes on an idle machine is not known.
-  ``make coverage`` was the longest step (49 minutes).
+* ``.ci/run`` took 76 minutes on a clean clone with eight cores and nothing
+  else running (commit 7c996f3), against the aim of about 30 minutes. Its
+  coverage and test steps took 76 and 73 minutes side by side, and the
+  Verilator builds of the system top took about 34 minutes each
+  (verilation alone up to 628 s), ahead of the other coverage builds. That
+  run ended with 212 passed and 1 failed, the failure being ``make
+  coverage`` on the three runs that are now listed as known failures.
 * The constant frame latency of the demapper (14 cycles soft, 12 hard) is
   shown by simulation only. The gearbox proof runs at a group of 4 beats and
   6 words and assumes at most two groups upstream of the output gearbox.

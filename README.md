@@ -159,12 +159,13 @@ start once both lint builds are done, because each lint build takes about
 `JOB_SLOTS` names), so that no more simulations, builds and proofs run at once
 than the machine has cores, and the planted faults run outside the slots on
 half the cores. Each step leaves its log in `build/ci/`. On a clean clone
-with eight cores, `.ci/run` took 49 minutes (207 passed, 0 failed, commit
-1a630ab), with two other simulations beside it in its first minutes, and with
-`make coverage` (49 minutes) the longest step and `make test` (35 minutes),
-`make formal` (19 minutes), `make mutants` (17 minutes) and `make lint`
-(5 minutes) beside it. The aim of 30 minutes on an idle machine
-has not been measured. `make test` runs
+with eight cores and nothing else running, `.ci/run` took 76 minutes
+(212 passed, 1 failed, commit 7c996f3), against the aim of 30 minutes. Its
+longest steps were `make coverage` (76 minutes) and `make test` (73 minutes),
+side by side, with `make mutants` (26 minutes), `make formal` (18 minutes) and
+`make lint` (7 minutes) beside them. The one failure was `make coverage`,
+on three runs that the next commit lists as known failures (see the known
+issues). `make test` runs
 every unit test and every top-level test in `dv/tests/tests.txt` side by side
 and ends with a line `N passed, N failed`. Single runs are `make unit-lane`
 or `make top TEST=smoke SEED=1` (add `VARIANT=hard` for the hard build).
@@ -195,7 +196,7 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Slack at 533 MHz, slow corner, full-size design | at least 0 | netlist as written +69.8 ps soft, +79.3 ps hard; estimate of the layout +19.5 ps soft, +13.9 ps hard; no failing endpoint (commit 75f57d5) | `make synth`, `make synth-hard` |
 | Slack at 95% of the period (1782 ps), full-size design | margin run | netlist +61.4 ps soft, +37.1 ps hard; estimate +30.0 ps soft, +7.5 ps hard; no failing endpoint (commit 75f57d5) | `make synth SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
 | Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in 22 blocks at their final RTL, among them the register file, monitor, scheduler, ingress and egress, one lane, its halves and the 4-lane engine in both builds, the encoder, and the demapper's input and output stages and 4-unit slices (closest figure +3.3 ps of hold at the fast corner, scheduler); missed by the frame store: hard read network +99.9 ps after global routing but not finished, write network routed at -27.5 ps setup, soft read network -867.0 ps and hard frame store -1507.1 ps after clock tree synthesis, not finished; the banks of a whole frame set do not finish placement | `make pnr-<block>` |
-| Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 97.9% of lines, 99.5% of branches, 239 of 239 cover points hit (commit 1a630ab) | `make coverage` |
+| Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 98.0% of lines, 99.5% of branches, 246 of 246 cover points hit, without the three runs listed as known failures (commit 7c996f3) | `make coverage` |
 | Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 185 rows (50 of them on the frame store's control rework and the demapper's input gearbox): 179 killed, 116 of them by top-level tests alone, 6 proved equivalent, none survived or waived (commit 7c996f3) | `make mutants` |
 | Full-size netlists of both builds | smoke test in each mode passes, every control output known out of reset from x | both pass, latency 441 and 649 (commit 75f57d5) | `make gate`, `make gate-hard` |
 | Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 14 cycles soft, 12 hard, for frames 0, 1 and 2 | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
