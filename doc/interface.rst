@@ -533,6 +533,71 @@ four-iteration mode and 24 slots (384 cycles) in the six-iteration mode,
 whatever its iteration count. Halves beyond ``2N - 1`` and halves after an
 early stop are skipped, and their slots stay with the frame.
 
+Frame-store requests
+~~~~~~~~~~~~~~~~~~~~
+
+The frame store is built as 16 bank columns and 16 lane ends. Bank column
+``b`` holds bank ``b`` of all four frame sets, with the RAM controls of
+their channel and state arrays. Every request reaches the bank columns
+through a register of each column's own, so it is presented ahead of the
+RAM access, and the RAM controls are registered once more. The tables below
+give the timing of each user at the frame store's ports, with ``T`` the
+cycle of the RAM access. An engine read in cycle ``T`` is the read of the
+stripe in the schedule above, and its write-back lands in ``T + 16``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - User
+     - Request
+     - Data
+     - RAM access
+   * - Engine read
+     - ``T - 2`` (``rd_req_valid``, ``rd_req_tag``)
+     - to the lanes in ``T + 4``
+     - read in ``T``
+   * - Write-back
+     - ``T - 2`` (``eng_out_valid``, ``eng_out_tag``)
+     - from the lanes in ``T - 2``
+     - write in ``T``
+   * - Ingress write
+     - ``T - 2`` (``ch_wr_valid``, ``ch_wr_set``, ``ch_wr_stripe``)
+     - ``T - 1`` (``ch_wr_data``)
+     - write in ``T``
+   * - Egress read
+     - ``T - 2`` (``eg_rd_valid``, ``eg_rd_set``, ``eg_rd_stripe``)
+     - to egress in ``T + 2``
+     - read in ``T``
+
+A tile ``(R, C)`` of 16 by 16 cells lives in bank ``(R + C) mod 16`` at
+address ``R``. A row stripe ``R`` reads address ``R`` of every bank and a
+column stripe ``C`` address ``(b - C) mod 16`` of bank ``b``. Each bank
+column orients its own tile, transposed for a column stripe, so that row
+``a`` of the oriented tile of bank ``b`` becomes word ``b`` of lane ``a``.
+Each lane end then rotates its 16 words by the stripe number into
+codeword order. The write-back runs the other way: each lane end rotates
+its words back, and each bank column takes row ``a`` of its tile from
+word ``b`` of lane ``a`` and transposes it back for a column stripe.
+
+Ingress and egress exchange rows with the frame store in bank order. Word
+``b`` of row ``a`` of a stripe ``R`` (16 cells) is row ``16R + a`` at
+columns ``16((b - R) mod 16)`` to ``16((b - R) mod 16) + 15``, so ingress
+rotates each row by ``R`` as it enters its staging registers, and egress
+registers the rows it reads and rotates them back. Egress's read data
+therefore reach its stripe buffers ``MGW_EG_RD_LAT + MGW_EG_ROT_LAT = 6``
+cycles after its request.
+
+The early stop is decided before the next half's first read is requested.
+Each lane gives every stripe's success and changed flags
+``MGW_LANE_FLAG_LAT = 9`` cycles after its input, one cycle ahead of its
+output register, and the scheduler registers them. A skipped half makes no
+RAM access.
+
+Each bank column leaves reset one cycle after ``rst_n`` is released, so
+the frame store takes no request in the first cycle after it, and a
+request in the first cycle of a reset never reaches a RAM. Every store of
+every frame set has at most one user in each cycle.
+
 Decode start
 ~~~~~~~~~~~~
 

@@ -111,13 +111,16 @@
 
 // Timing contract, in clock cycles
 `define MGW_SLOT           16
+`define MGW_FB_REQ_LEAD    2
 `define MGW_FB_RD_LAT      4
 `define MGW_LANE_LAT       10
+`define MGW_LANE_FLAG_LAT  9
 `define MGW_FB_WR_LAT      2
 `define MGW_BDD_LAT        7
 `define MGW_BDD_LR_OFS     2
 `define MGW_FB_CH_WR_LAT   1
 `define MGW_EG_RD_LAT      4
+`define MGW_EG_ROT_LAT     2
 `define MGW_IDLE_MAX       16
 `define MGW_IDLE_MAX_6     96
 `define MGW_FILL_LAT       4
