@@ -5,6 +5,7 @@ typedef class mgw_store_tests;
 typedef class mgw_control_tests;
 typedef class mgw_spec_tests;
 typedef class mgw_iter6_tests;
+typedef class mgw_stop_tests;
 
 class mgw_tests;
   virtual mgw_tb_if vif;
@@ -180,6 +181,7 @@ class mgw_tests;
     mgw_control_tests  control = new(this);
     mgw_spec_tests     spec = new(this);
     mgw_iter6_tests    iter6 = new(this);
+    mgw_stop_tests     stop = new(this);
     bit                taken;
 
     datapath.run(test_name, taken);
@@ -187,6 +189,7 @@ class mgw_tests;
     if (!taken) control.run(test_name, taken);
     if (!taken) spec.run(test_name, taken);
     if (!taken) iter6.run(test_name, taken);
+    if (!taken) stop.run(test_name, taken);
     if (!taken) mgw_mode_tests::dispatch(this, test_name, taken);
     if (!taken) $fatal(1, "tb: unknown test %s", test_name);
   endtask
@@ -1839,3 +1842,5 @@ class mgw_tests;
     if (data[1] || vif.irq) $fatal(1, "strobes: IRQ_STATUS 0x%08h, irq %b after W1C", data, vif.irq);
   endtask
 endclass
+
+`include "mgw_tb_stop_tests.svh"
