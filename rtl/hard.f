@@ -15,12 +15,9 @@ rtl/mgw_egress.v
 rtl/mgw_engine.v
 rtl/mgw_fbuf.v
 rtl/mgw_fbuf_addr.v
-rtl/mgw_fbuf_bank.v
-rtl/mgw_fbuf_rd_slice.v
-rtl/mgw_fbuf_rd.v
+rtl/mgw_fbuf_col.v
+rtl/mgw_fbuf_lane.v
 rtl/mgw_fbuf_rot.v
-rtl/mgw_fbuf_wr.v
-rtl/mgw_fbuf_xpose.v
 rtl/mgw_in_scale.v
 rtl/mgw_ingress.v
 rtl/mgw_lane.v

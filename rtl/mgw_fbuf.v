@@ -9,15 +9,10 @@ module mgw_fbuf #(
     input                                            rst_n,
     input                                            ch_wr_valid,
     input  [                         `MGW_SET_W-1:0] ch_wr_set,
-    input  [                       `MGW_BANKS*4-1:0] ch_wr_stripe,
+    input  [               $clog2(`MGW_STRIPES)-1:0] ch_wr_stripe,
     input  [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_wr_data,
-    input                                            rd_next_valid,
-    // Only the set, column and stripe fields address the banks.
-    // verilator lint_off UNUSEDSIGNAL
-    input  [                         `MGW_TAG_W-1:0] rd_next_tag,
-    // verilator lint_on UNUSEDSIGNAL
-    input                                            rd_valid,
-    input  [                         `MGW_TAG_W-1:0] rd_tag,
+    input                                            rd_req_valid,
+    input  [                         `MGW_TAG_W-1:0] rd_req_tag,
     output                                           eng_in_valid,
     output [                         `MGW_TAG_W-1:0] eng_in_tag,
     output [           `MGW_STRIPES*`MGW_LANE_W-1:0] eng_in_lane,
@@ -31,7 +26,7 @@ module mgw_fbuf #(
     input  [`MGW_STRIPES*`MGW_N*`MGW_ST_W(HARD)-1:0] eng_out_st,
     input                                            eg_rd_valid,
     input  [                         `MGW_SET_W-1:0] eg_rd_set,
-    input  [                                    3:0] eg_rd_stripe,
+    input  [               $clog2(`MGW_STRIPES)-1:0] eg_rd_stripe,
     output                                           eg_rd_data_valid,
     output [                `MGW_STRIPES*`MGW_N-1:0] eg_rd_h,
     input                                            fill_start,
@@ -49,31 +44,19 @@ module mgw_fbuf #(
     input  [                         `MGW_SET_W-1:0] eg_drain_set
 );
 
-  localparam STRIPE_W = $clog2(`MGW_STRIPES);
-  localparam CELLS = `MGW_TILE * `MGW_TILE;
+  localparam BANKS = `MGW_BANKS;
+  localparam LANES = `MGW_STRIPES;
+  localparam TILE = `MGW_TILE;
+  localparam CELLS = TILE * TILE;
   localparam CH_W = `MGW_CH_W(HARD);
   localparam ST_W = `MGW_ST_W(HARD);
-  localparam CH_STRIPE_W = `MGW_BANKS * CELLS * CH_W;
-  localparam ST_STRIPE_W = `MGW_BANKS * CELLS * ST_W;
-  localparam RAMS = `MGW_SETS * `MGW_BANKS;
-
-  // Stripe networks
-  wire [CH_STRIPE_W-1:0] ch_write_data;
-  wire st_next_valid;
-  wire [`MGW_SET_W-1:0] st_next_set;
-  wire st_next_column;
-  wire [STRIPE_W-1:0] st_next_stripe;
-  wire [ST_STRIPE_W-1:0] st_write_data;
-
-  // RAM ports
-  wire [RAMS-1:0] ch_ram_en;
-  wire [RAMS-1:0] ch_ram_we;
-  wire [RAMS*STRIPE_W-1:0] ch_ram_addr;
-  wire [RAMS-1:0] st_ram_en;
-  wire [RAMS-1:0] st_ram_we;
-  wire [RAMS*STRIPE_W-1:0] st_ram_addr;
-  wire [`MGW_SETS*CH_STRIPE_W-1:0] ch_rdata;
-  wire [`MGW_SETS*ST_STRIPE_W-1:0] st_rdata;
+  localparam CH_LANE_W = `MGW_N * CH_W;
+  localparam ST_LANE_W = `MGW_N * ST_W;
+  localparam CH_ROW_W = TILE * CH_W;
+  localparam ST_ROW_W = TILE * ST_W;
+  localparam TAG_STAGES = `MGW_FB_REQ_LEAD + `MGW_FB_RD_LAT;
+  localparam LANE_STAGE = `MGW_FB_REQ_LEAD + 1;
+  localparam EG_STAGES = `MGW_EG_RD_LAT;
 
   // Set allocator
   mgw_alloc u_alloc (
@@ -94,167 +77,136 @@ module mgw_fbuf #(
       .st_busy      (st_busy)
   );
 
-  // Write networks
-  mgw_fbuf_wr #(
-      .HARD(HARD)
-  ) u_wr (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ch_wr_stripe  (ch_wr_stripe),
-      .ch_wr_data    (ch_wr_data),
-      .eng_out_valid (eng_out_valid),
-      .eng_out_set   (eng_out_tag[`MGW_TAG_SET]),
-      .eng_out_column(eng_out_tag[`MGW_TAG_COL]),
-      .eng_out_stripe(eng_out_tag[`MGW_TAG_STRIPE]),
-      .eng_out_st    (eng_out_st),
-      .ch_write_data (ch_write_data),
-      .st_next_valid (st_next_valid),
-      .st_next_set   (st_next_set),
-      .st_next_column(st_next_column),
-      .st_next_stripe(st_next_stripe),
-      .st_write_data (st_write_data)
-  );
+  // Carry the engine tag and the egress valid
+  // These registers leave reset a cycle after rst_n rises, as the bank columns do, so a request
+  // the columns drop is dropped here too.
+  reg rst_n_reg;
+  reg [TAG_STAGES:1] tag_valid_reg;
+  reg [`MGW_TAG_W-1:0] tag_reg[1:TAG_STAGES];
+  reg [EG_STAGES:1] eg_valid_reg;
 
-  wire [`MGW_BANKS*STRIPE_W-1:0] engine_addr;
-  wire [`MGW_BANKS*STRIPE_W-1:0] st_write_addr;
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
 
-  // Decode the set of each user
-  wire [`MGW_SETS-1:0] ch_write_hit;
-  wire [`MGW_SETS-1:0] st_write_hit;
-  wire [`MGW_SETS-1:0] engine_hit;
-  wire [`MGW_SETS-1:0] egress_hit;
-
-  // Skew the bank addresses
-  mgw_fbuf_addr u_engine_addr (
-      .stripe(rd_next_tag[`MGW_TAG_STRIPE]),
-      .column(rd_next_tag[`MGW_TAG_COL]),
-      .addr  (engine_addr)
-  );
-
-  mgw_fbuf_addr u_st_write_addr (
-      .stripe(st_next_stripe),
-      .column(st_next_column),
-      .addr  (st_write_addr)
-  );
-
-  // Register the reset in every bank
-  // The RAM controls of a bank leave reset a cycle after rst_n rises, so the store takes no
-  // request in that cycle. They also enter reset a cycle late, so rst_n masks the requests
-  // before they fan out, and a request made in the first cycle of reset never reaches a RAM.
-  wire [`MGW_BANKS-1:0] bank_rst_n;
-  wire ch_write_request = ch_wr_valid && rst_n;
-  wire st_write_request = st_next_valid && rst_n;
-  wire engine_request = rd_next_valid && rst_n;
-  wire egress_request = eg_rd_valid && rst_n;
-
-  genvar s;
-  genvar b;
-  generate
-    for (b = 0; b < `MGW_BANKS; b = b + 1) begin : g_bank_reset
-      (* keep *) reg bank_rst_n_reg;
-
-      always @(posedge clk) begin
-        bank_rst_n_reg <= rst_n;
-      end
-
-      assign bank_rst_n[b] = bank_rst_n_reg;
+  always @(posedge clk) begin
+    if (!rst_n || !rst_n_reg) begin
+      tag_valid_reg <= {TAG_STAGES{1'b0}};
+      eg_valid_reg  <= {EG_STAGES{1'b0}};
+    end else begin
+      tag_valid_reg <= {tag_valid_reg[TAG_STAGES-1:1], rd_req_valid};
+      eg_valid_reg  <= {eg_valid_reg[EG_STAGES-1:1], eg_rd_valid};
     end
-  endgenerate
+  end
 
-  // Register the controls of every bank
-  // Protocol gives every store one user a cycle, so the set alone picks the owner of a port.
+  always @(posedge clk) begin : p_tag
+    integer stage;
+    tag_reg[1] <= rd_req_tag;
+    for (stage = 2; stage <= TAG_STAGES; stage = stage + 1) begin
+      tag_reg[stage] <= tag_reg[stage-1];
+    end
+  end
+
+  assign eng_in_valid     = tag_valid_reg[TAG_STAGES];
+  assign eng_in_tag       = tag_reg[TAG_STAGES];
+  assign eg_rd_data_valid = eg_valid_reg[EG_STAGES];
+
+  // Crossing between bank columns and lane ends
+  // Row a of bank column b's tile is word b of lane a, in both directions.
+  wire [BANKS*CELLS*CH_W-1:0] column_ch;
+  wire [BANKS*CELLS*ST_W-1:0] column_st;
+  wire [BANKS*CELLS*ST_W-1:0] column_wb;
+  wire [BANKS*CELLS*CH_W-1:0] column_ingress;
+  wire [BANKS*CELLS-1:0] column_h;
+  wire [LANES*CH_LANE_W-1:0] lane_ch;
+  wire [LANES*ST_LANE_W-1:0] lane_st;
+  wire [LANES*ST_LANE_W-1:0] lane_wb;
+
+  // RAM enables, bit s*16 + b for set s in bank column b
+  // Only the checkers read them.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [`MGW_SETS*BANKS-1:0] ch_ram_en;
+  wire [`MGW_SETS*BANKS-1:0] st_ram_en;
+  // verilator lint_on UNUSEDSIGNAL
+
+  genvar a;
+  genvar b;
+  genvar s;
   generate
-    for (s = 0; s < `MGW_SETS; s = s + 1) begin : g_set
-      localparam [`MGW_SET_W-1:0] SET = s;
+    for (b = 0; b < BANKS; b = b + 1) begin : g_cross
+      for (a = 0; a < TILE; a = a + 1) begin : g_row
+        localparam CELL = b * CELLS + a * TILE;
+        localparam WORD = a * LANES * TILE + b * TILE;
+        localparam BANK_ORDER = (a * BANKS + b) * TILE;
 
-      assign ch_write_hit[s] = ch_write_request && (ch_wr_set == SET);
-      assign st_write_hit[s] = st_write_request && (st_next_set == SET);
-      assign engine_hit[s]   = engine_request && (rd_next_tag[`MGW_TAG_SET] == SET);
-      assign egress_hit[s]   = egress_request && (eg_rd_set == SET);
-
-      for (b = 0; b < `MGW_BANKS; b = b + 1) begin : g_bank
-        localparam RAM = s * `MGW_BANKS + b;
-
-        // Keep a copy of the controls in every bank
-        // Synthesis must not merge the copies, because a merged copy puts one select net back
-        // across the macros of all 16 banks.
-        (* keep *) reg ch_en_reg;
-        (* keep *) reg ch_we_reg;
-        (* keep *) reg [STRIPE_W-1:0] ch_addr_reg;
-        (* keep *) reg st_en_reg;
-        (* keep *) reg st_we_reg;
-        (* keep *) reg [STRIPE_W-1:0] st_addr_reg;
-
-        always @(posedge clk) begin
-          if (!bank_rst_n[b]) begin
-            ch_en_reg <= 1'b0;
-            ch_we_reg <= 1'b0;
-            st_en_reg <= 1'b0;
-            st_we_reg <= 1'b0;
-          end else begin
-            ch_en_reg <= ch_write_hit[s] || engine_hit[s];
-            ch_we_reg <= ch_write_hit[s];
-            st_en_reg <= st_write_hit[s] || engine_hit[s] || egress_hit[s];
-            st_we_reg <= st_write_hit[s];
-          end
-        end
-
-        always @(posedge clk) begin
-          ch_addr_reg <= ch_write_hit[s] ? ch_wr_stripe[b*STRIPE_W+:STRIPE_W] :
-              engine_addr[b*STRIPE_W+:STRIPE_W];
-          st_addr_reg <= st_write_hit[s] ? st_write_addr[b*STRIPE_W+:STRIPE_W] :
-              egress_hit[s] ? eg_rd_stripe : engine_addr[b*STRIPE_W+:STRIPE_W];
-        end
-
-        assign ch_ram_en[RAM] = ch_en_reg;
-        assign ch_ram_we[RAM] = ch_we_reg;
-        assign ch_ram_addr[RAM*STRIPE_W+:STRIPE_W] = ch_addr_reg;
-        assign st_ram_en[RAM] = st_en_reg;
-        assign st_ram_we[RAM] = st_we_reg;
-        assign st_ram_addr[RAM*STRIPE_W+:STRIPE_W] = st_addr_reg;
+        assign lane_ch[WORD*CH_W+:CH_ROW_W] = column_ch[CELL*CH_W+:CH_ROW_W];
+        assign lane_st[WORD*ST_W+:ST_ROW_W] = column_st[CELL*ST_W+:ST_ROW_W];
+        assign column_wb[CELL*ST_W+:ST_ROW_W] = lane_wb[WORD*ST_W+:ST_ROW_W];
+        assign column_ingress[CELL*CH_W+:CH_ROW_W] = ch_wr_data[BANK_ORDER*CH_W+:CH_ROW_W];
+        assign eg_rd_h[BANK_ORDER+:TILE] = column_h[CELL+:TILE];
       end
+    end
 
-      // Connect the stores of the set
-      mgw_fbuf_bank #(
+    // Bank columns
+    for (b = 0; b < BANKS; b = b + 1) begin : g_column
+      wire [`MGW_SETS-1:0] column_ch_en;
+      wire [`MGW_SETS-1:0] column_st_en;
+
+      mgw_fbuf_col #(
+          .HARD(HARD),
+          .BANK(b)
+      ) u_column (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .rd_req_valid (rd_req_valid),
+          .rd_req_set   (rd_req_tag[`MGW_TAG_SET]),
+          .rd_req_column(rd_req_tag[`MGW_TAG_COL]),
+          .rd_req_stripe(rd_req_tag[`MGW_TAG_STRIPE]),
+          .wb_valid     (eng_out_valid),
+          .wb_set       (eng_out_tag[`MGW_TAG_SET]),
+          .wb_column    (eng_out_tag[`MGW_TAG_COL]),
+          .wb_stripe    (eng_out_tag[`MGW_TAG_STRIPE]),
+          .wb_rows      (column_wb[b*CELLS*ST_W+:CELLS*ST_W]),
+          .ch_wr_valid  (ch_wr_valid),
+          .ch_wr_set    (ch_wr_set),
+          .ch_wr_stripe (ch_wr_stripe),
+          .ch_wr_word   (column_ingress[b*CELLS*CH_W+:CELLS*CH_W]),
+          .eg_rd_valid  (eg_rd_valid),
+          .eg_rd_set    (eg_rd_set),
+          .eg_rd_stripe (eg_rd_stripe),
+          .rd_ch_rows   (column_ch[b*CELLS*CH_W+:CELLS*CH_W]),
+          .rd_st_rows   (column_st[b*CELLS*ST_W+:CELLS*ST_W]),
+          .eg_rd_h      (column_h[b*CELLS+:CELLS]),
+          .ch_ram_en    (column_ch_en),
+          .st_ram_en    (column_st_en)
+      );
+
+      for (s = 0; s < `MGW_SETS; s = s + 1) begin : g_set
+        assign ch_ram_en[s*BANKS+b] = column_ch_en[s];
+        assign st_ram_en[s*BANKS+b] = column_st_en[s];
+      end
+    end
+
+    // Lane ends
+    for (a = 0; a < LANES; a = a + 1) begin : g_lane
+      mgw_fbuf_lane #(
           .HARD(HARD)
-      ) u_bank (
-          .clk     (clk),
-          .ch_en   (ch_ram_en[s*`MGW_BANKS+:`MGW_BANKS]),
-          .ch_we   (ch_ram_we[s*`MGW_BANKS+:`MGW_BANKS]),
-          .ch_addr (ch_ram_addr[s*`MGW_BANKS*STRIPE_W+:`MGW_BANKS*STRIPE_W]),
-          .ch_wdata(ch_write_data),
-          .ch_rdata(ch_rdata[s*CH_STRIPE_W+:CH_STRIPE_W]),
-          .st_en   (st_ram_en[s*`MGW_BANKS+:`MGW_BANKS]),
-          .st_we   (st_ram_we[s*`MGW_BANKS+:`MGW_BANKS]),
-          .st_addr (st_ram_addr[s*`MGW_BANKS*STRIPE_W+:`MGW_BANKS*STRIPE_W]),
-          .st_wdata(st_write_data),
-          .st_rdata(st_rdata[s*ST_STRIPE_W+:ST_STRIPE_W])
+      ) u_lane (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .rd_valid   (tag_valid_reg[LANE_STAGE]),
+          .rd_stripe  (tag_reg[LANE_STAGE][`MGW_TAG_STRIPE]),
+          .rd_lane    (tag_reg[LANE_STAGE][`MGW_TAG_LANE]),
+          .rd_ch_words(lane_ch[a*CH_LANE_W+:CH_LANE_W]),
+          .rd_st_words(lane_st[a*ST_LANE_W+:ST_LANE_W]),
+          .wb_stripe  (eng_out_tag[`MGW_TAG_STRIPE]),
+          .wb_st      (eng_out_st[a*ST_LANE_W+:ST_LANE_W]),
+          .eng_in_ch  (eng_in_ch[a*CH_LANE_W+:CH_LANE_W]),
+          .eng_in_st  (eng_in_st[a*ST_LANE_W+:ST_LANE_W]),
+          .eng_in_lane(eng_in_lane[a*`MGW_LANE_W+:`MGW_LANE_W]),
+          .wb_words   (lane_wb[a*ST_LANE_W+:ST_LANE_W])
       );
     end
   endgenerate
-
-  // Read networks
-  mgw_fbuf_rd #(
-      .HARD(HARD)
-  ) u_rd (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .rd_next_valid   (rd_next_valid),
-      .rd_next_tag     (rd_next_tag),
-      .rd_valid        (rd_valid),
-      .rd_tag          (rd_tag),
-      .eg_rd_valid     (eg_rd_valid),
-      .eg_rd_set       (eg_rd_set),
-      .eg_rd_stripe    (eg_rd_stripe),
-      .ch_rdata        (ch_rdata),
-      .st_rdata        (st_rdata),
-      .eng_in_valid    (eng_in_valid),
-      .eng_in_tag      (eng_in_tag),
-      .eng_in_lane     (eng_in_lane),
-      .eng_in_ch       (eng_in_ch),
-      .eng_in_st       (eng_in_st),
-      .eg_rd_data_valid(eg_rd_data_valid),
-      .eg_rd_h         (eg_rd_h)
-  );
 
 endmodule
