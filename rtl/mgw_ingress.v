@@ -23,7 +23,7 @@ module mgw_ingress #(
     output                                           fill_abort,
     output                                           ch_wr_valid,
     output [                         `MGW_SET_W-1:0] ch_wr_set,
-    output [                       `MGW_BANKS*4-1:0] ch_wr_stripe,
+    output [                                    3:0] ch_wr_stripe,
     output [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_wr_data,
     output                                           fill_done,
     output [                         `MGW_SET_W-1:0] fill_rec_set,
@@ -43,8 +43,10 @@ module mgw_ingress #(
   localparam integer PAIRS = 1 << PAIR_W;
   localparam integer STRIPE_W = 4;
   localparam integer AGE_W = 8;
-  localparam integer SLOT_COPIES = `MGW_BANKS;
-  localparam integer COPY_W = BEAT_W / SLOT_COPIES;
+  localparam integer WORDS = `MGW_BANKS;
+  localparam integer ROW = `MGW_N;
+  localparam integer COPIES = `MGW_TILE;
+  localparam integer COPY_W = BEAT_W / COPIES;
   localparam integer LAST_BEAT_N = `MGW_BEATS_IN - 1;
   localparam integer LAST_STRIPE_N = `MGW_STRIPES - 1;
   localparam integer HELD_W = 3;
@@ -89,13 +91,11 @@ module mgw_ingress #(
   reg scale_valid_reg;
   reg [INDEX_W-1:0] scale_beat_reg;
   reg [`MGW_SET_W-1:0] scale_set_reg;
-  reg stage_valid_reg;
-  reg [INDEX_W-1:0] stage_beat_reg;
-  reg [`MGW_SET_W-1:0] stage_set_reg;
   wire [STAGE_W-1:0] staging;
   reg ch_wr_valid_reg;
   reg [`MGW_SET_W-1:0] ch_wr_set_reg;
   reg [STRIPE_W-1:0] ch_wr_stripe_reg;
+  reg last_write_reg;
 
   // Keep the record of a completed frame
   reg fill_done_reg;
@@ -252,24 +252,27 @@ module mgw_ingress #(
       .out_ch    (scaled)
   );
 
-  // Drop the beats of an aborted frame still in the scaler, because its set can already belong
-  // to the next frame. The second stage compares the set, because it can still hold the last
-  // beat of a complete frame when the next frame aborts.
-  wire drop_scale = abort;
-  wire drop_stage = abort && (stage_set_reg == frame_set_reg);
-  wire stripe_end = stage_valid_reg && (stage_beat_reg[PAIR_W-1:0] == LAST_PAIR);
+  // Request a stripe write after its eighth beat
+  // The request leaves two cycles ahead of the RAM write, so an abort cancels it only while the
+  // beat is in the scaler's first stage. A write whose frame aborts in the cycle of its request
+  // or the next still lands in the aborted frame's set, with that frame's own data. This is
+  // harmless. The engine reads a channel store only for a frame whose fill completed, and the
+  // set's previous frame was launched after its last engine read. The next frame in the set
+  // requests its first write at least 9 cycles after its start and writes all 16 stripes before
+  // it can be decoded.
+  wire stripe_end = scale_valid_reg && (scale_beat_reg[PAIR_W-1:0] == LAST_PAIR);
 
-  // Decode the staging slot a cycle ahead of its write
-  wire [PAIRS-1:0] scale_slot = {{(PAIRS - 1) {1'b0}}, 1'b1} << scale_beat_reg[PAIR_W-1:0];
-
-  // Track the beat through the scaler
   always @(posedge clk) begin
     if (!rst_n) begin
       scale_valid_reg <= 1'b0;
-      stage_valid_reg <= 1'b0;
+      ch_wr_valid_reg <= 1'b0;
+      last_write_reg  <= 1'b0;
+      fill_done_reg   <= 1'b0;
     end else begin
       scale_valid_reg <= accept;
-      stage_valid_reg <= scale_valid_reg && !drop_scale;
+      ch_wr_valid_reg <= stripe_end && !abort;
+      last_write_reg  <= ch_wr_valid_reg && (ch_wr_stripe_reg == LAST_STRIPE);
+      fill_done_reg   <= last_write_reg;
     end
   end
 
@@ -282,19 +285,28 @@ module mgw_ingress #(
 
   always @(posedge clk) begin
     if (scale_valid_reg) begin
-      stage_beat_reg <= scale_beat_reg;
-      stage_set_reg  <= scale_set_reg;
+      ch_wr_set_reg    <= scale_set_reg;
+      ch_wr_stripe_reg <= scale_beat_reg[INDEX_W-1:PAIR_W];
     end
   end
 
-  // Stage two rows a beat
-  // Each slice of the beat has its own copy of the slot enables, because one enable per slot
-  // would load every bit of the beat. Synthesis must not merge the copies.
+  // Decode the staging slot a cycle ahead of its write
+  wire [PAIRS-1:0] scale_slot = {{(PAIRS - 1) {1'b0}}, 1'b1} << scale_beat_reg[PAIR_W-1:0];
+
+  // Rotate and stage two rows a beat
+  // Copy j takes cell j of every 16-cell word of both rows, so that it rotates its own slice of
+  // the beat into bank order. Each copy has its own slot enables and stripe amount, because one
+  // register would load every bit of the beat. Synthesis must not merge the copies. A discarded
+  // beat may still load a slot, but it is never part of a requested write.
   genvar copy;
   genvar pair;
+  genvar word;
   generate
-    for (copy = 0; copy < SLOT_COPIES; copy = copy + 1) begin : g_copy
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
       (* keep *) reg [PAIRS-1:0] slot_reg;
+      (* keep *) reg [STRIPE_W-1:0] amount_reg;
+      wire [COPY_W-1:0] cells;
+      wire [COPY_W-1:0] rotated;
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -304,54 +316,41 @@ module mgw_ingress #(
         end
       end
 
+      always @(posedge clk) begin
+        amount_reg <= scale_beat_reg[INDEX_W-1:PAIR_W];
+      end
+
+      for (word = 0; word < WORDS; word = word + 1) begin : g_word
+        assign cells[word*2*CH_W+:2*CH_W] = {
+          scaled[(ROW+word*COPIES+copy)*CH_W+:CH_W], scaled[(word*COPIES+copy)*CH_W+:CH_W]
+        };
+      end
+
+      mgw_fbuf_rot #(
+          .WORD_W (2 * CH_W),
+          .INVERSE(1)
+      ) u_rot (
+          .amount  (amount_reg[2:0]),
+          .level8  ({WORDS{amount_reg[3]}}),
+          .data_in (cells),
+          .data_out(rotated)
+      );
+
       for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair
         reg [COPY_W-1:0] slice_reg;
 
         always @(posedge clk) begin
           if (slot_reg[pair]) begin
-            slice_reg <= scaled[copy*COPY_W+:COPY_W];
+            slice_reg <= rotated;
           end
         end
 
-        assign staging[pair*BEAT_W+copy*COPY_W+:COPY_W] = slice_reg;
-      end
-    end
-  endgenerate
-
-  // Write a stripe after its eighth beat
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ch_wr_valid_reg <= 1'b0;
-      fill_done_reg   <= 1'b0;
-    end else begin
-      ch_wr_valid_reg <= stripe_end && !drop_stage;
-      fill_done_reg   <= ch_wr_valid_reg && (ch_wr_stripe_reg == LAST_STRIPE);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (stage_valid_reg) begin
-      ch_wr_set_reg    <= stage_set_reg;
-      ch_wr_stripe_reg <= stage_beat_reg[INDEX_W-1:PAIR_W];
-    end
-  end
-
-  // Copy the stripe for every bank
-  // The stripe steers the write rotator of every bank, tens of thousands of loads. Each bank
-  // takes its own copy, which synthesis must not merge, and the register above serves only the
-  // fill completion here.
-  genvar bank;
-  generate
-    for (bank = 0; bank < `MGW_BANKS; bank = bank + 1) begin : g_bank
-      (* keep *) reg [STRIPE_W-1:0] stripe_copy_reg;
-
-      always @(posedge clk) begin
-        if (stage_valid_reg) begin
-          stripe_copy_reg <= stage_beat_reg[INDEX_W-1:PAIR_W];
+        for (word = 0; word < WORDS; word = word + 1) begin : g_word
+          assign staging[pair*BEAT_W+(word*COPIES+copy)*CH_W+:CH_W] = slice_reg[word*2*CH_W+:CH_W];
+          assign staging[pair*BEAT_W+(ROW+word*COPIES+copy)*CH_W+:CH_W] =
+              slice_reg[word*2*CH_W+CH_W+:CH_W];
         end
       end
-
-      assign ch_wr_stripe[bank*STRIPE_W+:STRIPE_W] = stripe_copy_reg;
     end
   endgenerate
 
@@ -367,6 +366,7 @@ module mgw_ingress #(
 
   assign ch_wr_valid = ch_wr_valid_reg;
   assign ch_wr_set = ch_wr_set_reg;
+  assign ch_wr_stripe = ch_wr_stripe_reg;
   assign ch_wr_data = staging;
   assign fill_done = fill_done_reg;
   assign fill_rec_set = rec_set_reg;

@@ -20,8 +20,10 @@ module mgw_ingress_chk (
     input       in_frame,
     input       complete,
     input       ch_wr_valid,
-    input [`MGW_BANKS*4-1:0] ch_wr_stripe,
-    input [3:0] stripe,
+    input [1:0] ch_wr_set,
+    input [3:0] ch_wr_stripe,
+    input [1:0] start_set,
+    input [1:0] frame_set,
     input       fill_done,
     input       ev_frame_in,
     input       ev_drop_sof,
@@ -29,7 +31,7 @@ module mgw_ingress_chk (
 );
 
   localparam [3:0] LAST_STRIPE = `MGW_STRIPES - 1;
-  localparam integer WRITE_LAT = `MGW_FB_CH_WR_LAT;
+  localparam integer WRITE_LAT = `MGW_FB_REQ_LEAD;
   localparam integer FILL_LAT = `MGW_FILL_LAT;
   localparam integer STRIPE_GAP = `MGW_TILE * `MGW_N / `MGW_LLR_PER_BEAT - 1;
   localparam integer AGE_LIMIT = `MGW_BEATS_IN - 1 + `MGW_IDLE_MAX;
@@ -93,30 +95,47 @@ module mgw_ingress_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && ch_wr_valid |=> !ch_wr_valid [* STRIPE_GAP])
   else $error("two stripe writes closer than 8 cycles");
 
-  // Keep every bank's stripe copy equal to the stripe
-  logic copies_equal;
+  // Write only into the set of an aborted frame after its abort
+  // Stripe 15 can still be written for the complete frame before it. A write requested in the cycle of its frame's abort or the next still lands. It is harmless
+  // because it goes to the aborted frame's own set, the next frame in that set writes no stripe
+  // for 8 cycles (above), and a fill completes only after stripes 0 to 14 were requested since the
+  // frame's start (below). So no decoded frame reads a stripe of the aborted frame.
+  a_abort_write_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && fill_abort |-> (!ch_wr_valid || ch_wr_stripe == LAST_STRIPE ||
+      ch_wr_set == frame_set) ##1
+      (!ch_wr_valid || ch_wr_stripe == LAST_STRIPE || ch_wr_set == $past(frame_set)))
+  else $error("write into another set than that of the frame aborted just before");
 
-  always_comb begin
-    copies_equal = 1'b1;
-    for (int bank = 0; bank < `MGW_BANKS; bank++) begin
-      if (ch_wr_stripe[bank*4+:4] != stripe) copies_equal = 1'b0;
+  // Follow the stripes requested for each set since the start of its frame
+  // A request in the cycle of a start into its set belongs to the frame before.
+  logic [`MGW_STRIPES-1:0] written_reg[`MGW_SETS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int set = 0; set < `MGW_SETS; set++) written_reg[set] <= '0;
+    end else begin
+      if (ch_wr_valid) written_reg[ch_wr_set][ch_wr_stripe] <= 1'b1;
+      if (fill_start) written_reg[start_set] <= '0;
     end
   end
 
-  a_stripe_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ch_wr_valid |-> copies_equal)
-  else $error("stripe copies differ from the stripe in a write");
+  a_last_stripe_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && ch_wr_valid && ch_wr_stripe == LAST_STRIPE |->
+      written_reg[ch_wr_set] == {1'b0, {(`MGW_STRIPES - 1) {1'b1}}})
+  else $error("stripe 15 requested before stripes 0 to 14 of its frame");
 
   // Time the fill completion
   a_fill_done_after_last_stripe :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && fill_done |-> $past(
-      ch_wr_valid && ch_wr_stripe[3:0] == LAST_STRIPE, WRITE_LAT
+      ch_wr_valid && ch_wr_stripe == LAST_STRIPE, WRITE_LAT
   ))
   else $error("fill_done not in the RAM write cycle of stripe 15");
 
   a_last_stripe_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && ch_wr_valid && ch_wr_stripe[3:0] == LAST_STRIPE |-> ##WRITE_LAT fill_done)
+      rst_n && ch_wr_valid && ch_wr_stripe == LAST_STRIPE |-> ##WRITE_LAT fill_done)
   else $error("stripe 15 written without fill_done");
 
   a_fill_latency :
@@ -214,8 +233,10 @@ bind mgw_ingress mgw_ingress_chk u_ingress_chk (
     .in_frame         (in_frame_reg),
     .complete         (complete),
     .ch_wr_valid      (ch_wr_valid),
+    .ch_wr_set        (ch_wr_set),
     .ch_wr_stripe     (ch_wr_stripe),
-    .stripe           (ch_wr_stripe_reg),
+    .start_set        (start_set),
+    .frame_set        (frame_set_reg),
     .fill_done        (fill_done),
     .ev_frame_in      (ev_frame_in),
     .ev_drop_sof      (ev_drop_sof),

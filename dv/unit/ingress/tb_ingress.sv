@@ -106,7 +106,7 @@ module tb_ingress;
   // Connect the design
   wire ch_wr_valid;
   wire [1:0] ch_wr_set;
-  wire [`MGW_BANKS*4-1:0] ch_wr_stripe;
+  wire [3:0] ch_wr_stripe;
   wire [STRIPE_W-1:0] ch_wr_data;
   wire fill_done;
   wire [1:0] fill_rec_set;
@@ -157,8 +157,8 @@ module tb_ingress;
   integer last_cycle[0:SLOTS-1];
 
   // Model the channel store a bank at a time
-  // Bank b keeps tile (b - stripe) mod 16 of a stripe at the address its own stripe copy gives,
-  // so a wrong copy puts a tile in the wrong bank or at the wrong address.
+  // Word b of every row of a write goes to bank b, at the address of the stripe, so a row left
+  // in codeword order puts its tiles in the wrong banks.
   reg [TILE_W-1:0] store[0:3][0:15][0:15];
   integer stripe15_cycle;
 
@@ -204,26 +204,45 @@ module tb_ingress;
   end
 
   // Record stripe writes and events
+  // A request names the set and stripe two cycles ahead of the RAM write, and the rows follow in
+  // the next cycle alone. A write whose frame aborts in the cycle of its request or the next is
+  // counted apart.
   integer wr_bank, wr_row;
+  integer abort_cycle = -10;
+  reg [1:0] abort_set;
+  integer n_writes = 0;
+  integer n_stray = 0;
+  reg wr_pending = 1'b0;
+  reg [1:0] wr_set;
   reg [3:0] wr_stripe;
-  reg [3:0] wr_tile;
 
   always @(posedge clk) begin
-    if (rst_n) begin
-      if (ch_wr_valid) begin
-        if (!occupied[ch_wr_set]) begin
-          $error("stripe %0d written to set %0d, which is not occupied", ch_wr_stripe[3:0], ch_wr_set);
-          errors = errors + 1;
-        end
+    if (!rst_n) begin
+      wr_pending = 1'b0;
+    end else begin
+      if (fill_abort) begin
+        abort_cycle = cycle;
+        abort_set   = fill_ptr - 1'b1;
+      end
+      if (wr_pending) begin
         for (wr_bank = 0; wr_bank < `MGW_BANKS; wr_bank = wr_bank + 1) begin
-          wr_stripe = ch_wr_stripe[wr_bank*4+:4];
-          wr_tile   = wr_bank - wr_stripe;
           for (wr_row = 0; wr_row < `MGW_TILE; wr_row = wr_row + 1) begin
-            store[ch_wr_set][wr_bank][wr_stripe][wr_row*ROW_W+:ROW_W] =
-                ch_wr_data[(wr_row*256+wr_tile*`MGW_TILE)*CH_W+:ROW_W];
+            store[wr_set][wr_bank][wr_stripe][wr_row*ROW_W+:ROW_W] =
+                ch_wr_data[(wr_row*`MGW_BANKS+wr_bank)*ROW_W+:ROW_W];
           end
         end
-        if (ch_wr_stripe[3:0] == 15) stripe15_cycle = cycle + 1;
+        if (wr_stripe == 15) stripe15_cycle = cycle + 1;
+        if (abort_cycle >= cycle - 1 && abort_set == wr_set) n_stray = n_stray + 1;
+      end
+      wr_pending = ch_wr_valid;
+      if (ch_wr_valid) begin
+        wr_set = ch_wr_set;
+        wr_stripe = ch_wr_stripe;
+        n_writes = n_writes + 1;
+        if (!occupied[ch_wr_set]) begin
+          $error("stripe %0d written to set %0d, which is not occupied", ch_wr_stripe, ch_wr_set);
+          errors = errors + 1;
+        end
       end
       if (ev_drop_sof) n_drop = n_drop + 1;
       if (ev_framing_err != 2'd0) begin
@@ -494,7 +513,7 @@ module tb_ingress;
     end
   endtask
 
-  integer d0, e0, t0, k, set0, seq0, p0;
+  integer d0, e0, t0, k, set0, seq0, p0, w0, s0;
   reg [7:0] scales[0:15];
 
   initial begin
@@ -669,15 +688,32 @@ module tb_ingress;
       errors = errors + 1;
     end
 
-    // Abort a frame one and two cycles after the last beat of a stripe
-    for (k = 1; k <= 2; k = k + 1) begin
+    // Abort a frame one to four cycles after the last beat of a stripe
+    // The write of stripe 1 is cancelled only by an abort in the next cycle. A later abort lets
+    // it land in the aborted frame's own set, and the next frame in that set is checked whole.
+    for (k = 1; k <= 4; k = k + 1) begin
       $display("[%0d] abort in cycle %0d after a stripe", cycle, k);
       d0 = n_done;
       e0 = n_err;
+      w0 = n_writes;
+      s0 = n_stray;
+      set0 = fill_ptr;
       for (t0 = 0; t0 < 16; t0 = t0 + 1) put_beat(random_beat(), t0 == 0, 1'b0);
       gap(k - 1);
       put_beat(random_beat(), 1'b0, 1'b1);
       expect_counts("abort after a stripe", d0, 1, e0 + 1);
+      if (n_writes - w0 != ((k == 1) ? 1 : 2) || n_stray - s0 != ((k == 2 || k == 3) ? 1 : 0)) begin
+        $error("abort %0d cycles after a stripe: %0d writes, %0d after the abort", k,
+               n_writes - w0, n_stray - s0);
+        errors = errors + 1;
+      end
+      send_frame(BEATS, BEATS - 1, 0);
+      expect_counts("frame after an abort", d0 + 1, 1, e0 + 1);
+      if (done_set_log[$] != set0) begin
+        $error("frame after an abort in set %0d, expected %0d", done_set_log[$], set0);
+        errors = errors + 1;
+      end
+      release_all();
     end
 
     // Abort the next frame while the last stripe of a complete one is in the scaler
