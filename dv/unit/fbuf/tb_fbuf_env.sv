@@ -1,0 +1,1106 @@
+// Frame store bench for one build
+
+`include "mgw_defs.vh"
+
+module tb_fbuf_env #(
+    parameter int HARD = 0
+) (
+    output bit done
+);
+
+  localparam int CH_W = `MGW_CH_W(HARD);
+  localparam int ST_W = `MGW_ST_W(HARD);
+  localparam int N = `MGW_N;
+  localparam int SETS = `MGW_SETS;
+  localparam int BANKS = `MGW_BANKS;
+  localparam int STRIPES = `MGW_STRIPES;
+  localparam int LANES = 16;
+  localparam int TILE = 16;
+  localparam int LEAD = `MGW_FB_REQ_LEAD;
+  localparam int CH_STRIPE_W = LANES * N * CH_W;
+  localparam int ST_STRIPE_W = LANES * N * ST_W;
+  localparam int H_STRIPE_W = LANES * N;
+  localparam int TAG_W = `MGW_TAG_W;
+  localparam int LANE_W = `MGW_LANE_W;
+  localparam int READ_TO_WRITE = `MGW_FB_RD_LAT + `MGW_LANE_LAT + `MGW_FB_WR_LAT;
+  localparam int FRAMES = 8;
+  localparam int HALVES = 8;
+  localparam string BUILD = HARD ? "hard" : "soft";
+
+  typedef logic [CH_STRIPE_W-1:0] ch_stripe_t;
+  typedef logic [ST_STRIPE_W-1:0] st_stripe_t;
+  typedef logic [H_STRIPE_W-1:0] h_stripe_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [SETS*BANKS-1:0] enable_t;
+
+  typedef enum int {
+    INGRESS,
+    ENGINE_READ,
+    WRITE_BACK,
+    EGRESS_READ
+  } user_e;
+
+  typedef struct {
+    user_e      user;
+    int         ram_cycle;
+    int         set;
+    bit         column;
+    int         stripe;
+    tag_t       tag;
+    ch_stripe_t ch;
+    st_stripe_t st;
+  } access_t;
+
+  typedef struct {
+    int         due;
+    tag_t       tag;
+    ch_stripe_t ch;
+    ch_stripe_t ch_mask;
+    st_stripe_t st;
+    st_stripe_t st_mask;
+  } engine_expect_t;
+
+  typedef struct {
+    int        due;
+    int        set;
+    int        stripe;
+    h_stripe_t h;
+    h_stripe_t mask;
+  } egress_expect_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  logic ch_wr_valid;
+  logic [`MGW_SET_W-1:0] ch_wr_set;
+  logic [3:0] ch_wr_stripe;
+  ch_stripe_t ch_wr_data;
+  logic rd_req_valid;
+  tag_t rd_req_tag;
+  logic eng_in_valid;
+  tag_t eng_in_tag;
+  logic [STRIPES*LANE_W-1:0] eng_in_lane;
+  ch_stripe_t eng_in_ch;
+  st_stripe_t eng_in_st;
+  logic eng_out_valid;
+  tag_t eng_out_tag;
+  st_stripe_t eng_out_st;
+  logic eg_rd_valid;
+  logic [`MGW_SET_W-1:0] eg_rd_set;
+  logic [3:0] eg_rd_stripe;
+  logic eg_rd_data_valid;
+  h_stripe_t eg_rd_h;
+  logic fill_start;
+  logic fill_abort;
+  logic [`MGW_SET_W-1:0] fill_set;
+  logic fill_free;
+  logic dec_start;
+  logic [`MGW_SET_W-1:0] dec_start_set;
+  logic dec_drop;
+  logic [`MGW_SET_W-1:0] dec_drop_set;
+  logic [SETS-1:0] st_busy;
+  logic eg_launch;
+  logic [`MGW_SET_W-1:0] eg_launch_set;
+  logic eg_drain;
+  logic [`MGW_SET_W-1:0] eg_drain_set;
+
+  // Array model, one word of 16 by 16 cells per bank address
+  logic [CH_W-1:0] ch_ram[SETS][BANKS][TILE][TILE*TILE];
+  logic [ST_W-1:0] st_ram[SETS][BANKS][TILE][TILE*TILE];
+  bit ch_known[SETS][BANKS][TILE][TILE*TILE];
+  bit st_known[SETS][BANKS][TILE][TILE*TILE];
+
+  // Allocator model
+  int alloc_ptr;
+  bit [SETS-1:0] alloc_occupied;
+  bit [SETS-1:0] alloc_busy;
+
+  access_t pending[$];
+  engine_expect_t engine_queue[$];
+  egress_expect_t egress_queue[$];
+  enable_t ch_enable[int];
+  enable_t st_enable[int];
+  bit [SETS-1:0] ch_claim[int];
+  bit [SETS-1:0] st_claim[int];
+
+  int cycle = 0;
+  int check_from = 1 << 30;
+  int output_check_from = 1 << 30;
+  int engine_checks = 0;
+  int egress_checks = 0;
+  int enable_checks = 0;
+  int alloc_checks = 0;
+  int resets = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  mgw_fbuf #(
+      .HARD(HARD)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ch_wr_valid     (ch_wr_valid),
+      .ch_wr_set       (ch_wr_set),
+      .ch_wr_stripe    (ch_wr_stripe),
+      .ch_wr_data      (ch_wr_data),
+      .rd_req_valid    (rd_req_valid),
+      .rd_req_tag      (rd_req_tag),
+      .eng_in_valid    (eng_in_valid),
+      .eng_in_tag      (eng_in_tag),
+      .eng_in_lane     (eng_in_lane),
+      .eng_in_ch       (eng_in_ch),
+      .eng_in_st       (eng_in_st),
+      .eng_out_valid   (eng_out_valid),
+      .eng_out_tag     (eng_out_tag),
+      .eng_out_st      (eng_out_st),
+      .eg_rd_valid     (eg_rd_valid),
+      .eg_rd_set       (eg_rd_set),
+      .eg_rd_stripe    (eg_rd_stripe),
+      .eg_rd_data_valid(eg_rd_data_valid),
+      .eg_rd_h         (eg_rd_h),
+      .fill_start      (fill_start),
+      .fill_abort      (fill_abort),
+      .fill_set        (fill_set),
+      .fill_free       (fill_free),
+      .dec_start       (dec_start),
+      .dec_start_set   (dec_start_set),
+      .dec_drop        (dec_drop),
+      .dec_drop_set    (dec_drop_set),
+      .st_busy         (st_busy),
+      .eg_launch       (eg_launch),
+      .eg_launch_set   (eg_launch_set),
+      .eg_drain        (eg_drain),
+      .eg_drain_set    (eg_drain_set)
+  );
+
+  // Find the bank, address and tile position of a cell
+  function automatic void locate(input int row, input int col, output int bank, output int address,
+                                 output int place);
+    bank = (row / TILE + col / TILE) % BANKS;
+    address = row / TILE;
+    place = (row % TILE) * TILE + col % TILE;
+  endfunction
+
+  // Cell at lane a, position p of an engine stripe
+  function automatic void lane_cell(input bit column, input int stripe, input int lane,
+                                    input int position, output int row, output int col);
+    if (column) begin
+      row = position;
+      col = stripe * LANES + lane;
+    end else begin
+      row = stripe * LANES + lane;
+      col = position;
+    end
+  endfunction
+
+  // Cell at row a, word b, bit j of a bank-order stripe
+  function automatic int bank_order_index(input int a, input int b, input int j);
+    return (a * BANKS + b) * TILE + j;
+  endfunction
+
+  function automatic void bank_order_cell(input int stripe, input int a, input int b, input int j,
+                                          output int row, output int col);
+    row = stripe * TILE + a;
+    col = TILE * ((b - stripe + BANKS) % BANKS) + j;
+  endfunction
+
+  function automatic void ch_write_cell(input int set, input int row, input int col,
+                                        input logic [CH_W-1:0] value);
+    int bank, address, place;
+    locate(row, col, bank, address, place);
+    ch_ram[set][bank][address][place]   = value;
+    ch_known[set][bank][address][place] = 1'b1;
+  endfunction
+
+  function automatic void st_write_cell(input int set, input int row, input int col,
+                                        input logic [ST_W-1:0] value);
+    int bank, address, place;
+    locate(row, col, bank, address, place);
+    st_ram[set][bank][address][place]   = value;
+    st_known[set][bank][address][place] = 1'b1;
+  endfunction
+
+  function automatic void ch_read_cell(input int set, input int row, input int col,
+                                       output logic [CH_W-1:0] value, output bit known);
+    int bank, address, place;
+    locate(row, col, bank, address, place);
+    value = ch_ram[set][bank][address][place];
+    known = ch_known[set][bank][address][place];
+  endfunction
+
+  function automatic void st_read_cell(input int set, input int row, input int col,
+                                       output logic [ST_W-1:0] value, output bit known);
+    int bank, address, place;
+    locate(row, col, bank, address, place);
+    value = st_ram[set][bank][address][place];
+    known = st_known[set][bank][address][place];
+  endfunction
+
+  function automatic void forget_all();
+    foreach (ch_known[s, b, a, c]) begin
+      ch_known[s][b][a][c] = 1'b0;
+      st_known[s][b][a][c] = 1'b0;
+    end
+  endfunction
+
+  function automatic ch_stripe_t random_ch();
+    ch_stripe_t value;
+    for (int w = 0; w < CH_STRIPE_W / 32; w++) value[w*32+:32] = $urandom();
+    return value;
+  endfunction
+
+  function automatic st_stripe_t random_st();
+    st_stripe_t value;
+    for (int w = 0; w < ST_STRIPE_W / 32; w++) value[w*32+:32] = $urandom();
+    return value;
+  endfunction
+
+  function automatic tag_t random_tag(input int set, input bit column, input int stripe);
+    tag_t tag;
+    tag = $urandom();
+    tag[`MGW_TAG_SET] = set[`MGW_SET_W-1:0];
+    tag[`MGW_TAG_COL] = column;
+    tag[`MGW_TAG_STRIPE] = stripe[3:0];
+    return tag;
+  endfunction
+
+  // Idle every request, with random payloads that the frame store must ignore
+  task automatic idle_inputs();
+    ch_wr_valid = 1'b0;
+    ch_wr_set = $urandom();
+    ch_wr_stripe = $urandom();
+    ch_wr_data = random_ch();
+    rd_req_valid = 1'b0;
+    rd_req_tag = $urandom();
+    eng_out_valid = 1'b0;
+    eng_out_tag = $urandom();
+    eng_out_st = random_st();
+    eg_rd_valid = 1'b0;
+    eg_rd_set = $urandom();
+    eg_rd_stripe = $urandom();
+    fill_start = 1'b0;
+    fill_abort = 1'b0;
+    dec_start = 1'b0;
+    dec_start_set = '0;
+    dec_drop = 1'b0;
+    dec_drop_set = '0;
+    eg_launch = 1'b0;
+    eg_launch_set = '0;
+    eg_drain = 1'b0;
+    eg_drain_set = '0;
+  endtask
+
+  // Resolve the reads and land the writes of a finished RAM cycle
+  // Reads take the array before the writes of their own cycle, which touch other stores only.
+  task automatic finish_ram_cycle(input int ram_cycle);
+    for (int i = 0; i < pending.size(); i++) begin
+      if (pending[i].ram_cycle != ram_cycle) continue;
+      if (pending[i].user == ENGINE_READ) resolve_engine(pending[i]);
+      if (pending[i].user == EGRESS_READ) resolve_egress(pending[i]);
+    end
+    for (int i = 0; i < pending.size(); i++) begin
+      if (pending[i].ram_cycle != ram_cycle) continue;
+      if (pending[i].user == INGRESS) land_ingress(pending[i]);
+      if (pending[i].user == WRITE_BACK) land_write_back(pending[i]);
+    end
+    while (pending.size() > 0 && pending[0].ram_cycle <= ram_cycle) void'(pending.pop_front());
+    ch_claim.delete(ram_cycle);
+    st_claim.delete(ram_cycle);
+  endtask
+
+  task automatic resolve_engine(input access_t access);
+    engine_expect_t expect_read;
+    expect_read.due = access.ram_cycle + `MGW_FB_RD_LAT;
+    expect_read.tag = access.tag;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int position = 0; position < N; position++) begin
+        int row, col;
+        logic [CH_W-1:0] ch;
+        logic [ST_W-1:0] st;
+        bit ch_ok, st_ok;
+        int index = lane * N + position;
+        lane_cell(access.column, access.stripe, lane, position, row, col);
+        ch_read_cell(access.set, row, col, ch, ch_ok);
+        st_read_cell(access.set, row, col, st, st_ok);
+        expect_read.ch[index*CH_W+:CH_W] = ch;
+        expect_read.ch_mask[index*CH_W+:CH_W] = {CH_W{ch_ok}};
+        expect_read.st[index*ST_W+:ST_W] = st;
+        expect_read.st_mask[index*ST_W+:ST_W] = {ST_W{st_ok}};
+      end
+    end
+    engine_queue.push_back(expect_read);
+  endtask
+
+  task automatic resolve_egress(input access_t access);
+    egress_expect_t expect_read;
+    expect_read.due = access.ram_cycle + `MGW_EG_RD_LAT - LEAD;
+    expect_read.set = access.set;
+    expect_read.stripe = access.stripe;
+    for (int a = 0; a < TILE; a++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int j = 0; j < TILE; j++) begin
+          int row, col;
+          logic [ST_W-1:0] st;
+          bit known;
+          bank_order_cell(access.stripe, a, b, j, row, col);
+          st_read_cell(access.set, row, col, st, known);
+          expect_read.h[bank_order_index(a, b, j)] = st[`MGW_ST_H];
+          expect_read.mask[bank_order_index(a, b, j)] = known;
+        end
+      end
+    end
+    egress_queue.push_back(expect_read);
+  endtask
+
+  task automatic land_ingress(input access_t access);
+    for (int a = 0; a < TILE; a++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int j = 0; j < TILE; j++) begin
+          int row, col;
+          bank_order_cell(access.stripe, a, b, j, row, col);
+          ch_write_cell(access.set, row, col, access.ch[bank_order_index(a, b, j)*CH_W+:CH_W]);
+        end
+      end
+    end
+  endtask
+
+  task automatic land_write_back(input access_t access);
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int position = 0; position < N; position++) begin
+        int row, col;
+        lane_cell(access.column, access.stripe, lane, position, row, col);
+        st_write_cell(access.set, row, col, access.st[(lane*N+position)*ST_W+:ST_W]);
+      end
+    end
+  endtask
+
+  // Advance one cycle
+  // The ingress data follow their request by one cycle, and every other payload is random.
+  task automatic tick();
+    @(posedge clk);
+    #1;
+    idle_inputs();
+    foreach (pending[i]) begin
+      if (pending[i].user == INGRESS && pending[i].ram_cycle == cycle + 1) begin
+        ch_wr_data = pending[i].ch;
+      end
+    end
+    finish_ram_cycle(cycle - 1);
+  endtask
+
+  // Claim a store for the RAM cycle of a request, refusing a second user
+  function automatic bit ch_free(input int set);
+    int ram_cycle = cycle + LEAD;
+    return !(ch_claim.exists(ram_cycle) && ch_claim[ram_cycle][set]);
+  endfunction
+
+  function automatic bit st_free(input int set);
+    int ram_cycle = cycle + LEAD;
+    return !(st_claim.exists(ram_cycle) && st_claim[ram_cycle][set]);
+  endfunction
+
+  task automatic claim(input bit channel, input bit state, input int set);
+    int ram_cycle = cycle + LEAD;
+    if (!ch_claim.exists(ram_cycle)) ch_claim[ram_cycle] = '0;
+    if (!st_claim.exists(ram_cycle)) st_claim[ram_cycle] = '0;
+    if (!ch_enable.exists(ram_cycle)) ch_enable[ram_cycle] = '0;
+    if (!st_enable.exists(ram_cycle)) st_enable[ram_cycle] = '0;
+    if ((channel && ch_claim[ram_cycle][set]) || (state && st_claim[ram_cycle][set])) begin
+      $fatal(1, "%s cycle %0d: stimulus gives set %0d a second user in RAM cycle %0d", BUILD,
+             cycle, set, ram_cycle);
+    end
+    if (channel) begin
+      ch_claim[ram_cycle][set] = 1'b1;
+      ch_enable[ram_cycle][set*BANKS+:BANKS] = '1;
+    end
+    if (state) begin
+      st_claim[ram_cycle][set] = 1'b1;
+      st_enable[ram_cycle][set*BANKS+:BANKS] = '1;
+    end
+  endtask
+
+  // Request an ingress write of one row stripe
+  task automatic ingress_write(input int set, input int stripe);
+    access_t access;
+    access.user = INGRESS;
+    access.ram_cycle = cycle + LEAD;
+    access.set = set;
+    access.column = 1'b0;
+    access.stripe = stripe;
+    access.ch = random_ch();
+    claim(1'b1, 1'b0, set);
+    ch_wr_valid = 1'b1;
+    ch_wr_set = set[`MGW_SET_W-1:0];
+    ch_wr_stripe = stripe[3:0];
+    pending.push_back(access);
+  endtask
+
+  // Request an engine read of a row or column stripe
+  task automatic engine_read(input int set, input bit column, input int stripe);
+    access_t access;
+    access.user = ENGINE_READ;
+    access.ram_cycle = cycle + LEAD;
+    access.set = set;
+    access.column = column;
+    access.stripe = stripe;
+    access.tag = random_tag(set, column, stripe);
+    claim(1'b1, 1'b1, set);
+    rd_req_valid = 1'b1;
+    rd_req_tag   = access.tag;
+    pending.push_back(access);
+  endtask
+
+  // Present a write-back of a row or column stripe
+  task automatic engine_write(input int set, input bit column, input int stripe);
+    access_t access;
+    access.user = WRITE_BACK;
+    access.ram_cycle = cycle + LEAD;
+    access.set = set;
+    access.column = column;
+    access.stripe = stripe;
+    access.tag = random_tag(set, column, stripe);
+    access.st = random_st();
+    claim(1'b0, 1'b1, set);
+    eng_out_valid = 1'b1;
+    eng_out_tag = access.tag;
+    eng_out_st = access.st;
+    pending.push_back(access);
+  endtask
+
+  // Request an egress read of a row stripe
+  task automatic egress_read(input int set, input int stripe);
+    access_t access;
+    access.user = EGRESS_READ;
+    access.ram_cycle = cycle + LEAD;
+    access.set = set;
+    access.column = 1'b0;
+    access.stripe = stripe;
+    claim(1'b0, 1'b1, set);
+    eg_rd_valid = 1'b1;
+    eg_rd_set = set[`MGW_SET_W-1:0];
+    eg_rd_stripe = stripe[3:0];
+    pending.push_back(access);
+  endtask
+
+  // Report the first place of a stripe that differs
+  function automatic string first_lane_miss(input logic [CH_STRIPE_W-1:0] seen,
+                                            input logic [CH_STRIPE_W-1:0] expected,
+                                            input logic [CH_STRIPE_W-1:0] mask, input int width);
+    for (int index = 0; index < LANES * N; index++) begin
+      logic [3:0] got, want, care;
+      got  = 4'(seen[index*width+:4] & ((1 << width) - 1));
+      want = 4'(expected[index*width+:4] & ((1 << width) - 1));
+      care = 4'(mask[index*width+:4] & ((1 << width) - 1));
+      if ((got & care) !== (want & care)) begin
+        return $sformatf("lane %0d position %0d: %h, expected %h", index / N, index % N, got, want);
+      end
+    end
+    return "no cell differs";
+  endfunction
+
+  function automatic string first_bank_miss(input h_stripe_t seen, input h_stripe_t expected,
+                                            input h_stripe_t mask, input int stripe);
+    for (int a = 0; a < TILE; a++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        for (int j = 0; j < TILE; j++) begin
+          int index = bank_order_index(a, b, j);
+          int row, col;
+          if (mask[index] && seen[index] !== expected[index]) begin
+            bank_order_cell(stripe, a, b, j, row, col);
+            return $sformatf(
+                "row %0d word %0d bit %0d (cell %0d, %0d): %b, expected %b",
+                a,
+                b,
+                j,
+                row,
+                col,
+                seen[index],
+                expected[index]
+            );
+          end
+        end
+      end
+    end
+    return "no cell differs";
+  endfunction
+
+  function automatic string read_name(input tag_t tag);
+    return $sformatf(
+        "%s cycle %0d: set %0d %s stripe %0d",
+        BUILD,
+        cycle,
+        tag[`MGW_TAG_SET],
+        tag[`MGW_TAG_COL] ? "column" : "row",
+        tag[`MGW_TAG_STRIPE]
+    );
+  endfunction
+
+  // Check the read ports and the RAM enables
+  always @(negedge clk) begin
+    if (cycle >= output_check_from) begin
+      if (engine_queue.size() > 0 && engine_queue[0].due == cycle) begin
+        automatic engine_expect_t e = engine_queue.pop_front();
+        automatic string what = read_name(e.tag);
+        if (eng_in_valid !== 1'b1) $fatal(1, "%s: eng_in_valid low", what);
+        if (eng_in_tag !== e.tag) begin
+          $fatal(1, "%s: eng_in_tag %h, expected %h", what, eng_in_tag, e.tag);
+        end
+        if (eng_in_lane !== {STRIPES{e.tag[`MGW_TAG_LANE]}}) begin
+          $fatal(1, "%s: eng_in_lane %h, expected 16 copies of %h", what, eng_in_lane,
+                 e.tag[`MGW_TAG_LANE]);
+        end
+        if ((eng_in_ch & e.ch_mask) !== (e.ch & e.ch_mask)) begin
+          $fatal(1, "%s: eng_in_ch differs at %s", what, first_lane_miss(eng_in_ch, e.ch,
+                                                                         e.ch_mask, CH_W));
+        end
+        if ((eng_in_st & e.st_mask) !== (e.st & e.st_mask)) begin
+          $fatal(1, "%s: eng_in_st differs at %s", what, first_lane_miss(
+                 CH_STRIPE_W'(eng_in_st), CH_STRIPE_W'(e.st), CH_STRIPE_W'(e.st_mask), ST_W));
+        end
+        engine_checks++;
+      end else if (eng_in_valid !== 1'b0) begin
+        $fatal(1, "%s cycle %0d: eng_in_valid %b with no read due", BUILD, cycle, eng_in_valid);
+      end
+
+      if (egress_queue.size() > 0 && egress_queue[0].due == cycle) begin
+        automatic egress_expect_t e = egress_queue.pop_front();
+        if (eg_rd_data_valid !== 1'b1) begin
+          $fatal(1, "%s cycle %0d: eg_rd_data_valid low for set %0d stripe %0d", BUILD, cycle,
+                 e.set, e.stripe);
+        end
+        if ((eg_rd_h & e.mask) !== (e.h & e.mask)) begin
+          $fatal(1, "%s cycle %0d: eg_rd_h of set %0d stripe %0d differs at %s", BUILD, cycle,
+                 e.set, e.stripe, first_bank_miss(eg_rd_h, e.h, e.mask, e.stripe));
+        end
+        egress_checks++;
+      end else if (eg_rd_data_valid !== 1'b0) begin
+        $fatal(1, "%s cycle %0d: eg_rd_data_valid %b with no read due", BUILD, cycle,
+               eg_rd_data_valid);
+      end
+    end
+
+    if (cycle >= check_from) begin
+      begin
+        automatic enable_t ch_expected = ch_enable.exists(cycle) ? ch_enable[cycle] : '0;
+        automatic enable_t st_expected = st_enable.exists(cycle) ? st_enable[cycle] : '0;
+        if (u_dut.ch_ram_en !== ch_expected) begin
+          $fatal(1, "%s cycle %0d: ch_ram_en %h, expected %h", BUILD, cycle, u_dut.ch_ram_en,
+                 ch_expected);
+        end
+        if (u_dut.st_ram_en !== st_expected) begin
+          $fatal(1, "%s cycle %0d: st_ram_en %h, expected %h", BUILD, cycle, u_dut.st_ram_en,
+                 st_expected);
+        end
+        ch_enable.delete(cycle);
+        st_enable.delete(cycle);
+        enable_checks++;
+      end
+    end
+  end
+
+  // Apply allocator events to the model
+  task automatic alloc_apply();
+    if (dec_drop) alloc_occupied[dec_drop_set] = 1'b0;
+    if (eg_launch) alloc_occupied[eg_launch_set] = 1'b0;
+    if (fill_abort) begin
+      alloc_ptr = (alloc_ptr + SETS - 1) % SETS;
+      alloc_occupied[alloc_ptr] = 1'b0;
+    end
+    if (fill_start) begin
+      alloc_occupied[alloc_ptr] = 1'b1;
+      alloc_ptr = (alloc_ptr + 1) % SETS;
+    end
+    if (eg_drain) alloc_busy[eg_drain_set] = 1'b0;
+    if (dec_start) alloc_busy[dec_start_set] = 1'b1;
+  endtask
+
+  task automatic alloc_check();
+    if (fill_set !== alloc_ptr[`MGW_SET_W-1:0]) begin
+      $fatal(1, "%s cycle %0d: fill_set %0d, expected %0d", BUILD, cycle, fill_set, alloc_ptr);
+    end
+    if (fill_free !== !alloc_occupied[alloc_ptr]) begin
+      $fatal(1, "%s cycle %0d: fill_free %b, expected %b", BUILD, cycle, fill_free,
+             !alloc_occupied[alloc_ptr]);
+    end
+    if (st_busy !== alloc_busy) begin
+      $fatal(1, "%s cycle %0d: st_busy %b, expected %b", BUILD, cycle, st_busy, alloc_busy);
+    end
+    alloc_checks++;
+  endtask
+
+  task automatic alloc_tick();
+    alloc_apply();
+    tick();
+    alloc_check();
+  endtask
+
+  // Clear every expectation and forget the array
+  task automatic forget_traffic();
+    pending.delete();
+    engine_queue.delete();
+    egress_queue.delete();
+    ch_enable.delete();
+    st_enable.delete();
+    ch_claim.delete();
+    st_claim.delete();
+    forget_all();
+    alloc_ptr = 0;
+    alloc_occupied = '0;
+    alloc_busy = '0;
+  endtask
+
+  // Release rst_n and leave the cycle after it idle
+  // The bank columns leave reset a cycle after rst_n, so the first request goes in the cycle
+  // after that.
+  task automatic release_reset();
+    rst_n = 1'b1;
+    tick();
+    alloc_check();
+  endtask
+
+  task automatic reset_dut();
+    check_from = 1 << 30;
+    output_check_from = 1 << 30;
+    rst_n = 1'b0;
+    repeat (4) tick();
+    forget_traffic();
+    check_from = cycle;
+    output_check_from = cycle + LEAD + `MGW_FB_RD_LAT;
+    release_reset();
+  endtask
+
+  task automatic drain_reads();
+    while (pending.size() > 0 || engine_queue.size() > 0 || egress_queue.size() > 0) tick();
+    repeat (2) tick();
+  endtask
+
+  // Fill every set through ingress
+  task automatic test_ingress();
+    int order[STRIPES];
+    $display("[%0d] %s ingress: every stripe of all %0d sets, random order and gaps", cycle, BUILD,
+             SETS);
+    for (int set = 0; set < SETS; set++) begin
+      foreach (order[i]) order[i] = i;
+      order.shuffle();
+      for (int i = 0; i < STRIPES; i++) begin
+        ingress_write(set, order[i]);
+        tick();
+        repeat ($urandom_range(0, 2)) tick();
+      end
+    end
+    drain_reads();
+  endtask
+
+  task automatic read_all_stripes(input int set);
+    for (int column = 0; column < 2; column++) begin
+      for (int stripe = 0; stripe < STRIPES; stripe++) begin
+        engine_read(set, column[0], stripe);
+        tick();
+      end
+    end
+  endtask
+
+  task automatic test_engine_read();
+    $display("[%0d] %s engine read: row and column stripes of every set, back to back", cycle,
+             BUILD);
+    for (int set = 0; set < SETS; set++) read_all_stripes(set);
+    drain_reads();
+    $display("[%0d] %s engine read: %0d stripes checked", cycle, BUILD, engine_checks);
+  endtask
+
+  // Write back state and read it through both ports
+  task automatic test_write_back();
+    $display("[%0d] %s write-back: row then column stripes, read back by engine and egress", cycle,
+             BUILD);
+    for (int set = 0; set < SETS; set++) begin
+      for (int stripe = 0; stripe < STRIPES; stripe++) begin
+        engine_write(set, 1'b0, stripe);
+        tick();
+      end
+    end
+    for (int round = 0; round < 32; round++) begin
+      engine_write($urandom_range(0, SETS - 1), $urandom_range(0, 1), $urandom_range(0, STRIPES - 1
+                   ));
+      tick();
+    end
+    drain_reads();
+    for (int set = 0; set < SETS; set++) begin
+      read_all_stripes(set);
+      for (int stripe = 0; stripe < STRIPES; stripe++) begin
+        egress_read(set, stripe);
+        tick();
+      end
+    end
+    drain_reads();
+    $display("[%0d] %s write-back: %0d engine and %0d egress stripes checked so far", cycle, BUILD,
+             engine_checks, egress_checks);
+  endtask
+
+  // Pin each write to its RAM cycle
+  // A read of the same store one RAM cycle before a write sees the old word and one cycle after it
+  // the new word. A read in the write's own cycle would be a second user.
+  task automatic test_latency();
+    $display("[%0d] %s latency: reads one RAM cycle either side of each write", cycle, BUILD);
+    for (int round = 0; round < 8; round++) begin
+      int set = $urandom_range(0, SETS - 1);
+      int stripe = $urandom_range(0, STRIPES - 1);
+      bit column = round[0];
+
+      engine_read(set, column, stripe);
+      tick();
+      ingress_write(set, stripe);
+      tick();
+      engine_read(set, column, stripe);
+      tick();
+      drain_reads();
+
+      engine_read(set, column, stripe);
+      tick();
+      engine_write(set, column, stripe);
+      tick();
+      engine_read(set, column, stripe);
+      tick();
+      drain_reads();
+
+      egress_read(set, stripe);
+      tick();
+      engine_write(set, 1'b0, stripe);
+      tick();
+      egress_read(set, stripe);
+      tick();
+      drain_reads();
+    end
+  endtask
+
+  // Draw the users of one RAM cycle under the one-user rule
+  // The engine read takes both stores of its set, a write-back and an egress read the state store
+  // and an ingress write the channel store. With every user chosen, the four sets are distinct or
+  // ingress shares a set with the write-back or egress.
+  task automatic random_users(input int percent);
+    int engine_set = -1;
+    int write_set = -1;
+    int egress_set = -1;
+    int ingress_set;
+    if ($urandom_range(99, 0) < percent) begin
+      engine_set = $urandom_range(SETS - 1, 0);
+      engine_read(engine_set, $urandom_range(1, 0), $urandom_range(STRIPES - 1, 0));
+    end
+    if ($urandom_range(99, 0) < percent) begin
+      do write_set = $urandom_range(SETS - 1, 0); while (write_set == engine_set);
+      engine_write(write_set, $urandom_range(1, 0), $urandom_range(STRIPES - 1, 0));
+    end
+    if ($urandom_range(99, 0) < percent) begin
+      do
+      egress_set = $urandom_range(SETS - 1, 0);
+      while (egress_set == engine_set || egress_set == write_set);
+      egress_read(egress_set, $urandom_range(STRIPES - 1, 0));
+    end
+    if ($urandom_range(99, 0) < percent) begin
+      do ingress_set = $urandom_range(SETS - 1, 0); while (ingress_set == engine_set);
+      ingress_write(ingress_set, $urandom_range(STRIPES - 1, 0));
+    end
+  endtask
+
+  task automatic test_traffic(input int cycles, input int percent);
+    int engine_start = engine_checks;
+    int egress_start = egress_checks;
+    $display("[%0d] %s traffic: %0d cycles, each user in %0d%% of them", cycle, BUILD, cycles,
+             percent);
+    for (int i = 0; i < cycles; i++) begin
+      random_users(percent);
+      tick();
+    end
+    drain_reads();
+    $display("[%0d] %s traffic: %0d engine and %0d egress stripes checked", cycle, BUILD,
+             engine_checks - engine_start, egress_checks - egress_start);
+  endtask
+
+  // Run frames through two channels as the scheduler does
+  // Frame n fills from cycle 128n, starts decoding at the first slot of its channel after the
+  // fill and is read out by egress once its decode ends and the previous frame has left.
+  task automatic test_interleave();
+    int fill_base[FRAMES];
+    int decode_base[FRAMES];
+    int egress_base[FRAMES];
+    int halves[FRAMES];
+    int last;
+    int expected_reads;
+    int engine_start;
+    int egress_start;
+    $display("[%0d] %s interleave: %0d frames in alternate slots", cycle, BUILD, FRAMES);
+    for (int n = 0; n < FRAMES; n++) begin
+      fill_base[n]   = 128 * n;
+      decode_base[n] = 128 * n + 128 + 16 * (n % 2);
+      egress_base[n] = decode_base[n] + `MGW_DECODE_CYCLES;
+      if (n > 0 && egress_base[n] < egress_base[n-1] + 8 * STRIPES) begin
+        egress_base[n] = egress_base[n-1] + 8 * STRIPES;
+      end
+      halves[n] = HALVES;
+    end
+
+    // Stop frame 3 after three halves, as an early stop would
+    halves[3] = 3;
+    expected_reads = 0;
+    foreach (halves[n]) expected_reads += halves[n] * STRIPES;
+    last = egress_base[FRAMES-1] + 8 * STRIPES;
+
+    engine_start = engine_checks;
+    egress_start = egress_checks;
+    for (int r = 0; r <= last; r++) begin
+      for (int n = 0; n < FRAMES; n++) begin
+        int set = n % SETS;
+        int offset;
+
+        // Ingress and allocation
+        offset = r - fill_base[n];
+        if (offset == 0) begin
+          if (fill_free !== 1'b1 || fill_set !== set[`MGW_SET_W-1:0]) begin
+            $fatal(1, "%s cycle %0d: frame %0d finds fill_set %0d fill_free %b", BUILD, cycle, n,
+                   fill_set, fill_free);
+          end
+          fill_start = 1'b1;
+        end
+        if (offset >= 0 && offset < 8 * STRIPES && offset % 8 == n % 4) begin
+          ingress_write(set, offset / 8);
+        end
+
+        // Engine reads and write-backs
+        offset = r - decode_base[n];
+        if (offset == 0) begin
+          dec_start = 1'b1;
+          dec_start_set = set[`MGW_SET_W-1:0];
+        end
+        if (offset >= 0 && offset < 32 * halves[n] && offset % 32 < STRIPES) begin
+          engine_read(set, offset / 32 % 2 == 1, offset % 32);
+        end
+        offset = offset - READ_TO_WRITE;
+        if (offset >= 0 && offset < 32 * halves[n] && offset % 32 < STRIPES) begin
+          engine_write(set, offset / 32 % 2 == 1, offset % 32);
+        end
+
+        // Egress
+        offset = r - egress_base[n];
+        if (offset == 0) begin
+          eg_launch = 1'b1;
+          eg_launch_set = set[`MGW_SET_W-1:0];
+        end
+        if (offset >= 0 && offset < 8 * STRIPES && offset % 8 == 0) begin
+          egress_read(set, offset / 8);
+          if (offset / 8 == STRIPES - 1) begin
+            eg_drain = 1'b1;
+            eg_drain_set = set[`MGW_SET_W-1:0];
+          end
+        end
+      end
+      alloc_tick();
+      if ((r + 1) % 512 == 0) begin
+        $display("[%0d] %s interleave: %0d cycles, %0d engine and %0d egress stripes checked",
+                 cycle, BUILD, r + 1, engine_checks, egress_checks);
+      end
+    end
+    drain_reads();
+    engine_start = engine_checks - engine_start;
+    egress_start = egress_checks - egress_start;
+    if (engine_start != expected_reads || egress_start != FRAMES * STRIPES) begin
+      $fatal(1, "%s interleave checked %0d engine and %0d egress stripes, expected %0d and %0d",
+             BUILD, engine_start, egress_start, expected_reads, FRAMES * STRIPES);
+    end
+  endtask
+
+  // Reset in mid-traffic, then request in the first cycle allowed
+  // Requests made in the first cycle of the reset must never reach a RAM, so the enables are
+  // checked from that request's RAM cycle. Reads requested before the reset may still reach their
+  // port, so the read ports are checked only from the cycle in which that request's data would be
+  // due.
+  task automatic test_reset(input int length);
+    int engine_set, write_set, egress_set, ingress_set;
+    $display("[%0d] %s reset: rst_n low for %0d cycles in mid-traffic", cycle, BUILD, length);
+    for (int i = 0; i < $urandom_range(40, 8); i++) begin
+      random_users(70);
+      tick();
+    end
+
+    // Drop rst_n with a request of every user
+    check_from = 1 << 30;
+    output_check_from = 1 << 30;
+    rst_n = 1'b0;
+    random_users(100);
+    forget_traffic();
+    check_from = cycle + LEAD;
+    output_check_from = cycle + LEAD + `MGW_FB_RD_LAT;
+    tick();
+    idle_inputs();
+    repeat (length - 1) tick();
+    release_reset();
+    resets++;
+
+    // Request every user in the first cycle allowed, on empty stores
+    engine_set = $urandom_range(SETS - 1, 0);
+    do write_set = $urandom_range(SETS - 1, 0); while (write_set == engine_set);
+    do
+      egress_set = $urandom_range(SETS - 1, 0);
+    while (egress_set == engine_set || egress_set == write_set);
+    do ingress_set = $urandom_range(SETS - 1, 0); while (ingress_set == engine_set);
+    engine_read(engine_set, $urandom_range(1, 0), $urandom_range(STRIPES - 1, 0));
+    engine_write(write_set, $urandom_range(1, 0), $urandom_range(STRIPES - 1, 0));
+    egress_read(egress_set, $urandom_range(STRIPES - 1, 0));
+    ingress_write(ingress_set, $urandom_range(STRIPES - 1, 0));
+    alloc_tick();
+
+    // Write everything again and read it back
+    for (int i = 0; i < 60; i++) begin
+      random_users(80);
+      alloc_tick();
+    end
+    drain_reads();
+    test_ingress();
+    for (int set = 0; set < SETS; set++) begin
+      for (int stripe = 0; stripe < STRIPES; stripe++) begin
+        engine_write(set, $urandom_range(1, 0), stripe);
+        tick();
+      end
+    end
+    test_traffic(300, 60);
+  endtask
+
+  // Drive the allocator through its cases
+  task automatic test_alloc_directed();
+    $display("[%0d] %s allocator: ring order, aborts, drops, launches and drains", cycle, BUILD);
+
+    // Fill all four sets in ring order
+    for (int n = 0; n < SETS; n++) begin
+      if (fill_set !== n[`MGW_SET_W-1:0] || fill_free !== 1'b1) begin
+        $fatal(1, "%s cycle %0d: ring order broken at frame %0d", BUILD, cycle, n);
+      end
+      fill_start = 1'b1;
+      alloc_tick();
+    end
+    if (fill_free !== 1'b0) $fatal(1, "%s cycle %0d: fill_free with every set held", BUILD, cycle);
+
+    // Decode set 0, drop set 1
+    dec_start = 1'b1;
+    dec_start_set = 2'd0;
+    alloc_tick();
+    dec_drop = 1'b1;
+    dec_drop_set = 2'd1;
+    alloc_tick();
+    if (fill_free !== 1'b0) begin
+      $fatal(1, "%s cycle %0d: set 0 reported free before launch", BUILD, cycle);
+    end
+
+    // Launch set 0, refill it, then abort that fill
+    eg_launch = 1'b1;
+    eg_launch_set = 2'd0;
+    alloc_tick();
+    fill_start = 1'b1;
+    alloc_tick();
+    if (fill_set !== 2'd1 || fill_free !== 1'b1) begin
+      $fatal(1, "%s cycle %0d: dropped set 1 not next in the ring", BUILD, cycle);
+    end
+    fill_abort = 1'b1;
+    alloc_tick();
+    if (fill_set !== 2'd0 || fill_free !== 1'b1) begin
+      $fatal(1, "%s cycle %0d: abort did not return set 0", BUILD, cycle);
+    end
+
+    // Start a frame, then cut it short with another start
+    fill_start = 1'b1;
+    alloc_tick();
+    fill_abort = 1'b1;
+    fill_start = 1'b1;
+    alloc_tick();
+    if (fill_set !== 2'd1 || fill_free !== 1'b1) begin
+      $fatal(1, "%s cycle %0d: restart in place moved the ring", BUILD, cycle);
+    end
+
+    // Drain set 0 while it fills again
+    eg_drain = 1'b1;
+    eg_drain_set = 2'd0;
+    alloc_tick();
+    if (st_busy !== 4'b0000)
+      $fatal(1, "%s cycle %0d: drain left st_busy %b", BUILD, cycle, st_busy);
+  endtask
+
+  // Random legal allocator events
+  task automatic test_alloc_random(input int cycles);
+    $display("[%0d] %s allocator: %0d cycles of random events", cycle, BUILD, cycles);
+    for (int i = 0; i < cycles; i++) begin
+      int set;
+      bit [SETS-1:0] touched;
+      touched = '0;
+
+      if (alloc_occupied[(alloc_ptr+SETS-1)%SETS] && $urandom_range(0, 15) == 0) begin
+        fill_abort = 1'b1;
+        touched[(alloc_ptr+SETS-1)%SETS] = 1'b1;
+        if ($urandom_range(0, 1)) fill_start = 1'b1;
+      end else if (!alloc_occupied[alloc_ptr] && $urandom_range(0, 2) == 0) begin
+        fill_start = 1'b1;
+        touched[alloc_ptr] = 1'b1;
+      end
+
+      set = $urandom_range(0, SETS - 1);
+      if (!touched[set] && alloc_occupied[set] && !alloc_busy[set] && $urandom_range(
+              0, 3
+          ) == 0) begin
+        dec_start = 1'b1;
+        dec_start_set = set[`MGW_SET_W-1:0];
+        touched[set] = 1'b1;
+      end
+
+      set = $urandom_range(0, SETS - 1);
+      if (!touched[set] && alloc_occupied[set] && $urandom_range(0, 15) == 0) begin
+        dec_drop = 1'b1;
+        dec_drop_set = set[`MGW_SET_W-1:0];
+        touched[set] = 1'b1;
+      end
+
+      set = $urandom_range(0, SETS - 1);
+      if (!touched[set] && alloc_occupied[set] && alloc_busy[set] && $urandom_range(
+              0, 3
+          ) == 0) begin
+        eg_launch = 1'b1;
+        eg_launch_set = set[`MGW_SET_W-1:0];
+        touched[set] = 1'b1;
+      end
+
+      set = $urandom_range(0, SETS - 1);
+      if (!touched[set] && alloc_busy[set] && $urandom_range(0, 4) == 0) begin
+        eg_drain = 1'b1;
+        eg_drain_set = set[`MGW_SET_W-1:0];
+      end
+
+      alloc_tick();
+    end
+  endtask
+
+  initial begin
+    $display("[%0d] %s build", cycle, BUILD);
+    idle_inputs();
+    reset_dut();
+
+    test_ingress();
+    test_engine_read();
+    test_write_back();
+    test_latency();
+    test_traffic(1500, 50);
+    test_traffic(400, 100);
+
+    test_reset(1);
+    test_reset($urandom_range(4, 2));
+
+    reset_dut();
+    test_interleave();
+
+    reset_dut();
+    test_alloc_directed();
+    test_alloc_random(4000);
+
+    $display(
+        "[%0d] %s build: %0d engine and %0d egress stripes, %0d enable and %0d allocator cycles checked, %0d resets",
+        cycle, BUILD, engine_checks, egress_checks, enable_checks, alloc_checks, resets);
+    done = 1'b1;
+  end
+
+endmodule
