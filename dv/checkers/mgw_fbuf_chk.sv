@@ -2,208 +2,209 @@
 
 `include "mgw_defs.vh"
 
-module mgw_fbuf_chk (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                ch_wr_valid,
-    input logic [              `MGW_SET_W-1:0] ch_wr_set,
-    input logic [            `MGW_BANKS*4-1:0] ch_wr_stripe,
-    input logic                                rd_next_valid,
-    input logic [              `MGW_TAG_W-1:0] rd_next_tag,
-    input logic                                rd_valid,
-    input logic [              `MGW_TAG_W-1:0] rd_tag,
-    input logic                                eng_in_valid,
-    input logic [              `MGW_TAG_W-1:0] eng_in_tag,
-    input logic [`MGW_STRIPES*`MGW_LANE_W-1:0] eng_in_lane,
-    input logic                                eng_out_valid,
-    input logic [              `MGW_TAG_W-1:0] eng_out_tag,
-    input logic                                eg_rd_valid,
-    input logic [              `MGW_SET_W-1:0] eg_rd_set,
-    input logic [                         3:0] eg_rd_stripe,
-    input logic                                st_next_valid,
-    input logic [    `MGW_SETS*`MGW_BANKS-1:0] ch_ram_en,
-    input logic [    `MGW_SETS*`MGW_BANKS-1:0] ch_ram_we,
-    input logic [  `MGW_SETS*`MGW_BANKS*4-1:0] ch_ram_addr,
-    input logic [    `MGW_SETS*`MGW_BANKS-1:0] st_ram_en,
-    input logic [    `MGW_SETS*`MGW_BANKS-1:0] st_ram_we,
-    input logic [  `MGW_SETS*`MGW_BANKS*4-1:0] st_ram_addr,
-    input logic                                fill_start,
-    input logic                                fill_abort,
-    input logic [              `MGW_SET_W-1:0] fill_set,
-    input logic                                fill_free,
-    input logic                                dec_start,
-    input logic [              `MGW_SET_W-1:0] dec_start_set,
-    input logic                                dec_drop,
-    input logic [              `MGW_SET_W-1:0] dec_drop_set,
-    input logic [               `MGW_SETS-1:0] st_busy,
-    input logic                                eg_launch,
-    input logic [              `MGW_SET_W-1:0] eg_launch_set,
-    input logic                                eg_drain,
-    input logic [              `MGW_SET_W-1:0] eg_drain_set,
-    input logic [               `MGW_SETS-1:0] occupied
+module mgw_fbuf_chk #(
+    parameter int HARD = 0
+) (
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           ch_wr_valid,
+    input logic [                         `MGW_SET_W-1:0] ch_wr_set,
+    input logic [                                    3:0] ch_wr_stripe,
+    input logic [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_wr_data,
+    input logic                                           rd_req_valid,
+    input logic [                         `MGW_TAG_W-1:0] rd_req_tag,
+    input logic                                           eng_in_valid,
+    input logic [                         `MGW_TAG_W-1:0] eng_in_tag,
+    input logic [           `MGW_STRIPES*`MGW_LANE_W-1:0] eng_in_lane,
+    input logic [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] eng_in_ch,
+    input logic [`MGW_STRIPES*`MGW_N*`MGW_ST_W(HARD)-1:0] eng_in_st,
+    input logic                                           eng_out_valid,
+    input logic [                         `MGW_TAG_W-1:0] eng_out_tag,
+    input logic [`MGW_STRIPES*`MGW_N*`MGW_ST_W(HARD)-1:0] eng_out_st,
+    input logic                                           eg_rd_valid,
+    input logic [                         `MGW_SET_W-1:0] eg_rd_set,
+    input logic [                                    3:0] eg_rd_stripe,
+    input logic                                           eg_rd_data_valid,
+    input logic [                `MGW_STRIPES*`MGW_N-1:0] eg_rd_h,
+    input logic [               `MGW_SETS*`MGW_BANKS-1:0] ch_ram_en,
+    input logic [               `MGW_SETS*`MGW_BANKS-1:0] st_ram_en,
+    input logic                                           fill_start,
+    input logic                                           fill_abort,
+    input logic [                         `MGW_SET_W-1:0] fill_set,
+    input logic                                           fill_free,
+    input logic                                           dec_start,
+    input logic [                         `MGW_SET_W-1:0] dec_start_set,
+    input logic                                           dec_drop,
+    input logic [                         `MGW_SET_W-1:0] dec_drop_set,
+    input logic [                          `MGW_SETS-1:0] st_busy,
+    input logic                                           eg_launch,
+    input logic [                         `MGW_SET_W-1:0] eg_launch_set,
+    input logic                                           eg_drain,
+    input logic [                         `MGW_SET_W-1:0] eg_drain_set,
+    input logic [                          `MGW_SETS-1:0] occupied
 );
 
+  localparam int SETS = `MGW_SETS;
   localparam int BANKS = `MGW_BANKS;
-  localparam int ADDR_W = 4;
+  localparam int TILE = `MGW_TILE;
+  localparam int N = `MGW_N;
+  localparam int CELLS = N * N;
+  localparam int STRIPE_CELLS = TILE * N;
+  localparam int CH_W = `MGW_CH_W(HARD);
+  localparam int ST_W = `MGW_ST_W(HARD);
+  localparam int LEAD = `MGW_FB_REQ_LEAD;
+  localparam int RD_STAGES = `MGW_FB_REQ_LEAD + `MGW_FB_RD_LAT;
+  localparam int EG_STAGES = `MGW_EG_RD_LAT;
 
-  logic                  ch_write_valid;
-  logic [`MGW_SET_W-1:0] ch_write_set;
-  logic [    ADDR_W-1:0] ch_write_stripe;
-  logic                  tile_valid;
-  logic [`MGW_TAG_W-1:0] tile_tag;
-  logic                  st_write_valid;
-  logic [`MGW_TAG_W-1:0] st_write_tag;
-  logic                  eg_access_valid;
-  logic [`MGW_SET_W-1:0] eg_access_set;
-  logic [    ADDR_W-1:0] eg_access_stripe;
+  typedef logic [STRIPE_CELLS*CH_W-1:0] ch_stripe_t;
+  typedef logic [STRIPE_CELLS*ST_W-1:0] st_stripe_t;
+  typedef logic [STRIPE_CELLS-1:0] mask_t;
 
-  // Follow writes and egress reads to their RAM cycle
+  // Wait until the past values are defined
+  logic [LEAD+1:0] edges_seen;
+  logic primed;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ch_write_valid   <= 1'b0;
-      ch_write_set     <= '0;
-      ch_write_stripe  <= '0;
-      tile_valid       <= 1'b0;
-      tile_tag         <= '0;
-      st_write_valid   <= 1'b0;
-      st_write_tag     <= '0;
-      eg_access_valid  <= 1'b0;
-      eg_access_set    <= '0;
-      eg_access_stripe <= '0;
-    end else begin
-      ch_write_valid   <= ch_wr_valid;
-      ch_write_set     <= ch_wr_set;
-      ch_write_stripe  <= ch_wr_stripe[3:0];
-      tile_valid       <= eng_out_valid;
-      tile_tag         <= eng_out_tag;
-      st_write_valid   <= tile_valid;
-      st_write_tag     <= tile_tag;
-      eg_access_valid  <= eg_rd_valid;
-      eg_access_set    <= eg_rd_set;
-      eg_access_stripe <= eg_rd_stripe;
-    end
+    edges_seen <= {edges_seen[LEAD:0], 1'b1};
   end
 
-  // Check that a stripe reaches every bank once at its skewed address
-  // Bank b at address a holds tile (a, b - a), so a row stripe must find tile row R in every bank
-  // and a column stripe tile column C, each other index exactly once.
-  function automatic logic stripe_ok(input logic [BANKS-1:0] en,
-                                     input logic [BANKS*ADDR_W-1:0] addr, input logic column,
-                                     input logic [ADDR_W-1:0] stripe);
-    logic [ BANKS-1:0] seen;
-    logic [ADDR_W-1:0] tile_row;
-    logic [ADDR_W-1:0] tile_column;
-    stripe_ok = (en == {BANKS{1'b1}});
-    seen = '0;
-    for (int b = 0; b < BANKS; b++) begin
-      tile_row = addr[b*ADDR_W+:ADDR_W];
-      tile_column = ADDR_W'(b) - tile_row;
-      if (column) begin
-        stripe_ok = stripe_ok && (tile_column == stripe);
-        seen[tile_row] = 1'b1;
-      end else begin
-        stripe_ok = stripe_ok && (tile_row == stripe);
-        seen[tile_column] = 1'b1;
-      end
+  assign primed = (edges_seen[LEAD+1] === 1'b1);
+
+  // Take a request when the bank columns take it
+  // A column copy leaves reset a cycle after rst_n, and a request then reaches its RAM LEAD
+  // cycles later whatever rst_n does in between.
+  logic rst_n_q;
+
+  always_ff @(posedge clk) begin
+    rst_n_q <= rst_n;
+  end
+
+  wire taken = rst_n && rst_n_q;
+  wire ch_taken = ch_wr_valid && taken;
+  wire rd_taken = rd_req_valid && taken;
+  wire wb_taken = eng_out_valid && taken;
+  wire eg_taken = eg_rd_valid && taken;
+
+  // Follow each request to its RAM cycle
+  logic [LEAD:1] ch_ram;
+  logic [LEAD:1] rd_ram;
+  logic [LEAD:1] wb_ram;
+  logic [LEAD:1] eg_ram;
+  logic [`MGW_SET_W-1:0] ch_set[1:LEAD];
+  logic [3:0] ch_stripe[1:LEAD];
+  logic [`MGW_TAG_W-1:0] rd_tag[1:LEAD];
+  logic [`MGW_TAG_W-1:0] wb_tag[1:LEAD];
+  logic [`MGW_SET_W-1:0] eg_set[1:LEAD];
+  logic [3:0] eg_stripe[1:LEAD];
+  logic [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_data;
+  logic [`MGW_STRIPES*`MGW_N*`MGW_ST_W(HARD)-1:0] wb_data[1:LEAD];
+
+  always_ff @(posedge clk) begin
+    ch_ram       <= {ch_ram[LEAD-1:1], ch_taken};
+    rd_ram       <= {rd_ram[LEAD-1:1], rd_taken};
+    wb_ram       <= {wb_ram[LEAD-1:1], wb_taken};
+    eg_ram       <= {eg_ram[LEAD-1:1], eg_taken};
+    ch_set[1]    <= ch_wr_set;
+    ch_stripe[1] <= ch_wr_stripe;
+    rd_tag[1]    <= rd_req_tag;
+    wb_tag[1]    <= eng_out_tag;
+    wb_data[1]   <= eng_out_st;
+    eg_set[1]    <= eg_rd_set;
+    eg_stripe[1] <= eg_rd_stripe;
+    for (int stage = 2; stage <= LEAD; stage++) begin
+      ch_set[stage]    <= ch_set[stage-1];
+      ch_stripe[stage] <= ch_stripe[stage-1];
+      rd_tag[stage]    <= rd_tag[stage-1];
+      wb_tag[stage]    <= wb_tag[stage-1];
+      wb_data[stage]   <= wb_data[stage-1];
+      eg_set[stage]    <= eg_set[stage-1];
+      eg_stripe[stage] <= eg_stripe[stage-1];
     end
-    stripe_ok = stripe_ok && (seen == {BANKS{1'b1}});
-  endfunction
+    ch_data <= ch_wr_data;
+  end
 
-  // Check each store of each set
-  for (genvar s = 0; s < `MGW_SETS; s++) begin : g_set
-    wire [BANKS-1:0] ch_en = ch_ram_en[s*BANKS+:BANKS];
-    wire [BANKS-1:0] ch_we = ch_ram_we[s*BANKS+:BANKS];
-    wire [BANKS*ADDR_W-1:0] ch_addr = ch_ram_addr[s*BANKS*ADDR_W+:BANKS*ADDR_W];
-    wire [BANKS-1:0] st_en = st_ram_en[s*BANKS+:BANKS];
-    wire [BANKS-1:0] st_we = st_ram_we[s*BANKS+:BANKS];
-    wire [BANKS*ADDR_W-1:0] st_addr = st_ram_addr[s*BANKS*ADDR_W+:BANKS*ADDR_W];
+  wire ch_write = ch_ram[LEAD];
+  wire engine_read = rd_ram[LEAD];
+  wire engine_write = wb_ram[LEAD];
+  wire egress_read = eg_ram[LEAD];
+  wire [`MGW_SET_W-1:0] ch_write_set = ch_set[LEAD];
+  wire [`MGW_SET_W-1:0] engine_read_set = rd_tag[LEAD][`MGW_TAG_SET];
+  wire [`MGW_SET_W-1:0] engine_write_set = wb_tag[LEAD][`MGW_TAG_SET];
+  wire [`MGW_SET_W-1:0] egress_read_set = eg_set[LEAD];
 
-    wire ingress_write = ch_write_valid && (ch_write_set == s);
-    wire engine_read = rd_valid && (rd_tag[`MGW_TAG_SET] == s);
-    wire engine_write = st_write_valid && (st_write_tag[`MGW_TAG_SET] == s);
-    wire egress_read = eg_access_valid && (eg_access_set == s);
+  // Check the users and enables of each store
+  for (genvar s = 0; s < SETS; s++) begin : g_set
+    wire ingress_user = ch_write && (ch_write_set == s);
+    wire read_user = engine_read && (engine_read_set == s);
+    wire write_user = engine_write && (engine_write_set == s);
+    wire egress_user = egress_read && (egress_read_set == s);
 
-    // One user a store
     a_ch_one_user :
-    assert property (@(posedge clk) disable iff (!rst_n) !(ingress_write && engine_read))
+    assert property (@(posedge clk) disable iff (!primed) !(ingress_user && read_user))
     else $error("channel store of set %0d has two users", s);
 
     a_st_one_user :
-    assert property (@(posedge clk) disable iff (!rst_n) $countones(
-        {engine_read, engine_write, egress_read}
+    assert property (@(posedge clk) disable iff (!primed) $countones(
+        {read_user, write_user, egress_user}
     ) <= 1)
     else $error("state store of set %0d has two users", s);
 
-    // Bank use of each access
-    a_ch_write_banks :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        ingress_write |-> (ch_we == {BANKS{1'b1}}) && stripe_ok(
-        ch_en, ch_addr, 1'b0, ch_write_stripe
-    ))
-    else $error("ingress write to set %0d misses the bank skew", s);
+    a_ch_enables :
+    assert property (@(posedge clk) disable iff (!primed)
+        ch_ram_en[s*BANKS+:BANKS] == {BANKS{ingress_user || read_user}})
+    else
+      $error(
+          "channel RAM enables of set %0d are %h, not those of the requests %0d cycles earlier",
+          s,
+          $sampled(
+              ch_ram_en[s*BANKS+:BANKS]
+          ),
+          LEAD
+      );
 
-    a_ch_read_banks :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        engine_read && !ingress_write |-> (ch_we == '0) &&
-        stripe_ok(
-        ch_en, ch_addr, rd_tag[`MGW_TAG_COL], rd_tag[`MGW_TAG_STRIPE]
-    ))
-    else $error("engine read of set %0d channel misses the bank skew", s);
-
-    a_ch_idle :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !ingress_write && !engine_read |-> (ch_en == '0))
-    else $error("channel store of set %0d enabled with no user", s);
-
-    a_st_read_banks :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        engine_read && !engine_write && !egress_read |-> (st_we == '0) &&
-        stripe_ok(
-        st_en, st_addr, rd_tag[`MGW_TAG_COL], rd_tag[`MGW_TAG_STRIPE]
-    ))
-    else $error("engine read of set %0d state misses the bank skew", s);
-
-    a_st_write_banks :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        engine_write |-> (st_we == {BANKS{1'b1}}) &&
-        stripe_ok(
-        st_en, st_addr, st_write_tag[`MGW_TAG_COL], st_write_tag[`MGW_TAG_STRIPE]
-    ))
-    else $error("engine write of set %0d misses the bank skew", s);
-
-    a_eg_read_banks :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        egress_read && !engine_write && !engine_read |-> (st_we == '0) &&
-        stripe_ok(
-        st_en, st_addr, 1'b0, eg_access_stripe
-    ))
-    else $error("egress read of set %0d misses the bank skew", s);
-
-    a_st_idle :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        !engine_read && !engine_write && !egress_read |-> (st_en == '0))
-    else $error("state store of set %0d enabled with no user", s);
+    a_st_enables :
+    assert property (@(posedge clk) disable iff (!primed)
+        st_ram_en[s*BANKS+:BANKS] == {BANKS{read_user || write_user || egress_user}})
+    else
+      $error(
+          "state RAM enables of set %0d are %h, not those of the requests %0d cycles earlier",
+          s,
+          $sampled(
+              st_ram_en[s*BANKS+:BANKS]
+          ),
+          LEAD
+      );
   end
 
-  // Check that the engine read was announced a cycle ahead
-  a_read_announced :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> rd_valid == ($past(
-      rd_next_valid
-  ) && $past(
-      rst_n
-  )) && (!rd_valid || rd_tag == $past(
-      rd_next_tag
-  )))
-  else $error("engine read differs from the request of the cycle before");
-
   // Hold the store idle in the first cycle after reset
-  // The bank copies of the RAM and read controls take their reset from a register, so they
-  // leave reset a cycle after rst_n and would drop a request made in that cycle.
   a_idle_after_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      rst_n
-  ) |-> !ch_wr_valid && !rd_next_valid && !eg_rd_valid && !st_next_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n_q |->
+      !ch_wr_valid && !rd_req_valid && !eg_rd_valid && !eng_out_valid)
   else $error("frame store request in the first cycle after reset");
+
+  // Follow engine and egress reads to their outputs
+  // A read delivers only if rst_n stays high until its data leave.
+  logic [RD_STAGES:1] rd_out;
+  logic [`MGW_TAG_W-1:0] rd_out_tag[1:RD_STAGES];
+  logic [EG_STAGES:1] eg_out;
+
+  always_ff @(posedge clk) begin
+    rd_out        <= {rd_out[RD_STAGES-1:1] & {(RD_STAGES - 1) {rst_n}}, rd_taken};
+    eg_out        <= {eg_out[EG_STAGES-1:1] & {(EG_STAGES - 1) {rst_n}}, eg_taken};
+    rd_out_tag[1] <= rd_req_tag;
+    for (int stage = 2; stage <= RD_STAGES; stage++) rd_out_tag[stage] <= rd_out_tag[stage-1];
+  end
+
+  a_engine_in :
+  assert property (@(posedge clk) disable iff (!rst_n || !primed)
+      eng_in_valid == rd_out[RD_STAGES] &&
+      (!eng_in_valid || eng_in_tag == rd_out_tag[RD_STAGES]))
+  else $error("engine input differs from the read request %0d cycles earlier", RD_STAGES);
+
+  a_egress_out :
+  assert property (@(posedge clk) disable iff (!rst_n || !primed)
+      eg_rd_data_valid == eg_out[EG_STAGES])
+  else $error("egress read data valid differs from the request %0d cycles earlier", EG_STAGES);
 
   // Check the lane copies of the tag
   for (genvar lane = 0; lane < `MGW_STRIPES; lane++) begin : g_lane
@@ -212,6 +213,246 @@ module mgw_fbuf_chk (
         eng_in_valid |-> eng_in_lane[lane*`MGW_LANE_W+:`MGW_LANE_W] == eng_in_tag[`MGW_TAG_LANE])
     else $error("lane %0d controls differ from the tag", lane);
   end
+
+  // Map lane order and bank order onto the array
+  // Lane a of row stripe R is row 16R + a and of column stripe C column 16C + a, with codeword
+  // position p along it. Word b of row a of a bank-order row stripe R holds columns 16(b - R)
+  // to 16(b - R) + 15 of row 16R + a.
+  function automatic int lane_cell(input logic column, input logic [3:0] stripe, input int lane,
+                                   input int position);
+    int row;
+    int col;
+    if (column) begin
+      row = position;
+      col = int'(stripe) * TILE + lane;
+    end else begin
+      row = int'(stripe) * TILE + lane;
+      col = position;
+    end
+    return row * N + col;
+  endfunction
+
+  function automatic int bank_cell(input logic [3:0] stripe, input int row, input int bank,
+                                   input int offset);
+    logic [3:0] tile_column;
+    tile_column = 4'(bank) - stripe;
+    return (int'(stripe) * TILE + row) * N + int'(tile_column) * TILE + offset;
+  endfunction
+
+  // Keep a model of every store
+  // It follows the RAM writes, including those that land during a reset, so that every read can
+  // be checked cell by cell against what was written there. Cells never written are not checked.
+  logic [CH_W-1:0] ch_model[SETS][CELLS];
+  logic [ST_W-1:0] st_model[SETS][CELLS];
+  logic ch_known[SETS][CELLS];
+  logic st_known[SETS][CELLS];
+  logic model_ready;
+
+  // Expected engine input and egress data, snapshot at the RAM read
+  ch_stripe_t rd_ch_expect[LEAD+1:RD_STAGES];
+  st_stripe_t rd_st_expect[LEAD+1:RD_STAGES];
+  mask_t rd_ch_check[LEAD+1:RD_STAGES];
+  mask_t rd_st_check[LEAD+1:RD_STAGES];
+  mask_t eg_expect[LEAD+1:EG_STAGES];
+  mask_t eg_check[LEAD+1:EG_STAGES];
+
+  always_ff @(posedge clk) begin
+    ch_stripe_t ch_expect;
+    st_stripe_t st_expect;
+    mask_t ch_mask;
+    mask_t st_mask;
+    mask_t h_expect;
+    mask_t h_mask;
+    logic [`MGW_TAG_W-1:0] tag;
+    int array_cell;
+    int set_index;
+
+    // Snapshot the engine read
+    tag = rd_tag[LEAD];
+    set_index = int'(tag[`MGW_TAG_SET]);
+    ch_mask = '0;
+    st_mask = '0;
+    if (engine_read) begin
+      for (int lane = 0; lane < TILE; lane++) begin
+        for (int position = 0; position < N; position++) begin
+          array_cell = lane_cell(tag[`MGW_TAG_COL], tag[`MGW_TAG_STRIPE], lane, position);
+          ch_expect[(lane*N+position)*CH_W+:CH_W] = ch_model[set_index][array_cell];
+          st_expect[(lane*N+position)*ST_W+:ST_W] = st_model[set_index][array_cell];
+          ch_mask[lane*N+position] = ch_known[set_index][array_cell];
+          st_mask[lane*N+position] = st_known[set_index][array_cell];
+        end
+      end
+    end
+    rd_ch_expect[LEAD+1] <= ch_expect;
+    rd_st_expect[LEAD+1] <= st_expect;
+    rd_ch_check[LEAD+1]  <= ch_mask;
+    rd_st_check[LEAD+1]  <= st_mask;
+
+    // Snapshot the egress read
+    h_expect = '0;
+    h_mask   = '0;
+    if (egress_read) begin
+      for (int row = 0; row < TILE; row++) begin
+        for (int bank = 0; bank < BANKS; bank++) begin
+          for (int j = 0; j < TILE; j++) begin
+            array_cell = bank_cell(eg_stripe[LEAD], row, bank, j);
+            h_expect[(row*BANKS+bank)*TILE+j] = st_model[egress_read_set][array_cell][`MGW_ST_H];
+            h_mask[(row*BANKS+bank)*TILE+j] = st_known[egress_read_set][array_cell];
+          end
+        end
+      end
+    end
+    eg_expect[LEAD+1] <= h_expect;
+    eg_check[LEAD+1]  <= h_mask;
+
+    for (int stage = LEAD + 2; stage <= RD_STAGES; stage++) begin
+      rd_ch_expect[stage] <= rd_ch_expect[stage-1];
+      rd_st_expect[stage] <= rd_st_expect[stage-1];
+      rd_ch_check[stage]  <= rd_ch_check[stage-1];
+      rd_st_check[stage]  <= rd_st_check[stage-1];
+    end
+    for (int stage = LEAD + 2; stage <= EG_STAGES; stage++) begin
+      eg_expect[stage] <= eg_expect[stage-1];
+      eg_check[stage]  <= eg_check[stage-1];
+    end
+
+    // Forget the stores at the first edge
+    model_ready <= 1'b1;
+    if (model_ready !== 1'b1) begin
+      for (int s = 0; s < SETS; s++) begin
+        for (int c = 0; c < CELLS; c++) begin
+          ch_known[s][c] <= 1'b0;
+          st_known[s][c] <= 1'b0;
+        end
+      end
+    end
+
+    // Write the ingress stripe
+    if (ch_write) begin
+      for (int row = 0; row < TILE; row++) begin
+        for (int bank = 0; bank < BANKS; bank++) begin
+          for (int j = 0; j < TILE; j++) begin
+            array_cell = bank_cell(ch_stripe[LEAD], row, bank, j);
+            ch_model[ch_write_set][array_cell] <= ch_data[((row*BANKS+bank)*TILE+j)*CH_W+:CH_W];
+            ch_known[ch_write_set][array_cell] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    // Write the write-back
+    tag = wb_tag[LEAD];
+    if (engine_write) begin
+      for (int lane = 0; lane < TILE; lane++) begin
+        for (int position = 0; position < N; position++) begin
+          array_cell = lane_cell(tag[`MGW_TAG_COL], tag[`MGW_TAG_STRIPE], lane, position);
+          st_model[engine_write_set][array_cell] <= wb_data[LEAD][(lane*N+position)*ST_W+:ST_W];
+          st_known[engine_write_set][array_cell] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Compare the read data cell by cell
+  function automatic int ch_mismatch(input ch_stripe_t data, input ch_stripe_t wanted,
+                                     input mask_t check);
+    for (int i = 0; i < STRIPE_CELLS; i++) begin
+      if (check[i] && data[i*CH_W+:CH_W] !== wanted[i*CH_W+:CH_W]) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int st_mismatch(input st_stripe_t data, input st_stripe_t wanted,
+                                     input mask_t check);
+    for (int i = 0; i < STRIPE_CELLS; i++) begin
+      if (check[i] && data[i*ST_W+:ST_W] !== wanted[i*ST_W+:ST_W]) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int h_mismatch(input mask_t data, input mask_t wanted, input mask_t check);
+    for (int i = 0; i < STRIPE_CELLS; i++) begin
+      if (check[i] && data[i] !== wanted[i]) return i;
+    end
+    return -1;
+  endfunction
+
+  int ch_wrong;
+  int st_wrong;
+  int h_wrong;
+
+  always_comb begin
+    ch_wrong = -1;
+    st_wrong = -1;
+    h_wrong  = -1;
+    if (eng_in_valid) begin
+      ch_wrong = ch_mismatch(eng_in_ch, rd_ch_expect[RD_STAGES], rd_ch_check[RD_STAGES]);
+      st_wrong = st_mismatch(eng_in_st, rd_st_expect[RD_STAGES], rd_st_check[RD_STAGES]);
+    end
+    if (eg_rd_data_valid) begin
+      h_wrong = h_mismatch(eg_rd_h, eg_expect[EG_STAGES], eg_check[EG_STAGES]);
+    end
+  end
+
+  a_engine_ch_map :
+  assert property (@(posedge clk) disable iff (!rst_n || !primed) ch_wrong < 0)
+  else
+    $error(
+        "engine read of set %0d, %s stripe %0d: lane %0d position %0d has the wrong channel value",
+        $sampled(
+            eng_in_tag[`MGW_TAG_SET]
+        ),
+        $sampled(
+            eng_in_tag[`MGW_TAG_COL]
+        ) ? "column" : "row",
+        $sampled(
+            eng_in_tag[`MGW_TAG_STRIPE]
+        ),
+        $sampled(
+            ch_wrong
+        ) / N,
+        $sampled(
+            ch_wrong
+        ) % N
+    );
+
+  a_engine_st_map :
+  assert property (@(posedge clk) disable iff (!rst_n || !primed) st_wrong < 0)
+  else
+    $error(
+        "engine read of set %0d, %s stripe %0d: lane %0d position %0d has the wrong state",
+        $sampled(
+            eng_in_tag[`MGW_TAG_SET]
+        ),
+        $sampled(
+            eng_in_tag[`MGW_TAG_COL]
+        ) ? "column" : "row",
+        $sampled(
+            eng_in_tag[`MGW_TAG_STRIPE]
+        ),
+        $sampled(
+            st_wrong
+        ) / N,
+        $sampled(
+            st_wrong
+        ) % N
+    );
+
+  a_egress_map :
+  assert property (@(posedge clk) disable iff (!rst_n || !primed) h_wrong < 0)
+  else
+    $error(
+        "egress read: row %0d word %0d cell %0d has the wrong decision",
+        $sampled(
+            h_wrong
+        ) / N,
+        ($sampled(
+            h_wrong
+        ) % N) / TILE,
+        $sampled(
+            h_wrong
+        ) % TILE
+    );
 
   // Allocator events
   a_fill_start_free :
@@ -269,43 +510,44 @@ module mgw_fbuf_chk (
 
 endmodule
 
-bind mgw_fbuf mgw_fbuf_chk u_fbuf_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .ch_wr_valid  (ch_wr_valid),
-    .ch_wr_set    (ch_wr_set),
-    .ch_wr_stripe (ch_wr_stripe),
-    .rd_next_valid(rd_next_valid),
-    .rd_next_tag  (rd_next_tag),
-    .rd_valid     (rd_valid),
-    .rd_tag       (rd_tag),
-    .eng_in_valid (eng_in_valid),
-    .eng_in_tag   (eng_in_tag),
-    .eng_in_lane  (eng_in_lane),
-    .eng_out_valid(eng_out_valid),
-    .eng_out_tag  (eng_out_tag),
-    .eg_rd_valid  (eg_rd_valid),
-    .eg_rd_set    (eg_rd_set),
-    .eg_rd_stripe (eg_rd_stripe),
-    .st_next_valid(st_next_valid),
-    .ch_ram_en    (ch_ram_en),
-    .ch_ram_we    (ch_ram_we),
-    .ch_ram_addr  (ch_ram_addr),
-    .st_ram_en    (st_ram_en),
-    .st_ram_we    (st_ram_we),
-    .st_ram_addr  (st_ram_addr),
-    .fill_start   (fill_start),
-    .fill_abort   (fill_abort),
-    .fill_set     (fill_set),
-    .fill_free    (fill_free),
-    .dec_start    (dec_start),
-    .dec_start_set(dec_start_set),
-    .dec_drop     (dec_drop),
-    .dec_drop_set (dec_drop_set),
-    .st_busy      (st_busy),
-    .eg_launch    (eg_launch),
-    .eg_launch_set(eg_launch_set),
-    .eg_drain     (eg_drain),
-    .eg_drain_set (eg_drain_set),
-    .occupied     (u_alloc.occupied_reg)
+bind mgw_fbuf mgw_fbuf_chk #(
+    .HARD(HARD)
+) u_fbuf_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ch_wr_valid     (ch_wr_valid),
+    .ch_wr_set       (ch_wr_set),
+    .ch_wr_stripe    (ch_wr_stripe),
+    .ch_wr_data      (ch_wr_data),
+    .rd_req_valid    (rd_req_valid),
+    .rd_req_tag      (rd_req_tag),
+    .eng_in_valid    (eng_in_valid),
+    .eng_in_tag      (eng_in_tag),
+    .eng_in_lane     (eng_in_lane),
+    .eng_in_ch       (eng_in_ch),
+    .eng_in_st       (eng_in_st),
+    .eng_out_valid   (eng_out_valid),
+    .eng_out_tag     (eng_out_tag),
+    .eng_out_st      (eng_out_st),
+    .eg_rd_valid     (eg_rd_valid),
+    .eg_rd_set       (eg_rd_set),
+    .eg_rd_stripe    (eg_rd_stripe),
+    .eg_rd_data_valid(eg_rd_data_valid),
+    .eg_rd_h         (eg_rd_h),
+    .ch_ram_en       (ch_ram_en),
+    .st_ram_en       (st_ram_en),
+    .fill_start      (fill_start),
+    .fill_abort      (fill_abort),
+    .fill_set        (fill_set),
+    .fill_free       (fill_free),
+    .dec_start       (dec_start),
+    .dec_start_set   (dec_start_set),
+    .dec_drop        (dec_drop),
+    .dec_drop_set    (dec_drop_set),
+    .st_busy         (st_busy),
+    .eg_launch       (eg_launch),
+    .eg_launch_set   (eg_launch_set),
+    .eg_drain        (eg_drain),
+    .eg_drain_set    (eg_drain_set),
+    .occupied        (u_alloc.occupied_reg)
 );
