@@ -13,26 +13,22 @@ module mgw_eg_queue (
     input  [  `MGW_SET_W-1:0] push_set,
     input  [  `MGW_SEQ_W-1:0] push_seq,
     input  [`MGW_STAMP_W-1:0] push_stamp,
-    input  [             3:0] push_halves,
-    input                     push_early,
-    input  [  `MGW_CNT_W-1:0] push_fails,
     input                     pop,
     output                    head_valid,
     output                    head_due,
     output [  `MGW_SET_W-1:0] head_set,
     output [  `MGW_SEQ_W-1:0] head_seq,
-    output [             3:0] head_halves,
-    output                    head_early,
-    output [  `MGW_CNT_W-1:0] head_fails,
     output                    full
 );
 
   localparam integer DEPTH = `MGW_SETS;
   localparam integer PTR_W = `MGW_SET_W;
-  localparam integer HALVES_W = 4;
-  localparam integer RECORD_W = `MGW_SET_W + `MGW_SEQ_W + HALVES_W + 1 + `MGW_CNT_W;
-  localparam [`MGW_STAMP_W-1:0] LAUNCH = `MGW_LAUNCH;
-  localparam [`MGW_STAMP_W-1:0] LAUNCH_6 = `MGW_LAUNCH_6;
+  localparam integer RECORD_W = `MGW_SET_W + `MGW_SEQ_W;
+  localparam integer LEAD_N = `MGW_EG_ROT_LAT;
+  localparam integer START_N = `MGW_LAUNCH - LEAD_N;
+  localparam integer START_6_N = `MGW_LAUNCH_6 - LEAD_N;
+  localparam [`MGW_STAMP_W-1:0] START = START_N[`MGW_STAMP_W-1:0];
+  localparam [`MGW_STAMP_W-1:0] START_6 = START_6_N[`MGW_STAMP_W-1:0];
 
   reg [RECORD_W-1:0] record_reg[0:DEPTH-1];
   reg [`MGW_STAMP_W-1:0] target_reg[0:DEPTH-1];
@@ -41,16 +37,17 @@ module mgw_eg_queue (
   reg [PTR_W-1:0] head_reg;
   reg [PTR_W-1:0] tail_reg;
 
+  // Fall due at the first read of the frame, two cycles ahead of its launch
+  // Both offsets are added and the mode selects the sum.
   wire [`MGW_STAMP_W-1:0] time_next = time_now + 1'b1;
-  // Add both launch offsets and let the mode select the sum
-  wire [`MGW_STAMP_W-1:0] target_4 = push_stamp + LAUNCH;
-  wire [`MGW_STAMP_W-1:0] target_6 = push_stamp + LAUNCH_6;
+  wire [`MGW_STAMP_W-1:0] target_4 = push_stamp + START;
+  wire [`MGW_STAMP_W-1:0] target_6 = push_stamp + START_6;
   wire [`MGW_STAMP_W-1:0] push_target = push_mode ? target_6 : target_4;
   wire push_due_next = push_mode ? (time_next == target_6) : (time_next == target_4);
   wire [DEPTH-1:0] due_next;
 
   // Mark entries due from the next cycle
-  // The flags are set a cycle ahead, so that the launch never waits on a stamp compare.
+  // The flags are set a cycle ahead, so that the first read never waits on a stamp compare.
   genvar i;
   generate
     for (i = 0; i < DEPTH; i = i + 1) begin : g_due
@@ -81,18 +78,18 @@ module mgw_eg_queue (
 
   // Store the record
   // Every offered record is stored in the tail slot, also one that bypasses an empty queue,
-  // because only push marks the slot valid. This keeps the launch decision off the enables of
+  // because only push marks the slot valid. This keeps the start decision off the enables of
   // the record bits.
   always @(posedge clk) begin
     if (store) begin
-      record_reg[tail_reg] <= {push_set, push_seq, push_halves, push_early, push_fails};
+      record_reg[tail_reg] <= {push_set, push_seq};
       target_reg[tail_reg] <= push_target;
     end
   end
 
   assign head_valid = valid_reg[head_reg];
   assign head_due = due_reg[head_reg];
-  assign {head_set, head_seq, head_halves, head_early, head_fails} = record_reg[head_reg];
+  assign {head_set, head_seq} = record_reg[head_reg];
   assign full = valid_reg[tail_reg];
 
 endmodule

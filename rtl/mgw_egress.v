@@ -17,9 +17,10 @@ module mgw_egress #(
     input  [       `MGW_STAMP_W-1:0] done_stamp,
     input                            done_due,
     input                            done_mode,
-    input  [                    3:0] done_halves,
-    input                            done_early,
-    input  [         `MGW_CNT_W-1:0] done_fails,
+    input                            status_valid,
+    input  [                    3:0] status_halves,
+    input                            status_early,
+    input  [         `MGW_CNT_W-1:0] status_fails,
     output                           eg_rd_valid,
     output [         `MGW_SET_W-1:0] eg_rd_set,
     output [                    3:0] eg_rd_stripe,
@@ -40,19 +41,27 @@ module mgw_egress #(
 
   localparam integer N = `MGW_N;
   localparam integer K = `MGW_K;
-  localparam integer STRIPE_BITS = `MGW_STRIPES * N;
+  localparam integer ROWS = `MGW_STRIPES;
+  localparam integer WORDS = `MGW_BANKS;
+  localparam integer WORD_W = N / WORDS;
+  localparam integer STRIPE_BITS = ROWS * N;
   localparam integer INDEX_W = 7;
   localparam integer PAIR_W = 3;
   localparam integer STRIPE_W = 4;
   localparam integer WAIT_W = 3;
   localparam integer HALVES_W = 4;
+  localparam integer STATUS_DEPTH = `MGW_SETS + 1;
+  localparam integer STATUS_PTR_W = 3;
+  localparam integer STATUS_W = HALVES_W + 1 + `MGW_CNT_W + 1;
   localparam integer LAST_BEAT_N = `MGW_BEATS_OUT - 1;
   localparam integer LAST_STRIPE_N = `MGW_STRIPES - 1;
   localparam integer WAIT_N = `MGW_EG_OUT_LAT - 2;
+  localparam integer LAST_STATUS_N = STATUS_DEPTH - 1;
   localparam [INDEX_W-1:0] LAST_BEAT = LAST_BEAT_N[INDEX_W-1:0];
   localparam [PAIR_W-1:0] LAST_PAIR = {PAIR_W{1'b1}};
   localparam [STRIPE_W-1:0] LAST_STRIPE = LAST_STRIPE_N[STRIPE_W-1:0];
   localparam [WAIT_W-1:0] WAIT_START = WAIT_N[WAIT_W-1:0];
+  localparam [STATUS_PTR_W-1:0] LAST_STATUS = LAST_STATUS_N[STATUS_PTR_W-1:0];
 
   // Read the queue head
   wire queue_valid;
@@ -63,38 +72,54 @@ module mgw_egress #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [`MGW_SET_W-1:0] queue_set;
   wire [`MGW_SEQ_W-1:0] queue_seq;
-  wire [HALVES_W-1:0] queue_halves;
-  wire queue_early;
-  wire [`MGW_CNT_W-1:0] queue_fails;
+
+  // Hold the frame read ahead of its launch
+  reg start_wait_reg;
+  reg armed_reg;
+  reg parity_reg;
+  reg [`MGW_SET_W-1:0] next_set_reg;
+  reg [`MGW_SEQ_W-1:0] next_seq_reg;
 
   // Hold the frame in progress
   reg busy_reg;
   reg sending_reg;
+  reg frame_parity_reg;
   reg [`MGW_SET_W-1:0] frame_set_reg;
   reg [`MGW_SEQ_W-1:0] frame_seq_reg;
-  reg [HALVES_W-1:0] frame_halves_reg;
-  reg frame_early_reg;
-  reg [`MGW_CNT_W-1:0] frame_fails_reg;
 
   // Buffer two stripes
   reg reading_reg;
   reg [STRIPE_W-1:0] read_stripe_reg;
   reg [STRIPE_W-1:0] capture_stripe_reg;
+  reg capture_parity_reg;
   reg [1:0] buffer_busy_reg;
   reg [1:0] buffer_full_reg;
+  reg [STRIPE_BITS-1:0] cross_reg;
+  reg cross_valid_reg;
+  reg cross_buffer_reg;
+  reg cross_first_reg;
+  reg cross_last_reg;
   reg [STRIPE_BITS-1:0] even_buffer_reg;
   reg [STRIPE_BITS-1:0] odd_buffer_reg;
 
   // Collect the row checks
   reg check_valid_reg;
   reg check_buffer_reg;
+  reg check_first_reg;
   reg check_last_reg;
-  reg check_done_reg;
-  reg row_bad_reg;
   reg flags_valid_reg;
+  reg flags_first_reg;
   reg flags_last_reg;
   reg [`MGW_STRIPES-1:0] stripe_flags_reg;
   wire [`MGW_STRIPES-1:0] stripe_flags;
+  reg row_bad_reg;
+  reg check_done_reg;
+  reg frame_bad_reg;
+
+  // Keep the status of each finished frame until its last beat
+  reg [STATUS_W-1:0] status_reg[0:STATUS_DEPTH-1];
+  reg [STATUS_PTR_W-1:0] status_head_reg;
+  reg [STATUS_PTR_W-1:0] status_tail_reg;
 
   // Hold the output beat
   reg [WAIT_W-1:0] wait_reg;
@@ -105,61 +130,76 @@ module mgw_egress #(
   reg [`MGW_INFO_W-1:0] out_data_reg;
   reg [`MGW_INFO_TUSER_W-1:0] out_user_reg;
 
-  // Choose the frame to launch
-  // Pass a pushed record straight through an empty queue, because a frame can reach egress in
+  // Choose the frame to read
+  // A pushed record passes straight through an empty queue, because a frame can reach egress in
   // the very cycle it falls due. The due flags of the queue and of a pushed record are both
-  // registered, so the launch waits on no stamp compare. It feeds the registered RAM controls
-  // of the frame store, which read stripe 0 in the next cycle.
+  // registered, so the first read waits on no stamp compare. A frame is read two cycles ahead of
+  // its launch, as soon as the previous frame has issued its last read and its parity stripe
+  // has left the buffer that stripe 0 takes.
   wire bypass = !queue_valid;
-  wire launch = !busy_reg && (queue_valid ? queue_due : (done_valid && done_due));
-  wire [`MGW_SET_W-1:0] launch_set = bypass ? done_set : queue_set;
+  wire next_buffer = !parity_reg;
+  wire start_free = !start_wait_reg && !armed_reg && !reading_reg && !buffer_busy_reg[next_buffer];
+  wire start = start_free && (queue_valid ? queue_due : (done_valid && done_due));
+  wire [`MGW_SET_W-1:0] start_set = bypass ? done_set : queue_set;
 
   mgw_eg_queue u_queue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .time_now   (time_now),
-      .store      (done_valid),
-      .push       (done_valid && !(launch && bypass)),
-      .push_due   (done_due),
-      .push_mode  (done_mode),
-      .push_set   (done_set),
-      .push_seq   (done_seq),
-      .push_stamp (done_stamp),
-      .push_halves(done_halves),
-      .push_early (done_early),
-      .push_fails (done_fails),
-      .pop        (launch && !bypass),
-      .head_valid (queue_valid),
-      .head_due   (queue_due),
-      .head_set   (queue_set),
-      .head_seq   (queue_seq),
-      .head_halves(queue_halves),
-      .head_early (queue_early),
-      .head_fails (queue_fails),
-      .full       (queue_full)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .time_now  (time_now),
+      .store     (done_valid),
+      .push      (done_valid && !(start && bypass)),
+      .push_due  (done_due),
+      .push_mode (done_mode),
+      .push_set  (done_set),
+      .push_seq  (done_seq),
+      .push_stamp(done_stamp),
+      .pop       (start && !bypass),
+      .head_valid(queue_valid),
+      .head_due  (queue_due),
+      .head_set  (queue_set),
+      .head_seq  (queue_seq),
+      .full      (queue_full)
   );
 
-  // Issue stripe reads
-  wire read_issue = reading_reg && !buffer_busy_reg[read_stripe_reg[0]];
+  // Launch the frame read ahead once the previous frame has left
+  wire launch = armed_reg && !busy_reg;
 
-  assign eg_rd_valid = launch || read_issue;
-  assign eg_rd_set = launch ? launch_set : frame_set_reg;
-  assign eg_rd_stripe = launch ? {STRIPE_W{1'b0}} : read_stripe_reg;
+  // Issue stripe reads
+  wire read_buffer = read_stripe_reg[0] ^ frame_parity_reg;
+  wire read_issue = reading_reg && !buffer_busy_reg[read_buffer];
+
+  assign eg_rd_valid = start || read_issue;
+  assign eg_rd_set = start ? start_set : frame_set_reg;
+  assign eg_rd_stripe = start ? {STRIPE_W{1'b0}} : read_stripe_reg;
   assign eg_launch = launch;
-  assign eg_launch_set = launch_set;
+  assign eg_launch_set = next_set_reg;
   assign eg_drain = read_issue && (read_stripe_reg == LAST_STRIPE);
   assign eg_drain_set = frame_set_reg;
 
+  // Take the row checks of the frame being sent
+  // The last stripe's flags reach the last beat straight from their register, because stripe 15
+  // is read after the last beat's buffer is filled and the crossing register leaves no spare
+  // cycle for the sum.
+  wire stripe_bad = |stripe_flags_reg;
+  wire last_flags = flags_valid_reg && flags_last_reg;
+  wire frame_bad = check_done_reg ? frame_bad_reg : (row_bad_reg || stripe_bad);
+
   // Select the next beat
   wire [PAIR_W-1:0] pair = beat_reg[PAIR_W-1:0];
-  wire beat_buffer = beat_reg[PAIR_W];
+  wire beat_buffer = beat_reg[PAIR_W] ^ frame_parity_reg;
   wire last_beat = (beat_reg == LAST_BEAT);
   wire [STRIPE_BITS-1:0] beat_rows = beat_buffer ? odd_buffer_reg : even_buffer_reg;
   wire [K-1:0] lower_row = beat_rows[{pair, 1'b0}*N+:K];
   wire [K-1:0] upper_row = last_beat ? {K{1'b0}} : beat_rows[{pair, 1'b1}*N+:K];
-  wire uncorrectable = (frame_fails_reg != {`MGW_CNT_W{1'b0}}) || row_bad_reg;
+  wire [HALVES_W-1:0] status_halves_head;
+  wire status_early_head;
+  wire [`MGW_CNT_W-1:0] status_fails_head;
+  wire status_failed_head;
+  assign {status_halves_head, status_early_head, status_fails_head, status_failed_head} =
+      status_reg[status_head_reg];
+  wire uncorrectable = status_failed_head || frame_bad;
   wire [`MGW_STATUS_W-1:0] status = {
-    1'b0, uncorrectable, frame_fails_reg, frame_early_reg, frame_halves_reg, frame_seq_reg
+    1'b0, uncorrectable, status_fails_head, status_early_head, status_halves_head, frame_seq_reg
   };
   wire [`MGW_INFO_TUSER_W-1:0] beat_user = {
     last_beat ? status : {`MGW_STATUS_W{1'b0}}, !last_beat, beat_reg == {INDEX_W{1'b0}}
@@ -167,39 +207,53 @@ module mgw_egress #(
 
   // Load a beat when the output is free
   wire handshake = out_valid_reg && m_axis_info_tready;
-  wire beat_ready = buffer_full_reg[beat_buffer] && (!last_beat || check_done_reg);
+  wire beat_ready = buffer_full_reg[beat_buffer] && (!last_beat || check_done_reg || last_flags);
   wire load = sending_reg && (wait_reg == {WAIT_W{1'b0}}) && beat_ready &&
       (!out_valid_reg || m_axis_info_tready);
+  wire load_last = load && last_beat;
 
   // Update the control state
   always @(posedge clk) begin
     if (!rst_n) begin
+      start_wait_reg <= 1'b0;
+      armed_reg <= 1'b0;
+      parity_reg <= 1'b1;
       busy_reg <= 1'b0;
       sending_reg <= 1'b0;
+      frame_parity_reg <= 1'b0;
       reading_reg <= 1'b0;
       read_stripe_reg <= {STRIPE_W{1'b0}};
       capture_stripe_reg <= {STRIPE_W{1'b0}};
+      capture_parity_reg <= 1'b0;
       buffer_busy_reg <= 2'b00;
       buffer_full_reg <= 2'b00;
+      cross_valid_reg <= 1'b0;
       check_valid_reg <= 1'b0;
       flags_valid_reg <= 1'b0;
       check_done_reg <= 1'b0;
-      row_bad_reg <= 1'b0;
       wait_reg <= {WAIT_W{1'b0}};
       beat_reg <= {INDEX_W{1'b0}};
       out_valid_reg <= 1'b0;
     end else begin
 
-      // Start a frame
+      // Read stripe 0 of the next frame and arm its launch
+      start_wait_reg <= start;
+      if (start_wait_reg) begin
+        armed_reg <= 1'b1;
+      end
+      if (start) begin
+        parity_reg <= next_buffer;
+        buffer_busy_reg[next_buffer] <= 1'b1;
+      end
+
+      // Start sending at the launch
       if (launch) begin
+        armed_reg <= 1'b0;
         busy_reg <= 1'b1;
         sending_reg <= 1'b1;
+        frame_parity_reg <= parity_reg;
         reading_reg <= 1'b1;
         read_stripe_reg <= {{(STRIPE_W - 1) {1'b0}}, 1'b1};
-        capture_stripe_reg <= {STRIPE_W{1'b0}};
-        buffer_busy_reg[0] <= 1'b1;
-        check_done_reg <= 1'b0;
-        row_bad_reg <= 1'b0;
         wait_reg <= WAIT_START;
         beat_reg <= {INDEX_W{1'b0}};
       end else if (wait_reg != {WAIT_W{1'b0}}) begin
@@ -208,33 +262,39 @@ module mgw_egress #(
 
       // Reserve a buffer for each read
       if (read_issue) begin
-        buffer_busy_reg[read_stripe_reg[0]] <= 1'b1;
+        buffer_busy_reg[read_buffer] <= 1'b1;
         read_stripe_reg <= read_stripe_reg + 1'b1;
         if (read_stripe_reg == LAST_STRIPE) begin
           reading_reg <= 1'b0;
         end
       end
 
-      // Capture returned stripes
-      check_valid_reg <= eg_rd_data_valid;
+      // Count returned stripes, which go to alternate buffers except after a parity stripe
+      cross_valid_reg <= eg_rd_data_valid;
       if (eg_rd_data_valid) begin
-        buffer_full_reg[capture_stripe_reg[0]] <= 1'b1;
         capture_stripe_reg <= capture_stripe_reg + 1'b1;
+        if (capture_stripe_reg == LAST_STRIPE) begin
+          capture_parity_reg <= !capture_parity_reg;
+        end
+      end
+      if (cross_valid_reg) begin
+        buffer_full_reg[cross_buffer_reg] <= 1'b1;
       end
 
       // Release the parity stripe once its row flags are taken
+      check_valid_reg <= cross_valid_reg;
       flags_valid_reg <= check_valid_reg;
       if (check_valid_reg && check_last_reg) begin
         buffer_busy_reg[check_buffer_reg] <= 1'b0;
         buffer_full_reg[check_buffer_reg] <= 1'b0;
       end
 
-      // Accumulate the row checks
-      if (flags_valid_reg) begin
-        row_bad_reg <= row_bad_reg || (|stripe_flags_reg);
-        if (flags_last_reg) begin
-          check_done_reg <= 1'b1;
-        end
+      // Mark the row checks of a frame complete
+      if (last_flags) begin
+        check_done_reg <= 1'b1;
+      end
+      if (load_last) begin
+        check_done_reg <= 1'b0;
       end
 
       // Advance the beats and release a spent stripe
@@ -259,43 +319,119 @@ module mgw_egress #(
     end
   end
 
-  // Keep the record of the launched frame
+  // Keep the record of the frame read ahead and of the frame being sent
+  always @(posedge clk) begin
+    if (start) begin
+      next_set_reg <= start_set;
+      next_seq_reg <= bypass ? done_seq : queue_seq;
+    end
+  end
+
   always @(posedge clk) begin
     if (launch) begin
-      frame_set_reg    <= launch_set;
-      frame_seq_reg    <= bypass ? done_seq : queue_seq;
-      frame_halves_reg <= bypass ? done_halves : queue_halves;
-      frame_early_reg  <= bypass ? done_early : queue_early;
-      frame_fails_reg  <= bypass ? done_fails : queue_fails;
+      frame_set_reg <= next_set_reg;
+      frame_seq_reg <= next_seq_reg;
     end
   end
 
-  // Capture the stripe data
+  // Queue the status words
+  // Each status follows its record by two cycles and is needed only in the frame's last beat.
+  // Up to four frames can hold a set with their status kept, and one more can be leaving.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      status_head_reg <= {STATUS_PTR_W{1'b0}};
+      status_tail_reg <= {STATUS_PTR_W{1'b0}};
+    end else begin
+      if (load_last) begin
+        status_head_reg <= (status_head_reg == LAST_STATUS) ? {STATUS_PTR_W{1'b0}} :
+            status_head_reg + 1'b1;
+      end
+      if (status_valid) begin
+        status_tail_reg <= (status_tail_reg == LAST_STATUS) ? {STATUS_PTR_W{1'b0}} :
+            status_tail_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (status_valid) begin
+      status_reg[status_tail_reg] <= {
+        status_halves, status_early, status_fails, status_fails != {`MGW_CNT_W{1'b0}}
+      };
+    end
+  end
+
+  // Tag each returned stripe with its buffer
+  wire capture_buffer = capture_stripe_reg[0] ^ capture_parity_reg;
+
   always @(posedge clk) begin
     if (eg_rd_data_valid) begin
-      if (capture_stripe_reg[0]) begin
-        odd_buffer_reg <= eg_rd_h;
-      end else begin
-        even_buffer_reg <= eg_rd_h;
-      end
-      check_buffer_reg <= capture_stripe_reg[0];
-      check_last_reg   <= (capture_stripe_reg == LAST_STRIPE);
+      cross_buffer_reg <= capture_buffer;
+      cross_first_reg  <= (capture_stripe_reg == {STRIPE_W{1'b0}});
+      cross_last_reg   <= (capture_stripe_reg == LAST_STRIPE);
     end
   end
 
-  // Select the stripe to check
-  // Every row has its own copy of the buffer select, because one select would drive the
-  // multiplexers of all 4,096 bits. Synthesis must not merge the copies.
+  always @(posedge clk) begin
+    if (cross_valid_reg) begin
+      check_buffer_reg <= cross_buffer_reg;
+      check_first_reg  <= cross_first_reg;
+      check_last_reg   <= cross_last_reg;
+    end
+  end
+
+  // Register the returned rows where they arrive
+  // The crossing register loads in every cycle, so that no enable spans its 4,096 bits.
+  always @(posedge clk) begin
+    cross_reg <= eg_rd_h;
+  end
+
+  // Rotate each row into column order and fill the buffers
+  // Every row has its own copies of the stripe amount, the buffer loads and the check select,
+  // because one register would drive the multiplexers or enables of all 4,096 bits. Synthesis
+  // must not merge the copies.
   wire [STRIPE_BITS-1:0] check_rows;
 
   genvar row;
   generate
-    for (row = 0; row < `MGW_STRIPES; row = row + 1) begin : g_check_row
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
+      (* keep *) reg [STRIPE_W-1:0] amount_reg;
+      (* keep *) reg load_even_reg;
+      (* keep *) reg load_odd_reg;
       (* keep *) reg select_reg;
+      wire [N-1:0] rotated;
 
       always @(posedge clk) begin
-        if (eg_rd_data_valid) begin
-          select_reg <= capture_stripe_reg[0];
+        if (!rst_n) begin
+          load_even_reg <= 1'b0;
+          load_odd_reg  <= 1'b0;
+        end else begin
+          load_even_reg <= eg_rd_data_valid && !capture_buffer;
+          load_odd_reg  <= eg_rd_data_valid && capture_buffer;
+        end
+      end
+
+      always @(posedge clk) begin
+        amount_reg <= capture_stripe_reg;
+        select_reg <= load_odd_reg;
+      end
+
+      mgw_fbuf_rot #(
+          .WORD_W (WORD_W),
+          .INVERSE(0)
+      ) u_rot (
+          .amount  (amount_reg[2:0]),
+          .level8  ({WORDS{amount_reg[3]}}),
+          .data_in (cross_reg[row*N+:N]),
+          .data_out(rotated)
+      );
+
+      always @(posedge clk) begin
+        if (load_even_reg) begin
+          even_buffer_reg[row*N+:N] <= rotated;
+        end
+        if (load_odd_reg) begin
+          odd_buffer_reg[row*N+:N] <= rotated;
         end
       end
 
@@ -304,7 +440,7 @@ module mgw_egress #(
     end
   endgenerate
 
-  // Check the rows of the stripe captured last
+  // Check the rows of the stripe buffered last
   // The row flags are registered before they are ORed, to keep the buffer select, the
   // syndromes and the reduction out of one cycle.
   mgw_eg_check u_check (
@@ -315,7 +451,19 @@ module mgw_egress #(
   always @(posedge clk) begin
     if (check_valid_reg) begin
       stripe_flags_reg <= stripe_flags;
+      flags_first_reg  <= check_first_reg;
       flags_last_reg   <= check_last_reg;
+    end
+  end
+
+  // Sum the row checks of a frame, and keep the sum for its last beat
+  // The next frame's first stripes can be checked before the last beat is taken.
+  always @(posedge clk) begin
+    if (flags_valid_reg) begin
+      row_bad_reg <= (row_bad_reg && !flags_first_reg) || stripe_bad;
+    end
+    if (last_flags) begin
+      frame_bad_reg <= row_bad_reg || stripe_bad;
     end
   end
 

@@ -1,4 +1,4 @@
-// Egress frame queue and launch checker
+// Egress frame queue, status and launch checker
 
 `include "mgw_defs.vh"
 
@@ -11,8 +11,17 @@ module mgw_eg_queue_chk (
     input logic [       `MGW_SEQ_W-1:0] done_seq,
     input logic [     `MGW_STAMP_W-1:0] done_stamp,
     input logic                         done_mode,
+    input logic                         status_valid,
+    input logic [                  3:0] status_halves,
+    input logic                         status_early,
+    input logic [       `MGW_CNT_W-1:0] status_fails,
+    input logic                         status_pop,
+    input logic                         eg_rd_valid,
+    input logic [       `MGW_SET_W-1:0] eg_rd_set,
+    input logic [                  3:0] eg_rd_stripe,
     input logic                         eg_launch,
     input logic [       `MGW_SET_W-1:0] eg_launch_set,
+    input logic                         eg_drain,
     input logic                         m_axis_info_tvalid,
     input logic                         m_axis_info_tready,
     input logic [`MGW_INFO_TUSER_W-1:0] m_axis_info_tuser,
@@ -22,74 +31,113 @@ module mgw_eg_queue_chk (
   localparam int SET_W = `MGW_SET_W;
   localparam int SEQ_W = `MGW_SEQ_W;
   localparam int STAMP_W = `MGW_STAMP_W;
+  localparam int STATUS_W = 4 + 1 + `MGW_CNT_W;
   localparam int SLOTS = 8;
   localparam int INDEX_W = 3;
   localparam int AGE_W = 10;
-  localparam logic [AGE_W-1:0] LAUNCH = AGE_W'(`MGW_LAUNCH);
-  localparam logic [AGE_W-1:0] LAUNCH_6 = AGE_W'(`MGW_LAUNCH_6);
+  localparam int LEAD = `MGW_EG_ROT_LAT;
+  localparam int STATUS_DEPTH = `MGW_SETS + 1;
+  localparam logic [AGE_W-1:0] START = AGE_W'(`MGW_LAUNCH - LEAD);
+  localparam logic [AGE_W-1:0] START_6 = AGE_W'(`MGW_LAUNCH_6 - LEAD);
+
+  // Reading stripe 15 takes its buffer for this many cycles, and stripe 0 of the next frame
+  // reuses it.
+  localparam int DRAIN_HOLD = `MGW_EG_RD_LAT + LEAD + 1;
 
   // Frames in push order
   logic [INDEX_W-1:0] pushed_reg;
-  logic [INDEX_W-1:0] launched_reg;
+  logic [INDEX_W-1:0] started_reg;
   logic [INDEX_W-1:0] sent_reg;
+  logic [INDEX_W-1:0] statuses_reg;
+  logic [INDEX_W-1:0] popped_reg;
+  logic pending_reg;
   logic open_reg;
+  logic reading_reg;
+  int drain_age_reg;
   logic [SET_W-1:0] set_reg[SLOTS];
   logic [SEQ_W-1:0] seq_reg[SLOTS];
+  logic [STATUS_W-1:0] status_reg[SLOTS];
   logic [AGE_W-1:0] age_reg[SLOTS];
-  logic [AGE_W-1:0] launch_reg[SLOTS];
+  logic [AGE_W-1:0] start_reg[SLOTS];
 
   // Name the head frame, which may arrive in this cycle
   logic [INDEX_W-1:0] waiting;
   logic [AGE_W-1:0] push_age;
-  logic [AGE_W-1:0] push_launch;
+  logic [AGE_W-1:0] push_start;
   logic head_now;
   logic head_valid;
   logic [SET_W-1:0] head_set;
   logic head_due;
+  logic first_read;
+  logic start_free;
   logic last_handshake;
   logic [SEQ_W-1:0] out_seq;
+  logic [STATUS_W-1:0] out_status;
 
   always_comb begin
-    waiting = pushed_reg - launched_reg;
+    waiting = pushed_reg - started_reg;
     push_age = AGE_W'(STAMP_W'(time_now - done_stamp));
-    push_launch = done_mode ? LAUNCH_6 : LAUNCH;
+    push_start = done_mode ? START_6 : START;
     head_now = (waiting == 0);
     head_valid = !head_now || done_valid;
-    head_set = head_now ? done_set : set_reg[launched_reg];
-    head_due = head_valid && (head_now ? push_age >= push_launch :
-        age_reg[launched_reg] >= launch_reg[launched_reg]);
+    head_set = head_now ? done_set : set_reg[started_reg];
+    head_due = head_valid && (head_now ? push_age >= push_start :
+        age_reg[started_reg] >= start_reg[started_reg]);
+    first_read = eg_rd_valid && eg_rd_stripe == 0;
+    start_free = !pending_reg && !reading_reg && drain_age_reg >= DRAIN_HOLD;
     last_handshake = m_axis_info_tvalid && m_axis_info_tready && m_axis_info_tlast;
     out_seq = m_axis_info_tuser[2+:SEQ_W];
+    out_status = m_axis_info_tuser[2+SEQ_W+:STATUS_W];
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pushed_reg <= '0;
-      launched_reg <= '0;
+      started_reg <= '0;
       sent_reg <= '0;
+      statuses_reg <= '0;
+      popped_reg <= '0;
+      pending_reg <= 1'b0;
       open_reg <= 1'b0;
+      reading_reg <= 1'b0;
+      drain_age_reg <= DRAIN_HOLD;
     end else begin
 
-      // Age every waiting frame up to its launch time
+      // Age every waiting frame up to its first read
       for (int slot = 0; slot < SLOTS; slot++) begin
-        if (age_reg[slot] < launch_reg[slot]) age_reg[slot] <= age_reg[slot] + 1'b1;
+        if (age_reg[slot] < start_reg[slot]) age_reg[slot] <= age_reg[slot] + 1'b1;
       end
 
-      // Record a finished decode with the launch offset of its mode
+      // Record a finished decode with the first-read offset of its mode
       if (done_valid) begin
         set_reg[pushed_reg] <= done_set;
         seq_reg[pushed_reg] <= done_seq;
-        launch_reg[pushed_reg] <= push_launch;
-        age_reg[pushed_reg] <= (push_age >= push_launch) ? push_launch : push_age + 1'b1;
+        start_reg[pushed_reg] <= push_start;
+        age_reg[pushed_reg] <= (push_age >= push_start) ? push_start : push_age + 1'b1;
         pushed_reg <= pushed_reg + 1'b1;
       end
+      if (status_valid) begin
+        status_reg[statuses_reg] <= {status_fails, status_early, status_halves};
+        statuses_reg <= statuses_reg + 1'b1;
+      end
+      if (status_pop) popped_reg <= popped_reg + 1'b1;
 
-      // Follow the frame on the output
+      // Follow the frame from its first read to its last beat
+      if (first_read) begin
+        started_reg <= started_reg + 1'b1;
+        pending_reg <= 1'b1;
+      end
       if (eg_launch) begin
-        launched_reg <= launched_reg + 1'b1;
+        pending_reg <= 1'b0;
         open_reg <= 1'b1;
+        reading_reg <= 1'b1;
       end else if (last_handshake) begin
         open_reg <= 1'b0;
+      end
+      drain_age_reg <= drain_age_reg + 1;
+      if (eg_drain) begin
+        reading_reg   <= 1'b0;
+        drain_age_reg <= 1;
       end
       if (last_handshake) sent_reg <= sent_reg + 1'b1;
     end
@@ -99,30 +147,51 @@ module mgw_eg_queue_chk (
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && done_valid |-> waiting < INDEX_W'(`MGW_SETS))
-  else $error("a fifth frame waits for launch");
+  else $error("a fifth frame waits for its first read");
 
-  // Launch the head frame alone, exactly when it falls due
-  a_launch_known :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && eg_launch |-> head_valid)
-  else $error("launch with no frame waiting");
+  // Read the head frame alone, exactly when it falls due and egress can take it
+  a_read_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && first_read |-> head_valid)
+  else $error("stripe 0 read with no frame waiting");
 
-  a_launch_order :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && eg_launch |-> eg_launch_set == head_set)
-  else $error("launch of a frame other than the oldest");
+  a_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && first_read |-> eg_rd_set == head_set)
+  else $error("stripe 0 read of a frame other than the oldest");
 
-  a_launch_not_early :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && eg_launch |-> head_due)
-  else $error("launch before the frame falls due");
+  a_read_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && first_read |-> head_due)
+  else $error("stripe 0 read before the frame falls due");
 
-  a_launch_one_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && eg_launch |-> !open_reg)
-  else $error("launch while the previous frame is still leaving");
+  a_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && first_read |-> start_free)
+  else $error("stripe 0 read while the previous frame still reads or holds its buffer");
 
-  a_launch_due :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && head_due && !open_reg |-> eg_launch)
-  else $error("due frame not launched while egress is free");
+  a_read_due :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && head_due && start_free |-> first_read)
+  else $error("due frame not read while egress can take it");
 
-  // Send every launched frame once, in order
+  a_launch_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && eg_launch |-> pending_reg && eg_launch_set == set_reg[started_reg-1'b1])
+  else $error("launch of a frame other than the one read ahead");
+
+  // Give every record one status, two cycles later, and keep each until its last beat
+  a_status_follows_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n, LEAD) |-> status_valid == $past(done_valid, LEAD))
+  else $error("status not two cycles after its record");
+
+  a_status_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && status_valid |-> INDEX_W'(statuses_reg - popped_reg) < INDEX_W'(STATUS_DEPTH))
+  else $error("status FIFO overflow");
+
+  a_status_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && status_pop |-> statuses_reg != popped_reg)
+  else $error("status FIFO underflow");
+
+  // Send every launched frame once, in order, with its own status
   a_sent_once :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && last_handshake |-> open_reg)
   else $error("last beat of a frame that was not launched");
@@ -131,6 +200,11 @@ module mgw_eg_queue_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && last_handshake |-> out_seq == seq_reg[sent_reg])
   else $error("frame left out of order");
+
+  a_sent_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && last_handshake |-> out_status == status_reg[sent_reg])
+  else $error("last beat carries the status of another frame");
 
 endmodule
 
@@ -143,8 +217,17 @@ bind mgw_egress mgw_eg_queue_chk u_eg_queue_chk (
     .done_seq          (done_seq),
     .done_stamp        (done_stamp),
     .done_mode         (done_mode),
+    .status_valid      (status_valid),
+    .status_halves     (status_halves),
+    .status_early      (status_early),
+    .status_fails      (status_fails),
+    .status_pop        (load_last),
+    .eg_rd_valid       (eg_rd_valid),
+    .eg_rd_set         (eg_rd_set),
+    .eg_rd_stripe      (eg_rd_stripe),
     .eg_launch         (eg_launch),
     .eg_launch_set     (eg_launch_set),
+    .eg_drain          (eg_drain),
     .m_axis_info_tvalid(m_axis_info_tvalid),
     .m_axis_info_tready(m_axis_info_tready),
     .m_axis_info_tuser (m_axis_info_tuser),

@@ -15,7 +15,9 @@ module mgw_egress_chk (
     input                         queue_full,
     input                         eg_rd_valid,
     input [                  3:0] eg_rd_stripe,
+    input [       `MGW_SET_W-1:0] eg_rd_set,
     input                         eg_launch,
+    input [       `MGW_SET_W-1:0] eg_launch_set,
     input                         eg_drain,
     input                         m_axis_info_tvalid,
     input                         m_axis_info_tready,
@@ -27,30 +29,43 @@ module mgw_egress_chk (
 
   localparam [3:0] LAST_STRIPE = `MGW_STRIPES - 1;
   localparam integer OUT_LAT = `MGW_EG_OUT_LAT;
+  localparam integer LEAD = `MGW_EG_ROT_LAT;
   localparam [`MGW_STAMP_W-1:0] LAUNCH = `MGW_LAUNCH;
   localparam [`MGW_STAMP_W-1:0] LAUNCH_6 = `MGW_LAUNCH_6;
 
-  // Age the finished frame from its start of frame
-  wire [`MGW_STAMP_W-1:0] done_age = time_now - done_stamp;
+  // Age the finished frame from its start of frame, two cycles ahead of its decode end
+  wire [`MGW_STAMP_W-1:0] done_age = time_now - done_stamp + `MGW_STAMP_W'(LEAD);
   wire [`MGW_STAMP_W-1:0] done_launch = done_mode ? LAUNCH_6 : LAUNCH;
 
   wire handshake = m_axis_info_tvalid && m_axis_info_tready;
   wire sof = m_axis_info_tuser[`MGW_TUSER_SOF];
 
-  reg  held_reg;
-  reg  open_reg;
+  reg held_reg;
+  reg open_reg;
+  reg read_reg;
+  reg [`MGW_SET_W-1:0] read_set_reg;
+  int read_age_reg;
+  wire first_read = eg_rd_valid && eg_rd_stripe == 0;
 
-  // Track a held beat and the frame in progress
+  // Track a held beat, the frame in progress and a first read not yet launched
   always @(posedge clk) begin
     if (!rst_n) begin
       held_reg <= 1'b0;
       open_reg <= 1'b0;
+      read_reg <= 1'b0;
     end else begin
       held_reg <= m_axis_info_tvalid && !m_axis_info_tready;
       if (eg_launch) begin
         open_reg <= 1'b1;
       end else if (handshake && m_axis_info_tlast) begin
         open_reg <= 1'b0;
+      end
+      read_age_reg <= read_age_reg + 1;
+      if (eg_launch) read_reg <= 1'b0;
+      if (first_read) begin
+        read_reg <= 1'b1;
+        read_set_reg <= eg_rd_set;
+        read_age_reg <= 1;
       end
     end
   end
@@ -98,15 +113,24 @@ module mgw_egress_chk (
       rst_n && done_valid |-> done_due == (done_age >= done_launch))
   else $error("due flag of a finished frame differs from its stamp and mode");
 
-  // Check launch and read order
-  a_launch_reads_stripe_0 :
+  // Launch two cycles after the first read, or once the previous frame has left
+  a_one_first_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && first_read |-> !read_reg)
+  else $error("read of stripe 0 while another frame waits for its launch");
+
+  a_launch_after_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && eg_launch |-> eg_rd_valid && eg_rd_stripe == 0)
-  else $error("launch without the read of stripe 0");
+      rst_n && eg_launch |-> read_reg && read_age_reg >= LEAD && eg_launch_set == read_set_reg)
+  else $error("launch without the read of its stripe 0 two cycles before");
 
   a_launch_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && eg_launch |-> !open_reg)
   else $error("launch while a frame is still leaving");
+
+  a_launch_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && read_reg && read_age_reg >= LEAD && !open_reg |-> eg_launch)
+  else $error("read-ahead frame not launched while egress is free");
 
   a_drain_with_stripe_15 :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -139,12 +163,14 @@ bind mgw_egress mgw_egress_chk u_egress_chk (
     .done_stamp        (done_stamp),
     .done_due          (done_due),
     .done_mode         (done_mode),
-    .queue_push        (done_valid && !(launch && bypass)),
-    .queue_pop         (launch && !bypass),
+    .queue_push        (done_valid && !(start && bypass)),
+    .queue_pop         (start && !bypass),
     .queue_full        (queue_full),
     .eg_rd_valid       (eg_rd_valid),
     .eg_rd_stripe      (eg_rd_stripe),
+    .eg_rd_set         (eg_rd_set),
     .eg_launch         (eg_launch),
+    .eg_launch_set     (eg_launch_set),
     .eg_drain          (eg_drain),
     .m_axis_info_tvalid(m_axis_info_tvalid),
     .m_axis_info_tready(m_axis_info_tready),

@@ -1,4 +1,5 @@
 +incdir+rtl
+rtl/mgw_fbuf_rot.v
 rtl/mgw_syndrome.v
 rtl/mgw_eg_check.v
 rtl/mgw_eg_queue.v

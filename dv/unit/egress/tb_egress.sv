@@ -11,6 +11,7 @@ module tb_egress;
   localparam integer LAUNCH_6 = `MGW_LAUNCH_6;
   localparam integer OUT_LAT = `MGW_EG_OUT_LAT;
   localparam integer RD_LAT = `MGW_EG_RD_LAT;
+  localparam integer LEAD = `MGW_EG_ROT_LAT;
   localparam integer FRAMES = 64;
   localparam [8:0] POLY = 9'h11D;
 
@@ -35,10 +36,11 @@ module tb_egress;
   reg [11:0] done_stamp = 0;
   reg done_due = 1'b0;
   reg done_mode = 1'b0;
-  reg [3:0] done_halves = 0;
-  reg done_early = 1'b0;
-  reg [8:0] done_fails = 0;
   integer done_id = 0;
+  reg status_valid = 1'b0;
+  reg [3:0] status_halves = 0;
+  reg status_early = 1'b0;
+  reg [8:0] status_fails = 0;
 
   // Model the state store read path
   reg [N-1:0] st_rows[0:3][0:N-1];
@@ -52,7 +54,11 @@ module tb_egress;
   reg [16*N-1:0] eg_rd_h;
   integer r;
 
-  // Return each read MGW_EG_RD_LAT cycles after its request
+  // Return each read MGW_EG_RD_LAT cycles after its request, in bank order
+  // Word b of row a of stripe R holds columns 16((b - R) mod 16) to 16((b - R) mod 16) + 15.
+  integer b;
+  reg [3:0] read_tile;
+
   always @(posedge clk) begin
     rd_valid_pipe[0] <= eg_rd_valid && rst_n;
     rd_set_pipe[0] <= eg_rd_set;
@@ -64,7 +70,11 @@ module tb_egress;
     end
     eg_rd_data_valid <= rd_valid_pipe[RD_LAT-2] && rst_n;
     for (r = 0; r < 16; r = r + 1) begin
-      eg_rd_h[r*N+:N] <= st_rows[rd_set_pipe[RD_LAT-2]][16*rd_stripe_pipe[RD_LAT-2]+r];
+      for (b = 0; b < 16; b = b + 1) begin
+        read_tile = b - rd_stripe_pipe[RD_LAT-2];
+        eg_rd_h[r*N+b*16+:16] <=
+            st_rows[rd_set_pipe[RD_LAT-2]][16*rd_stripe_pipe[RD_LAT-2]+r][read_tile*16+:16];
+      end
     end
   end
 
@@ -101,9 +111,10 @@ module tb_egress;
       .done_stamp        (done_stamp),
       .done_due          (done_due),
       .done_mode         (done_mode),
-      .done_halves       (done_halves),
-      .done_early        (done_early),
-      .done_fails        (done_fails),
+      .status_valid      (status_valid),
+      .status_halves     (status_halves),
+      .status_early      (status_early),
+      .status_fails      (status_fails),
       .eg_rd_valid       (eg_rd_valid),
       .eg_rd_set         (eg_rd_set),
       .eg_rd_stripe      (eg_rd_stripe),
@@ -266,10 +277,16 @@ module tb_egress;
   endtask
 
   // Present one queued record a clock, stamped age cycles before that clock
+  // The record comes two cycles ahead of the decode end and is due once the frame may be read,
+  // two cycles ahead of its launch. The status follows in the decode end cycle.
   integer push_q[$];
   integer age_q[$];
   integer push_id;
   integer push_age;
+  integer status_pipe[0:LEAD-1];
+  integer stage;
+
+  initial for (stage = 0; stage < LEAD; stage = stage + 1) status_pipe[stage] = -1;
 
   always @(posedge clk) begin
     if (push_q.size() != 0) begin
@@ -279,15 +296,27 @@ module tb_egress;
       done_set <= f_set[push_id];
       done_seq <= f_seq[push_id];
       done_stamp <= time_now + 1'b1 - push_age[11:0];
-      done_due <= (push_age >= launch_of(f_mode[push_id]));
+      done_due <= (push_age + LEAD >= launch_of(f_mode[push_id]));
       done_mode <= f_mode[push_id];
-      done_halves <= f_halves[push_id];
-      done_early <= f_early[push_id];
-      done_fails <= f_fails[push_id];
       done_id <= push_id;
     end else begin
+      push_id = -1;
       done_valid <= 1'b0;
     end
+    if (status_pipe[LEAD-1] >= 0) begin
+      status_valid <= 1'b1;
+      status_halves <= f_halves[status_pipe[LEAD-1]];
+      status_early <= f_early[status_pipe[LEAD-1]];
+      status_fails <= f_fails[status_pipe[LEAD-1]];
+    end else begin
+      status_valid <= 1'b0;
+      status_halves <= $urandom;
+      status_early <= $urandom;
+      status_fails <= $urandom;
+    end
+    for (stage = LEAD - 1; stage > 0; stage = stage - 1) status_pipe[stage] = status_pipe[stage-1];
+    status_pipe[0] = push_id;
+    if (!rst_n) for (stage = 0; stage < LEAD; stage = stage + 1) status_pipe[stage] = -1;
   end
 
   // Push a frame whose start of frame was age cycles ago
@@ -310,6 +339,21 @@ module tb_egress;
     end
   endtask
 
+  // Follow the read of each frame's stripe 0, which runs ahead of its launch
+  integer first_read_cycle = -1;
+  reg [1:0] first_read_set;
+
+  always @(posedge clk) begin
+    if (rst_n && eg_rd_valid && eg_rd_stripe == 0) begin
+      if (first_read_cycle >= 0) begin
+        $error("second stripe 0 read before a launch");
+        errors = errors + 1;
+      end
+      first_read_cycle = cycle;
+      first_read_set   = eg_rd_set;
+    end
+  end
+
   // Record pushes, launches and drains
   integer id, expected;
   always @(posedge clk) begin
@@ -324,13 +368,25 @@ module tb_egress;
       if (eg_launch) begin
         id = launch_q.pop_front();
         expected = f_stamp_cycle[id] + launch_of(f_mode[id]);
-        if (f_push_cycle[id] > expected) expected = f_push_cycle[id];
+        if (f_push_cycle[id] + LEAD > expected) expected = f_push_cycle[id] + LEAD;
         if (last_end + 1 > expected) expected = last_end + 1;
         if (cycle != expected || eg_launch_set != f_set[id]) begin
           $error("frame %0d launched in cycle %0d set %0d, expected cycle %0d set %0d", id, cycle,
                  eg_launch_set, expected, f_set[id]);
           errors = errors + 1;
         end
+
+        // Read stripe 0 two cycles ahead, or earlier while the previous frame is leaving, and
+        // never before the decisions are final in cycle L - 1
+        if (first_read_cycle < 0 || first_read_set != f_set[id] ||
+            first_read_cycle > cycle - LEAD ||
+            (cycle != last_end + 1 && first_read_cycle != cycle - LEAD) ||
+            first_read_cycle + LEAD < f_stamp_cycle[id] + launch_of(f_mode[id])) begin
+          $error("frame %0d launched in cycle %0d after its stripe 0 read in cycle %0d set %0d",
+                 id, cycle, first_read_cycle, first_read_set);
+          errors = errors + 1;
+        end
+        first_read_cycle = -1;
         launch_cycle = cycle;
         pressure = 1'b0;
         out_q.push_back(id);
@@ -449,7 +505,13 @@ module tb_egress;
     make_frame(4, -1, 0, 0);
     push_frame(4, LAUNCH - 1);
     wait_idle();
-    expect_out("push when due", 5);
+    make_frame(48, -1, 0, 0);
+    push_frame(48, LAUNCH - LEAD);
+    wait_idle();
+    make_frame(49, -1, 0, 0);
+    push_frame(49, LAUNCH - LEAD - 1);
+    wait_idle();
+    expect_out("push when due", 7);
 
     // Run at full rate with status variants, stamps 128 cycles apart
     $display("[%0d] full rate", cycle);
@@ -468,7 +530,7 @@ module tb_egress;
       push_frame(k, t);
     end
     wait_idle();
-    expect_out("full rate", 13);
+    expect_out("full rate", 15);
 
     // Apply random backpressure
     $display("[%0d] random backpressure", cycle);
@@ -481,7 +543,7 @@ module tb_egress;
     end
     wait_idle();
     ready_random = 1'b0;
-    expect_out("random backpressure", 23);
+    expect_out("random backpressure", 25);
 
     // Stall the output with four frames queued
     $display("[%0d] stall with a full queue", cycle);
@@ -500,7 +562,7 @@ module tb_egress;
     end
     stall = 1'b0;
     wait_idle();
-    expect_out("stall with a full queue", 28);
+    expect_out("stall with a full queue", 30);
 
     // Launch six-iteration frames with the output ready
     $display("[%0d] six-iteration launch timing", cycle);
@@ -510,7 +572,7 @@ module tb_egress;
     make_frame(33, -1, 0, 0);
     push_frame(33, 300);
     wait_idle();
-    expect_out("six-iteration launch timing", 30);
+    expect_out("six-iteration launch timing", 32);
 
     // Push six-iteration frames already due, late or one cycle early
     $display("[%0d] six-iteration push when due", cycle);
@@ -526,7 +588,7 @@ module tb_egress;
     make_frame(37, -1, 0, 0);
     push_frame(37, LAUNCH);
     wait_idle();
-    expect_out("six-iteration push when due", 34);
+    expect_out("six-iteration push when due", 36);
 
     // Run at the six-iteration rate, stamps 192 cycles apart, with random backpressure
     $display("[%0d] six-iteration rate with backpressure", cycle);
@@ -544,7 +606,7 @@ module tb_egress;
     end
     wait_idle();
     ready_random = 1'b0;
-    expect_out("six-iteration rate with backpressure", 42);
+    expect_out("six-iteration rate with backpressure", 44);
 
     // Return to the four-iteration offset once egress has drained
     $display("[%0d] back to the four-iteration mode", cycle);
@@ -554,7 +616,7 @@ module tb_egress;
     make_frame(47, -1, 0, 0);
     push_frame(47, 100);
     wait_idle();
-    expect_out("back to the four-iteration mode", 44);
+    expect_out("back to the four-iteration mode", 46);
 
     // Reset with frames queued and one leaving
     $display("[%0d] reset", cycle);
@@ -566,6 +628,7 @@ module tb_egress;
     repeat (3) @(posedge clk);
     launch_q.delete();
     out_q.delete();
+    first_read_cycle = -1;
     set_busy = 0;
     next_set = 0;
     last_end = -1000;
@@ -581,7 +644,7 @@ module tb_egress;
     make_frame(31, 100, 0, 0);
     push_frame(31, 430);
     wait_idle();
-    expect_out("after reset", 45);
+    expect_out("after reset", 47);
 
     $display("largest queue seen by the testbench: %0d", max_queue);
     if (errors != 0) $fatal(1, "tb_egress: %0d errors", errors);
