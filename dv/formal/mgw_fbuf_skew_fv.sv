@@ -22,13 +22,20 @@ module mgw_fbuf_skew_fv (
   logic write_ok;
   logic read_ok;
 
-  mgw_fbuf_addr u_addr (
-      .stripe(stripe),
-      .column(column),
-      .addr  (addr)
-  );
+  // Skew the address in each bank column
+  for (genvar b = 0; b < BANKS; b++) begin : g_column
+    mgw_fbuf_addr #(
+        .BANK(b)
+    ) u_addr (
+        .stripe(stripe),
+        .column(column),
+        .addr  (addr[b*ADDR_W+:ADDR_W])
+    );
+  end
 
   // Label each tile of the stripe with its coordinates
+  // Word k of a lane is tile k along the codeword: tile (stripe, k) of a row stripe and tile
+  // (k, stripe) of a column stripe.
   always_comb begin
     for (int k = 0; k < BANKS; k++) begin
       if (column) tiles_in[k*WORD_W+:WORD_W] = {ADDR_W'(k), stripe};
@@ -36,18 +43,20 @@ module mgw_fbuf_skew_fv (
     end
   end
 
+  // Rotate the write-back as a lane end does
   mgw_fbuf_rot #(
       .WORD_W (WORD_W),
       .INVERSE(1)
   ) u_write_rot (
-      .amount  (stripe),
+      .amount  (stripe[2:0]),
+      .level8  ({BANKS{stripe[3]}}),
       .data_in (tiles_in),
       .data_out(banks)
   );
 
   // Hold each tile where the placement rule puts it
   // Bank b at address a holds tile (a, b - a), so the read side is fed the rule, not the
-  // write network.
+  // write-back.
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       logic [ADDR_W-1:0] a;
@@ -56,16 +65,18 @@ module mgw_fbuf_skew_fv (
     end
   end
 
+  // Rotate the read as a lane end does
   mgw_fbuf_rot #(
       .WORD_W (WORD_W),
       .INVERSE(0)
   ) u_read_rot (
-      .amount  (stripe),
+      .amount  (stripe[2:0]),
+      .level8  ({BANKS{stripe[3]}}),
       .data_in (stored),
       .data_out(tiles_out)
   );
 
-  // Check addresses, write placement and read order
+  // Check each bank once a stripe, the write placement and the read order
   always_comb begin
     seen = '0;
     skew_ok = 1'b1;
