@@ -234,7 +234,8 @@ top-macros:
 # make equiv-<block> synthesizes the block and proves that netlist. make equiv-routed-<block>
 # proves the routed netlist that EQUIV_ROUTED/<block>/block.txt lists, against the RTL it names.
 EQUIV_BLOCKS  := mgw_regs mgw_mon mgw_sched mgw_egress mgw_ingress mgw_engine mgw_fbuf mgw_enc \
-                 mgw_lane mgw_sabm mgw_bdd mgw_dm_in mgw_dm_out mgw_dm_regs mgw_dm_slice
+                 mgw_lane mgw_sabm mgw_bdd mgw_dm_in mgw_dm_out mgw_dm_regs mgw_dm_slice \
+                 mgw_fbuf_col mgw_fbuf_lane
 EQUIV_ROUTED  ?= build/pnr
 EQUIV_COMMIT  ?= $(shell git rev-parse --short HEAD 2>/dev/null)$(if $(shell git status --porcelain rtl 2>/dev/null),+work-tree)
 EQUIV_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLER_ASAP7_75t_R FILLERxp5_ASAP7_75t_R \
@@ -246,6 +247,8 @@ EQUIV_PARAMS_mgw_egress  := HARD=0
 EQUIV_PARAMS_mgw_ingress := HARD=0
 EQUIV_PARAMS_mgw_engine  := HARD=0 LANES=4
 EQUIV_PARAMS_mgw_fbuf    := HARD=0
+EQUIV_PARAMS_mgw_fbuf_col := HARD=0 BANK=0
+EQUIV_PARAMS_mgw_fbuf_lane := HARD=0
 EQUIV_PARAMS_mgw_lane    := HARD=0
 EQUIV_PARAMS_mgw_sabm    := HARD=0
 EQUIV_PARAMS_mgw_bdd     := HARD=0
@@ -278,12 +281,10 @@ equiv-routed-%:
 # make pnr runs them all, two at a time, and then the report. make pnr-<block> runs one.
 # The 4-lane engine is the engine's reduced size and is laid out whole, and so is one lane.
 # The lane's halves, mgw_sabm and mgw_bdd, are also laid out on their own.
-# The frame store is laid out as its allocator, its RAM banks, and its write and read networks
-# whole, though the networks are far past 40,000 cells. The banks are also laid out as one
-# channel bank and one state bank of the RAM wrapper, because the whole bank set stalls in
-# global placement. The hard build's frame store is laid out whole as the soft one's reduced
-# size, with every bank and set but one bit plane each for channel and state, and its read
-# network is also laid out alone.
+# The frame store is laid out as its allocator, one bank column and one lane end in each build,
+# and one channel bank and one state bank of the RAM wrapper. The 16 columns and 16 lane ends
+# are copies of these and meet only through registered crossings. The hard build's frame store
+# is also laid out whole, as the soft one's reduced size.
 # Ingress and egress are past 40,000 cells too, but have no reduced size and no sub-units that
 # cover them, so they are laid out whole.
 # The hard build adds the blocks that differ from the soft build: ingress, engine, lane and
@@ -291,11 +292,11 @@ equiv-routed-%:
 # The demapper is laid out as its input and output stages and register file, whole, and as a
 # slice of 4 symbol units with its table copy and clock gate, one of the 24 slices, in both builds.
 # The largest blocks come first, so that they run beside all the others.
-PNR_BLOCKS  := mgw_fbuf_rd mgw_fbuf_hard mgw_fbuf_wr mgw_fbuf_rd_hard mgw_engine mgw_ingress \
+PNR_BLOCKS  := mgw_fbuf_hard mgw_engine mgw_ingress mgw_fbuf_col mgw_fbuf_col_hard \
                mgw_dm_slice4 mgw_regs mgw_mon mgw_sched mgw_sabm mgw_bdd mgw_egress mgw_enc \
-               mgw_alloc mgw_fbuf_bank mgw_ram_ch mgw_ram_st mgw_ingress_hard mgw_sabm_hard \
-               mgw_bdd_hard mgw_engine_hard mgw_lane mgw_lane_hard mgw_dm_in mgw_dm_out \
-               mgw_dm_regs mgw_dm_slice4_hard
+               mgw_alloc mgw_fbuf_lane mgw_fbuf_lane_hard mgw_ram_ch mgw_ram_st mgw_ingress_hard \
+               mgw_sabm_hard mgw_bdd_hard mgw_engine_hard mgw_lane mgw_lane_hard mgw_dm_in \
+               mgw_dm_out mgw_dm_regs mgw_dm_slice4_hard
 PNR_JOBS    ?= 2
 PNR_CORES   ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) )))
 PNR_PERIOD  ?= 1876
@@ -311,10 +312,8 @@ PNR_PARAMS_mgw_sabm      := HARD=0
 PNR_PARAMS_mgw_bdd       := HARD=0
 PNR_PARAMS_mgw_ingress   := HARD=0
 PNR_PARAMS_mgw_egress    := HARD=0
-PNR_PARAMS_mgw_fbuf_bank := HARD=0
 PNR_PARAMS_mgw_alloc     :=
 PNR_PARAMS_mgw_enc       :=
-PNR_MACROS_mgw_fbuf_bank := $(SYNTH_MACROS)
 
 # 4-lane engine and one lane
 PNR_PARAMS_mgw_engine      := HARD=0 LANES=4
@@ -340,7 +339,6 @@ $(foreach unit,mgw_ingress mgw_sabm mgw_bdd,$(eval PNR_PARAMS_$(unit)_hard := HA
 
 # Give the blocks with the most ports two more pin layers
 PNR_FLOW_mgw_ingress      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
-PNR_FLOW_mgw_fbuf_bank    := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
 
 # Place the bank macros back to back in the middle of the core, because the macro placer put
 # them against the die edge with their pins facing it, and the data nets ran out of tracks there.
@@ -352,16 +350,36 @@ PNR_FLOW_mgw_ram          := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' \
 PNR_FLOW_mgw_ram_ch       := $(PNR_FLOW_mgw_ram)
 PNR_FLOW_mgw_ram_st       := $(PNR_FLOW_mgw_ram)
 
-# Hard-build frame store, and the soft build's write and read networks
-PNR_TOP_mgw_fbuf_hard     := mgw_fbuf
-PNR_PARAMS_mgw_fbuf_hard  := HARD=1
-PNR_LIST_mgw_fbuf_hard    := hard.f
-PNR_MACROS_mgw_fbuf_hard  := $(SYNTH_MACROS)
-PNR_PARAMS_mgw_fbuf_wr    := HARD=0
-PNR_PARAMS_mgw_fbuf_rd    := HARD=0
-PNR_TOP_mgw_fbuf_rd_hard    := mgw_fbuf_rd
-PNR_PARAMS_mgw_fbuf_rd_hard := HARD=1
-PNR_LIST_mgw_fbuf_rd_hard   := hard.f
+# Bank column and lane end of each build, and the hard-build frame store
+# Bank 0 stands for every column, because BANK changes only the constant of its address skew.
+PNR_TOP_mgw_fbuf_col          := mgw_fbuf_col
+PNR_PARAMS_mgw_fbuf_col       := HARD=0 BANK=0
+PNR_MACROS_mgw_fbuf_col       := $(SYNTH_MACROS)
+PNR_TOP_mgw_fbuf_col_hard     := mgw_fbuf_col
+PNR_PARAMS_mgw_fbuf_col_hard  := HARD=1 BANK=0
+PNR_LIST_mgw_fbuf_col_hard    := hard.f
+PNR_MACROS_mgw_fbuf_col_hard  := $(SYNTH_MACROS)
+PNR_TOP_mgw_fbuf_lane         := mgw_fbuf_lane
+PNR_PARAMS_mgw_fbuf_lane      := HARD=0
+PNR_TOP_mgw_fbuf_lane_hard    := mgw_fbuf_lane
+PNR_PARAMS_mgw_fbuf_lane_hard := HARD=1
+PNR_LIST_mgw_fbuf_lane_hard   := hard.f
+PNR_TOP_mgw_fbuf_hard         := mgw_fbuf
+PNR_PARAMS_mgw_fbuf_hard      := HARD=1
+PNR_LIST_mgw_fbuf_hard        := hard.f
+PNR_MACROS_mgw_fbuf_hard      := $(SYNTH_MACROS)
+
+# Place a bank column's macros in a grid of one column a slice and one row a set, because the
+# sets of a slice share its write data, with channels between pairs of columns as in the whole
+# store. Size the hard column's core for 20%, because at 40% its four rows of macros and their
+# channels are taller than the core.
+# Give a lane end two more pin layers, because it has over 4,000 ports in the soft build.
+PNR_FLOW_mgw_fbuf_col         := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' \
+                                 MACRO_PLACEMENT_TCL=$(abspath syn/pnr/place_fbuf_col_macros.tcl) \
+                                 POST_CTS_TCL=$(abspath syn/pnr/repair_hold.tcl)
+PNR_FLOW_mgw_fbuf_col_hard    := $(PNR_FLOW_mgw_fbuf_col) CORE_UTILIZATION=20
+PNR_FLOW_mgw_fbuf_lane        := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
+PNR_FLOW_mgw_fbuf_lane_hard   := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
 
 # Place the 128 macros of the hard frame store in bank columns with channels between them,
 # because the networks need room beside every macro edge with pins. Size the core for 20%,
@@ -375,19 +393,6 @@ PNR_FLOW_mgw_fbuf_hard    := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' \
                              PRE_IO_PLACEMENT_TCL=$(abspath syn/pnr/place_fbuf_pins.tcl) \
                              POST_CTS_TCL=$(abspath syn/pnr/repair_hold.tcl) \
                              CORE_UTILIZATION=20 GPL_TIMING_DRIVEN=0
-
-# Size the cores of the write and read networks for their 49,175 and 127,036 ports, because at
-# 40% utilization the die edge has too few pin tracks for them. Place both without
-# timing-driven passes, because each pass repairs every cell and their paths are short.
-# Give each bank of the read network its own stretch of the die edge, because with its ports
-# spread over the whole edge the registers of one bank, and the loads of each control copy,
-# were placed up to a die width apart.
-PNR_FLOW_mgw_fbuf_wr      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' CORE_UTILIZATION=10 \
-                             GPL_TIMING_DRIVEN=0
-PNR_FLOW_mgw_fbuf_rd      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' CORE_UTILIZATION=3 \
-                             GPL_TIMING_DRIVEN=0 \
-                             PRE_IO_PLACEMENT_TCL=$(abspath syn/pnr/place_fbuf_rd_pins.tcl)
-PNR_FLOW_mgw_fbuf_rd_hard := $(PNR_FLOW_mgw_fbuf_rd)
 
 # Repair egress hold to 10 ps, because its 4,096 read-data inputs ended up to 2 ps short at the
 # fast corner once the routed wires were extracted.

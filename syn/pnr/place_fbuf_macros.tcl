@@ -17,7 +17,7 @@ foreach inst [$block getInsts] {
   }
   set name [$inst getName]
   if {![regexp {g_set\W*([0-9]+)} $name -> set_index] ||
-      ![regexp {g_bank\W*([0-9]+)} $name -> bank] ||
+      ![regexp {g_column\W*([0-9]+)} $name -> bank] ||
       ![regexp {u_(ch|st)_ram} $name -> store]} {
     error "cannot tell the set, bank and store of macro $name"
   }
