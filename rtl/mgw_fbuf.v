@@ -19,9 +19,11 @@ module mgw_fbuf #(
     output [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] eng_in_ch,
     output [`MGW_STRIPES*`MGW_N*`MGW_ST_W(HARD)-1:0] eng_in_st,
     input                                            eng_out_valid,
-    // Only the set, column and stripe fields steer a write-back.
+    // Only the set, column and stripe fields steer a write-back, and only the stripe of the
+    // early tag.
     // verilator lint_off UNUSEDSIGNAL
     input  [                         `MGW_TAG_W-1:0] eng_out_tag,
+    input  [                         `MGW_TAG_W-1:0] eng_out_tag_early,
     // verilator lint_on UNUSEDSIGNAL
     input  [`MGW_STRIPES*`MGW_N*`MGW_ST_W(HARD)-1:0] eng_out_st,
     input                                            eg_rd_valid,
@@ -199,7 +201,7 @@ module mgw_fbuf #(
           .rd_lane    (tag_reg[LANE_STAGE][`MGW_TAG_LANE]),
           .rd_ch_words(lane_ch[a*CH_LANE_W+:CH_LANE_W]),
           .rd_st_words(lane_st[a*ST_LANE_W+:ST_LANE_W]),
-          .wb_stripe  (eng_out_tag[`MGW_TAG_STRIPE]),
+          .wb_stripe  (eng_out_tag_early[`MGW_TAG_STRIPE]),
           .wb_st      (eng_out_st[a*ST_LANE_W+:ST_LANE_W]),
           .eng_in_ch  (eng_in_ch[a*CH_LANE_W+:CH_LANE_W]),
           .eng_in_st  (eng_in_st[a*ST_LANE_W+:ST_LANE_W]),

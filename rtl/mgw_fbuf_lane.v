@@ -114,17 +114,26 @@ module mgw_fbuf_lane #(
   assign eng_in_st   = out_st_reg;
   assign eng_in_lane = out_lane_reg;
 
+  // Copy the write-back stripe into the lane end
+  // It comes from the engine's tag a cycle ahead of the lanes' data, so that the rotation
+  // selects load from this copy and not from one net across all 16 lane ends.
+  (* keep *)reg [  STRIPE_W-2:0] wb_amount_reg;
+  (* keep *)reg [`MGW_BANKS-1:0] wb_level8_reg;
+
+  always @(posedge clk) begin
+    wb_amount_reg <= wb_stripe[STRIPE_W-2:0];
+    wb_level8_reg <= {`MGW_BANKS{wb_stripe[STRIPE_W-1]}};
+  end
+
   // Rotate the write-back into bank order
-  // The stripe comes straight from the write-back tag, which the lanes present in the same cycle
-  // as their data, so it has no copy in the lane end.
   wire [ST_LANE_W-1:0] wb_banks;
 
   mgw_fbuf_rot #(
       .WORD_W (ST_WORD_W),
       .INVERSE(1)
   ) u_wb_rot (
-      .amount  (wb_stripe[STRIPE_W-2:0]),
-      .level8  ({`MGW_BANKS{wb_stripe[STRIPE_W-1]}}),
+      .amount  (wb_amount_reg),
+      .level8  (wb_level8_reg),
       .data_in (wb_st),
       .data_out(wb_banks)
   );

@@ -20,6 +20,7 @@ module mgw_fbuf_chk #(
     input logic [`MGW_STRIPES*`MGW_N*`MGW_ST_W(HARD)-1:0] eng_in_st,
     input logic                                           eng_out_valid,
     input logic [                         `MGW_TAG_W-1:0] eng_out_tag,
+    input logic [                         `MGW_TAG_W-1:0] eng_out_tag_early,
     input logic [`MGW_STRIPES*`MGW_N*`MGW_ST_W(HARD)-1:0] eng_out_st,
     input logic                                           eg_rd_valid,
     input logic [                         `MGW_SET_W-1:0] eg_rd_set,
@@ -181,6 +182,28 @@ module mgw_fbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !rst_n_q |->
       !ch_wr_valid && !rd_req_valid && !eg_rd_valid && !eng_out_valid)
   else $error("frame store request in the first cycle after reset");
+
+  // Check the early stripe of each write-back
+  // The lane ends rotate the write-back by the stripe of the early tag.
+  logic [3:0] early_stripe;
+
+  always_ff @(posedge clk) begin
+    early_stripe <= eng_out_tag_early[`MGW_TAG_STRIPE];
+  end
+
+  a_early_stripe :
+  assert property (@(posedge clk) disable iff (!rst_n || !primed)
+      eng_out_valid |-> eng_out_tag[`MGW_TAG_STRIPE] == early_stripe)
+  else
+    $error(
+        "write-back of stripe %0d, early tag gave stripe %0d",
+        $sampled(
+            eng_out_tag[`MGW_TAG_STRIPE]
+        ),
+        $sampled(
+            early_stripe
+        )
+    );
 
   // Follow engine and egress reads to their outputs
   // A read delivers only if rst_n stays high until its data leave.
@@ -513,41 +536,42 @@ endmodule
 bind mgw_fbuf mgw_fbuf_chk #(
     .HARD(HARD)
 ) u_fbuf_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .ch_wr_valid     (ch_wr_valid),
-    .ch_wr_set       (ch_wr_set),
-    .ch_wr_stripe    (ch_wr_stripe),
-    .ch_wr_data      (ch_wr_data),
-    .rd_req_valid    (rd_req_valid),
-    .rd_req_tag      (rd_req_tag),
-    .eng_in_valid    (eng_in_valid),
-    .eng_in_tag      (eng_in_tag),
-    .eng_in_lane     (eng_in_lane),
-    .eng_in_ch       (eng_in_ch),
-    .eng_in_st       (eng_in_st),
-    .eng_out_valid   (eng_out_valid),
-    .eng_out_tag     (eng_out_tag),
-    .eng_out_st      (eng_out_st),
-    .eg_rd_valid     (eg_rd_valid),
-    .eg_rd_set       (eg_rd_set),
-    .eg_rd_stripe    (eg_rd_stripe),
-    .eg_rd_data_valid(eg_rd_data_valid),
-    .eg_rd_h         (eg_rd_h),
-    .ch_ram_en       (ch_ram_en),
-    .st_ram_en       (st_ram_en),
-    .fill_start      (fill_start),
-    .fill_abort      (fill_abort),
-    .fill_set        (fill_set),
-    .fill_free       (fill_free),
-    .dec_start       (dec_start),
-    .dec_start_set   (dec_start_set),
-    .dec_drop        (dec_drop),
-    .dec_drop_set    (dec_drop_set),
-    .st_busy         (st_busy),
-    .eg_launch       (eg_launch),
-    .eg_launch_set   (eg_launch_set),
-    .eg_drain        (eg_drain),
-    .eg_drain_set    (eg_drain_set),
-    .occupied        (u_alloc.occupied_reg)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ch_wr_valid      (ch_wr_valid),
+    .ch_wr_set        (ch_wr_set),
+    .ch_wr_stripe     (ch_wr_stripe),
+    .ch_wr_data       (ch_wr_data),
+    .rd_req_valid     (rd_req_valid),
+    .rd_req_tag       (rd_req_tag),
+    .eng_in_valid     (eng_in_valid),
+    .eng_in_tag       (eng_in_tag),
+    .eng_in_lane      (eng_in_lane),
+    .eng_in_ch        (eng_in_ch),
+    .eng_in_st        (eng_in_st),
+    .eng_out_valid    (eng_out_valid),
+    .eng_out_tag      (eng_out_tag),
+    .eng_out_tag_early(eng_out_tag_early),
+    .eng_out_st       (eng_out_st),
+    .eg_rd_valid      (eg_rd_valid),
+    .eg_rd_set        (eg_rd_set),
+    .eg_rd_stripe     (eg_rd_stripe),
+    .eg_rd_data_valid (eg_rd_data_valid),
+    .eg_rd_h          (eg_rd_h),
+    .ch_ram_en        (ch_ram_en),
+    .st_ram_en        (st_ram_en),
+    .fill_start       (fill_start),
+    .fill_abort       (fill_abort),
+    .fill_set         (fill_set),
+    .fill_free        (fill_free),
+    .dec_start        (dec_start),
+    .dec_start_set    (dec_start_set),
+    .dec_drop         (dec_drop),
+    .dec_drop_set     (dec_drop_set),
+    .st_busy          (st_busy),
+    .eg_launch        (eg_launch),
+    .eg_launch_set    (eg_launch_set),
+    .eg_drain         (eg_drain),
+    .eg_drain_set     (eg_drain_set),
+    .occupied         (u_alloc.occupied_reg)
 );
