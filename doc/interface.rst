@@ -577,7 +577,10 @@ column orients its own tile, transposed for a column stripe, so that row
 Each lane end then rotates its 16 words by the stripe number into
 codeword order. The write-back runs the other way: each lane end rotates
 its words back, and each bank column takes row ``a`` of its tile from
-word ``b`` of lane ``a`` and transposes it back for a column stripe.
+word ``b`` of lane ``a`` and transposes it back for a column stripe. The
+lane ends take the stripe of that rotation from ``eng_out_tag_early``, the
+engine's tag one cycle ahead of ``eng_out_tag`` (``T - 3``), into registers
+of their own.
 
 Ingress and egress exchange rows with the frame store in bank order. Word
 ``b`` of row ``a`` of a stripe ``R`` (16 cells) is row ``16R + a`` at
