@@ -84,6 +84,7 @@ module tb_fbuf_env #(
   st_stripe_t eng_in_st;
   logic eng_out_valid;
   tag_t eng_out_tag;
+  tag_t eng_out_tag_early;
   st_stripe_t eng_out_st;
   logic eg_rd_valid;
   logic [`MGW_SET_W-1:0] eg_rd_set;
@@ -139,40 +140,41 @@ module tb_fbuf_env #(
   mgw_fbuf #(
       .HARD(HARD)
   ) u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ch_wr_valid     (ch_wr_valid),
-      .ch_wr_set       (ch_wr_set),
-      .ch_wr_stripe    (ch_wr_stripe),
-      .ch_wr_data      (ch_wr_data),
-      .rd_req_valid    (rd_req_valid),
-      .rd_req_tag      (rd_req_tag),
-      .eng_in_valid    (eng_in_valid),
-      .eng_in_tag      (eng_in_tag),
-      .eng_in_lane     (eng_in_lane),
-      .eng_in_ch       (eng_in_ch),
-      .eng_in_st       (eng_in_st),
-      .eng_out_valid   (eng_out_valid),
-      .eng_out_tag     (eng_out_tag),
-      .eng_out_st      (eng_out_st),
-      .eg_rd_valid     (eg_rd_valid),
-      .eg_rd_set       (eg_rd_set),
-      .eg_rd_stripe    (eg_rd_stripe),
-      .eg_rd_data_valid(eg_rd_data_valid),
-      .eg_rd_h         (eg_rd_h),
-      .fill_start      (fill_start),
-      .fill_abort      (fill_abort),
-      .fill_set        (fill_set),
-      .fill_free       (fill_free),
-      .dec_start       (dec_start),
-      .dec_start_set   (dec_start_set),
-      .dec_drop        (dec_drop),
-      .dec_drop_set    (dec_drop_set),
-      .st_busy         (st_busy),
-      .eg_launch       (eg_launch),
-      .eg_launch_set   (eg_launch_set),
-      .eg_drain        (eg_drain),
-      .eg_drain_set    (eg_drain_set)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ch_wr_valid      (ch_wr_valid),
+      .ch_wr_set        (ch_wr_set),
+      .ch_wr_stripe     (ch_wr_stripe),
+      .ch_wr_data       (ch_wr_data),
+      .rd_req_valid     (rd_req_valid),
+      .rd_req_tag       (rd_req_tag),
+      .eng_in_valid     (eng_in_valid),
+      .eng_in_tag       (eng_in_tag),
+      .eng_in_lane      (eng_in_lane),
+      .eng_in_ch        (eng_in_ch),
+      .eng_in_st        (eng_in_st),
+      .eng_out_valid    (eng_out_valid),
+      .eng_out_tag      (eng_out_tag),
+      .eng_out_tag_early(eng_out_tag_early),
+      .eng_out_st       (eng_out_st),
+      .eg_rd_valid      (eg_rd_valid),
+      .eg_rd_set        (eg_rd_set),
+      .eg_rd_stripe     (eg_rd_stripe),
+      .eg_rd_data_valid (eg_rd_data_valid),
+      .eg_rd_h          (eg_rd_h),
+      .fill_start       (fill_start),
+      .fill_abort       (fill_abort),
+      .fill_set         (fill_set),
+      .fill_free        (fill_free),
+      .dec_start        (dec_start),
+      .dec_start_set    (dec_start_set),
+      .dec_drop         (dec_drop),
+      .dec_drop_set     (dec_drop_set),
+      .st_busy          (st_busy),
+      .eg_launch        (eg_launch),
+      .eg_launch_set    (eg_launch_set),
+      .eg_drain         (eg_drain),
+      .eg_drain_set     (eg_drain_set)
   );
 
   // Find the bank, address and tile position of a cell
@@ -276,6 +278,7 @@ module tb_fbuf_env #(
     rd_req_tag = $urandom();
     eng_out_valid = 1'b0;
     eng_out_tag = $urandom();
+    eng_out_tag_early = $urandom();
     eng_out_st = random_st();
     eg_rd_valid = 1'b0;
     eg_rd_set = $urandom();
@@ -305,7 +308,9 @@ module tb_fbuf_env #(
       if (pending[i].user == INGRESS) land_ingress(pending[i]);
       if (pending[i].user == WRITE_BACK) land_write_back(pending[i]);
     end
-    while (pending.size() > 0 && pending[0].ram_cycle <= ram_cycle) void'(pending.pop_front());
+    for (int i = pending.size() - 1; i >= 0; i--) begin
+      if (pending[i].ram_cycle <= ram_cycle) pending.delete(i);
+    end
     ch_claim.delete(ram_cycle);
     st_claim.delete(ram_cycle);
   endtask
@@ -377,7 +382,8 @@ module tb_fbuf_env #(
   endtask
 
   // Advance one cycle
-  // The ingress data follow their request by one cycle, and every other payload is random.
+  // The ingress data follow their request by one cycle and a write-back follows its early tag by
+  // one cycle. Every other payload is random.
   task automatic tick();
     @(posedge clk);
     #1;
@@ -386,28 +392,29 @@ module tb_fbuf_env #(
       if (pending[i].user == INGRESS && pending[i].ram_cycle == cycle + 1) begin
         ch_wr_data = pending[i].ch;
       end
+      if (pending[i].user == WRITE_BACK && pending[i].ram_cycle == cycle + LEAD) begin
+        eng_out_valid = 1'b1;
+        eng_out_tag   = pending[i].tag;
+        eng_out_st    = pending[i].st;
+      end
     end
     finish_ram_cycle(cycle - 1);
   endtask
 
   // Claim a store for the RAM cycle of a request, refusing a second user
-  function automatic bit ch_free(input int set);
-    int ram_cycle = cycle + LEAD;
-    return !(ch_claim.exists(ram_cycle) && ch_claim[ram_cycle][set]);
+  function automatic bit store_free(input bit channel, input bit state, input int set,
+                                    input int ram_cycle);
+    if (channel && ch_claim.exists(ram_cycle) && ch_claim[ram_cycle][set]) return 1'b0;
+    if (state && st_claim.exists(ram_cycle) && st_claim[ram_cycle][set]) return 1'b0;
+    return 1'b1;
   endfunction
 
-  function automatic bit st_free(input int set);
-    int ram_cycle = cycle + LEAD;
-    return !(st_claim.exists(ram_cycle) && st_claim[ram_cycle][set]);
-  endfunction
-
-  task automatic claim(input bit channel, input bit state, input int set);
-    int ram_cycle = cycle + LEAD;
+  task automatic claim(input bit channel, input bit state, input int set, input int ram_cycle);
     if (!ch_claim.exists(ram_cycle)) ch_claim[ram_cycle] = '0;
     if (!st_claim.exists(ram_cycle)) st_claim[ram_cycle] = '0;
     if (!ch_enable.exists(ram_cycle)) ch_enable[ram_cycle] = '0;
     if (!st_enable.exists(ram_cycle)) st_enable[ram_cycle] = '0;
-    if ((channel && ch_claim[ram_cycle][set]) || (state && st_claim[ram_cycle][set])) begin
+    if (!store_free(channel, state, set, ram_cycle)) begin
       $fatal(1, "%s cycle %0d: stimulus gives set %0d a second user in RAM cycle %0d", BUILD,
              cycle, set, ram_cycle);
     end
@@ -421,6 +428,17 @@ module tb_fbuf_env #(
     end
   endtask
 
+  // Draw a set whose stores are free in a RAM cycle, or -1
+  function automatic int free_set(input bit channel, input bit state, input int ram_cycle);
+    int sets[$];
+    for (int set = 0; set < SETS; set++) begin
+      if (store_free(channel, state, set, ram_cycle)) sets.push_back(set);
+    end
+    if (sets.size() == 0) return -1;
+    sets.shuffle();
+    return sets[0];
+  endfunction
+
   // Request an ingress write of one row stripe
   task automatic ingress_write(input int set, input int stripe);
     access_t access;
@@ -430,7 +448,7 @@ module tb_fbuf_env #(
     access.column = 1'b0;
     access.stripe = stripe;
     access.ch = random_ch();
-    claim(1'b1, 1'b0, set);
+    claim(1'b1, 1'b0, set, access.ram_cycle);
     ch_wr_valid = 1'b1;
     ch_wr_set = set[`MGW_SET_W-1:0];
     ch_wr_stripe = stripe[3:0];
@@ -446,26 +464,24 @@ module tb_fbuf_env #(
     access.column = column;
     access.stripe = stripe;
     access.tag = random_tag(set, column, stripe);
-    claim(1'b1, 1'b1, set);
+    claim(1'b1, 1'b1, set, access.ram_cycle);
     rd_req_valid = 1'b1;
     rd_req_tag   = access.tag;
     pending.push_back(access);
   endtask
 
-  // Present a write-back of a row or column stripe
+  // Give the early tag of a write-back, which follows in the next cycle
   task automatic engine_write(input int set, input bit column, input int stripe);
     access_t access;
     access.user = WRITE_BACK;
-    access.ram_cycle = cycle + LEAD;
+    access.ram_cycle = cycle + 1 + LEAD;
     access.set = set;
     access.column = column;
     access.stripe = stripe;
     access.tag = random_tag(set, column, stripe);
     access.st = random_st();
-    claim(1'b0, 1'b1, set);
-    eng_out_valid = 1'b1;
-    eng_out_tag = access.tag;
-    eng_out_st = access.st;
+    claim(1'b0, 1'b1, set, access.ram_cycle);
+    eng_out_tag_early = access.tag;
     pending.push_back(access);
   endtask
 
@@ -477,7 +493,7 @@ module tb_fbuf_env #(
     access.set = set;
     access.column = 1'b0;
     access.stripe = stripe;
-    claim(1'b0, 1'b1, set);
+    claim(1'b0, 1'b1, set, access.ram_cycle);
     eg_rd_valid = 1'b1;
     eg_rd_set = set[`MGW_SET_W-1:0];
     eg_rd_stripe = stripe[3:0];
@@ -748,6 +764,7 @@ module tb_fbuf_env #(
       int stripe = $urandom_range(0, STRIPES - 1);
       bit column = round[0];
 
+      // Read around an ingress write
       engine_read(set, column, stripe);
       tick();
       ingress_write(set, stripe);
@@ -756,17 +773,18 @@ module tb_fbuf_env #(
       tick();
       drain_reads();
 
+      // Read around a write-back, whose early tag leads its request by a cycle
       engine_read(set, column, stripe);
-      tick();
       engine_write(set, column, stripe);
+      tick();
       tick();
       engine_read(set, column, stripe);
       tick();
       drain_reads();
 
       egress_read(set, stripe);
-      tick();
       engine_write(set, 1'b0, stripe);
+      tick();
       tick();
       egress_read(set, stripe);
       tick();
@@ -774,32 +792,28 @@ module tb_fbuf_env #(
     end
   endtask
 
-  // Draw the users of one RAM cycle under the one-user rule
+  // Draw the users of the next RAM cycles under the one-user rule
   // The engine read takes both stores of its set, a write-back and an egress read the state store
-  // and an ingress write the channel store. With every user chosen, the four sets are distinct or
-  // ingress shares a set with the write-back or egress.
+  // and an ingress write the channel store. A write-back is drawn a cycle ahead of the others, for
+  // its early tag, so the reads of its RAM cycle are drawn around it.
   task automatic random_users(input int percent);
-    int engine_set = -1;
-    int write_set = -1;
-    int egress_set = -1;
-    int ingress_set;
+    int ram_cycle = cycle + LEAD;
+    int set;
     if ($urandom_range(99, 0) < percent) begin
-      engine_set = $urandom_range(SETS - 1, 0);
-      engine_read(engine_set, $urandom_range(1, 0), $urandom_range(STRIPES - 1, 0));
+      set = free_set(1'b1, 1'b1, ram_cycle);
+      if (set >= 0) engine_read(set, $urandom_range(1, 0), $urandom_range(STRIPES - 1, 0));
     end
     if ($urandom_range(99, 0) < percent) begin
-      do write_set = $urandom_range(SETS - 1, 0); while (write_set == engine_set);
-      engine_write(write_set, $urandom_range(1, 0), $urandom_range(STRIPES - 1, 0));
+      set = free_set(1'b0, 1'b1, ram_cycle);
+      if (set >= 0) egress_read(set, $urandom_range(STRIPES - 1, 0));
     end
     if ($urandom_range(99, 0) < percent) begin
-      do
-      egress_set = $urandom_range(SETS - 1, 0);
-      while (egress_set == engine_set || egress_set == write_set);
-      egress_read(egress_set, $urandom_range(STRIPES - 1, 0));
+      set = free_set(1'b1, 1'b0, ram_cycle);
+      if (set >= 0) ingress_write(set, $urandom_range(STRIPES - 1, 0));
     end
     if ($urandom_range(99, 0) < percent) begin
-      do ingress_set = $urandom_range(SETS - 1, 0); while (ingress_set == engine_set);
-      ingress_write(ingress_set, $urandom_range(STRIPES - 1, 0));
+      set = free_set(1'b0, 1'b1, ram_cycle + 1);
+      if (set >= 0) engine_write(set, $urandom_range(1, 0), $urandom_range(STRIPES - 1, 0));
     end
   endtask
 
@@ -875,7 +889,7 @@ module tb_fbuf_env #(
         if (offset >= 0 && offset < 32 * halves[n] && offset % 32 < STRIPES) begin
           engine_read(set, offset / 32 % 2 == 1, offset % 32);
         end
-        offset = offset - READ_TO_WRITE;
+        offset = offset - READ_TO_WRITE + 1;
         if (offset >= 0 && offset < 32 * halves[n] && offset % 32 < STRIPES) begin
           engine_write(set, offset / 32 % 2 == 1, offset % 32);
         end
@@ -915,12 +929,13 @@ module tb_fbuf_env #(
   // port, so the read ports are checked only from the cycle in which that request's data would be
   // due.
   task automatic test_reset(input int length);
-    int engine_set, write_set, egress_set, ingress_set;
     $display("[%0d] %s reset: rst_n low for %0d cycles in mid-traffic", cycle, BUILD, length);
     for (int i = 0; i < $urandom_range(40, 8); i++) begin
       random_users(70);
       tick();
     end
+    random_users(100);
+    tick();
 
     // Drop rst_n with a request of every user
     check_from = 1 << 30;
@@ -931,22 +946,13 @@ module tb_fbuf_env #(
     check_from = cycle + LEAD;
     output_check_from = cycle + LEAD + `MGW_FB_RD_LAT;
     tick();
-    idle_inputs();
     repeat (length - 1) tick();
     release_reset();
     resets++;
 
     // Request every user in the first cycle allowed, on empty stores
-    engine_set = $urandom_range(SETS - 1, 0);
-    do write_set = $urandom_range(SETS - 1, 0); while (write_set == engine_set);
-    do
-      egress_set = $urandom_range(SETS - 1, 0);
-    while (egress_set == engine_set || egress_set == write_set);
-    do ingress_set = $urandom_range(SETS - 1, 0); while (ingress_set == engine_set);
-    engine_read(engine_set, $urandom_range(1, 0), $urandom_range(STRIPES - 1, 0));
-    engine_write(write_set, $urandom_range(1, 0), $urandom_range(STRIPES - 1, 0));
-    egress_read(egress_set, $urandom_range(STRIPES - 1, 0));
-    ingress_write(ingress_set, $urandom_range(STRIPES - 1, 0));
+    // The write-back gives its early tag in that cycle and its request in the next.
+    random_users(100);
     alloc_tick();
 
     // Write everything again and read it back
