@@ -220,7 +220,7 @@ module mgw_egress #(
       parity_reg <= 1'b1;
       busy_reg <= 1'b0;
       sending_reg <= 1'b0;
-      frame_parity_reg <= 1'b0;
+      frame_parity_reg <= 1'b1;
       reading_reg <= 1'b0;
       read_stripe_reg <= {STRIPE_W{1'b0}};
       capture_stripe_reg <= {STRIPE_W{1'b0}};

@@ -6,14 +6,15 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang mgw_syndrome.v mgw_eg_check.v mgw_eg_queue.v mgw_egress.v mgw_eg_queue_fv.sv --top mgw_eg_queue_fv
+read_slang mgw_fbuf_rot.v mgw_syndrome.v mgw_eg_check.v mgw_eg_queue.v mgw_egress.v mgw_eg_queue_fv.sv --top mgw_eg_queue_fv
 prep -top mgw_eg_queue_fv
-# Cut the row check: its flags reach only the uncorrectable bit, and its syndromes would
-# bring both stripe buffers into the model.
-cutpoint mgw_egress/u_check
+# Cut the stripe data: the row flags reach only the uncorrectable bit, and the rows only the
+# output data, while their registers would bring 12,288 bits into the model.
+cutpoint w:u_egress.cross_reg w:u_egress.even_buffer_reg w:u_egress.odd_buffer_reg w:u_egress.stripe_flags
 
 [files]
 ../../rtl/mgw_defs.vh
+../../rtl/mgw_fbuf_rot.v
 ../../rtl/mgw_syndrome.v
 ../../rtl/mgw_eg_check.v
 ../../rtl/mgw_eg_queue.v
