@@ -95,7 +95,7 @@ module mgw_ingress #(
   reg ch_wr_valid_reg;
   reg [`MGW_SET_W-1:0] ch_wr_set_reg;
   reg [STRIPE_W-1:0] ch_wr_stripe_reg;
-  reg last_write_reg;
+  reg frame_in_reg;
 
   // Keep the record of a completed frame
   reg fill_done_reg;
@@ -262,17 +262,20 @@ module mgw_ingress #(
   // it can be decoded.
   wire stripe_end = scale_valid_reg && (scale_beat_reg[PAIR_W-1:0] == LAST_PAIR);
 
+  // Register the request and the fill completion
+  // fill_done leads the last stripe's RAM write by a cycle, because the scheduler decides the
+  // start in that cycle. The monitor still counts the frame in the cycle of the write.
   always @(posedge clk) begin
     if (!rst_n) begin
       scale_valid_reg <= 1'b0;
       ch_wr_valid_reg <= 1'b0;
-      last_write_reg  <= 1'b0;
       fill_done_reg   <= 1'b0;
+      frame_in_reg    <= 1'b0;
     end else begin
       scale_valid_reg <= accept;
       ch_wr_valid_reg <= stripe_end && !abort;
-      last_write_reg  <= ch_wr_valid_reg && (ch_wr_stripe_reg == LAST_STRIPE);
-      fill_done_reg   <= last_write_reg;
+      fill_done_reg   <= ch_wr_valid_reg && (ch_wr_stripe_reg == LAST_STRIPE);
+      frame_in_reg    <= fill_done_reg;
     end
   end
 
@@ -373,6 +376,6 @@ module mgw_ingress #(
   assign fill_rec_seq = rec_seq_reg;
   assign fill_rec_stamp = rec_stamp_reg;
   assign fill_rec_cfg = rec_cfg_reg;
-  assign ev_frame_in = fill_done_reg;
+  assign ev_frame_in = frame_in_reg;
 
 endmodule

@@ -31,7 +31,7 @@ module mgw_ingress_chk (
 );
 
   localparam [3:0] LAST_STRIPE = `MGW_STRIPES - 1;
-  localparam integer WRITE_LAT = `MGW_FB_REQ_LEAD;
+  localparam integer DONE_LAT = `MGW_FB_REQ_LEAD - 1;
   localparam integer FILL_LAT = `MGW_FILL_LAT;
   localparam integer STRIPE_GAP = `MGW_TILE * `MGW_N / `MGW_LLR_PER_BEAT - 1;
   localparam integer AGE_LIMIT = `MGW_BEATS_IN - 1 + `MGW_IDLE_MAX;
@@ -126,25 +126,25 @@ module mgw_ingress_chk (
       written_reg[ch_wr_set] == {1'b0, {(`MGW_STRIPES - 1) {1'b1}}})
   else $error("stripe 15 requested before stripes 0 to 14 of its frame");
 
-  // Time the fill completion
+  // Time the fill completion a cycle ahead of the RAM write of stripe 15
   a_fill_done_after_last_stripe :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && fill_done |-> $past(
-      ch_wr_valid && ch_wr_stripe == LAST_STRIPE, WRITE_LAT
+      ch_wr_valid && ch_wr_stripe == LAST_STRIPE, DONE_LAT
   ))
-  else $error("fill_done not in the RAM write cycle of stripe 15");
+  else $error("fill_done not a cycle before the RAM write of stripe 15");
 
   a_last_stripe_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && ch_wr_valid && ch_wr_stripe == LAST_STRIPE |-> ##WRITE_LAT fill_done)
+      rst_n && ch_wr_valid && ch_wr_stripe == LAST_STRIPE |-> ##DONE_LAT fill_done)
   else $error("stripe 15 written without fill_done");
 
   a_fill_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && complete |-> ##[1:FILL_LAT] fill_done)
-  else $error("fill_done later than MGW_FILL_LAT after beat 127");
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && complete |-> ##(FILL_LAT - 1) fill_done)
+  else $error("fill_done not MGW_FILL_LAT - 1 cycles after beat 127");
 
   a_frame_in :
-  assert property (@(posedge clk) disable iff (!rst_n) ev_frame_in == fill_done)
-  else $error("ev_frame_in differs from fill_done");
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(rst_n) |-> ev_frame_in == $past(fill_done))
+  else $error("ev_frame_in not in the RAM write cycle of stripe 15");
 
   // Time the idle allowance by the frame's mode
   a_idle_limit :

@@ -306,13 +306,13 @@ module tb_ingress;
         $error("frame %0d configuration differs from the one at its start", fill_rec_seq);
         bad = bad + 1;
       end
-      if (cycle - last_cycle[seq] > `MGW_FILL_LAT || cycle - last_cycle[seq] < 1) begin
+      if (cycle - last_cycle[seq] != `MGW_FILL_LAT - 1) begin
         $error("frame %0d fill_done %0d cycles after beat 127", fill_rec_seq,
                cycle - last_cycle[seq]);
         bad = bad + 1;
       end
-      if (cycle != stripe15_cycle) begin
-        $error("frame %0d fill_done not in the RAM write cycle of stripe 15", fill_rec_seq);
+      if (cycle + 1 != stripe15_cycle) begin
+        $error("frame %0d fill_done not a cycle before the RAM write of stripe 15", fill_rec_seq);
         bad = bad + 1;
       end
       for (s = 0; s < 16; s = s + 1) begin
