@@ -638,6 +638,12 @@ time or, when the previous frame is still being sent because of
 backpressure, as soon as the previous frame's last beat has been accepted.
 Latency returns to 441 (649) once egress has caught up.
 
+Egress requests a frame's first stripe two cycles before its launch, when
+the frame store holds the frame's final decisions. While the previous frame
+is still being sent, the request can come earlier, once the previous frame's
+last stripe has been read and checked, so that the launch still follows the
+previous frame's last beat by one cycle.
+
 Throughput
 ~~~~~~~~~~
 
