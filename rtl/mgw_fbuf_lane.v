@@ -49,8 +49,9 @@ module mgw_fbuf_lane #(
     end
   end
 
-  // Set level 8 alike for every word
-  // The product modes rotate by the stripe number, so its top bit swaps the halves of all words.
+  // Pass the stripe and lane controls down
+  // The product modes rotate every word by the stripe number, so level 8 takes its top bit in
+  // each word's select.
   always @(posedge clk) begin
     in_stripe_reg     <= rd_stripe;
     in_lane_reg       <= rd_lane;
