@@ -11,9 +11,14 @@ module mgw_engine #(
 
     input wire                                    in_valid,
     input wire [                  `MGW_TAG_W-1:0] in_tag,
-    input wire [            LANES*`MGW_LANE_W-1:0] in_lane,
+    input wire [           LANES*`MGW_LANE_W-1:0] in_lane,
     input wire [LANES*`MGW_N*`MGW_CH_W(HARD)-1:0] in_ch,
     input wire [LANES*`MGW_N*`MGW_ST_W(HARD)-1:0] in_st,
+
+    output wire                  out_early_valid,
+    output wire [`MGW_TAG_W-1:0] out_early_tag,
+    output wire [     LANES-1:0] out_early_ok,
+    output wire [     LANES-1:0] out_early_changed,
 
     output wire                                    out_valid,
     output wire [                  `MGW_TAG_W-1:0] out_tag,
@@ -35,6 +40,7 @@ module mgw_engine #(
   // Every lane runs the same pipeline, so lane 0 alone gives the output valid.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LANES-1:0] lane_valid;
+  wire [LANES-1:0] lane_early_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Delay the tag alongside the lanes
@@ -48,6 +54,7 @@ module mgw_engine #(
     end
   end
 
+  assign out_early_tag = tag_reg[`MGW_LANE_FLAG_LAT];
   assign out_tag = tag_reg[LAT];
 
   genvar lane;
@@ -58,26 +65,30 @@ module mgw_engine #(
       mgw_lane #(
           .HARD(HARD)
       ) u_lane (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .in_valid   (in_valid),
-          .in_first   (controls[`MGW_LANE_FIRST]),
-          .in_weight  (controls[`MGW_LANE_WEIGHT]),
-          .in_thresh  (controls[`MGW_LANE_THRESH]),
-          .in_veto_en (controls[`MGW_LANE_VETO]),
-          .in_ch      (in_ch[lane*N*CH_W+:N*CH_W]),
-          .in_st      (in_st[lane*N*ST_W+:N*ST_W]),
-          .out_valid  (lane_valid[lane]),
-          .out_st     (out_st[lane*N*ST_W+:N*ST_W]),
-          .out_ok     (out_ok[lane]),
-          .out_changed(out_changed[lane]),
-          .out_vetoed (out_vetoed[lane]),
-          .out_ones   (out_ones[lane*CNT_W+:CNT_W]),
-          .out_zeros  (out_zeros[lane*CNT_W+:CNT_W])
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .in_valid         (in_valid),
+          .in_first         (controls[`MGW_LANE_FIRST]),
+          .in_weight        (controls[`MGW_LANE_WEIGHT]),
+          .in_thresh        (controls[`MGW_LANE_THRESH]),
+          .in_veto_en       (controls[`MGW_LANE_VETO]),
+          .in_ch            (in_ch[lane*N*CH_W+:N*CH_W]),
+          .in_st            (in_st[lane*N*ST_W+:N*ST_W]),
+          .out_early_valid  (lane_early_valid[lane]),
+          .out_early_ok     (out_early_ok[lane]),
+          .out_early_changed(out_early_changed[lane]),
+          .out_valid        (lane_valid[lane]),
+          .out_st           (out_st[lane*N*ST_W+:N*ST_W]),
+          .out_ok           (out_ok[lane]),
+          .out_changed      (out_changed[lane]),
+          .out_vetoed       (out_vetoed[lane]),
+          .out_ones         (out_ones[lane*CNT_W+:CNT_W]),
+          .out_zeros        (out_zeros[lane*CNT_W+:CNT_W])
       );
     end
   endgenerate
 
+  assign out_early_valid = lane_early_valid[0];
   assign out_valid = lane_valid[0];
 
 endmodule

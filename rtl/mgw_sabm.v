@@ -32,6 +32,10 @@ module mgw_sabm #(
     input wire                  b_flip1_en,
     input wire [`MGW_POS_W-1:0] b_flip1_pos,
 
+    output wire out_early_valid,
+    output wire out_early_ok,
+    output wire out_early_changed,
+
     output wire                              out_valid,
     output wire [`MGW_N*`MGW_ST_W(HARD)-1:0] out_st,
     output wire                              out_ok,
@@ -388,6 +392,11 @@ module mgw_sabm #(
       end
     end
   endgenerate
+
+  // Give the success and change flags from the choice registers, a cycle ahead of the outputs
+  assign out_early_valid = choice_valid_reg;
+  assign out_early_ok = ok_reg;
+  assign out_early_changed = changed_reg;
 
   assign out_valid = out_valid_reg;
   assign out_ok = out_ok_reg;

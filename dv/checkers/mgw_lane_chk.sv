@@ -14,6 +14,9 @@ module mgw_lane_chk #(
     input logic                              in_veto_en,
     input logic [`MGW_N*`MGW_CH_W(HARD)-1:0] in_ch,
     input logic [`MGW_N*`MGW_ST_W(HARD)-1:0] in_st,
+    input logic                              out_early_valid,
+    input logic                              out_early_ok,
+    input logic                              out_early_changed,
     input logic                              out_valid,
     input logic [`MGW_N*`MGW_ST_W(HARD)-1:0] out_st,
     input logic                              out_ok,
@@ -24,6 +27,7 @@ module mgw_lane_chk #(
   localparam int CH_W = `MGW_CH_W(HARD);
   localparam int ST_W = `MGW_ST_W(HARD);
   localparam int LAT = `MGW_LANE_LAT;
+  localparam int FLAG_LAT = `MGW_LANE_FLAG_LAT;
   localparam int MAX_FLIPS = (HARD != 0) ? 2 : 3;
 
   // Multiply by alpha in GF(2^8)
@@ -114,6 +118,22 @@ module mgw_lane_chk #(
   a_latency_out :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_valid |-> $past(in_valid, LAT));
 
+  // Early flags one cycle ahead of the outputs, and equal to them
+  a_early_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_early_valid |-> $past(
+      in_valid, FLAG_LAT
+  ));
+  a_early_in :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && in_valid |-> ##FLAG_LAT
+                   out_early_valid);
+  a_early_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_early_valid |-> ##(LAT -
+      FLAG_LAT) out_valid && out_ok == $past(
+      out_early_ok, LAT - FLAG_LAT
+  ) && out_changed == $past(
+      out_early_changed, LAT - FLAG_LAT
+  ));
+
   // A success is a codeword
   a_ok_codeword :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_valid && out_ok |-> is_codeword(
@@ -146,17 +166,20 @@ endmodule
 bind mgw_lane mgw_lane_chk #(
     .HARD(HARD)
 ) u_lane_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_valid   (in_valid),
-    .in_first   (in_first),
-    .in_weight  (in_weight),
-    .in_thresh  (in_thresh),
-    .in_veto_en (in_veto_en),
-    .in_ch      (in_ch),
-    .in_st      (in_st),
-    .out_valid  (out_valid),
-    .out_st     (out_st),
-    .out_ok     (out_ok),
-    .out_changed(out_changed)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .in_valid         (in_valid),
+    .in_first         (in_first),
+    .in_weight        (in_weight),
+    .in_thresh        (in_thresh),
+    .in_veto_en       (in_veto_en),
+    .in_ch            (in_ch),
+    .in_st            (in_st),
+    .out_early_valid  (out_early_valid),
+    .out_early_ok     (out_early_ok),
+    .out_early_changed(out_early_changed),
+    .out_valid        (out_valid),
+    .out_st           (out_st),
+    .out_ok           (out_ok),
+    .out_changed      (out_changed)
 );

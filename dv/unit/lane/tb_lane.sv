@@ -24,8 +24,7 @@ module tb_lane;
     input int snr_cdb,
     input int seed,
     output byte code[],
-    output byte llr[]
-  );
+    output byte llr[]);
   import "DPI-C" function int mgw_model_store_llr(
     input int x,
     input int scale
@@ -53,6 +52,14 @@ module tb_lane;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Early flags of both lanes
+  wire                       soft_early_valid;
+  wire                       soft_early_ok;
+  wire                       soft_early_changed;
+  wire                       hard_early_valid;
+  wire                       hard_early_ok;
+  wire                       hard_early_changed;
+
   // Soft lane
   logic                      soft_valid;
   logic                      soft_first;
@@ -72,22 +79,25 @@ module tb_lane;
   mgw_lane #(
       .HARD(0)
   ) u_soft (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (soft_valid),
-      .in_first   (soft_first),
-      .in_weight  (soft_weight),
-      .in_thresh  (soft_thresh),
-      .in_veto_en (soft_veto),
-      .in_ch      (soft_ch),
-      .in_st      (soft_st),
-      .out_valid  (soft_out_valid),
-      .out_st     (soft_out_st),
-      .out_ok     (soft_out_ok),
-      .out_changed(soft_out_changed),
-      .out_vetoed (soft_out_vetoed),
-      .out_ones   (soft_out_ones),
-      .out_zeros  (soft_out_zeros)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (soft_valid),
+      .in_first         (soft_first),
+      .in_weight        (soft_weight),
+      .in_thresh        (soft_thresh),
+      .in_veto_en       (soft_veto),
+      .in_ch            (soft_ch),
+      .in_st            (soft_st),
+      .out_early_valid  (soft_early_valid),
+      .out_early_ok     (soft_early_ok),
+      .out_early_changed(soft_early_changed),
+      .out_valid        (soft_out_valid),
+      .out_st           (soft_out_st),
+      .out_ok           (soft_out_ok),
+      .out_changed      (soft_out_changed),
+      .out_vetoed       (soft_out_vetoed),
+      .out_ones         (soft_out_ones),
+      .out_zeros        (soft_out_zeros)
   );
 
   // Hard lane
@@ -109,23 +119,35 @@ module tb_lane;
   mgw_lane #(
       .HARD(1)
   ) u_hard (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (hard_valid),
-      .in_first   (hard_first),
-      .in_weight  (hard_weight),
-      .in_thresh  (hard_thresh),
-      .in_veto_en (hard_veto),
-      .in_ch      (hard_ch),
-      .in_st      (hard_st),
-      .out_valid  (hard_out_valid),
-      .out_st     (hard_out_st),
-      .out_ok     (hard_out_ok),
-      .out_changed(hard_out_changed),
-      .out_vetoed (hard_out_vetoed),
-      .out_ones   (hard_out_ones),
-      .out_zeros  (hard_out_zeros)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (hard_valid),
+      .in_first         (hard_first),
+      .in_weight        (hard_weight),
+      .in_thresh        (hard_thresh),
+      .in_veto_en       (hard_veto),
+      .in_ch            (hard_ch),
+      .in_st            (hard_st),
+      .out_early_valid  (hard_early_valid),
+      .out_early_ok     (hard_early_ok),
+      .out_early_changed(hard_early_changed),
+      .out_valid        (hard_out_valid),
+      .out_st           (hard_out_st),
+      .out_ok           (hard_out_ok),
+      .out_changed      (hard_out_changed),
+      .out_vetoed       (hard_out_vetoed),
+      .out_ones         (hard_out_ones),
+      .out_zeros        (hard_out_zeros)
   );
+
+  // Keep the early flags of the last cycle, to compare with the outputs that follow them
+  logic [2:0] soft_early_last;
+  logic [2:0] hard_early_last;
+
+  always @(posedge clk) begin
+    soft_early_last <= {soft_early_valid, soft_early_ok, soft_early_changed};
+    hard_early_last <= {hard_early_valid, hard_early_ok, hard_early_changed};
+  end
 
   // Codeword pool from the channel model
   byte pool_code[FRAMES][FRAME_BITS];
@@ -409,6 +431,8 @@ module tb_lane;
     logic [N-1:0] out_f;
     if (soft_out_valid !== 1'b1) begin
       if (soft_out_valid !== 1'b0) $fatal(1, "tb_lane: soft out_valid is %b", soft_out_valid);
+      if (soft_early_last[2] !== 1'b0)
+        $fatal(1, "tb_lane: soft early flags in cycle %0d without an output", cycle - 1);
       if (soft_queue.size() > 0 && soft_queue[0].cycle + LAT <= cycle)
         $fatal(1, "tb_lane: soft codeword sent in cycle %0d missing", soft_queue[0].cycle);
       return;
@@ -431,6 +455,15 @@ module tb_lane;
       );
     if (out_f !== {N{item.f}})
       $fatal(1, "tb_lane: soft codeword %0d f %h, model %b", soft_checked, out_f, item.f);
+    if (soft_early_last !== {1'b1, item.ok, item.changed})
+      $fatal(
+          1,
+          "tb_lane: soft codeword %0d early valid/ok/changed %b, model ok/changed %b%b",
+          soft_checked,
+          soft_early_last,
+          item.ok,
+          item.changed
+      );
     if ({soft_out_ok, soft_out_changed, soft_out_vetoed} !== {item.ok, item.changed, item.vetoed})
       $fatal(
           1,
@@ -487,6 +520,8 @@ module tb_lane;
     expect_t item;
     if (hard_out_valid !== 1'b1) begin
       if (hard_out_valid !== 1'b0) $fatal(1, "tb_lane: hard out_valid is %b", hard_out_valid);
+      if (hard_early_last[2] !== 1'b0)
+        $fatal(1, "tb_lane: hard early flags in cycle %0d without an output", cycle - 1);
       if (hard_queue.size() > 0 && hard_queue[0].cycle + LAT <= cycle)
         $fatal(1, "tb_lane: hard codeword sent in cycle %0d missing", hard_queue[0].cycle);
       return;
@@ -497,6 +532,15 @@ module tb_lane;
       $fatal(1, "tb_lane: hard codeword of cycle %0d came out in cycle %0d", item.cycle, cycle);
     if (hard_out_st !== item.h)
       $fatal(1, "tb_lane: hard codeword %0d h differs at %h", hard_checked, hard_out_st ^ item.h);
+    if (hard_early_last !== {1'b1, item.ok, item.changed})
+      $fatal(
+          1,
+          "tb_lane: hard codeword %0d early valid/ok/changed %b, model ok/changed %b%b",
+          hard_checked,
+          hard_early_last,
+          item.ok,
+          item.changed
+      );
     if ({hard_out_ok, hard_out_changed, hard_out_vetoed} !== {item.ok, item.changed, item.vetoed})
       $fatal(
           1,
