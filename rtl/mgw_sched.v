@@ -22,11 +22,15 @@ module mgw_sched #(
     output wire [`MGW_SET_W-1:0] dec_start_set,
     output wire                  dec_drop,
     output wire [`MGW_SET_W-1:0] dec_drop_set,
+    input  wire                  eg_drain,
+    input  wire [`MGW_SET_W-1:0] eg_drain_set,
 
-    output wire                  rd_next_valid,
-    output wire [`MGW_TAG_W-1:0] rd_next_tag,
-    output wire                  rd_valid,
-    output wire [`MGW_TAG_W-1:0] rd_tag,
+    output wire                  rd_req_valid,
+    output wire [`MGW_TAG_W-1:0] rd_req_tag,
+
+    input wire             res_early_valid,
+    input wire [LANES-1:0] res_early_ok,
+    input wire [LANES-1:0] res_early_changed,
 
     input wire                        res_valid,
     // Only the channel, half and stripe of a returned tag are needed.
@@ -34,7 +38,6 @@ module mgw_sched #(
     input wire [      `MGW_TAG_W-1:0] res_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [           LANES-1:0] res_ok,
-    input wire [           LANES-1:0] res_changed,
     input wire [           LANES-1:0] res_vetoed,
     input wire [LANES*`MGW_CNT_W-1:0] res_ones,
     input wire [LANES*`MGW_CNT_W-1:0] res_zeros,
@@ -45,9 +48,11 @@ module mgw_sched #(
     output wire [`MGW_STAMP_W-1:0] done_stamp,
     output wire                    done_due,
     output wire                    done_mode,
-    output wire [             3:0] done_halves,
-    output wire                    done_early,
-    output wire [  `MGW_CNT_W-1:0] done_fails,
+
+    output wire                  status_valid,
+    output wire [           3:0] status_halves,
+    output wire                  status_early,
+    output wire [`MGW_CNT_W-1:0] status_fails,
 
     output wire                   ev_drop_decode,
     output wire                   ev_half_valid,
@@ -75,35 +80,51 @@ module mgw_sched #(
   localparam integer GROUPS = (LANES + GROUP - 1) / GROUP;
   localparam integer GROUP_W = CNT_W + 2;
   localparam [PHASE_W-1:0] LAST_PHASE = {PHASE_W{1'b1}};
+  localparam integer REQ_LEAD_N = `MGW_FB_REQ_LEAD;
+  localparam [CHAN_BIT:0] REQ_LEAD = REQ_LEAD_N[CHAN_BIT:0];
+  localparam [PHASE_W-1:0] EDGE_PHASE = LAST_PHASE - REQ_LEAD[PHASE_W-1:0] + 1'b1;
+  localparam [PHASE_W-1:0] RECORD_PHASE = EDGE_PHASE - 1'b1;
+  localparam integer FLAG_LAG_N = `MGW_FB_RD_LAT + `MGW_LANE_FLAG_LAT + 1;
+  localparam [CHAN_BIT:0] FLAG_LAG = FLAG_LAG_N[CHAN_BIT:0];
   localparam [STAMP_W-1:0] LAUNCH_4 = `MGW_LAUNCH;
   localparam [STAMP_W-1:0] LAUNCH_6 = `MGW_LAUNCH_6;
-  localparam [STAMP_W-1:0] START_6 = `MGW_START_6;
+  localparam integer OLD_AGE_N = `MGW_START_6 + 1 - `MGW_FB_REQ_LEAD;
+  localparam [STAMP_W-1:0] OLD_AGE = OLD_AGE_N[STAMP_W-1:0];
+  localparam integer DUE_AHEAD_N = `MGW_FB_REQ_LEAD + 1;
+  localparam [STAMP_W-1:0] DUE_AHEAD = DUE_AHEAD_N[STAMP_W-1:0];
 
   // Cycle counter
-  // The slot edge and the channel of the next cycle come from registers of their own, because
-  // they select the read enables of every frame-store bank.
+  // The slot edge, the channel and the stripe of the request come from registers of their own,
+  // because they select the read enables of every frame-store bank.
   reg  [STAMP_W-1:0] time_reg;
   reg                slot_edge_reg;
+  reg                record_edge_reg;
   reg                next_chan_reg;
+  reg  [PHASE_W-1:0] next_stripe_reg;
   wire [STAMP_W-1:0] time_next = time_reg + 1'b1;
-  wire [ CHAN_BIT:0] phase_after_next = time_next[CHAN_BIT:0] + 1'b1;
+  wire [ CHAN_BIT:0] phase_request = time_next[CHAN_BIT:0] + REQ_LEAD;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      time_reg      <= {STAMP_W{1'b0}};
-      slot_edge_reg <= 1'b0;
-      next_chan_reg <= 1'b0;
+      time_reg        <= {STAMP_W{1'b0}};
+      slot_edge_reg   <= 1'b0;
+      record_edge_reg <= 1'b0;
+      next_chan_reg   <= 1'b0;
+      next_stripe_reg <= {PHASE_W{1'b0}};
     end else begin
-      time_reg      <= time_next;
-      slot_edge_reg <= (time_next[PHASE_W-1:0] == LAST_PHASE);
-      next_chan_reg <= phase_after_next[CHAN_BIT];
+      time_reg        <= time_next;
+      slot_edge_reg   <= (time_next[PHASE_W-1:0] == EDGE_PHASE);
+      record_edge_reg <= (time_next[PHASE_W-1:0] == RECORD_PHASE);
+      next_chan_reg   <= phase_request[CHAN_BIT];
+      next_stripe_reg <= phase_request[PHASE_W-1:0];
     end
   end
 
   assign time_now = time_reg;
 
-  // The start decision is taken in the last cycle of the previous slot, so that the first read
-  // leaves a register. st_busy is therefore sampled one cycle before the slot start.
+  // The start decision is taken two cycles before the slot start, in the cycle of the request
+  // for its first read. st_busy is sampled there together with the drain of that cycle, so a
+  // set counts as free exactly when it did with the decision a cycle later.
   wire slot_edge = slot_edge_reg;
   wire next_chan = next_chan_reg;
 
@@ -129,7 +150,8 @@ module mgw_sched #(
   // Age the pending frame a cycle ahead
   // The flag describes the stamp that the record registers hold in the next cycle. The ingress
   // record is stable for several cycles before fill_done, so the flag also holds for a frame
-  // whose fill_done comes in that cycle.
+  // whose fill_done comes in that cycle. The flag asks whether the slot start two cycles after
+  // the decision comes after t0 + START_6.
   wire [STAMP_W-1:0] stamp_ahead = pend_hold_reg ? pend_stamp_reg : fill_rec_stamp;
   reg old_reg;
 
@@ -137,7 +159,7 @@ module mgw_sched #(
     if (!rst_n) begin
       old_reg <= 1'b0;
     end else begin
-      old_reg <= (time_next - stamp_ahead >= START_6);
+      old_reg <= (time_next - stamp_ahead >= OLD_AGE);
     end
   end
 
@@ -147,7 +169,9 @@ module mgw_sched #(
 
   // Start or drop at a slot edge
   wire [1:0] chan_free;
-  wire launch = rec_edge && rec_valid && chan_free[next_chan] && !st_busy[rec_set];
+  wire set_drained = eg_drain && (eg_drain_set == rec_set);
+  wire set_free = !st_busy[rec_set] || set_drained;
+  wire launch = rec_edge && rec_valid && chan_free[next_chan] && set_free;
   wire drop = rec_edge && rec_valid && !launch && rec_second;
   wire [1:0] chan_start = {launch && next_chan, launch && !next_chan};
 
@@ -165,7 +189,10 @@ module mgw_sched #(
     end
   end
 
-  // Register the start and drop
+  // Register the start and drop twice, so that they reach the slot start
+  reg launch_reg;
+  reg drop_reg;
+  reg [SET_W-1:0] decide_set_reg;
   reg dec_start_reg;
   reg [SET_W-1:0] dec_start_set_reg;
   reg dec_drop_reg;
@@ -176,6 +203,9 @@ module mgw_sched #(
     if (!rst_n) begin
       pend_valid_reg     <= 1'b0;
       pend_second_reg    <= 1'b0;
+      launch_reg         <= 1'b0;
+      drop_reg           <= 1'b0;
+      decide_set_reg     <= {SET_W{1'b0}};
       dec_start_reg      <= 1'b0;
       dec_start_set_reg  <= {SET_W{1'b0}};
       dec_drop_reg       <= 1'b0;
@@ -184,11 +214,14 @@ module mgw_sched #(
     end else begin
       pend_valid_reg     <= pend_valid_next;
       pend_second_reg    <= pend_second_next;
-      dec_start_reg      <= launch;
-      dec_start_set_reg  <= rec_set;
-      dec_drop_reg       <= drop;
-      dec_drop_set_reg   <= rec_set;
-      ev_drop_decode_reg <= drop;
+      launch_reg         <= launch;
+      drop_reg           <= drop;
+      decide_set_reg     <= rec_set;
+      dec_start_reg      <= launch_reg;
+      dec_start_set_reg  <= decide_set_reg;
+      dec_drop_reg       <= drop_reg;
+      dec_drop_set_reg   <= decide_set_reg;
+      ev_drop_decode_reg <= drop_reg;
     end
   end
 
@@ -220,6 +253,37 @@ module mgw_sched #(
     end
   end
 
+  // Register the early flags of one stripe
+  // The lanes sit across the die, so their flags get a cycle of their own before the stop test.
+  // The channel and stripe follow from the counter, because a stripe read in cycle T returns
+  // its flags here in T + FLAG_LAG.
+  reg flag_valid_reg;
+  reg flag_chan_reg;
+  reg flag_first_reg;
+  reg flag_last_reg;
+  reg [LANES-1:0] flag_ok_reg;
+  reg [LANES-1:0] flag_changed_reg;
+  wire [CHAN_BIT:0] flag_time = time_next[CHAN_BIT:0] - FLAG_LAG;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flag_valid_reg <= 1'b0;
+    end else begin
+      flag_valid_reg <= res_early_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    flag_chan_reg    <= flag_time[CHAN_BIT];
+    flag_first_reg   <= (flag_time[PHASE_W-1:0] == {PHASE_W{1'b0}});
+    flag_last_reg    <= (flag_time[PHASE_W-1:0] == LAST_PHASE);
+    flag_ok_reg      <= res_early_ok;
+    flag_changed_reg <= res_early_changed;
+  end
+
+  wire flag_ok = &flag_ok_reg;
+  wire flag_changed = |flag_changed_reg;
+
   // Reduce the results of one stripe
   wire result_first = (res_tag[`MGW_TAG_STRIPE] == {PHASE_W{1'b0}});
   wire result_last = (res_tag[`MGW_TAG_STRIPE] == LAST_PHASE);
@@ -227,8 +291,6 @@ module mgw_sched #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [HALF_W-1:0] result_half = res_tag[`MGW_TAG_HALF];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire result_ok = &res_ok;
-  wire result_changed = |res_changed;
   wire [CNT_W-1:0] result_fails;
   wire [CNT_W-1:0] result_vetoes;
 
@@ -271,8 +333,6 @@ module mgw_sched #(
   end
 
   // Register the stripe counts
-  // The success and change flags skip this stage and go straight to the channel, because the
-  // early stop must be known two cycles after the last stripe of a half returns.
   reg count_valid_reg;
   reg count_chan_reg;
   reg count_first_reg;
@@ -330,6 +390,7 @@ module mgw_sched #(
           .clk         (clk),
           .rst_n       (rst_n),
           .slot_edge   (slot_edge && (next_chan == chan)),
+          .record_edge (record_edge_reg && (time_reg[CHAN_BIT] != chan)),
           .start       (chan_start[chan]),
           .start_set   (rec_set),
           .start_cfg   (rec_cfg),
@@ -339,10 +400,11 @@ module mgw_sched #(
           .free        (chan_free[chan]),
           .read_valid  (chan_read[chan]),
           .read_tag    (chan_tag[chan*TAG_W+:TAG_W]),
-          .flag_valid  (res_valid && (res_tag[`MGW_TAG_CHAN] == chan)),
-          .flag_first  (result_first),
-          .flag_ok     (result_ok),
-          .flag_changed(result_changed),
+          .flag_valid  (flag_valid_reg && (flag_chan_reg == chan)),
+          .flag_first  (flag_first_reg),
+          .flag_last   (flag_last_reg),
+          .flag_ok     (flag_ok),
+          .flag_changed(flag_changed),
           .count_valid (count_valid_reg && (count_chan_reg == chan)),
           .count_first (count_first_reg),
           .count_fails (count_fails_reg),
@@ -365,31 +427,18 @@ module mgw_sched #(
     end
   endgenerate
 
-  // Issue the read of the next cycle
+  // Request the read of two cycles later
+  // The request leaves without a register of its own, as the start and stop decisions of the
+  // edge cycle feed it, and every bank column registers its copy.
   reg [TAG_W-1:0] read_tag;
 
   always @* begin
     read_tag = chan_tag[next_chan*TAG_W+:TAG_W];
-    read_tag[`MGW_TAG_STRIPE] = time_next[PHASE_W-1:0];
+    read_tag[`MGW_TAG_STRIPE] = next_stripe_reg;
   end
 
-  reg rd_valid_reg;
-  reg [TAG_W-1:0] rd_tag_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rd_valid_reg <= 1'b0;
-      rd_tag_reg   <= {TAG_W{1'b0}};
-    end else begin
-      rd_valid_reg <= chan_read[next_chan];
-      rd_tag_reg   <= read_tag;
-    end
-  end
-
-  assign rd_next_valid = chan_read[next_chan];
-  assign rd_next_tag   = read_tag;
-  assign rd_valid      = rd_valid_reg;
-  assign rd_tag        = rd_tag_reg;
+  assign rd_req_valid = chan_read[next_chan];
+  assign rd_req_tag   = read_tag;
 
   // Report each half run
   reg ev_half_valid_reg;
@@ -420,23 +469,23 @@ module mgw_sched #(
 
   // Push the finished frame to egress
   // The two channels finish at different slot edges, so at most one finish is seen at a time.
-  // The due flag is worked out here a cycle early, so that egress can launch a frame in the
-  // cycle it arrives without comparing stamps.
+  // The record leaves two cycles before the decode end F, and the status in F, once the counts
+  // of the last half are in.
   wire finish_chan = chan_finish[1];
   wire [STAMP_W-1:0] finish_stamp = chan_done_stamp[finish_chan*STAMP_W+:STAMP_W];
 
   // Work out each channel's due flag a cycle ahead
-  // The flags come from the counter, the stamps and the modes alone, so that the channel that
-  // finishes only selects between two registers. The record of a running frame is stable long
-  // before its finish.
-  wire [STAMP_W-1:0] time_after_next = time_next + 1'b1;
+  // The flags compare the decode end F with the launch cycle, from the counter, the stamps and
+  // the modes alone, so that the channel that finishes only selects between two registers. The
+  // record of a running frame is stable long before its finish.
+  wire [STAMP_W-1:0] time_at_end = time_next + DUE_AHEAD;
   wire [STAMP_W-1:0] launch_0 = chan_done_mode[0] ? LAUNCH_6 : LAUNCH_4;
   wire [STAMP_W-1:0] launch_1 = chan_done_mode[1] ? LAUNCH_6 : LAUNCH_4;
   reg [1:0] due_ahead_reg;
 
   always @(posedge clk) begin
-    due_ahead_reg[0] <= (time_after_next - chan_done_stamp[0+:STAMP_W] >= launch_0);
-    due_ahead_reg[1] <= (time_after_next - chan_done_stamp[STAMP_W+:STAMP_W] >= launch_1);
+    due_ahead_reg[0] <= (time_at_end - chan_done_stamp[0+:STAMP_W] >= launch_0);
+    due_ahead_reg[1] <= (time_at_end - chan_done_stamp[STAMP_W+:STAMP_W] >= launch_1);
   end
 
   wire finish_due = finish_chan ? due_ahead_reg[1] : due_ahead_reg[0];
@@ -446,20 +495,12 @@ module mgw_sched #(
   reg [STAMP_W-1:0] done_stamp_reg;
   reg done_due_reg;
   reg done_mode_reg;
-  reg [HALVES_W-1:0] done_halves_reg;
-  reg done_early_reg;
-  reg [CNT_W-1:0] done_fails_reg;
-  reg ev_corr_valid_reg;
-  reg [CORR_W-1:0] ev_corr_ones_reg;
-  reg [CORR_W-1:0] ev_corr_zeros_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      done_valid_reg    <= 1'b0;
-      ev_corr_valid_reg <= 1'b0;
+      done_valid_reg <= 1'b0;
     end else begin
-      done_valid_reg    <= |chan_finish;
-      ev_corr_valid_reg <= |chan_finish;
+      done_valid_reg <= |chan_finish;
     end
   end
 
@@ -468,28 +509,64 @@ module mgw_sched #(
   // the enable of every record bit.
   always @(posedge clk) begin
     if (|chan_finish) begin
-      done_set_reg      <= chan_done_set[finish_chan*SET_W+:SET_W];
-      done_seq_reg      <= chan_done_seq[finish_chan*SEQ_W+:SEQ_W];
-      done_stamp_reg    <= finish_stamp;
-      done_due_reg      <= finish_due;
-      done_mode_reg     <= chan_done_mode[finish_chan];
-      done_halves_reg   <= chan_done_halves[finish_chan*HALVES_W+:HALVES_W];
-      done_early_reg    <= chan_done_early[finish_chan];
-      done_fails_reg    <= chan_done_fails[finish_chan*CNT_W+:CNT_W];
-      ev_corr_ones_reg  <= chan_corr_ones[finish_chan*CORR_W+:CORR_W];
-      ev_corr_zeros_reg <= chan_corr_zeros[finish_chan*CORR_W+:CORR_W];
+      done_set_reg   <= chan_done_set[finish_chan*SET_W+:SET_W];
+      done_seq_reg   <= chan_done_seq[finish_chan*SEQ_W+:SEQ_W];
+      done_stamp_reg <= finish_stamp;
+      done_due_reg   <= finish_due;
+      done_mode_reg  <= chan_done_mode[finish_chan];
     end
   end
 
-  assign done_valid    = done_valid_reg;
-  assign done_set      = done_set_reg;
-  assign done_seq      = done_seq_reg;
-  assign done_stamp    = done_stamp_reg;
-  assign done_due      = done_due_reg;
-  assign done_mode     = done_mode_reg;
-  assign done_halves   = done_halves_reg;
-  assign done_early    = done_early_reg;
-  assign done_fails    = done_fails_reg;
+  assign done_valid = done_valid_reg;
+  assign done_set   = done_set_reg;
+  assign done_seq   = done_seq_reg;
+  assign done_stamp = done_stamp_reg;
+  assign done_due   = done_due_reg;
+  assign done_mode  = done_mode_reg;
+
+  // Carry the finish to the decode end
+  // The half count and early flag are taken with the record, because a frame that starts on
+  // the channel at the next edge overwrites them. The counts are taken a cycle before F, when
+  // the last stripe of the last half run has been added.
+  reg [1:0] status_pipe_reg;
+  reg status_valid_reg;
+  reg status_chan_reg;
+  reg [HALVES_W-1:0] status_halves_reg;
+  reg status_early_reg;
+  reg [CNT_W-1:0] status_fails_reg;
+  reg ev_corr_valid_reg;
+  reg [CORR_W-1:0] ev_corr_ones_reg;
+  reg [CORR_W-1:0] ev_corr_zeros_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      status_pipe_reg   <= 2'b00;
+      status_valid_reg  <= 1'b0;
+      ev_corr_valid_reg <= 1'b0;
+    end else begin
+      status_pipe_reg   <= {status_pipe_reg[0], |chan_finish};
+      status_valid_reg  <= status_pipe_reg[1];
+      ev_corr_valid_reg <= status_pipe_reg[1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|chan_finish) begin
+      status_chan_reg   <= finish_chan;
+      status_halves_reg <= chan_done_halves[finish_chan*HALVES_W+:HALVES_W];
+      status_early_reg  <= chan_done_early[finish_chan];
+    end
+    if (status_pipe_reg[1]) begin
+      status_fails_reg  <= chan_done_fails[status_chan_reg*CNT_W+:CNT_W];
+      ev_corr_ones_reg  <= chan_corr_ones[status_chan_reg*CORR_W+:CORR_W];
+      ev_corr_zeros_reg <= chan_corr_zeros[status_chan_reg*CORR_W+:CORR_W];
+    end
+  end
+
+  assign status_valid  = status_valid_reg;
+  assign status_halves = status_halves_reg;
+  assign status_early  = status_early_reg;
+  assign status_fails  = status_fails_reg;
   assign ev_corr_valid = ev_corr_valid_reg;
   assign ev_corr_ones  = ev_corr_ones_reg;
   assign ev_corr_zeros = ev_corr_zeros_reg;

@@ -12,6 +12,7 @@ module mgw_sched_chan #(
     input wire rst_n,
 
     input wire slot_edge,
+    input wire record_edge,
     input wire start,
     input wire [`MGW_SET_W-1:0] start_set,
     // A start reads only the window, weight and threshold of half 0.
@@ -28,6 +29,7 @@ module mgw_sched_chan #(
 
     input wire flag_valid,
     input wire flag_first,
+    input wire flag_last,
     input wire flag_ok,
     input wire flag_changed,
 
@@ -107,7 +109,10 @@ module mgw_sched_chan #(
   wire at_final = (half_reg == final_half);
 
   assign free   = !live_reg || at_final;
-  assign finish = slot_edge && live_reg && at_final;
+
+  // Announce the finish a cycle before the final slot edge, so that the record leaves two cycles
+  // ahead of the edge after it
+  assign finish = record_edge && live_reg && at_final;
 
   // Check that no later weight drops below the current one
   // Weight index j serves halves 2j-1 and 2j, and only iterations up to N count.
@@ -164,10 +169,12 @@ module mgw_sched_chan #(
     endcase
   end
 
-  // The flags of half h are complete one cycle before its slot edge, and the registered decision
-  // is ready at the edge.
-  wire stop_now = cfg_reg[`MGW_CFG_ES] && ok_reg && prev_ok_reg && !changed_reg && weight_ok &&
-      (half_reg < last_half);
+  // Decide as the flags of stripe 15 arrive, one cycle before the slot edge. The stop register
+  // is high only in the edge cycle, because it follows that one flag.
+  wire half_ok = ok_reg && flag_ok;
+  wire half_changed = changed_reg || flag_changed;
+  wire stop_now = flag_valid && flag_last && cfg_reg[`MGW_CFG_ES] && half_ok && prev_ok_reg &&
+      !half_changed && weight_ok && (half_reg < last_half);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -15,17 +15,21 @@ module mgw_sched_chk (
     input logic [  `MGW_SET_W-1:0] dec_start_set,
     input logic                    dec_drop,
     input logic [  `MGW_SET_W-1:0] dec_drop_set,
-    input logic                    rd_next_valid,
-    input logic [  `MGW_TAG_W-1:0] rd_next_tag,
-    input logic                    rd_valid,
-    input logic [  `MGW_TAG_W-1:0] rd_tag,
+    input logic                    eg_drain,
+    input logic [  `MGW_SET_W-1:0] eg_drain_set,
+    input logic                    rd_req_valid,
+    input logic [  `MGW_TAG_W-1:0] rd_req_tag,
+    input logic                    res_early_valid,
     input logic                    res_valid,
     input logic [  `MGW_TAG_W-1:0] res_tag,
     input logic                    done_valid,
     input logic [  `MGW_SET_W-1:0] done_set,
     input logic [`MGW_STAMP_W-1:0] done_stamp,
     input logic                    done_due,
-    input logic                    done_mode
+    input logic                    done_mode,
+    input logic                    status_valid,
+    input logic [             3:0] status_halves,
+    input logic                    status_early
 );
 
   localparam int STAMP_W = `MGW_STAMP_W;
@@ -38,6 +42,51 @@ module mgw_sched_chk (
   localparam int HALF_CYCLES = 2 * `MGW_SLOT;
   localparam int AGE_W = 9;
   localparam int WAIT_W = 6;
+  localparam int REQ_LEAD = `MGW_FB_REQ_LEAD;
+  localparam int RECORD_LEAD = 2;
+
+  // Follow each request to the cycle of its RAM read
+  logic [REQ_LEAD:1] req_valid_pipe;
+  logic [`MGW_TAG_W-1:0] req_tag_pipe[1:REQ_LEAD];
+  logic rd_valid;
+  logic [`MGW_TAG_W-1:0] rd_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_pipe <= '0;
+    end else begin
+      req_valid_pipe[1] <= rd_req_valid;
+      for (int stage = 2; stage <= REQ_LEAD; stage++)
+      req_valid_pipe[stage] <= req_valid_pipe[stage-1];
+    end
+    req_tag_pipe[1] <= rd_req_tag;
+    for (int stage = 2; stage <= REQ_LEAD; stage++) req_tag_pipe[stage] <= req_tag_pipe[stage-1];
+  end
+
+  assign rd_valid = req_valid_pipe[REQ_LEAD];
+  assign rd_tag   = req_tag_pipe[REQ_LEAD];
+
+  // Follow each record to the decode end
+  logic [RECORD_LEAD:1] record_valid_pipe;
+  logic [SET_W-1:0] record_set_pipe[1:RECORD_LEAD];
+  logic record_valid;
+  logic [SET_W-1:0] record_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid_pipe <= '0;
+    end else begin
+      record_valid_pipe[1] <= done_valid;
+      for (int stage = 2; stage <= RECORD_LEAD; stage++)
+      record_valid_pipe[stage] <= record_valid_pipe[stage-1];
+    end
+    record_set_pipe[1] <= done_set;
+    for (int stage = 2; stage <= RECORD_LEAD; stage++)
+    record_set_pipe[stage] <= record_set_pipe[stage-1];
+  end
+
+  assign record_valid = record_valid_pipe[RECORD_LEAD];
+  assign record_set   = record_set_pipe[RECORD_LEAD];
 
   // Follow the pending frame and each channel with one model for both checkers
   logic slot_start;
@@ -58,10 +107,10 @@ module mgw_sched_chk (
       .AGE_W (AGE_W),
       .WAIT_W(WAIT_W)
   ) u_track (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .time_now     (time_now),
-      .fill_done    (fill_done),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_now      (time_now),
+      .fill_done     (fill_done),
       .fill_rec_set  (fill_rec_set),
       .fill_rec_stamp(fill_rec_stamp),
       .fill_rec_mode (fill_rec_cfg[`MGW_CFG_MODE]),
@@ -95,8 +144,8 @@ module mgw_sched_chk (
       .dec_drop_set (dec_drop_set),
       .rd_valid     (rd_valid),
       .rd_tag       (rd_tag),
-      .done_valid   (done_valid),
-      .done_set     (done_set),
+      .done_valid   (record_valid),
+      .done_set     (record_set),
       .chan_now     (chan_now),
       .slot_start   (slot_start),
       .pend         (pend),
@@ -132,7 +181,7 @@ module mgw_sched_chk (
 
   // Keep the configuration of the pending frame and of each channel frame
   logic [CFG_W-1:0] pend_cfg_reg;
-  logic [CFG_W-1:0] chan_cfg_reg[2];
+  logic [CFG_W-1:0] chan_cfg_reg [2];
 
   always_ff @(posedge clk) begin
     if (fill_done) pend_cfg_reg <= fill_rec_cfg;
@@ -201,7 +250,7 @@ module mgw_sched_chk (
   logic rd_veto;
 
   always_comb begin
-    rd_cfg = cfg_now[rd_chan];
+    rd_cfg   = cfg_now[rd_chan];
     rd_final = rd_cfg[`MGW_CFG_MODE] ? 4'd11 : 4'd7;
     unique case ((int'(rd_half) + 1) / 2)
       0, 1: rd_weight = rd_cfg[`MGW_CFG_W1];
@@ -247,15 +296,13 @@ module mgw_sched_chk (
       rd_tag[`MGW_TAG_VETO] == rd_veto && (rd_half == '0 || rd_tag[`MGW_TAG_WEIGHT] == rd_weight))
   else $error("read tag fields disagree with the frame configuration and half");
 
-  a_read_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> rd_valid == ($past(
-      rd_next_valid
-  ) && $past(
+  a_early_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
       rst_n
-  )) && (!rd_valid || rd_tag == $past(
-      rd_next_tag
-  )))
-  else $error("read differs from the request given a cycle ahead");
+  ) |-> res_valid == $past(
+      res_early_valid
+  ))
+  else $error("lane flags not one cycle ahead of the results");
 
   a_result :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && res_valid |-> $past(
@@ -287,12 +334,16 @@ module mgw_sched_chk (
   a_fill_by_start :
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && fill_done && fill_rec_cfg[`MGW_CFG_MODE] == `MGW_MODE_6 |->
-      STAMP_W'(time_now - fill_rec_stamp) <= START_6)
-  else $error("six-iteration frame filled after t0 + START_6");
+      STAMP_W'(time_now - fill_rec_stamp) <= START_6 - STAMP_W'(1))
+  else
+    $error("six-iteration frame's fill_done after t0 + START_6 - 1, a cycle before its last write");
 
   a_record_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && $past(rst_n) && fill_done |-> fill_rec_stamp == $past(fill_rec_stamp))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n
+  ) && fill_done |-> fill_rec_stamp == $past(
+      fill_rec_stamp
+  ))
   else $error("frame stamp changed in the cycle before fill_done");
 
   a_one_mode :
@@ -313,6 +364,13 @@ module mgw_sched_chk (
     rst_n && dec_start |-> (!live[chan_now] || ending[chan_now]) && !st_busy_last_reg[dec_start_set])
   else $error("start on a busy channel or set");
 
+  // The scheduler sees the allocator's busy flags a cycle early, with the drain of that cycle
+  a_drain_seen :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && eg_drain |=> !st_busy[$past(
+      eg_drain_set
+  )])
+  else $error("set still busy after its drain");
+
   a_drop_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && dec_drop |-> pend && slot_start && cands_now == 2'd2 && dec_drop_set == pend_set)
@@ -331,7 +389,7 @@ module mgw_sched_chk (
   a_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && fill_done && fill_rec_cfg[`MGW_CFG_MODE] == `MGW_MODE_4 |->
-      ##[1:`MGW_WAIT_MAX] (dec_start || dec_drop))
+      ##[2:`MGW_WAIT_MAX + 1] (dec_start || dec_drop))
   else $error("frame neither started nor dropped in time");
 
   a_start_window_6 :
@@ -340,56 +398,77 @@ module mgw_sched_chk (
       pend_age > START_6 && pend_age <= START_6 + STAMP_W'(`MGW_WAIT_MAX))
   else $error("six-iteration frame started or dropped outside its window");
 
-  // Decode end
+  // Decode end, with the record two cycles ahead of it and the status in it
   a_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && done_valid |-> ending[chan_now] && done_set == chan_set[chan_now])
-  else $error("done without a frame at its decode end");
+    rst_n && record_valid |-> ending[chan_now] && record_set == chan_set[chan_now])
+  else $error("record without a frame at its decode end two cycles later");
 
   a_done_mode :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && done_valid |-> done_mode == chan_mode[chan_now])
-  else $error("done_mode differs from the mode of the finished frame");
+    rst_n && done_valid |-> done_mode == chan_mode[!chan_now])
+  else $error("done_mode differs from the mode of the finishing frame");
 
   a_done_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && done_valid |-> done_due == (STAMP_W'(time_now - done_stamp) >=
+    rst_n && done_valid |-> done_due == (STAMP_W'(time_now + RECORD_LEAD - done_stamp) >=
       (done_mode ? STAMP_W'(`MGW_LAUNCH_6) : STAMP_W'(`MGW_LAUNCH))))
-  else $error("done_due disagrees with the age of the frame and its mode");
+  else $error("done_due disagrees with the age of the frame at its decode end and its mode");
 
   a_done_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && done_valid && live[!chan_now] |-> age[!chan_now] < age[chan_now])
+    rst_n && record_valid && live[!chan_now] |-> age[!chan_now] < age[chan_now])
   else $error("frame finished ahead of one that started before it");
 
   a_done_due :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && ending[chan_now] |-> done_valid)
-  else $error("frame reached its decode end without done");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && ending[chan_now] |-> record_valid && status_valid)
+  else $error("frame reached its decode end without its record and status");
+
+  a_status :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> status_valid == record_valid)
+  else $error("status not in the decode end of its record");
+
+  // Count the halves read by the finishing frame
+  logic [3:0] halves_read;
+  logic [3:0] halves_all;
+  assign halves_read = read_seen_reg[chan_now] ? read_half_reg[chan_now] + 4'd1 : 4'd0;
+  assign halves_all  = {chan_cfg_reg[chan_now][`MGW_CFG_ITERS], 1'b0};
+
+  a_status_halves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && status_valid |-> status_halves == halves_read &&
+      status_early == (status_halves != halves_all))
+  else $error("status halves or early flag disagree with the halves read");
 
 endmodule
 
 bind mgw_sched mgw_sched_chk u_sched_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .time_now     (time_now),
-    .fill_done    (fill_done),
-    .fill_rec_set  (fill_rec_set),
-    .fill_rec_stamp(fill_rec_stamp),
-    .fill_rec_cfg  (fill_rec_cfg),
-    .st_busy      (st_busy),
-    .dec_start    (dec_start),
-    .dec_start_set(dec_start_set),
-    .dec_drop     (dec_drop),
-    .dec_drop_set (dec_drop_set),
-    .rd_next_valid(rd_next_valid),
-    .rd_next_tag  (rd_next_tag),
-    .rd_valid     (rd_valid),
-    .rd_tag       (rd_tag),
-    .res_valid    (res_valid),
-    .res_tag      (res_tag),
-    .done_valid   (done_valid),
-    .done_set     (done_set),
-    .done_stamp   (done_stamp),
-    .done_due     (done_due),
-    .done_mode    (done_mode)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .time_now       (time_now),
+    .fill_done      (fill_done),
+    .fill_rec_set   (fill_rec_set),
+    .fill_rec_stamp (fill_rec_stamp),
+    .fill_rec_cfg   (fill_rec_cfg),
+    .st_busy        (st_busy),
+    .dec_start      (dec_start),
+    .dec_start_set  (dec_start_set),
+    .dec_drop       (dec_drop),
+    .dec_drop_set   (dec_drop_set),
+    .eg_drain       (eg_drain),
+    .eg_drain_set   (eg_drain_set),
+    .rd_req_valid   (rd_req_valid),
+    .rd_req_tag     (rd_req_tag),
+    .res_early_valid(res_early_valid),
+    .res_valid      (res_valid),
+    .res_tag        (res_tag),
+    .done_valid     (done_valid),
+    .done_set       (done_set),
+    .done_stamp     (done_stamp),
+    .done_due       (done_due),
+    .done_mode      (done_mode),
+    .status_valid   (status_valid),
+    .status_halves  (status_halves),
+    .status_early   (status_early)
 );

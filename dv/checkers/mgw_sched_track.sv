@@ -48,6 +48,14 @@ module mgw_sched_track #(
   logic [SET_W-1:0] chan_set_reg[2];
   logic [1:0] chan_mode_reg;
   logic [STAMP_W-1:0] over_start;
+  logic fresh_reg;
+
+  // fill_done comes a cycle before the last stripe write, so the slot start in the cycle after
+  // it is not a candidate
+  always_ff @(posedge clk) begin
+    if (!rst_n) fresh_reg <= 1'b0;
+    else fresh_reg <= fill_done;
+  end
 
   // Name the slot and the channel frames that end now
   // A six-iteration frame waits from t0 + START_6 rather than from its fill, and its slot starts
@@ -67,7 +75,7 @@ module mgw_sched_track #(
     pend_mode = pend_mode_reg;
     pend_age = time_now - pend_stamp_reg;
     over_start = pend_age - START_6;
-    pend_ready = !pend_mode_reg || (pend_age > START_6);
+    pend_ready = !fresh_reg && (!pend_mode_reg || (pend_age > START_6));
     wait_count = wait_reg;
     if (pend_mode_reg) begin
       if (pend_age <= START_6) wait_count = '0;
@@ -90,7 +98,7 @@ module mgw_sched_track #(
         pend_set_reg <= fill_rec_set;
         pend_mode_reg <= fill_rec_mode;
         pend_stamp_reg <= fill_rec_stamp;
-        wait_reg <= WAIT_W'(1);
+        wait_reg <= '0;
       end else if (dec_start || dec_drop) begin
         pend_reg <= 1'b0;
       end else if (pend_reg && wait_reg != '1) begin

@@ -7,7 +7,9 @@ module tb_sched;
   localparam int SLOT = `MGW_SLOT;
   localparam int SETTLE = 320;
   localparam int SETTLE_6 = 560;
-  localparam int FILL_MIN = `MGW_BEATS_IN - 1 + `MGW_FILL_LAT;
+  localparam int FILL_MIN = `MGW_BEATS_IN - 1 + `MGW_FILL_LAT - 1;
+  localparam int FILL_MAX_6 = `MGW_START_6 - 1;
+  localparam int REQ_LEAD = `MGW_FB_REQ_LEAD;
 
   logic                      clk;
   logic                      rst_n;
@@ -22,7 +24,7 @@ module tb_sched;
   logic   [   `MGW_SETS-1:0] force_busy;
 
   longint                    cycle;
-  int                        first_wait_ages[4] = '{`MGW_START_6, `MGW_START_6 - 1, 212, 211};
+  int                        first_wait_ages[4] = '{FILL_MAX_6, FILL_MAX_6 - 1, 212, 211};
   int                        next_seq;
   int                        next_set;
   string                     case_name;
@@ -97,9 +99,9 @@ module tb_sched;
   endfunction
 
   // Build a six-iteration configuration
-  function automatic logic [`MGW_CFG_W-1:0] make_cfg_6(int iters, int window, int early,
-                                                       int w1 = 4, int w2 = 6, int w3 = 8,
-                                                       int w4 = 12, int w5 = 14, int w6 = 16);
+  function automatic logic [`MGW_CFG_W-1:0] make_cfg_6(int iters, int window, int early, int w1 = 4,
+                                                       int w2 = 6, int w3 = 8, int w4 = 12,
+                                                       int w5 = 14, int w6 = 16);
     return make_cfg(iters, window, early, w1, w2, w3, w4, w5, w6, 1);
   endfunction
 
@@ -120,8 +122,8 @@ module tb_sched;
   // Present a frame record now and pulse fill_done for it in the next cycle
   // The ingress record is stable before its fill_done, and the scheduler relies on that. A
   // six-iteration frame without a given stamp gets a fill that lands within its idle allowance.
-  task automatic send(logic [`MGW_CFG_W-1:0] cfg, logic [11:0] ok, logic [11:0] changed,
-                      int stripe, output int seq, input int stamp = -1);
+  task automatic send(logic [`MGW_CFG_W-1:0] cfg, logic [11:0] ok, logic [11:0] changed, int stripe,
+                      output int seq, input int stamp = -1);
     longint fill_cycle;
     fill_cycle = cycle + 1;
     if (stamp < 0) begin
@@ -182,7 +184,8 @@ module tb_sched;
           waited,
           wait_cycles_expected
       );
-    if (waited > `MGW_WAIT_MAX) $fatal(1, "tb_sched %s: wait over bound", case_name);
+    if (waited > `MGW_WAIT_MAX + REQ_LEAD - 1)
+      $fatal(1, "tb_sched %s: wait from the last write over bound", case_name);
   endtask
 
   task automatic expect_drop(int seq, int wait_cycles_expected);
@@ -227,7 +230,7 @@ module tb_sched;
     int set;
     fill_cycle = cycle + 1;
     ready = fill_cycle - fill_age + `MGW_START_6;
-    if (ready < fill_cycle) ready = fill_cycle;
+    if (ready < fill_cycle + 1) ready = fill_cycle + 1;
     first_slot = (ready / SLOT + 1) * SLOT;
     set = next_set;
     if (busy > 0) force_busy[set] = 1'b1;
@@ -307,8 +310,8 @@ module tb_sched;
     early_case("no stop at half 2N-1", make_cfg(2, 2, 1), 12'hFFA, 12'h000, 15, 4, 0, 4, 0);
     early_case("stop at half 4 of 3", make_cfg(3, 2, 1), 12'hFFF, 12'h00E, 15, 5, 1, 5, 1);
     early_case("never ok", make_cfg(4, 2, 1), 12'h000, 12'h000, 7, 8, 0, 8, 0);
-    early_case("later weight smaller", make_cfg(4, 4, 1, 8, 4, 8, 8), 12'hFFF, 12'h000, 15, 4, 1,
-               2, 1);
+    early_case("later weight smaller", make_cfg(4, 4, 1, 8, 4, 8, 8), 12'hFFF, 12'h000, 15, 4, 1, 2,
+               1);
     early_case("equal weights", make_cfg(4, 2, 1, 6, 6, 6, 6), 12'hFFF, 12'h000, 15, 2, 1, 2, 1);
     early_case("small weight beyond N", make_cfg(2, 2, 1, 8, 8, 4, 4), 12'hFFF, 12'h000, 15, 2, 1,
                2, 1);
@@ -422,7 +425,7 @@ module tb_sched;
     // Wait bound over every phase of fill_done
     for (int phase = 0; phase < SLOT; phase++) begin
       case_name  = $sformatf("wait from phase %0d", phase);
-      first_wait = (phase == 0) ? SLOT : SLOT - phase;
+      first_wait = (SLOT - phase - REQ_LEAD + SLOT) % SLOT + REQ_LEAD;
       wait_fill(phase);
       send(make_cfg(1 + phase % 4, 2, 1), 12'hFFF, 12'h000, phase, seq);
       wait_cycles(SETTLE);
@@ -434,7 +437,7 @@ module tb_sched;
       wait_fill(phase);
       send(make_cfg(1 + phase % 4, 2, 1), 12'hFFF, 12'h000, phase, seq);
       wait_phase(8);
-      if (phase < 7) wait_phase(8);
+      if (phase < 7 || phase > SLOT - REQ_LEAD) wait_phase(8);
       force_busy = '0;
       wait_cycles(SETTLE);
       expect_start(seq, first_wait + SLOT);
@@ -513,7 +516,7 @@ module tb_sched;
 
     // Six-iteration mode: decode start from t0 + START_6
     case_name = "six-iteration start window";
-    for (int age = FILL_MIN; age <= `MGW_START_6; age += 7) begin
+    for (int age = FILL_MIN; age <= FILL_MAX_6; age += 7) begin
       for (int phase = 5; phase <= 15; phase += 10) begin
         wait_fill(phase);
         window_run(make_cfg_6(1 + age % 6, 2, 1), age, 0, seq, first_slot);
@@ -539,7 +542,7 @@ module tb_sched;
       wait_cycles(SETTLE_6);
       expect_start_at(seq, first_slot + SLOT);
       wait_fill(phase);
-      window_run(make_cfg_6(3, 2, 1), 220 + phase / 2, 2, seq, first_slot);
+      window_run(make_cfg_6(3, 2, 1), 219 + phase / 2, 2, seq, first_slot);
       wait_cycles(SETTLE_6);
       expect_drop_at(seq, first_slot + SLOT);
     end
@@ -561,8 +564,14 @@ module tb_sched;
         wait_cycles(SETTLE_6);
         expect_start_at(seq, first_slot + SLOT);
         if (u_soft.done_time[seq] - (u_soft.fill_time[seq] - fill_age) != age_end)
-          $fatal(1, "tb_sched %s: frame %0d ended at age %0d, expected %0d", case_name, seq,
-                 u_soft.done_time[seq] - (u_soft.fill_time[seq] - fill_age), age_end);
+          $fatal(
+              1,
+              "tb_sched %s: frame %0d ended at age %0d, expected %0d",
+              case_name,
+              seq,
+              u_soft.done_time[seq] - (u_soft.fill_time[seq] - fill_age),
+              age_end
+          );
       end
     end
     $display("tb_sched: %s: ages %0d and %0d checked in both channels", case_name,
@@ -574,13 +583,13 @@ module tb_sched;
       int frame_a, frame_b, frame_c;
       wait_fill(5);
       send(make_cfg_6(6, 2, 0), 12'hFFF, 12'h000, 15, frame_a,
-           int'((cycle + 1 - `MGW_START_6) % 4096));
+           int'((cycle + 1 - FILL_MAX_6) % 4096));
       wait_cycles(99);
       send(make_cfg_6(6, 2, 0), 12'hFFF, 12'h000, 15, frame_b,
-           int'((cycle + 1 - `MGW_START_6) % 4096));
+           int'((cycle + 1 - FILL_MAX_6) % 4096));
       wait_cycles(99);
       send(make_cfg_6(1, 2, 1), 12'hFFF, 12'h000, 15, frame_c,
-           int'((cycle + 1 - `MGW_START_6) % 4096));
+           int'((cycle + 1 - FILL_MAX_6) % 4096));
       wait_cycles(2 * SETTLE_6);
       if (u_soft.start_time[frame_a] < 0 || u_soft.start_time[frame_b] < 0)
         $fatal(1, "tb_sched %s: frame A or B not started", case_name);
@@ -599,13 +608,19 @@ module tb_sched;
       for (int index = 0; index < 60; index++) begin
         logic [`MGW_CFG_W-1:0] cfg;
         logic [11:0] ok, changed;
-        int weights[6];
+        int weights  [6];
         int fill_age;
         for (int j = 0; j < 6; j++) weights[j] = 1 + $urandom_range(0, 15);
         cfg = make_cfg_6(
-            $urandom_range(1, 6),
-            $urandom_range(0, 6),
-            $urandom_range(0, 3) != 0,
+            $urandom_range(
+                1, 6
+            ),
+            $urandom_range(
+                0, 6
+            ),
+            $urandom_range(
+                0, 3
+            ) != 0,
             weights[0],
             weights[1],
             weights[2],
@@ -615,7 +630,7 @@ module tb_sched;
         );
         ok = 12'($urandom()) | 12'($urandom()) | 12'($urandom());
         changed = 12'($urandom()) & 12'($urandom()) & 12'($urandom());
-        fill_age = (index % 8 == 0) ? `MGW_START_6 : FILL_MIN + $urandom_range(0, `MGW_IDLE_MAX_6);
+        fill_age = (index % 8 == 0) ? FILL_MAX_6 : FILL_MIN + $urandom_range(0, `MGW_IDLE_MAX_6);
         while (cycle + 1 < start_of_frame + fill_age) @(negedge clk);
         send(cfg, ok, changed, $urandom_range(0, 15), seq, int'(start_of_frame % 4096));
         frames++;
@@ -623,8 +638,12 @@ module tb_sched;
       end
       wait_cycles(2 * SETTLE_6);
       if (u_soft.drops + u_hard.drops != drops_before)
-        $fatal(1, "tb_sched %s: %0d frames dropped at the full rate", case_name,
-               u_soft.drops + u_hard.drops - drops_before);
+        $fatal(
+            1,
+            "tb_sched %s: %0d frames dropped at the full rate",
+            case_name,
+            u_soft.drops + u_hard.drops - drops_before
+        );
       $display("tb_sched: %s: %0d frames without a drop", case_name, frames);
     end
 
@@ -636,8 +655,8 @@ module tb_sched;
     wait_cycles(300);
     reset(3);
     wait_cycles(SETTLE);
-    early_case("four-iteration frame after reset", make_cfg(4, 2, 1), 12'hFFF, 12'h000, 15, 2, 1,
-               2, 1);
+    early_case("four-iteration frame after reset", make_cfg(4, 2, 1), 12'hFFF, 12'h000, 15, 2, 1, 2,
+               1);
     early_case("six-iteration frame after a drain", make_cfg_6(6, 2, 1), 12'hFFF, 12'h3FF, 15, 11,
                1, 11, 1);
 

@@ -24,6 +24,8 @@ module tb_sched_env #(
   localparam int MAX_SEQ = 1024;
   localparam int RETURN_LAT = `MGW_FB_RD_LAT + `MGW_LANE_LAT;
   localparam int DRAIN_DELAY = 8;
+  localparam int REQ_LEAD = `MGW_FB_REQ_LEAD;
+  localparam int RECORD_LEAD = 2;
   localparam int STAMP_MOD = 1 << `MGW_STAMP_W;
 
   typedef struct {
@@ -53,14 +55,18 @@ module tb_sched_env #(
   logic                    dec_drop;
   logic [  `MGW_SET_W-1:0] dec_drop_set;
   logic [`MGW_STAMP_W-1:0] time_now;
-  logic                    rd_next_valid;
-  logic [       TAG_W-1:0] rd_next_tag;
+  logic                    rd_req_valid;
+  logic [       TAG_W-1:0] rd_req_tag;
   logic                    rd_valid;
   logic [       TAG_W-1:0] rd_tag;
+  logic                    eg_drain;
+  logic [  `MGW_SET_W-1:0] eg_drain_set;
+  logic                    res_early_valid;
+  logic [       LANES-1:0] res_early_ok;
+  logic [       LANES-1:0] res_early_changed;
   logic                    res_valid;
   logic [       TAG_W-1:0] res_tag;
   logic [       LANES-1:0] res_ok;
-  logic [       LANES-1:0] res_changed;
   logic [       LANES-1:0] res_vetoed;
   logic [ LANES*CNT_W-1:0] res_ones;
   logic [ LANES*CNT_W-1:0] res_zeros;
@@ -70,9 +76,10 @@ module tb_sched_env #(
   logic [`MGW_STAMP_W-1:0] done_stamp;
   logic                    done_due;
   logic                    done_mode;
-  logic [             3:0] done_halves;
-  logic                    done_early;
-  logic [       CNT_W-1:0] done_fails;
+  logic                    status_valid;
+  logic [             3:0] status_halves;
+  logic                    status_early;
+  logic [       CNT_W-1:0] status_fails;
   logic                    ev_drop_decode;
   logic                    ev_half_valid;
   logic [ `MGW_ITER_W-1:0] ev_half_iter;
@@ -90,48 +97,70 @@ module tb_sched_env #(
       .HARD (HARD),
       .LANES(LANES)
   ) u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .time_now      (time_now),
-      .fill_done     (fill_done),
-      .fill_rec_set  (fill_rec_set),
-      .fill_rec_seq  (fill_rec_seq),
-      .fill_rec_stamp(fill_rec_stamp),
-      .fill_rec_cfg  (fill_rec_cfg),
-      .st_busy       (st_busy),
-      .dec_start     (dec_start),
-      .dec_start_set (dec_start_set),
-      .dec_drop      (dec_drop),
-      .dec_drop_set  (dec_drop_set),
-      .rd_next_valid (rd_next_valid),
-      .rd_next_tag   (rd_next_tag),
-      .rd_valid      (rd_valid),
-      .rd_tag        (rd_tag),
-      .res_valid     (res_valid),
-      .res_tag       (res_tag),
-      .res_ok        (res_ok),
-      .res_changed   (res_changed),
-      .res_vetoed    (res_vetoed),
-      .res_ones      (res_ones),
-      .res_zeros     (res_zeros),
-      .done_valid    (done_valid),
-      .done_set      (done_set),
-      .done_seq      (done_seq),
-      .done_stamp    (done_stamp),
-      .done_due      (done_due),
-      .done_mode     (done_mode),
-      .done_halves   (done_halves),
-      .done_early    (done_early),
-      .done_fails    (done_fails),
-      .ev_drop_decode(ev_drop_decode),
-      .ev_half_valid (ev_half_valid),
-      .ev_half_iter  (ev_half_iter),
-      .ev_half_fails (ev_half_fails),
-      .ev_half_vetoes(ev_half_vetoes),
-      .ev_corr_valid (ev_corr_valid),
-      .ev_corr_ones  (ev_corr_ones),
-      .ev_corr_zeros (ev_corr_zeros)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .time_now         (time_now),
+      .fill_done        (fill_done),
+      .fill_rec_set     (fill_rec_set),
+      .fill_rec_seq     (fill_rec_seq),
+      .fill_rec_stamp   (fill_rec_stamp),
+      .fill_rec_cfg     (fill_rec_cfg),
+      .st_busy          (st_busy),
+      .dec_start        (dec_start),
+      .dec_start_set    (dec_start_set),
+      .dec_drop         (dec_drop),
+      .dec_drop_set     (dec_drop_set),
+      .eg_drain         (eg_drain),
+      .eg_drain_set     (eg_drain_set),
+      .rd_req_valid     (rd_req_valid),
+      .rd_req_tag       (rd_req_tag),
+      .res_early_valid  (res_early_valid),
+      .res_early_ok     (res_early_ok),
+      .res_early_changed(res_early_changed),
+      .res_valid        (res_valid),
+      .res_tag          (res_tag),
+      .res_ok           (res_ok),
+      .res_vetoed       (res_vetoed),
+      .res_ones         (res_ones),
+      .res_zeros        (res_zeros),
+      .done_valid       (done_valid),
+      .done_set         (done_set),
+      .done_seq         (done_seq),
+      .done_stamp       (done_stamp),
+      .done_due         (done_due),
+      .done_mode        (done_mode),
+      .status_valid     (status_valid),
+      .status_halves    (status_halves),
+      .status_early     (status_early),
+      .status_fails     (status_fails),
+      .ev_drop_decode   (ev_drop_decode),
+      .ev_half_valid    (ev_half_valid),
+      .ev_half_iter     (ev_half_iter),
+      .ev_half_fails    (ev_half_fails),
+      .ev_half_vetoes   (ev_half_vetoes),
+      .ev_corr_valid    (ev_corr_valid),
+      .ev_corr_ones     (ev_corr_ones),
+      .ev_corr_zeros    (ev_corr_zeros)
   );
+
+  // Take each request to the cycle of its RAM read, as the frame store does
+  logic [REQ_LEAD:1] req_valid_line;
+  logic [TAG_W-1:0] req_tag_line[1:REQ_LEAD];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_line <= '0;
+    end else begin
+      req_valid_line[1] <= rd_req_valid;
+      for (int stage = 2; stage <= REQ_LEAD; stage++)
+      req_valid_line[stage] <= req_valid_line[stage-1];
+    end
+    req_tag_line[1] <= rd_req_tag;
+    for (int stage = 2; stage <= REQ_LEAD; stage++) req_tag_line[stage] <= req_tag_line[stage-1];
+  end
+
+  assign rd_valid = req_valid_line[REQ_LEAD];
+  assign rd_tag   = req_tag_line[REQ_LEAD];
 
   // Frame table, indexed by sequence number
   logic [`MGW_CFG_W-1:0] frame_cfg[MAX_SEQ];
@@ -240,12 +269,14 @@ module tb_sched_env #(
   endfunction
 
   // Decide whether a slot start at cycle t is a candidate of the pending frame
-  // A six-iteration frame considers only slot starts strictly after t0 + START_6.
+  // fill_done comes a cycle before the last stripe write, and a candidate slot start comes
+  // strictly after that write. A six-iteration frame considers only slot starts strictly after
+  // t0 + START_6.
   function automatic bit candidate(int seq, longint t);
     int age;
     age = int'((t - frame_stamp[seq]) % STAMP_MOD);
     if (age < 0) age += STAMP_MOD;
-    return !mode_6_of(seq) || age > `MGW_START_6;
+    return t >= fill_time[seq] + REQ_LEAD && (!mode_6_of(seq) || age > `MGW_START_6);
   endfunction
 
   // Decide how many halves a frame runs
@@ -363,7 +394,9 @@ module tb_sched_env #(
       for (int set = 0; set < `MGW_SETS; set++) busy_clear[set] = -1;
       for (int stage = 0; stage < RETURN_LAT - 1; stage++) read_line[stage] = '0;
       alloc_busy <= '0;
-      res_valid  <= 1'b0;
+      eg_drain <= 1'b0;
+      res_early_valid <= 1'b0;
+      res_valid <= 1'b0;
       busy_last = '0;
     end else begin
       logic exp_start_now, exp_drop_now;
@@ -475,22 +508,45 @@ module tb_sched_env #(
         fail($sformatf(
              "missing half report of frame %0d half %0d", exp_half[0].seq, exp_half[0].half));
 
-      // Check decode end
-      if (exp_done.exists(now)) begin
+      // Check the record two cycles ahead of the decode end
+      if (exp_done.exists(now + RECORD_LEAD)) begin
         done_t item;
         logic [`MGW_STAMP_W-1:0] age;
-        item = exp_done[now];
+        item = exp_done[now+RECORD_LEAD];
         if (done_valid !== 1'b1 || done_set !== item.set || done_seq !== item.seq ||
-            done_stamp !== item.stamp[`MGW_STAMP_W-1:0] || done_halves !== item.halves ||
-            done_early !== item.early || done_fails !== item.fails)
+            done_stamp !== item.stamp[`MGW_STAMP_W-1:0])
           fail($sformatf(
-               "done of frame %0d: set %0d halves %0d early %0d fails %0d, expected %0d %0d %0d %0d",
+               "record of frame %0d: set %0d seq %0d stamp %0d, expected %0d %0d %0d",
                item.seq,
                done_set,
-               done_halves,
-               done_early,
-               done_fails,
+               done_seq,
+               done_stamp,
                item.set,
+               item.seq,
+               item.stamp
+               ));
+        // The frame is due once its age at the decode end reaches the launch time of its mode
+        age = `MGW_STAMP_W'(now + RECORD_LEAD - item.stamp);
+        if (done_mode !== item.mode[0])
+          fail($sformatf("mode of frame %0d is %b", item.seq, done_mode));
+        if (done_due !== (age >= launch_of(item.mode)))
+          fail($sformatf("due flag of frame %0d is %b at age %0d", item.seq, done_due, age));
+      end else if (done_valid !== 1'b0) begin
+        fail("unexpected record");
+      end
+
+      // Check the status in the decode end
+      if (exp_done.exists(now)) begin
+        done_t item;
+        item = exp_done[now];
+        if (status_valid !== 1'b1 || status_halves !== item.halves ||
+            status_early !== item.early || status_fails !== item.fails)
+          fail($sformatf(
+               "status of frame %0d: halves %0d early %0d fails %0d, expected %0d %0d %0d",
+               item.seq,
+               status_halves,
+               status_early,
+               status_fails,
                item.halves,
                item.early,
                item.fails
@@ -504,27 +560,29 @@ module tb_sched_env #(
                item.ones,
                item.zeros
                ));
-        // The frame is due once its age in this cycle reaches the launch time of its mode
-        age = `MGW_STAMP_W'(now - item.stamp);
-        if (done_mode !== item.mode[0])
-          fail($sformatf("mode of frame %0d is %b", item.seq, done_mode));
-        if (done_due !== (age >= launch_of(item.mode)))
-          fail($sformatf("due flag of frame %0d is %b at age %0d", item.seq, done_due, age));
         done_time[item.seq]  = now;
         busy_clear[item.set] = now + DRAIN_DELAY;
         exp_done.delete(now);
-      end else if (done_valid !== 1'b0 || ev_corr_valid !== 1'b0) begin
-        fail("unexpected done or corrected counts");
+      end else if (status_valid !== 1'b0 || ev_corr_valid !== 1'b0) begin
+        fail("unexpected status or corrected counts");
       end
 
       // Model the allocator's set busy flags
+      // Egress drains a set in the cycle before its busy flag falls.
       busy_last = st_busy;
+      eg_drain <= 1'b0;
       for (int set = 0; set < `MGW_SETS; set++) begin
         if (busy_clear[set] == now) alloc_busy[set] <= 1'b0;
+        if (busy_clear[set] == now + 1) begin
+          eg_drain     <= 1'b1;
+          eg_drain_set <= set;
+        end
       end
       if (dec_start) alloc_busy[dec_start_set] <= 1'b1;
 
-      // Return the results of the read made 13 cycles ago in the next cycle
+      // Return the early flags of the read made 12 cycles ago, and the results of the read made
+      // 13 cycles ago, in the next cycle
+      drive_early(read_line[RETURN_LAT-3]);
       begin
         logic [TAG_W:0] entry;
         entry = read_line[RETURN_LAT-2];
@@ -536,6 +594,30 @@ module tb_sched_env #(
       now++;
     end
   end
+
+  // Drive the early flags of one stripe
+  task automatic drive_early(logic [TAG_W:0] entry);
+    logic [TAG_W-1:0] tag;
+    logic [LANES-1:0] ok, changed;
+    int seq;
+    tag = entry[TAG_W-1:0];
+    ok = '0;
+    changed = '0;
+    if (entry[TAG_W]) begin
+      seq = seq_of_set[tag[`MGW_TAG_SET]];
+      for (int lane = 0; lane < LANES; lane++) begin
+        bit lane_ok, lane_changed, lane_vetoed;
+        int lane_ones, lane_zeros;
+        lane_result(seq, tag[`MGW_TAG_HALF], tag[`MGW_TAG_STRIPE], lane, lane_ok, lane_changed,
+                    lane_vetoed, lane_ones, lane_zeros);
+        ok[lane] = lane_ok;
+        changed[lane] = lane_changed;
+      end
+    end
+    res_early_valid   <= entry[TAG_W];
+    res_early_ok      <= ok;
+    res_early_changed <= changed;
+  endtask
 
   // Drive the lane reports of one returned stripe
   task automatic drive_result(logic [TAG_W:0] entry);
@@ -563,13 +645,12 @@ module tb_sched_env #(
         zeros[lane*CNT_W+:CNT_W] = lane_zeros;
       end
     end
-    res_valid   <= entry[TAG_W];
-    res_tag     <= tag;
-    res_ok      <= ok;
-    res_changed <= changed;
-    res_vetoed  <= vetoed;
-    res_ones    <= ones;
-    res_zeros   <= zeros;
+    res_valid  <= entry[TAG_W];
+    res_tag    <= tag;
+    res_ok     <= ok;
+    res_vetoed <= vetoed;
+    res_ones   <= ones;
+    res_zeros  <= zeros;
   endtask
 
   // Report whether nothing is left to check
