@@ -69,7 +69,7 @@ module mgw_top #(
   wire                          fill_free;
   wire                          ch_wr_valid;
   wire [        `MGW_SET_W-1:0] ch_wr_set;
-  wire [   `MGW_BANKS*4-1:0] ch_wr_stripe;
+  wire [                   3:0] ch_wr_stripe;
   wire [       STRIPE_CH_W-1:0] ch_wr_data;
   wire                          fill_done;
   wire [        `MGW_SET_W-1:0] fill_rec_set;
@@ -83,22 +83,28 @@ module mgw_top #(
   wire [        `MGW_SET_W-1:0] dec_start_set;
   wire                          dec_drop;
   wire [        `MGW_SET_W-1:0] dec_drop_set;
-  wire                          rd_next_valid;
-  wire [        `MGW_TAG_W-1:0] rd_next_tag;
-  wire                          rd_valid;
-  wire [        `MGW_TAG_W-1:0] rd_tag;
+  wire                          rd_req_valid;
+  wire [        `MGW_TAG_W-1:0] rd_req_tag;
 
   // Frame store to engine and back
   wire                          eng_in_valid;
   wire [        `MGW_TAG_W-1:0] eng_in_tag;
-  wire [LANES*`MGW_LANE_W-1:0] eng_in_lane;
+  wire [ LANES*`MGW_LANE_W-1:0] eng_in_lane;
   wire [       STRIPE_CH_W-1:0] eng_in_ch;
   wire [       STRIPE_ST_W-1:0] eng_in_st;
+  wire                          eng_early_valid;
+  wire [        `MGW_TAG_W-1:0] eng_early_tag;
+  wire [             LANES-1:0] eng_early_ok;
+  wire [             LANES-1:0] eng_early_changed;
   wire                          eng_out_valid;
   wire [        `MGW_TAG_W-1:0] eng_out_tag;
   wire [       STRIPE_ST_W-1:0] eng_out_st;
   wire [             LANES-1:0] eng_out_ok;
+  // Only the checkers read the lanes' change flags at the output, because the scheduler takes
+  // them a cycle early.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [             LANES-1:0] eng_out_changed;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [             LANES-1:0] eng_out_vetoed;
   wire [  LANES*`MGW_CNT_W-1:0] eng_out_ones;
   wire [  LANES*`MGW_CNT_W-1:0] eng_out_zeros;
@@ -110,9 +116,10 @@ module mgw_top #(
   wire [      `MGW_STAMP_W-1:0] done_stamp;
   wire                          done_due;
   wire                          done_mode;
-  wire [                   3:0] done_halves;
-  wire                          done_early;
-  wire [        `MGW_CNT_W-1:0] done_fails;
+  wire                          status_valid;
+  wire [                   3:0] status_halves;
+  wire                          status_early;
+  wire [        `MGW_CNT_W-1:0] status_fails;
 
   // Egress to frame store
   wire                          eg_rd_valid;
@@ -181,110 +188,116 @@ module mgw_top #(
   mgw_fbuf #(
       .HARD(HARD)
   ) u_fbuf (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .ch_wr_valid     (ch_wr_valid),
-      .ch_wr_set       (ch_wr_set),
-      .ch_wr_stripe    (ch_wr_stripe),
-      .ch_wr_data      (ch_wr_data),
-      .rd_next_valid   (rd_next_valid),
-      .rd_next_tag     (rd_next_tag),
-      .rd_valid        (rd_valid),
-      .rd_tag          (rd_tag),
-      .eng_in_valid    (eng_in_valid),
-      .eng_in_tag      (eng_in_tag),
-      .eng_in_lane     (eng_in_lane),
-      .eng_in_ch       (eng_in_ch),
-      .eng_in_st       (eng_in_st),
-      .eng_out_valid   (eng_out_valid),
-      .eng_out_tag     (eng_out_tag),
-      .eng_out_st      (eng_out_st),
-      .eg_rd_valid     (eg_rd_valid),
-      .eg_rd_set       (eg_rd_set),
-      .eg_rd_stripe    (eg_rd_stripe),
-      .eg_rd_data_valid(eg_rd_data_valid),
-      .eg_rd_h         (eg_rd_h),
-      .fill_start      (fill_start),
-      .fill_abort      (fill_abort),
-      .fill_set        (fill_set),
-      .fill_free       (fill_free),
-      .dec_start       (dec_start),
-      .dec_start_set   (dec_start_set),
-      .dec_drop        (dec_drop),
-      .dec_drop_set    (dec_drop_set),
-      .st_busy         (st_busy),
-      .eg_launch       (eg_launch),
-      .eg_launch_set   (eg_launch_set),
-      .eg_drain        (eg_drain),
-      .eg_drain_set    (eg_drain_set)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ch_wr_valid      (ch_wr_valid),
+      .ch_wr_set        (ch_wr_set),
+      .ch_wr_stripe     (ch_wr_stripe),
+      .ch_wr_data       (ch_wr_data),
+      .rd_req_valid     (rd_req_valid),
+      .rd_req_tag       (rd_req_tag),
+      .eng_in_valid     (eng_in_valid),
+      .eng_in_tag       (eng_in_tag),
+      .eng_in_lane      (eng_in_lane),
+      .eng_in_ch        (eng_in_ch),
+      .eng_in_st        (eng_in_st),
+      .eng_out_valid    (eng_out_valid),
+      .eng_out_tag_early(eng_early_tag),
+      .eng_out_tag      (eng_out_tag),
+      .eng_out_st       (eng_out_st),
+      .eg_rd_valid      (eg_rd_valid),
+      .eg_rd_set        (eg_rd_set),
+      .eg_rd_stripe     (eg_rd_stripe),
+      .eg_rd_data_valid (eg_rd_data_valid),
+      .eg_rd_h          (eg_rd_h),
+      .fill_start       (fill_start),
+      .fill_abort       (fill_abort),
+      .fill_set         (fill_set),
+      .fill_free        (fill_free),
+      .dec_start        (dec_start),
+      .dec_start_set    (dec_start_set),
+      .dec_drop         (dec_drop),
+      .dec_drop_set     (dec_drop_set),
+      .st_busy          (st_busy),
+      .eg_launch        (eg_launch),
+      .eg_launch_set    (eg_launch_set),
+      .eg_drain         (eg_drain),
+      .eg_drain_set     (eg_drain_set)
   );
 
   mgw_sched #(
       .HARD (HARD),
       .LANES(LANES)
   ) u_sched (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .time_now      (time_now),
-      .fill_done     (fill_done),
-      .fill_rec_set  (fill_rec_set),
-      .fill_rec_seq  (fill_rec_seq),
-      .fill_rec_stamp(fill_rec_stamp),
-      .fill_rec_cfg  (fill_rec_cfg),
-      .st_busy       (st_busy),
-      .dec_start     (dec_start),
-      .dec_start_set (dec_start_set),
-      .dec_drop      (dec_drop),
-      .dec_drop_set  (dec_drop_set),
-      .rd_next_valid (rd_next_valid),
-      .rd_next_tag   (rd_next_tag),
-      .rd_valid      (rd_valid),
-      .rd_tag        (rd_tag),
-      .res_valid     (eng_out_valid),
-      .res_tag       (eng_out_tag),
-      .res_ok        (eng_out_ok),
-      .res_changed   (eng_out_changed),
-      .res_vetoed    (eng_out_vetoed),
-      .res_ones      (eng_out_ones),
-      .res_zeros     (eng_out_zeros),
-      .done_valid    (done_valid),
-      .done_set      (done_set),
-      .done_seq      (done_seq),
-      .done_stamp    (done_stamp),
-      .done_due      (done_due),
-      .done_mode     (done_mode),
-      .done_halves   (done_halves),
-      .done_early    (done_early),
-      .done_fails    (done_fails),
-      .ev_drop_decode(ev_drop_decode),
-      .ev_half_valid (ev_half_valid),
-      .ev_half_iter  (ev_half_iter),
-      .ev_half_fails (ev_half_fails),
-      .ev_half_vetoes(ev_half_vetoes),
-      .ev_corr_valid (ev_corr_valid),
-      .ev_corr_ones  (ev_corr_ones),
-      .ev_corr_zeros (ev_corr_zeros)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .time_now         (time_now),
+      .fill_done        (fill_done),
+      .fill_rec_set     (fill_rec_set),
+      .fill_rec_seq     (fill_rec_seq),
+      .fill_rec_stamp   (fill_rec_stamp),
+      .fill_rec_cfg     (fill_rec_cfg),
+      .st_busy          (st_busy),
+      .dec_start        (dec_start),
+      .dec_start_set    (dec_start_set),
+      .dec_drop         (dec_drop),
+      .dec_drop_set     (dec_drop_set),
+      .eg_drain         (eg_drain),
+      .eg_drain_set     (eg_drain_set),
+      .rd_req_valid     (rd_req_valid),
+      .rd_req_tag       (rd_req_tag),
+      .res_early_valid  (eng_early_valid),
+      .res_early_ok     (eng_early_ok),
+      .res_early_changed(eng_early_changed),
+      .res_valid        (eng_out_valid),
+      .res_tag          (eng_out_tag),
+      .res_ok           (eng_out_ok),
+      .res_vetoed       (eng_out_vetoed),
+      .res_ones         (eng_out_ones),
+      .res_zeros        (eng_out_zeros),
+      .done_valid       (done_valid),
+      .done_set         (done_set),
+      .done_seq         (done_seq),
+      .done_stamp       (done_stamp),
+      .done_due         (done_due),
+      .done_mode        (done_mode),
+      .status_valid     (status_valid),
+      .status_halves    (status_halves),
+      .status_early     (status_early),
+      .status_fails     (status_fails),
+      .ev_drop_decode   (ev_drop_decode),
+      .ev_half_valid    (ev_half_valid),
+      .ev_half_iter     (ev_half_iter),
+      .ev_half_fails    (ev_half_fails),
+      .ev_half_vetoes   (ev_half_vetoes),
+      .ev_corr_valid    (ev_corr_valid),
+      .ev_corr_ones     (ev_corr_ones),
+      .ev_corr_zeros    (ev_corr_zeros)
   );
 
   mgw_engine #(
       .HARD (HARD),
       .LANES(LANES)
   ) u_engine (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (eng_in_valid),
-      .in_tag     (eng_in_tag),
-      .in_lane    (eng_in_lane),
-      .in_ch      (eng_in_ch),
-      .in_st      (eng_in_st),
-      .out_valid  (eng_out_valid),
-      .out_tag    (eng_out_tag),
-      .out_st     (eng_out_st),
-      .out_ok     (eng_out_ok),
-      .out_changed(eng_out_changed),
-      .out_vetoed (eng_out_vetoed),
-      .out_ones   (eng_out_ones),
-      .out_zeros  (eng_out_zeros)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (eng_in_valid),
+      .in_tag           (eng_in_tag),
+      .in_lane          (eng_in_lane),
+      .in_ch            (eng_in_ch),
+      .in_st            (eng_in_st),
+      .out_early_valid  (eng_early_valid),
+      .out_early_tag    (eng_early_tag),
+      .out_early_ok     (eng_early_ok),
+      .out_early_changed(eng_early_changed),
+      .out_valid        (eng_out_valid),
+      .out_tag          (eng_out_tag),
+      .out_st           (eng_out_st),
+      .out_ok           (eng_out_ok),
+      .out_changed      (eng_out_changed),
+      .out_vetoed       (eng_out_vetoed),
+      .out_ones         (eng_out_ones),
+      .out_zeros        (eng_out_zeros)
   );
 
   mgw_egress #(
@@ -299,9 +312,10 @@ module mgw_top #(
       .done_stamp        (done_stamp),
       .done_due          (done_due),
       .done_mode         (done_mode),
-      .done_halves       (done_halves),
-      .done_early        (done_early),
-      .done_fails        (done_fails),
+      .status_valid      (status_valid),
+      .status_halves     (status_halves),
+      .status_early      (status_early),
+      .status_fails      (status_fails),
       .eg_rd_valid       (eg_rd_valid),
       .eg_rd_set         (eg_rd_set),
       .eg_rd_stripe      (eg_rd_stripe),

@@ -291,8 +291,8 @@ module mgw_mon_cover #(
     input logic                         snapshot,
     input logic [COUNTERS*AMOUNT_W-1:0] amount_next,
     input logic [COUNTERS*AMOUNT_W-1:0] amount,
-    input logic [        COUNTERS-1:0] first_sat,
-    input logic [        COUNTERS-1:0] saturated
+    input logic [         COUNTERS-1:0] first_sat,
+    input logic [         COUNTERS-1:0] saturated
 );
 
   logic [COUNTERS-1:0] counting;
@@ -381,7 +381,7 @@ module mgw_lr_cover #(
   always_comb begin
     smallest = '1;
     for (int pos = 0; pos < N; pos++)
-      if (in_mag[pos*MAG_W+:MAG_W] < smallest) smallest = in_mag[pos*MAG_W+:MAG_W];
+    if (in_mag[pos*MAG_W+:MAG_W] < smallest) smallest = in_mag[pos*MAG_W+:MAG_W];
     count = 0;
     for (int pos = 0; pos < N; pos++) count += int'(in_mag[pos*MAG_W+:MAG_W] == smallest);
   end
@@ -398,9 +398,9 @@ bind mgw_top mgw_top_cover u_top_cover (
     .info_tvalid       (m_axis_info_tvalid),
     .info_tready       (m_axis_info_tready),
     .ev_drop_decode    (ev_drop_decode),
-    .done_valid        (done_valid),
-    .done_early        (done_early),
-    .done_halves       (done_halves),
+    .done_valid        (status_valid),
+    .done_early        (status_early),
+    .done_halves       (status_halves),
     .llr_sof           (s_axis_llr_tvalid && s_axis_llr_tready && s_axis_llr_tuser[0]),
     .enc_sof           (s_axis_enc_tvalid && s_axis_enc_tready && s_axis_enc_tuser[0]),
     .ev_enc_framing_err(ev_enc_framing_err),
@@ -455,13 +455,13 @@ bind mgw_regs mgw_regs_cover u_regs_cover (
 );
 
 bind mgw_mon mgw_mon_cover u_mon_cover (
-    .clk        (clk),
-    .presetn    (presetn),
-    .snapshot   (snapshot),
+    .clk(clk),
+    .presetn(presetn),
+    .snapshot(snapshot),
     .amount_next(amount_next),
-    .amount     (u_counters.amount_reg),
-    .first_sat  (u_counters.first_sat),
-    .saturated  ({
+    .amount(u_counters.amount_reg),
+    .first_sat(u_counters.first_sat),
+    .saturated({
       u_counters.g_counter[21].sat_reg,
       u_counters.g_counter[20].sat_reg,
       u_counters.g_counter[19].sat_reg,

@@ -2,17 +2,33 @@
 
 `include "mgw_defs.vh"
 
-module mgw_set_use_chk (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  eng_out_valid,
-    input logic [`MGW_TAG_W-1:0] eng_out_tag,
-    input logic                  done_valid,
-    input logic [`MGW_SET_W-1:0] done_set,
-    input logic                  eg_launch,
-    input logic [`MGW_SET_W-1:0] eg_launch_set,
-    input logic                  eg_drain,
-    input logic [`MGW_SET_W-1:0] eg_drain_set
+module mgw_set_use_chk #(
+    parameter int HARD = 0
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [        `MGW_STAMP_W-1:0] time_now,
+    input logic                            fill_done,
+    input logic [          `MGW_SET_W-1:0] fill_rec_set,
+    input logic [        `MGW_STAMP_W-1:0] fill_rec_stamp,
+    input logic [          `MGW_CFG_W-1:0] fill_rec_cfg,
+    input logic                            dec_start,
+    input logic [          `MGW_SET_W-1:0] dec_start_set,
+    input logic                            dec_drop,
+    input logic [`MGW_SETS*`MGW_BANKS-1:0] ch_ram_en,
+    input logic [`MGW_SETS*`MGW_BANKS-1:0] st_ram_en,
+    input logic [        `MGW_STRIPES-1:0] eng_out_ok,
+    input logic [        `MGW_STRIPES-1:0] eng_out_changed,
+    input logic                            status_valid,
+    input logic [                     3:0] status_halves,
+    input logic                            eng_out_valid,
+    input logic [          `MGW_TAG_W-1:0] eng_out_tag,
+    input logic                            done_valid,
+    input logic [          `MGW_SET_W-1:0] done_set,
+    input logic                            eg_launch,
+    input logic [          `MGW_SET_W-1:0] eg_launch_set,
+    input logic                            eg_drain,
+    input logic [          `MGW_SET_W-1:0] eg_drain_set
 );
 
   localparam int SETS = `MGW_SETS;
@@ -85,6 +101,173 @@ module mgw_set_use_chk (
     end
   end
 
+  // Follow each channel frame with the scheduler's tracking model
+  localparam int AGE_W = 9;
+  localparam int BANKS = `MGW_BANKS;
+  localparam int HALF_CYCLES = 2 * `MGW_SLOT;
+  localparam int CFG_W = `MGW_CFG_W;
+  localparam int WEIGHT_W = `MGW_WEIGHT_W;
+
+  logic chan_now;
+  logic slot_start;
+  logic [1:0] live;
+  logic [1:0][AGE_W-1:0] age;
+  logic [1:0][SET_W-1:0] chan_set;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pend;
+  logic [SET_W-1:0] pend_set;
+  logic pend_mode;
+  logic [`MGW_STAMP_W-1:0] pend_age;
+  logic pend_ready;
+  logic [5:0] wait_count;
+  logic [1:0] chan_mode;
+  logic [1:0] ending;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mgw_sched_track u_track (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_now      (time_now),
+      .fill_done     (fill_done),
+      .fill_rec_set  (fill_rec_set),
+      .fill_rec_stamp(fill_rec_stamp),
+      .fill_rec_mode (fill_rec_cfg[`MGW_CFG_MODE]),
+      .dec_start     (dec_start),
+      .dec_start_set (dec_start_set),
+      .dec_drop      (dec_drop),
+      .chan_now      (chan_now),
+      .slot_start    (slot_start),
+      .pend          (pend),
+      .pend_set      (pend_set),
+      .pend_mode     (pend_mode),
+      .pend_age      (pend_age),
+      .pend_ready    (pend_ready),
+      .wait_count    (wait_count),
+      .live          (live),
+      .age           (age),
+      .chan_set      (chan_set),
+      .chan_mode     (chan_mode),
+      .ending        (ending)
+  );
+
+  // Keep the configuration of the pending frame
+  logic [CFG_W-1:0] pend_cfg_reg;
+
+  always_ff @(posedge clk) begin
+    if (fill_done) pend_cfg_reg <= fill_rec_cfg;
+  end
+
+  // Weight test of the early stop after half h, soft build only
+  // Half h uses weight w_j with j = floor((h - 1) / 2) + 1, and every weight up to w_N must be at
+  // least w_j.
+  function automatic bit weights_hold(logic [CFG_W-1:0] cfg, int half);
+    logic [WEIGHT_W-1:0] weight[1:6];
+    int iters;
+    int current;
+    if (HARD != 0) return 1'b1;
+    weight[1] = cfg[`MGW_CFG_W1];
+    weight[2] = cfg[`MGW_CFG_W2];
+    weight[3] = cfg[`MGW_CFG_W3];
+    weight[4] = cfg[`MGW_CFG_W4];
+    weight[5] = cfg[`MGW_CFG_W5];
+    weight[6] = cfg[`MGW_CFG_W6];
+    iters = int'(cfg[`MGW_CFG_ITERS]);
+    current = (half - 1) / 2 + 1;
+    for (int later = current + 1; later <= iters; later++) begin
+      if (weight[later] < weight[current]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Predict the halves each channel frame runs from the lane results
+  // A frame runs 2N halves unless every codeword of half h and h - 1 succeeded, none of half h
+  // changed and the weights allow it, for some h from 1 to 2N - 2. The stop is known when the
+  // results of stripe 15 of half h return, before the first read of half h + 1.
+  logic [CFG_W-1:0] chan_cfg_reg[2];
+  int run_halves[2];
+  logic [1:0] half_ok_reg;
+  logic [1:0] half_changed_reg;
+  logic [1:0] last_ok_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      run_halves[0] <= 0;
+      run_halves[1] <= 0;
+    end else begin
+      if (eng_out_valid) begin
+        logic chan;
+        int half;
+        int iters;
+        bit ok_now;
+        bit changed_now;
+        logic [CFG_W-1:0] cfg;
+        chan = eng_out_tag[`MGW_TAG_CHAN];
+        half = int'(eng_out_tag[`MGW_TAG_HALF]);
+        cfg = chan_cfg_reg[chan];
+        iters = int'(cfg[`MGW_CFG_ITERS]);
+        ok_now = &eng_out_ok;
+        changed_now = |eng_out_changed;
+        if (eng_out_tag[`MGW_TAG_STRIPE] != 4'd0) begin
+          ok_now = ok_now && half_ok_reg[chan];
+          changed_now = changed_now || half_changed_reg[chan];
+        end
+        half_ok_reg[chan] <= ok_now;
+        half_changed_reg[chan] <= changed_now;
+        if (eng_out_tag[`MGW_TAG_STRIPE] == 4'd15) begin
+          last_ok_reg[chan] <= ok_now;
+          if (cfg[`MGW_CFG_ES] && half >= 1 && half <= 2 * iters - 2 && ok_now &&
+              last_ok_reg[chan] && !changed_now && weights_hold(
+                  cfg, half
+              ))
+            run_halves[chan] <= half + 1;
+        end
+      end
+      for (int chan = 0; chan < 2; chan++) begin
+        if (dec_start && chan_now == chan) begin
+          chan_cfg_reg[chan] <= pend_cfg_reg;
+          run_halves[chan]   <= 2 * int'(pend_cfg_reg[`MGW_CFG_ITERS]);
+        end
+      end
+    end
+  end
+
+  // Look for RAM enables of each channel frame's set by half
+  logic [1:0] skip_access;
+  logic [1:0] run_read_missing;
+
+  always_comb begin
+    for (int chan = 0; chan < 2; chan++) begin
+      int half;
+      int phase;
+      logic [BANKS-1:0] ch_en;
+      logic [BANKS-1:0] st_en;
+      half = int'(age[chan]) / HALF_CYCLES;
+      phase = int'(age[chan]) % HALF_CYCLES;
+      ch_en = ch_ram_en[chan_set[chan]*BANKS+:BANKS];
+      st_en = st_ram_en[chan_set[chan]*BANKS+:BANKS];
+      skip_access[chan] = live[chan] && !ending[chan] && half >= run_halves[chan] &&
+          (ch_en != '0 || st_en != '0);
+      run_read_missing[chan] = live[chan] && !ending[chan] && half < run_halves[chan] &&
+          phase < `MGW_STRIPES && ch_en != '1;
+    end
+  end
+
+  // No RAM of a set is enabled in a half that its frame skips
+  a_no_access_skipped :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> skip_access == 2'b00)
+  else $error("frame-store RAM of a frame's set enabled in a half the frame skips");
+
+  // Every read cycle of a half that runs reads all 16 channel banks of the set
+  a_run_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> run_read_missing == 2'b00)
+  else $error("channel RAMs of a frame's set not all read in a half that runs");
+
+  // The status counts the halves predicted from the lane results
+  a_status_halves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && status_valid && ending[chan_now] |-> int'(status_halves) == run_halves[chan_now])
+  else $error("status halves differ from the halves predicted from the lane results");
+
   // Never write a set that egress is reading
   a_no_write_under_egress :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !write_clash)
@@ -106,15 +289,31 @@ module mgw_set_use_chk (
 
 endmodule
 
-bind mgw_top mgw_set_use_chk u_set_use_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .eng_out_valid(eng_out_valid),
-    .eng_out_tag  (eng_out_tag),
-    .done_valid   (done_valid),
-    .done_set     (done_set),
-    .eg_launch    (eg_launch),
-    .eg_launch_set(eg_launch_set),
-    .eg_drain     (eg_drain),
-    .eg_drain_set (eg_drain_set)
+bind mgw_top mgw_set_use_chk #(
+    .HARD(HARD)
+) u_set_use_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .time_now       (time_now),
+    .fill_done      (fill_done),
+    .fill_rec_set   (fill_rec_set),
+    .fill_rec_stamp (fill_rec_stamp),
+    .fill_rec_cfg   (fill_rec_cfg),
+    .dec_start      (dec_start),
+    .dec_start_set  (dec_start_set),
+    .dec_drop       (dec_drop),
+    .ch_ram_en      (u_fbuf.ch_ram_en),
+    .st_ram_en      (u_fbuf.st_ram_en),
+    .eng_out_ok     (eng_out_ok),
+    .eng_out_changed(eng_out_changed),
+    .status_valid   (status_valid),
+    .status_halves  (status_halves),
+    .eng_out_valid  (eng_out_valid),
+    .eng_out_tag    (eng_out_tag),
+    .done_valid     (done_valid),
+    .done_set       (done_set),
+    .eg_launch      (eg_launch),
+    .eg_launch_set  (eg_launch_set),
+    .eg_drain       (eg_drain),
+    .eg_drain_set   (eg_drain_set)
 );
