@@ -110,7 +110,7 @@ module mgw_sched #(
       slot_edge_reg   <= 1'b0;
       record_edge_reg <= 1'b0;
       next_chan_reg   <= 1'b0;
-      next_stripe_reg <= {PHASE_W{1'b0}};
+      next_stripe_reg <= REQ_LEAD[PHASE_W-1:0];
     end else begin
       time_reg        <= time_next;
       slot_edge_reg   <= (time_next[PHASE_W-1:0] == EDGE_PHASE);

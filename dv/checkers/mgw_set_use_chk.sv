@@ -53,6 +53,20 @@ module mgw_set_use_chk #(
     end
   end
 
+  // Take each finished record to its decode end, two cycles after it
+  logic [1:0] record_valid_reg;
+  logic [SET_W-1:0] record_set_reg[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid_reg <= '0;
+    end else begin
+      record_valid_reg <= {record_valid_reg[0], done_valid};
+    end
+    record_set_reg[0] <= done_set;
+    record_set_reg[1] <= record_set_reg[0];
+  end
+
   // Sets whose decode has ended and that egress has not launched yet
   // The last write of a frame lands before its decode end in both modes, whether the frame
   // runs all its halves or stops early.
@@ -61,14 +75,14 @@ module mgw_set_use_chk #(
 
   always_comb begin
     decoded_now = decoded_reg;
-    if (done_valid) decoded_now[done_set] = 1'b1;
+    if (record_valid_reg[1]) decoded_now[record_set_reg[1]] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       decoded_reg <= '0;
     end else begin
-      if (done_valid) decoded_reg[done_set] <= 1'b1;
+      if (record_valid_reg[1]) decoded_reg[record_set_reg[1]] <= 1'b1;
       if (eg_launch) decoded_reg[eg_launch_set] <= 1'b0;
     end
   end

@@ -10,10 +10,12 @@ module mgw_sched_fv (
     input logic [  `MGW_SEQ_W-1:0] fill_rec_seq,
     input logic [`MGW_STAMP_W-1:0] fill_rec_stamp,
     input logic [  `MGW_CFG_W-1:0] fill_rec_cfg,
+    input logic                    res_early_valid,
+    input logic [             3:0] res_early_ok,
+    input logic [             3:0] res_early_changed,
     input logic                    res_valid,
     input logic [  `MGW_TAG_W-1:0] res_tag,
     input logic [             3:0] res_ok,
-    input logic [             3:0] res_changed,
     input logic [             3:0] res_vetoed,
     input logic [4*`MGW_CNT_W-1:0] res_ones,
     input logic [4*`MGW_CNT_W-1:0] res_zeros,
@@ -32,6 +34,7 @@ module mgw_sched_fv (
   localparam int WRITE_LAT = `MGW_FB_RD_LAT + `MGW_LANE_LAT + `MGW_FB_WR_LAT;
   localparam logic [WAIT_W-1:0] WAIT_MAX = WAIT_W'(`MGW_WAIT_MAX);
   localparam logic [STAMP_W-1:0] START_6 = STAMP_W'(`MGW_START_6);
+  localparam int REQ_LEAD = `MGW_FB_REQ_LEAD;
   localparam logic [STAMP_W-1:0] LAUNCH_4 = STAMP_W'(`MGW_LAUNCH);
   localparam logic [STAMP_W-1:0] LAUNCH_6 = STAMP_W'(`MGW_LAUNCH_6);
 
@@ -43,6 +46,8 @@ module mgw_sched_fv (
   logic [SET_W-1:0] dec_start_set;
   logic dec_drop;
   logic [SET_W-1:0] dec_drop_set;
+  logic rd_req_valid;
+  logic [`MGW_TAG_W-1:0] rd_req_tag;
   logic rd_valid;
   logic [`MGW_TAG_W-1:0] rd_tag;
   logic done_valid;
@@ -50,6 +55,8 @@ module mgw_sched_fv (
   logic [STAMP_W-1:0] done_stamp;
   logic done_due;
   logic done_mode;
+  logic status_valid;
+  logic [1:0][AGE_W-1:0] hold;
 
   // Fill side of the allocator, unused here
   logic [SET_W-1:0] fill_set;
@@ -59,34 +66,65 @@ module mgw_sched_fv (
       .HARD (0),
       .LANES(LANES)
   ) u_sched (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .time_now      (time_now),
-      .fill_done     (fill_done),
-      .fill_rec_set  (fill_rec_set),
-      .fill_rec_seq  (fill_rec_seq),
-      .fill_rec_stamp(fill_rec_stamp),
-      .fill_rec_cfg  (fill_rec_cfg),
-      .st_busy       (st_busy),
-      .dec_start     (dec_start),
-      .dec_start_set (dec_start_set),
-      .dec_drop      (dec_drop),
-      .dec_drop_set  (dec_drop_set),
-      .rd_valid      (rd_valid),
-      .rd_tag        (rd_tag),
-      .res_valid     (res_valid),
-      .res_tag       (res_tag),
-      .res_ok        (res_ok),
-      .res_changed   (res_changed),
-      .res_vetoed    (res_vetoed),
-      .res_ones      (res_ones),
-      .res_zeros     (res_zeros),
-      .done_valid    (done_valid),
-      .done_set      (done_set),
-      .done_stamp    (done_stamp),
-      .done_due      (done_due),
-      .done_mode     (done_mode)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .time_now         (time_now),
+      .fill_done        (fill_done),
+      .fill_rec_set     (fill_rec_set),
+      .fill_rec_seq     (fill_rec_seq),
+      .fill_rec_stamp   (fill_rec_stamp),
+      .fill_rec_cfg     (fill_rec_cfg),
+      .st_busy          (st_busy),
+      .dec_start        (dec_start),
+      .dec_start_set    (dec_start_set),
+      .dec_drop         (dec_drop),
+      .dec_drop_set     (dec_drop_set),
+      .eg_drain         (eg_drain),
+      .eg_drain_set     (eg_drain_set),
+      .rd_req_valid     (rd_req_valid),
+      .rd_req_tag       (rd_req_tag),
+      .res_early_valid  (res_early_valid),
+      .res_early_ok     (res_early_ok),
+      .res_early_changed(res_early_changed),
+      .res_valid        (res_valid),
+      .res_tag          (res_tag),
+      .res_ok           (res_ok),
+      .res_vetoed       (res_vetoed),
+      .res_ones         (res_ones),
+      .res_zeros        (res_zeros),
+      .done_valid       (done_valid),
+      .done_set         (done_set),
+      .done_stamp       (done_stamp),
+      .done_due         (done_due),
+      .done_mode        (done_mode),
+      .status_valid     (status_valid)
   );
+
+  // Take each request to the cycle of its RAM read
+  logic [REQ_LEAD:1] req_valid_pipe;
+  logic [SET_W-1:0] req_set_pipe[1:REQ_LEAD];
+  logic req_chan_pipe[1:REQ_LEAD];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_pipe <= '0;
+    end else begin
+      req_valid_pipe <= {req_valid_pipe[REQ_LEAD-1:1], rd_req_valid};
+    end
+    req_set_pipe[1]  <= rd_req_tag[`MGW_TAG_SET];
+    req_chan_pipe[1] <= rd_req_tag[`MGW_TAG_CHAN];
+    for (int stage = 2; stage <= REQ_LEAD; stage++) begin
+      req_set_pipe[stage]  <= req_set_pipe[stage-1];
+      req_chan_pipe[stage] <= req_chan_pipe[stage-1];
+    end
+  end
+
+  always_comb begin
+    rd_valid = req_valid_pipe[REQ_LEAD];
+    rd_tag = '0;
+    rd_tag[`MGW_TAG_SET] = req_set_pipe[REQ_LEAD];
+    rd_tag[`MGW_TAG_CHAN] = req_chan_pipe[REQ_LEAD];
+  end
 
   mgw_alloc u_alloc (
       .clk          (clk),
@@ -132,10 +170,10 @@ module mgw_sched_fv (
       .AGE_W (AGE_W),
       .WAIT_W(WAIT_W)
   ) u_track (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .time_now     (time_now),
-      .fill_done    (fill_done),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .time_now      (time_now),
+      .fill_done     (fill_done),
       .fill_rec_set  (fill_rec_set),
       .fill_rec_stamp(fill_rec_stamp),
       .fill_rec_mode (fill_mode),
@@ -156,6 +194,20 @@ module mgw_sched_fv (
       .chan_mode     (chan_mode),
       .ending        (ending)
   );
+
+  // Take each finished record to its decode end, two cycles after it
+  logic [1:0] record_valid_reg;
+  logic [SET_W-1:0] record_set_reg[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid_reg <= '0;
+    end else begin
+      record_valid_reg <= {record_valid_reg[0], done_valid};
+    end
+    record_set_reg[0] <= done_set;
+    record_set_reg[1] <= record_set_reg[0];
+  end
 
   // Follow the sets held and the sets egress reads
   logic [SETS-1:0] held_reg;
@@ -192,7 +244,7 @@ module mgw_sched_fv (
       assume (!fill_done || (fill_rec_cfg[`MGW_CFG_ITERS] >= 3'd1 &&
                              fill_rec_cfg[`MGW_CFG_ITERS] <= (fill_mode ? 3'd6 : 3'd4)));
       assume (!fill_done || fill_rec_cfg[`MGW_CFG_WINDOW] <= (fill_mode ? 3'd6 : 3'd4));
-      assume (!fill_done || !fill_mode || fill_age <= START_6);
+      assume (!fill_done || !fill_mode || fill_age <= START_6 - STAMP_W'(1));
       assume (!fill_done || fill_rec_stamp == stamp_last_reg);
       assume (!fill_done || !live[0] || chan_mode[0] == fill_mode);
       assume (!fill_done || !live[1] || chan_mode[1] == fill_mode);
@@ -214,7 +266,7 @@ module mgw_sched_fv (
       if (fill_done) held_reg[fill_rec_set] <= 1'b1;
       if (dec_drop) held_reg[dec_drop_set] <= 1'b0;
       if (eg_launch) held_reg[eg_launch_set] <= 1'b0;
-      if (done_valid) decoded_reg[done_set] <= 1'b1;
+      if (record_valid_reg[1]) decoded_reg[record_set_reg[1]] <= 1'b1;
       if (eg_launch) decoded_reg[eg_launch_set] <= 1'b0;
       if (eg_launch) reading_reg[eg_launch_set] <= 1'b1;
       if (eg_drain) reading_reg[eg_drain_set] <= 1'b0;
@@ -236,19 +288,23 @@ module mgw_sched_fv (
       a_drop_pending : assert (!dec_drop || (pend && dec_drop_set == pend_set));
       a_wait_limit : assert (!(pend && wait_count >= WAIT_MAX) || dec_start || dec_drop);
       a_channel_free : assert (!dec_start || !live[chan_now] || ending[chan_now]);
-      a_channel_done : assert (!done_valid || (ending[chan_now] && done_set == chan_set[chan_now]));
-      a_channel_ends : assert (!(|ending) || (done_valid && ending == (2'b01 << chan_now)));
-      a_channel_reads : assert (!rd_valid ||
+      a_channel_done :
+      assert (!done_valid || (live[!chan_now] &&
+          age[!chan_now] == hold[!chan_now] - AGE_W'(2) && done_set == chan_set[!chan_now]));
+      a_channel_ends : assert (!(|ending) || (status_valid && ending == (2'b01 << chan_now)));
+      a_channel_reads :
+      assert (!rd_valid ||
           (live[read_chan] && rd_tag[`MGW_TAG_SET] == chan_set[read_chan]) ||
           (dec_start && chan_now == read_chan && rd_tag[`MGW_TAG_SET] == dec_start_set));
       a_no_write_under_egress : assert (!write_valid || !reading_now[write_set]);
       a_start_ready : assert (!(dec_start || dec_drop) || (pend_ready && slot_start));
-      a_start_window_6 : assert (!(pend && pend_mode && (dec_start || dec_drop)) ||
+      a_start_window_6 :
+      assert (!(pend && pend_mode && (dec_start || dec_drop)) ||
           (pend_age > START_6 && pend_age <= START_6 + STAMP_W'(`MGW_WAIT_MAX)));
-      a_done_mode : assert (!done_valid || done_mode == chan_mode[chan_now]);
-      a_done_flag : assert (!done_valid ||
-          done_due == (STAMP_W'(time_now - done_stamp) >= done_launch));
-      a_done_order : assert (!(done_valid && live[!chan_now]) || age[!chan_now] < age[chan_now]);
+      a_done_mode : assert (!done_valid || done_mode == chan_mode[!chan_now]);
+      a_done_flag :
+      assert (!done_valid || done_due == (STAMP_W'(time_now + 2'd2 - done_stamp) >= done_launch));
+      a_done_order : assert (!(done_valid && live[chan_now]) || age[chan_now] < age[!chan_now]);
     end
   end
 
@@ -261,33 +317,43 @@ module mgw_sched_fv (
   logic [1:0][STAMP_W-1:0] rtl_stamp;
   logic [1:0] rtl_mode;
 
-  assign rtl_live  = {u_sched.g_chan[1].u_chan.live_reg, u_sched.g_chan[0].u_chan.live_reg};
-  assign rtl_go    = {u_sched.g_chan[1].u_chan.go_reg, u_sched.g_chan[0].u_chan.go_reg};
-  assign rtl_late  = {u_sched.g_chan[1].u_chan.late_reg, u_sched.g_chan[0].u_chan.late_reg};
-  assign rtl_half  = {u_sched.g_chan[1].u_chan.half_reg, u_sched.g_chan[0].u_chan.half_reg};
-  assign rtl_set   = {u_sched.g_chan[1].u_chan.set_reg, u_sched.g_chan[0].u_chan.set_reg};
+  assign rtl_live = {u_sched.g_chan[1].u_chan.live_reg, u_sched.g_chan[0].u_chan.live_reg};
+  assign rtl_go = {u_sched.g_chan[1].u_chan.go_reg, u_sched.g_chan[0].u_chan.go_reg};
+  assign rtl_late = {u_sched.g_chan[1].u_chan.late_reg, u_sched.g_chan[0].u_chan.late_reg};
+  assign rtl_half = {u_sched.g_chan[1].u_chan.half_reg, u_sched.g_chan[0].u_chan.half_reg};
+  assign rtl_set = {u_sched.g_chan[1].u_chan.set_reg, u_sched.g_chan[0].u_chan.set_reg};
   assign rtl_stamp = {u_sched.g_chan[1].u_chan.stamp_reg, u_sched.g_chan[0].u_chan.stamp_reg};
-  assign rtl_mode  = {u_sched.g_chan[1].u_chan.cfg_reg[`MGW_CFG_MODE],
-                      u_sched.g_chan[0].u_chan.cfg_reg[`MGW_CFG_MODE]};
+  assign rtl_mode = {
+    u_sched.g_chan[1].u_chan.cfg_reg[`MGW_CFG_MODE], u_sched.g_chan[0].u_chan.cfg_reg[`MGW_CFG_MODE]
+  };
 
   // Work out the slot phase, the channel holds and the launch targets
+  // The scheduler decides at phase 14, two cycles before the slot start it serves, so a frame
+  // counts a slot start once its decision cycle has passed.
   logic [3:0] phase;
-  logic [1:0][AGE_W-1:0] hold;
+  logic [3:0] since_edge;
   logic [1:0][STAMP_W-1:0] launch_ahead;
   logic [STAMP_W-1:0] phase_late;
   logic [STAMP_W-1:0] rtl_pend_age;
+  logic [STAMP_W-1:0] time_request;
   logic [STAMP_W-1:0] time_after;
-  logic time_next_chan;
+  logic request_chan;
+  logic start_chan;
+  logic [1:0][AGE_W-1:0] age_next;
 
   always_comb begin
     phase = time_now[3:0];
+    since_edge = phase + 4'd1;
     time_after = time_now + 1'b1;
-    time_next_chan = time_after[4];
-    phase_late = START_6 + STAMP_W'(phase);
+    time_request = time_now + STAMP_W'(REQ_LEAD);
+    request_chan = time_request[4];
+    start_chan = time_after[4];
+    phase_late = START_6 - STAMP_W'(1) + STAMP_W'(since_edge);
     rtl_pend_age = time_now - u_sched.pend_stamp_reg;
     for (int chan = 0; chan < 2; chan++) begin
       hold[chan] = chan_mode[chan] ? AGE_W'(`MGW_DECODE_CYCLES_6) : AGE_W'(`MGW_DECODE_CYCLES);
       launch_ahead[chan] = rtl_mode[chan] ? LAUNCH_6 : LAUNCH_4;
+      age_next[chan] = age[chan] + 1'b1;
     end
   end
 
@@ -299,6 +365,20 @@ module mgw_sched_fv (
   logic [WRITE_LAT-1:0] write_chan_reg;
   always_ff @(posedge clk) write_chan_reg <= {write_chan_reg[WRITE_LAT-2:0], read_chan};
 
+  // Name the channel frames the scheduler holds in this cycle
+  // A started frame is live in the scheduler from the cycle after its decision, two cycles
+  // before the model starts it, and leaves a cycle before the model's decode end.
+  logic [1:0] model_live;
+  logic [1:0] model_go;
+
+  always_comb begin
+    for (int chan = 0; chan < 2; chan++) begin
+      model_live[chan] = (live[chan] && age_next[chan] < hold[chan]) ||
+          (dec_start && chan_now == chan) || (u_sched.launch_reg && start_chan == chan);
+      model_go[chan] = rtl_live[chan] && rtl_go[chan];
+    end
+  end
+
   // Tie the scheduler registers to the model
   // These lemmas make the properties above inductive. A rewrite of the scheduler must update them.
   always_ff @(posedge clk) begin
@@ -306,25 +386,41 @@ module mgw_sched_fv (
 
       // Count time in slots from reset
       assert (run_reg || (time_now == '0 && !u_sched.old_reg));
-      assert (u_sched.slot_edge_reg == (phase == 4'hf));
-      assert (u_sched.next_chan_reg == time_next_chan);
+      assert (u_sched.slot_edge_reg == (phase == 4'he));
+      assert (u_sched.record_edge_reg == (phase == 4'hd));
+      assert (u_sched.next_chan_reg == request_chan);
+      assert (u_sched.next_stripe_reg == time_request[3:0]);
+
+      // Carry the decision to the slot start
+      assert (!u_sched.launch_reg || (phase == 4'hf && pend && !u_sched.pend_valid_reg &&
+                                      u_sched.decide_set_reg == pend_set &&
+                                      !reading_reg[pend_set]));
+      assert (!u_sched.drop_reg || (phase == 4'hf && pend && !u_sched.pend_valid_reg &&
+                                    u_sched.decide_set_reg == pend_set));
+      assert (!(u_sched.launch_reg && u_sched.drop_reg));
+      assert (!(u_sched.launch_reg || u_sched.drop_reg) ||
+              (wait_count < WAIT_MAX && (!pend_mode || (pend_age >= START_6 &&
+                                                         pend_age < START_6 + STAMP_W'(`MGW_WAIT_MAX)))));
+      assert (!u_sched.launch_reg || !live[start_chan] || age_next[start_chan] == hold[start_chan]);
 
       // Hold the pending record
       assert (u_sched.pend_hold_reg == u_sched.pend_valid_reg);
       assert (!u_sched.pend_second_reg || u_sched.pend_valid_reg);
-      assert (pend == (u_sched.pend_valid_reg || dec_start || dec_drop));
+      assert (pend == (u_sched.pend_valid_reg || u_sched.launch_reg || u_sched.drop_reg ||
+                       dec_start || dec_drop));
       assert (!(dec_start || dec_drop) || !u_sched.pend_valid_reg);
-      assert (!pend || (u_sched.pend_set_reg == pend_set &&
-                        u_sched.pend_stamp_reg == u_track.pend_stamp_reg &&
-                        u_sched.pend_cfg_reg[`MGW_CFG_MODE] == pend_mode));
-      assert (!run_reg || u_sched.old_reg == (rtl_pend_age >= START_6));
-      assert (!run_reg || u_sched.pend_hold_reg || dec_start || dec_drop ||
-              u_sched.pend_stamp_reg == stamp_last_reg);
+      assert (!(pend && !dec_start && !dec_drop) ||
+              (u_sched.pend_set_reg == pend_set && u_sched.pend_stamp_reg == u_track.pend_stamp_reg &&
+               u_sched.pend_cfg_reg[`MGW_CFG_MODE] == pend_mode));
+      assert (!run_reg || u_sched.old_reg == (rtl_pend_age >= START_6 - STAMP_W'(1)));
+      assert (!run_reg || u_sched.pend_hold_reg || u_sched.launch_reg || u_sched.drop_reg ||
+              dec_start || dec_drop || u_sched.pend_stamp_reg == stamp_last_reg);
 
-      // Count the candidate slots of a four-iteration frame from its fill
+      // Count the candidate slots of a four-iteration frame from its last write
       assert (!(u_sched.pend_valid_reg && !pend_mode) ||
-              (u_track.wait_reg != '0 && {2'b00, u_track.wait_reg} <= {4'd1, phase} &&
-               u_sched.pend_second_reg == ({2'b00, u_track.wait_reg} > {4'd0, phase})));
+              ({2'b00, u_track.wait_reg} < {4'd1, since_edge} &&
+               u_sched.pend_second_reg == ({2'b00, u_track.wait_reg} >= {4'd0, since_edge})));
+      assert (!u_track.fresh_reg || (pend && u_track.wait_reg == '0));
 
       // Count the candidate slots of a six-iteration frame from t0 + START_6
       assert (!(u_sched.pend_valid_reg && pend_mode) ||
@@ -332,30 +428,53 @@ module mgw_sched_fv (
                u_sched.pend_second_reg == (pend_age > phase_late)));
       assert (!(pend && pend_mode && pend_age > START_6) ||
               STAMP_W'(u_track.wait_reg) + START_6 >= pend_age);
+      assert (!(pend && pend_mode) || pend_age <= STAMP_W'(u_track.wait_reg) + START_6);
 
       // Keep the channel records in step with the model
       for (int chan = 0; chan < 2; chan++) begin
-        assert (rtl_live[chan] == ((live[chan] && !ending[chan]) || (dec_start && chan_now == chan)));
+        assert (rtl_live[chan] == model_live[chan]);
         assert (!rtl_go[chan] || rtl_live[chan]);
-        assert (rtl_late[chan] == (dec_start && chan_now == chan));
+        assert (rtl_late[chan] == (u_sched.launch_reg && start_chan == chan));
+        assert (!(u_sched.launch_reg && start_chan == chan) ||
+                (rtl_half[chan] == '0 && rtl_set[chan] == pend_set));
         assert (!(dec_start && chan_now == chan) ||
-                (rtl_half[chan] == '0 && rtl_set[chan] == dec_start_set));
-        assert (!(live[chan] && !ending[chan]) ||
-                (rtl_half[chan] == age[chan][8:5] && rtl_set[chan] == chan_set[chan] &&
+                (rtl_half[chan] == '0 && rtl_set[chan] == dec_start_set &&
+                 rtl_mode[chan] == pend_mode));
+        assert (!(live[chan] && age_next[chan] < hold[chan]) ||
+                (rtl_half[chan] == age_next[chan][8:5] && rtl_set[chan] == chan_set[chan] &&
                  rtl_mode[chan] == chan_mode[chan]));
         assert (!live[chan] ||
                 (age[chan][3:0] == phase && age[chan][4] == (time_now[4] ^ 1'(chan)) &&
                  age[chan] != '0 && age[chan] <= hold[chan]));
-        assert (!run_reg || phase == 4'd1 || u_sched.due_ahead_reg[chan] ==
-                (STAMP_W'(time_now + 1'b1 - rtl_stamp[chan]) >= launch_ahead[chan]));
+        assert (!run_reg || phase == 4'd0 || u_sched.due_ahead_reg[chan] ==
+                (STAMP_W'(time_now + 2'd3 - rtl_stamp[chan]) >= launch_ahead[chan]));
         assert (!(pend && live[chan]) || (pend_mode == chan_mode[chan] && pend_set != chan_set[chan]));
         assert (!live[chan] || (held_reg[chan_set[chan]] && !decoded_reg[chan_set[chan]] &&
                                 !reading_reg[chan_set[chan]] && st_busy[chan_set[chan]]));
       end
       assert (!(live[0] && live[1]) || (chan_mode[0] == chan_mode[1] && chan_set[0] != chan_set[1]));
 
-      // Read only from the channel of the slot
-      assert (rd_valid == (rtl_live[time_now[4]] && rtl_go[time_now[4]]));
+      // Push the record two cycles ahead of the decode end, and the status in it
+      assert (u_sched.done_valid_reg == (phase == 4'he && live[request_chan] &&
+                                         age[request_chan] == hold[request_chan] - AGE_W'(2)));
+      assert (u_sched.status_pipe_reg[0] == u_sched.done_valid_reg);
+      assert (u_sched.status_pipe_reg[1] == (phase == 4'hf && live[start_chan] &&
+                                             age_next[start_chan] == hold[start_chan]));
+      assert (status_valid == |ending);
+      assert (record_valid_reg[0] == u_sched.status_pipe_reg[1]);
+      assert (record_valid_reg[1] == status_valid);
+      assert (!record_valid_reg[0] || record_set_reg[0] == chan_set[start_chan]);
+      assert (!record_valid_reg[1] || record_set_reg[1] == chan_set[chan_now]);
+      assert (!u_sched.done_valid_reg ||
+              (done_set == rtl_set[request_chan] && done_mode == rtl_mode[request_chan] &&
+               done_stamp == rtl_stamp[request_chan]));
+
+      // Request only for the channel of the slot two cycles later
+      assert (phase == 4'he || rd_req_valid == model_go[request_chan]);
+      assert (req_valid_pipe[1] == model_go[start_chan]);
+      assert (!req_valid_pipe[1] || (req_chan_pipe[1] == start_chan &&
+                                     req_set_pipe[1] == rtl_set[start_chan]));
+      assert (rd_valid == model_go[time_now[4]]);
       assert (!rd_valid || (read_chan == time_now[4] && rd_tag[`MGW_TAG_SET] == rtl_set[read_chan]));
 
       // Write back only into a set its channel still holds
