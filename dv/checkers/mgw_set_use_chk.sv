@@ -25,6 +25,9 @@ module mgw_set_use_chk #(
     input logic [          `MGW_TAG_W-1:0] eng_out_tag,
     input logic                            done_valid,
     input logic [          `MGW_SET_W-1:0] done_set,
+    input logic                            eg_rd_valid,
+    input logic [          `MGW_SET_W-1:0] eg_rd_set,
+    input logic [                     3:0] eg_rd_stripe,
     input logic                            eg_launch,
     input logic [          `MGW_SET_W-1:0] eg_launch_set,
     input logic                            eg_drain,
@@ -34,21 +37,45 @@ module mgw_set_use_chk #(
   localparam int SETS = `MGW_SETS;
   localparam int SET_W = `MGW_SET_W;
   localparam int WRITE_LAT = `MGW_FB_WR_LAT;
+  localparam int REQ_LEAD = `MGW_FB_REQ_LEAD;
 
-  // Sets that egress reads, from launch to the read of stripe 15
+  // Take each egress read of stripe 0 to its RAM access
+  logic [REQ_LEAD:1] first_read_reg;
+  logic [SET_W-1:0] first_set_reg[1:REQ_LEAD];
+  logic first_read;
+  logic [SET_W-1:0] first_set;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_read_reg <= '0;
+    end else begin
+      first_read_reg[1] <= eg_rd_valid && eg_rd_stripe == 4'd0;
+      for (int stage = 2; stage <= REQ_LEAD; stage++)
+      first_read_reg[stage] <= first_read_reg[stage-1];
+    end
+    first_set_reg[1] <= eg_rd_set;
+    for (int stage = 2; stage <= REQ_LEAD; stage++) first_set_reg[stage] <= first_set_reg[stage-1];
+  end
+
+  assign first_read = first_read_reg[REQ_LEAD];
+  assign first_set  = first_set_reg[REQ_LEAD];
+
+  // Sets that egress reads, from the RAM read of stripe 0 or the launch to the read of stripe 15
+  // Egress may read stripe 0 a few cycles before it launches the frame.
   logic [SETS-1:0] reading_reg;
   logic [SETS-1:0] reading_now;
 
   always_comb begin
     reading_now = reading_reg;
     if (eg_launch) reading_now[eg_launch_set] = 1'b1;
+    if (first_read) reading_now[first_set] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reading_reg <= '0;
     end else begin
-      if (eg_launch) reading_reg[eg_launch_set] <= 1'b1;
+      reading_reg <= reading_now;
       if (eg_drain) reading_reg[eg_drain_set] <= 1'b0;
     end
   end
@@ -296,6 +323,10 @@ module mgw_set_use_chk #(
       rst_n && eg_launch |-> decoded_now[eg_launch_set])
   else $error("launch of a set whose decode has not ended");
 
+  a_read_decoded :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && first_read |-> decoded_now[first_set])
+  else $error("egress reads stripe 0 of a set whose decode has not ended");
+
   a_launch_after_decode :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && eg_launch |-> !(eng_out_valid && eng_out_tag[`MGW_TAG_SET] == eg_launch_set))
@@ -326,6 +357,9 @@ bind mgw_top mgw_set_use_chk #(
     .eng_out_tag    (eng_out_tag),
     .done_valid     (done_valid),
     .done_set       (done_set),
+    .eg_rd_valid    (eg_rd_valid),
+    .eg_rd_set      (eg_rd_set),
+    .eg_rd_stripe   (eg_rd_stripe),
     .eg_launch      (eg_launch),
     .eg_launch_set  (eg_launch_set),
     .eg_drain       (eg_drain),
