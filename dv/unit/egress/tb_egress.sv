@@ -341,6 +341,7 @@ module tb_egress;
 
   // Follow the read of each frame's stripe 0, which runs ahead of its launch
   integer first_read_cycle = -1;
+  integer early_reads = 0;
   reg [1:0] first_read_set;
 
   always @(posedge clk) begin
@@ -386,6 +387,7 @@ module tb_egress;
                  id, cycle, first_read_cycle, first_read_set);
           errors = errors + 1;
         end
+        if (first_read_cycle < cycle - LEAD) early_reads = early_reads + 1;
         first_read_cycle = -1;
         launch_cycle = cycle;
         pressure = 1'b0;
@@ -647,6 +649,11 @@ module tb_egress;
     expect_out("after reset", 47);
 
     $display("largest queue seen by the testbench: %0d", max_queue);
+    $display("stripe 0 read more than %0d cycles ahead of %0d launches", LEAD, early_reads);
+    if (early_reads == 0) begin
+      $error("no frame was read ahead of a launch held by backpressure");
+      errors = errors + 1;
+    end
     if (errors != 0) $fatal(1, "tb_egress: %0d errors", errors);
     $display("PASS tb_egress");
     $finish;
