@@ -20,6 +20,10 @@ module mgw_sched_chk (
     input logic                    rd_req_valid,
     input logic [  `MGW_TAG_W-1:0] rd_req_tag,
     input logic                    res_early_valid,
+    input logic                    flag_valid,
+    input logic                    flag_chan,
+    input logic                    flag_first,
+    input logic                    flag_last,
     input logic                    res_valid,
     input logic [  `MGW_TAG_W-1:0] res_tag,
     input logic                    done_valid,
@@ -92,6 +96,7 @@ module mgw_sched_chk (
   logic slot_start;
   logic chan_now;
   logic pend;
+  logic pend_next;
   logic [SET_W-1:0] pend_set;
   logic pend_mode;
   logic [STAMP_W-1:0] pend_age;
@@ -120,6 +125,7 @@ module mgw_sched_chk (
       .chan_now      (chan_now),
       .slot_start    (slot_start),
       .pend          (pend),
+      .pend_next     (pend_next),
       .pend_set      (pend_set),
       .pend_mode     (pend_mode),
       .pend_age      (pend_age),
@@ -165,7 +171,9 @@ module mgw_sched_chk (
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cands_reg <= 2'd0;
-    end else if (fill_done) begin
+    end else if (fill_done && (!pend || dec_start || dec_drop)) begin
+      cands_reg <= 2'd0;
+    end else if (dec_start || dec_drop) begin
       cands_reg <= 2'd0;
     end else if (pend && !dec_start && !dec_drop && cands_now != 2'd3) begin
       cands_reg <= cands_now;
@@ -183,8 +191,12 @@ module mgw_sched_chk (
   logic [CFG_W-1:0] pend_cfg_reg;
   logic [CFG_W-1:0] chan_cfg_reg [2];
 
+  logic [CFG_W-1:0] next_cfg_reg;
+
   always_ff @(posedge clk) begin
-    if (fill_done) pend_cfg_reg <= fill_rec_cfg;
+    if (fill_done && pend && !dec_start && !dec_drop) next_cfg_reg <= fill_rec_cfg;
+    else if (fill_done) pend_cfg_reg <= fill_rec_cfg;
+    else if ((dec_start || dec_drop) && pend_next) pend_cfg_reg <= next_cfg_reg;
     for (int chan = 0; chan < 2; chan++) begin
       if (dec_start && chan_now == chan) chan_cfg_reg[chan] <= pend_cfg_reg;
     end
@@ -296,6 +308,14 @@ module mgw_sched_chk (
       rd_tag[`MGW_TAG_VETO] == rd_veto && (rd_half == '0 || rd_tag[`MGW_TAG_WEIGHT] == rd_weight))
   else $error("read tag fields disagree with the frame configuration and half");
 
+  // The scheduler names each registered flag from its counter, so it must match the tag
+  a_flag_stripe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && res_valid |-> flag_valid && flag_chan == res_tag[`MGW_TAG_CHAN] &&
+      flag_first == (res_tag[`MGW_TAG_STRIPE] == 4'd0) &&
+      flag_last == (res_tag[`MGW_TAG_STRIPE] == 4'd15))
+  else $error("registered lane flags named with another channel or stripe than their tag");
+
   a_early_flags :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
       rst_n
@@ -313,10 +333,12 @@ module mgw_sched_chk (
   else $error("result without a matching read");
 
   // Start and drop
+  // The next frame may fill in the cycle before the pending frame starts or drops, after the
+  // scheduler's decision, but not earlier
   a_one_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && fill_done |-> !pend || dec_start || dec_drop)
-  else $error("second frame while one is pending");
+    rst_n && fill_done && pend && !dec_start && !dec_drop |-> !pend_next ##1 (dec_start || dec_drop))
+  else $error("second frame while one is pending and undecided");
 
   // Inputs that ingress and the register file guarantee
   a_config :
@@ -461,6 +483,10 @@ bind mgw_sched mgw_sched_chk u_sched_chk (
     .rd_req_valid   (rd_req_valid),
     .rd_req_tag     (rd_req_tag),
     .res_early_valid(res_early_valid),
+    .flag_valid     (flag_valid_reg),
+    .flag_chan      (flag_chan_reg),
+    .flag_first     (flag_first_reg),
+    .flag_last      (flag_last_reg),
     .res_valid      (res_valid),
     .res_tag        (res_tag),
     .done_valid     (done_valid),

@@ -19,6 +19,7 @@ module mgw_sched_track #(
     output logic                                    chan_now,
     output logic                                    slot_start,
     output logic                                    pend,
+    output logic                                    pend_next,
     output logic [  `MGW_SET_W-1:0]                 pend_set,
     output logic                                    pend_mode,
     output logic [`MGW_STAMP_W-1:0]                 pend_age,
@@ -39,6 +40,10 @@ module mgw_sched_track #(
   localparam logic [STAMP_W-1:0] WAIT_TOP = STAMP_W'({WAIT_W{1'b1}});
 
   logic pend_reg;
+  logic next_reg;
+  logic [SET_W-1:0] next_set_reg;
+  logic next_mode_reg;
+  logic [STAMP_W-1:0] next_stamp_reg;
   logic [SET_W-1:0] pend_set_reg;
   logic pend_mode_reg;
   logic [STAMP_W-1:0] pend_stamp_reg;
@@ -52,9 +57,14 @@ module mgw_sched_track #(
 
   // fill_done comes a cycle before the last stripe write, so the slot start in the cycle after
   // it is not a candidate
+  // The scheduler decides two cycles before the slot start, so the next frame's fill_done may
+  // come in the cycle before the pending frame starts or drops. That frame waits behind it.
+  logic queue_fill;
+  assign queue_fill = fill_done && pend_reg && !dec_start && !dec_drop;
+
   always_ff @(posedge clk) begin
     if (!rst_n) fresh_reg <= 1'b0;
-    else fresh_reg <= fill_done;
+    else fresh_reg <= fill_done && !queue_fill;
   end
 
   // Name the slot and the channel frames that end now
@@ -71,6 +81,7 @@ module mgw_sched_track #(
     end
     chan_mode = chan_mode_reg;
     pend = pend_reg;
+    pend_next = next_reg;
     pend_set = pend_set_reg;
     pend_mode = pend_mode_reg;
     pend_age = time_now - pend_stamp_reg;
@@ -88,17 +99,30 @@ module mgw_sched_track #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pend_reg <= 1'b0;
+      next_reg <= 1'b0;
       wait_reg <= '0;
       live_reg <= 2'b00;
     end else begin
 
       // Wait for the start or drop
-      if (fill_done) begin
+      if (queue_fill) begin
+        next_reg <= 1'b1;
+        next_set_reg <= fill_rec_set;
+        next_mode_reg <= fill_rec_mode;
+        next_stamp_reg <= fill_rec_stamp;
+        if (wait_reg != '1) wait_reg <= wait_reg + 1'b1;
+      end else if (fill_done) begin
         pend_reg <= 1'b1;
         pend_set_reg <= fill_rec_set;
         pend_mode_reg <= fill_rec_mode;
         pend_stamp_reg <= fill_rec_stamp;
         wait_reg <= '0;
+      end else if ((dec_start || dec_drop) && next_reg) begin
+        next_reg <= 1'b0;
+        pend_set_reg <= next_set_reg;
+        pend_mode_reg <= next_mode_reg;
+        pend_stamp_reg <= next_stamp_reg;
+        wait_reg <= WAIT_W'(1);
       end else if (dec_start || dec_drop) begin
         pend_reg <= 1'b0;
       end else if (pend_reg && wait_reg != '1) begin

@@ -156,6 +156,7 @@ module mgw_set_use_chk #(
   logic [1:0][SET_W-1:0] chan_set;
   /* verilator lint_off UNUSEDSIGNAL */
   logic pend;
+  logic pend_next;
   logic [SET_W-1:0] pend_set;
   logic pend_mode;
   logic [`MGW_STAMP_W-1:0] pend_age;
@@ -179,6 +180,7 @@ module mgw_set_use_chk #(
       .chan_now      (chan_now),
       .slot_start    (slot_start),
       .pend          (pend),
+      .pend_next     (pend_next),
       .pend_set      (pend_set),
       .pend_mode     (pend_mode),
       .pend_age      (pend_age),
@@ -194,8 +196,12 @@ module mgw_set_use_chk #(
   // Keep the configuration of the pending frame
   logic [CFG_W-1:0] pend_cfg_reg;
 
+  logic [CFG_W-1:0] next_cfg_reg;
+
   always_ff @(posedge clk) begin
-    if (fill_done) pend_cfg_reg <= fill_rec_cfg;
+    if (fill_done && pend && !dec_start && !dec_drop) next_cfg_reg <= fill_rec_cfg;
+    else if (fill_done) pend_cfg_reg <= fill_rec_cfg;
+    else if ((dec_start || dec_drop) && pend_next) pend_cfg_reg <= next_cfg_reg;
   end
 
   // Weight test of the early stop after half h, soft build only

@@ -155,6 +155,7 @@ module mgw_sched_fv (
   logic chan_now;
   logic slot_start;
   logic pend;
+  logic pend_next;
   logic [SET_W-1:0] pend_set;
   logic pend_mode;
   logic [STAMP_W-1:0] pend_age;
@@ -183,6 +184,7 @@ module mgw_sched_fv (
       .chan_now      (chan_now),
       .slot_start    (slot_start),
       .pend          (pend),
+      .pend_next     (pend_next),
       .pend_set      (pend_set),
       .pend_mode     (pend_mode),
       .pend_age      (pend_age),
@@ -239,7 +241,10 @@ module mgw_sched_fv (
   always_comb begin
     if (!started) assume (!rst_n);
     if (started && rst_n) begin
-      assume (!fill_done || !pend || dec_start || dec_drop);
+      // The next frame may fill once the scheduler has decided the pending one
+      assume (!fill_done || !pend || dec_start || dec_drop ||
+              ((u_sched.launch_reg || u_sched.drop_reg) && !pend_next));
+      assume (!fill_done || !pend_next);
       assume (!fill_done || !held_reg[fill_rec_set]);
       assume (!fill_done || (fill_rec_cfg[`MGW_CFG_ITERS] >= 3'd1 &&
                              fill_rec_cfg[`MGW_CFG_ITERS] <= (fill_mode ? 3'd6 : 3'd4)));
@@ -408,7 +413,18 @@ module mgw_sched_fv (
       assert (!u_sched.pend_second_reg || u_sched.pend_valid_reg);
       assert (pend == (u_sched.pend_valid_reg || u_sched.launch_reg || u_sched.drop_reg ||
                        dec_start || dec_drop));
-      assert (!(dec_start || dec_drop) || !u_sched.pend_valid_reg);
+      assert (!(dec_start || dec_drop) || !u_sched.pend_valid_reg || pend_next);
+      assert (!pend_next || (pend && (dec_start || dec_drop) && u_sched.pend_valid_reg &&
+                             !u_sched.pend_second_reg && u_track.next_set_reg != pend_set &&
+                             u_sched.pend_hold_reg && u_track.next_mode_reg == pend_mode &&
+                             held_reg[u_track.next_set_reg] && !decoded_reg[u_track.next_set_reg] &&
+                             u_sched.pend_set_reg == u_track.next_set_reg &&
+                             u_sched.pend_stamp_reg == u_track.next_stamp_reg &&
+                             u_sched.pend_cfg_reg[`MGW_CFG_MODE] == u_track.next_mode_reg &&
+                             (!live[0] || chan_set[0] != u_track.next_set_reg) &&
+                             (!live[1] || chan_set[1] != u_track.next_set_reg) &&
+                             (!u_track.next_mode_reg ||
+                              STAMP_W'(time_now - u_track.next_stamp_reg) <= START_6)));
       assert (!(pend && !dec_start && !dec_drop) ||
               (u_sched.pend_set_reg == pend_set && u_sched.pend_stamp_reg == u_track.pend_stamp_reg &&
                u_sched.pend_cfg_reg[`MGW_CFG_MODE] == pend_mode));
@@ -417,13 +433,13 @@ module mgw_sched_fv (
               dec_start || dec_drop || u_sched.pend_stamp_reg == stamp_last_reg);
 
       // Count the candidate slots of a four-iteration frame from its last write
-      assert (!(u_sched.pend_valid_reg && !pend_mode) ||
+      assert (!(u_sched.pend_valid_reg && !pend_mode && !pend_next) ||
               ({2'b00, u_track.wait_reg} < {4'd1, since_edge} &&
                u_sched.pend_second_reg == ({2'b00, u_track.wait_reg} >= {4'd0, since_edge})));
       assert (!u_track.fresh_reg || (pend && u_track.wait_reg == '0));
 
       // Count the candidate slots of a six-iteration frame from t0 + START_6
-      assert (!(u_sched.pend_valid_reg && pend_mode) ||
+      assert (!(u_sched.pend_valid_reg && pend_mode && !pend_next) ||
               (pend_age <= phase_late + STAMP_W'(16) &&
                u_sched.pend_second_reg == (pend_age > phase_late)));
       assert (!(pend && pend_mode && pend_age > START_6) ||
