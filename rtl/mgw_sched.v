@@ -123,8 +123,8 @@ module mgw_sched #(
   assign time_now = time_reg;
 
   // The start decision is taken two cycles before the slot start, in the cycle of the request
-  // for its first read. st_busy is sampled there together with the drain of that cycle, so a
-  // set counts as free exactly when it did with the decision a cycle later.
+  // for its first read. st_busy is sampled there together with egress's drain of that cycle,
+  // which gives the busy flags of the cycle before the slot start.
   wire slot_edge = slot_edge_reg;
   wire next_chan = next_chan_reg;
 

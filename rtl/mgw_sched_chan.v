@@ -111,7 +111,7 @@ module mgw_sched_chan #(
   assign free   = !live_reg || at_final;
 
   // Announce the finish a cycle before the final slot edge, so that the record leaves two cycles
-  // ahead of the edge after it
+  // before the decode end
   assign finish = record_edge && live_reg && at_final;
 
   // Check that no later weight drops below the current one
