@@ -50,18 +50,16 @@ module mgw_egress #(
   localparam integer STRIPE_W = 4;
   localparam integer WAIT_W = 3;
   localparam integer HALVES_W = 4;
-  localparam integer STATUS_DEPTH = `MGW_SETS + 1;
   localparam integer STATUS_PTR_W = 3;
+  localparam integer STATUS_DEPTH = 1 << STATUS_PTR_W;
   localparam integer STATUS_W = HALVES_W + 1 + `MGW_CNT_W + 1;
   localparam integer LAST_BEAT_N = `MGW_BEATS_OUT - 1;
   localparam integer LAST_STRIPE_N = `MGW_STRIPES - 1;
   localparam integer WAIT_N = `MGW_EG_OUT_LAT - 2;
-  localparam integer LAST_STATUS_N = STATUS_DEPTH - 1;
   localparam [INDEX_W-1:0] LAST_BEAT = LAST_BEAT_N[INDEX_W-1:0];
   localparam [PAIR_W-1:0] LAST_PAIR = {PAIR_W{1'b1}};
   localparam [STRIPE_W-1:0] LAST_STRIPE = LAST_STRIPE_N[STRIPE_W-1:0];
   localparam [WAIT_W-1:0] WAIT_START = WAIT_N[WAIT_W-1:0];
-  localparam [STATUS_PTR_W-1:0] LAST_STATUS = LAST_STATUS_N[STATUS_PTR_W-1:0];
 
   // Read the queue head
   wire queue_valid;
@@ -336,19 +334,18 @@ module mgw_egress #(
 
   // Queue the status words
   // Each status follows its record by two cycles and is needed only in the frame's last beat.
-  // Up to four frames can hold a set with their status kept, and one more can be leaving.
+  // Up to four frames can hold a set with their status kept, and one more can be leaving, so
+  // the pointers wrap at eight entries rather than five.
   always @(posedge clk) begin
     if (!rst_n) begin
       status_head_reg <= {STATUS_PTR_W{1'b0}};
       status_tail_reg <= {STATUS_PTR_W{1'b0}};
     end else begin
       if (load_last) begin
-        status_head_reg <= (status_head_reg == LAST_STATUS) ? {STATUS_PTR_W{1'b0}} :
-            status_head_reg + 1'b1;
+        status_head_reg <= status_head_reg + 1'b1;
       end
       if (status_valid) begin
-        status_tail_reg <= (status_tail_reg == LAST_STATUS) ? {STATUS_PTR_W{1'b0}} :
-            status_tail_reg + 1'b1;
+        status_tail_reg <= status_tail_reg + 1'b1;
       end
     end
   end

@@ -36,7 +36,7 @@ module mgw_eg_queue_chk (
   localparam int INDEX_W = 3;
   localparam int AGE_W = 10;
   localparam int LEAD = `MGW_EG_ROT_LAT;
-  localparam int STATUS_DEPTH = `MGW_SETS + 1;
+  localparam int STATUS_MAX = `MGW_SETS + 1;
   localparam logic [AGE_W-1:0] START = AGE_W'(`MGW_LAUNCH - LEAD);
   localparam logic [AGE_W-1:0] START_6 = AGE_W'(`MGW_LAUNCH_6 - LEAD);
 
@@ -183,7 +183,7 @@ module mgw_eg_queue_chk (
 
   a_status_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && status_valid |-> INDEX_W'(statuses_reg - popped_reg) < INDEX_W'(STATUS_DEPTH))
+      rst_n && status_valid |-> INDEX_W'(statuses_reg - popped_reg) < INDEX_W'(STATUS_MAX))
   else $error("status FIFO overflow");
 
   a_status_held :

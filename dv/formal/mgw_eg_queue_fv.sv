@@ -23,7 +23,7 @@ module mgw_eg_queue_fv (
   localparam int LEAD = `MGW_EG_ROT_LAT;
   localparam int RD_LAT = `MGW_EG_RD_LAT;
   localparam int STAGES = RD_LAT + 2;
-  localparam int STATUS_DEPTH = DEPTH + 1;
+  localparam int STATUS_MAX = DEPTH + 1;
   localparam int DRAIN_HOLD = RD_LAT + LEAD + 1;
   localparam logic [3:0] DRAIN_DONE = 4'(DRAIN_HOLD + 1);
   localparam logic [AGE_W-1:0] START = AGE_W'(`MGW_LAUNCH - LEAD);
@@ -300,8 +300,8 @@ module mgw_eg_queue_fv (
   // Keep the status FIFO within its depth, and pair each status with its frame
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
-      assert (statuses <= COUNT_W'(STATUS_DEPTH));
-      assert (!status_valid || statuses < COUNT_W'(STATUS_DEPTH));
+      assert (statuses <= COUNT_W'(STATUS_MAX));
+      assert (!status_valid || statuses < COUNT_W'(STATUS_MAX));
       assert (!u_egress.load_last || statuses != 0);
       assert (!u_egress.load_last || popped_tag_reg == open_seq_reg);
     end
@@ -380,13 +380,10 @@ module mgw_eg_queue_fv (
       // Status FIFO, entries oldest first from the frame to pop next
       assert (popped_tag_reg == (u_egress.sending_reg ? open_seq_reg : (pending_reg ?
               pending_seq_reg : (waiting_reg != 0 ? seq_reg[0] : tag_reg - 3'(in_flight)))));
-      assert (u_egress.status_head_reg < 3'(STATUS_DEPTH));
-      assert (u_egress.status_tail_reg < 3'(STATUS_DEPTH));
-      assert (3'((u_egress.status_tail_reg + 3'(STATUS_DEPTH) - u_egress.status_head_reg) %
-                 STATUS_DEPTH) == 3'(statuses % STATUS_DEPTH));
-      for (int k = 0; k < STATUS_DEPTH; k++) begin
+      assert (u_egress.status_tail_reg - u_egress.status_head_reg == statuses);
+      for (int k = 0; k < STATUS_MAX; k++) begin
         if (k < statuses) begin
-          assert (u_egress.status_reg[(u_egress.status_head_reg+k)%STATUS_DEPTH] ==
+          assert (u_egress.status_reg[u_egress.status_head_reg+3'(k)] ==
                   entry_of(popped_tag_reg + 3'(k)));
         end
       end
