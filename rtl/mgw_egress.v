@@ -175,9 +175,9 @@ module mgw_egress #(
   assign eg_drain_set = frame_set_reg;
 
   // Take the row checks of the frame being sent
-  // The last stripe's flags reach the last beat straight from their register, because stripe 15
-  // is read after the last beat's buffer is filled and the crossing register leaves no spare
-  // cycle for the sum.
+  // The last stripe's flags reach the last beat straight from their register. Stripe 15 can be
+  // read only once stripe 13 has left its buffer, and the crossing register leaves no spare
+  // cycle for the sum before the last beat.
   wire stripe_bad = |stripe_flags_reg;
   wire last_flags = flags_valid_reg && flags_last_reg;
   wire frame_bad = check_done_reg ? frame_bad_reg : (row_bad_reg || stripe_bad);
