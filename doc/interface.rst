@@ -609,6 +609,13 @@ slot start. If neither qualifies, the frame is dropped at the second and counted
 (DROP_DECODE). The wait from the last write to the start is therefore at most
 32 cycles. With egress ready this drop never happens.
 
+The decision for slot start ``S`` is taken in cycle ``S - 1``. A frame set is
+being read by egress from the decode start of the frame that last started
+in it until beat 111 of that frame is first valid on ``m_axis_info``. The
+set counts as read at slot start ``S`` when that beat was first valid in
+cycle ``S - 2`` or earlier, so a stall of ``m_axis_info`` before beat 111
+keeps the set busy.
+
 In the six-iteration mode the decode start is measured from the start of
 frame, because with ``G = 96`` the fill of a slow frame can end close to the
 fill of a fast frame after it. A frame whose start-of-frame beat was accepted
@@ -1229,11 +1236,17 @@ each group itself. The beat after a group's beat 255 starts the next group
 whether or not it is marked (a flywheel start). A missing mark is not an
 error.
 
+Every accepted beat is held in an input register for one cycle before the
+demapper looks at it. A group therefore starts in the cycle after the beat
+that starts it is accepted on ``s_axis_sym``, and every rule below that
+names a group start (commits, counters, interrupts, collisions and
+``presetn``) refers to that cycle.
+
 A marked beat at any other position of a group is a resynchronisation. The
-old group ends there. What the demapper holds of it is discarded, except an
-LLR beat already valid on ``m_axis_llr``, which stays valid until it is
-taken. The marked beat starts a new group, and the event is counted in
-RESYNCS. The decoder then sees a start of frame inside an open frame and
+old group ends in the cycle after the marked beat is accepted. What the
+demapper holds of it then is discarded, except an LLR beat already valid on
+``m_axis_llr`` in that cycle, which stays valid until it is taken. The
+marked beat starts a new group, and the event is counted in RESYNCS. The decoder then sees a start of frame inside an open frame and
 aborts that frame, as described under Framing.
 
 At every group start, marked or flywheel, the register file first applies
@@ -1317,7 +1330,9 @@ start, so that no word holds symbols of two groups. Its LLR output carries at
 most 512 LLRs a cycle, so it takes at most two symbol beats in three cycles
 on average. Backpressure on ``m_axis_llr`` stops the word pipeline as a
 whole, and ``s_axis_sym_tready`` falls once the input buffer of three beats
-is full.
+and the two beats of the input register are full. ``s_axis_sym_tready``
+comes from a register, and the other ports of ``s_axis_sym`` reach only
+registers.
 
 With ``m_axis_llr_tready`` high:
 
@@ -1337,21 +1352,56 @@ With ``m_axis_llr_tready`` high:
 
    * - Build
      - ``LAT_DM``
+     - ``D``
      - Measured by
    * - Soft
-     - 14 cycles
+     - 15 cycles
+     - 12 cycles
      - ``make top TEST=dm_line_rate SEED=937``
    * - Hard
-     - 12 cycles
+     - 13 cycles
+     - 10 cycles
      - ``make top TEST=dm_line_rate SEED=938 VARIANT=hard``
 
 ``LAT_DM`` is the symbol unit's pipeline (9 stages in the soft build, 7 in
-the hard build) plus five cycles: the input beat register, the word register
-in front of the units, one cycle in the output gearbox, the output register,
-and one cycle by which a frame's first word waits when its last symbols came
-in the beat accepted just before. That wait makes the latency independent of
-the gaps in the input. Above the line rate, or under backpressure, a frame's
-first beat can leave later than ``LAT_DM``.
+the hard build) plus six cycles: the input register, the input buffer, the
+word register in front of the units, one cycle in the output gearbox, the
+output register, and one cycle by which a frame's first word waits when its
+last symbols came in the beat accepted just before. That wait makes the
+latency independent of the gaps in the input.
+
+Every LLR beat leaves in a cycle that follows from the cycles in which the
+symbol beats were accepted, for any input pattern, as long as
+``m_axis_llr_tready`` is high. A quarter is 32 symbols, and quarter ``q``
+of a group lies in its beat ``floor(q/4)``. Word ``j`` (0 to 340) of a group
+holds quarters ``3j`` to ``3j + 2``, and word 341 holds quarter 1023. If the
+beat that holds the last quarter of word ``j`` was accepted in cycle
+``a(j)``, the word is taken into the word register at the end of cycle
+
+``w(j) = max(a(j) + 2 + h(j), w' + 1)``
+
+where ``h(j)`` is 1 for words 0, 114 and 228 and 0 for every other word, and
+``w'`` is the cycle in which the word before it was taken, of the same group
+or an earlier one. LLR beat ``n`` of a group (0 to 383, beat ``n - 128f`` of
+frame ``f``) is complete with word ``u(n) = floor((8n + 7)/9)``, and it is
+first valid on ``m_axis_llr`` in cycle
+
+``v(n) = max(w(u(n)) + D, v' + 1)``
+
+where ``v'`` is the cycle in which the LLR beat before it was first valid, of
+the same group or an earlier one, and ``D`` is given in the table above. The
+first beats of frames 0, 1 and 2 complete with words 0, 114 and 228 (group
+beats 0, 86 and 171), and their last beats with words 113, 227 and 341
+(group beats 85, 170 and 255). Under backpressure on ``m_axis_llr`` the
+beats leave later.
+
+At a resynchronisation whose marked beat is accepted in cycle ``c``, the LLR
+beats of the cut group with ``v(n) <= c + 1`` leave and the rest of the
+group is discarded. Beats of earlier groups leave as if there had been no
+cut. The words and beats of the new group follow the rules above, with
+``w'`` and ``v'`` taken from the words and beats that were not discarded. At
+the line rate, a cut after the first ten beats of a group discards 11 to 13
+LLR beats whose symbols had all been accepted.
 
 Demapper resets
 ~~~~~~~~~~~~~~~
@@ -1365,7 +1415,9 @@ Demapper resets
    * - ``rst_n``
      - ``s_axis_sym_tready`` and ``m_axis_llr_tvalid`` are low, and every
        symbol and LLR held is discarded. APB accesses keep working and the
-       table, a pending commit and the counters are kept.
+       table, a pending commit and the counters are kept. A beat accepted
+       in the cycle before the edge that first samples ``rst_n`` low still
+       starts its group, which is counted and applies a pending commit.
      - Beats are discarded until the first marked beat, which starts a group.
        A marked beat in the first cycle after release is accepted and starts
        a group.
@@ -1534,8 +1586,8 @@ DM_IRQ_STATUS and DM_IRQ_ENABLE.
      - The bit stays set.
    * - Marked beat at the flywheel position
      - A normal group start, not a resynchronisation.
-   * - Group start in the first cycle after ``rst_n`` is released
-     - Accepted, and the group starts.
+   * - Marked beat in the first cycle after ``rst_n`` is released
+     - Accepted, and its group starts in the next cycle.
    * - Group start at the edge that first samples ``presetn`` low
      - The group is demapped with the table applied before that edge. A
        commit still pending at that edge is cleared, not applied, so with
