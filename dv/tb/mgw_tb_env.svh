@@ -62,25 +62,8 @@ endfunction
 typedef enum {
   FATE_KEPT,
   FATE_MODE_DROP,
-  FATE_SET_DROP,
-  FATE_UNSURE
+  FATE_SET_DROP
 } mgw_fate_e;
-
-// A frame the decoder may hold
-class mgw_held;
-  int     sof_index;
-  int     seq;
-  longint t_sof;
-  int     mode;
-  bit     sure = 1;
-  bit     filled = 0;
-  longint t_filled = 0;
-  bit     left = 0;
-  bit     aborted = 0;
-  longint t_left = 0;
-  bit     missing = 0;
-  bit     decode_risk = 0;
-endclass
 
 localparam int FRAME_BITS = `MGW_N * `MGW_N;
 localparam int INFO_BITS = `MGW_K * `MGW_K;
@@ -161,15 +144,11 @@ class mgw_env;
   int               latency_delayed_count = 0;
   longint unsigned  base_counters[`MGW_COUNTERS];
 
-  // Predict the held frames and the running mode
-  mgw_held          held_q[$];
-  int               running_mode = 0;
-  bit               running_known = 0;
-  longint           last_stall = -100000;
+  // Predict every start of frame and decode start
+  mgw_sched_model   sched;
   mgw_fate_e        sof_fate[int];
   int               frames_mode_dropped = 0;
-  int               predict_unsure = 0;
-  longint           last_late = -100000;
+  int               frames_set_dropped = 0;
 
   function new(virtual mgw_tb_if vif, bit hard);
     this.vif  = vif;
@@ -177,6 +156,7 @@ class mgw_env;
     src       = new(vif, hard);
     sink      = new(vif);
     apb       = new(vif);
+    sched     = new(vif);
     in_cfg    = active.copy();
   endfunction
 
@@ -268,134 +248,52 @@ class mgw_env;
     if (vif.pwrite && mapped(vif.paddr)) apb_write(vif.paddr, vif.pwdata, vif.pstrb);
   endfunction
 
-  // Find the entry of a start of frame among the held frames
-  function mgw_held find_held(int sof_index);
-    foreach (held_q[i]) if (held_q[i].sof_index == sof_index) return held_q[i];
-    return null;
-  endfunction
-
-  // Bound the slot start at which a stored frame can be dropped at decode start
-  function longint drop_earliest(mgw_held entry);
-    if (entry.mode) return entry.t_sof + `MGW_START_6 + 1;
-    return entry.t_filled + `MGW_FILL_LAT + 1;
-  endfunction
-
-  function longint drop_latest(mgw_held entry);
-    if (entry.mode) return entry.t_sof + `MGW_START_6 + `MGW_WAIT_MAX;
-    return entry.t_filled + `MGW_FILL_LAT + `MGW_WAIT_MAX;
-  endfunction
-
-  // Decode drops and late launches need a stalled egress or closely spaced frames
-  function bit egress_may_lag(mgw_held entry);
-    return last_stall >= entry.t_sof - 2000 || last_late >= entry.t_sof - 2000;
-  endfunction
-
-  // Tell whether an entry holds the decoder in cycle t: 2 surely, 1 maybe, 0 not
-  function int holds(mgw_held entry, longint t);
-    if (entry.left) return entry.t_left >= t ? (entry.sure ? 2 : 1) : 0;
-    if (entry.missing) return t > drop_latest(entry) ? 0 : 1;
-    if (!entry.sure) return 1;
-    if (entry.filled && t >= drop_earliest(entry) && (entry.decode_risk || egress_may_lag(entry)))
-      return 1;
-    return 2;
-  endfunction
-
-  // Tell whether an entry holds its frame set in cycle t, which ends at its launch
-  function int holds_set(mgw_held entry, longint t);
-    int state = holds(entry, t);
-    if (entry.aborted) return entry.t_left <= t ? 0 : state;
-    if (state == 0 || !entry.filled || t <= entry.t_sof + launch_time(entry.mode)) return state;
-    if (t == entry.t_sof + launch_time(entry.mode) + 1 || egress_may_lag(entry)) return 1;
-    return 0;
-  endfunction
-
-  // Decide a start of frame in this cycle by the mode and set rules
-  function mgw_fate_e predict_sof(int mode);
-    int        surely = 0;
-    int        maybe = 0;
-    int        sets_surely = 0;
-    int        sets_maybe = 0;
-    int        recent = 0;
-    int        close = 0;
-    mgw_fate_e fate;
-    mgw_held   entry;
-
-    for (int i = held_q.size() - 1; i >= 0; i--) begin
-      int state = holds(held_q[i], cyc);
-      int set_state = holds_set(held_q[i], cyc);
-      if (state == 0 && set_state == 0 && (held_q[i].left || held_q[i].missing)) begin
-        held_q.delete(i);
-        continue;
-      end
-      if (state == 2) surely++;
-      if (state == 1) maybe++;
-      if (set_state == 2) sets_surely++;
-      if (set_state == 1) sets_maybe++;
-      if (!held_q[i].aborted && held_q[i].t_sof > cyc - 2 * 192) recent++;
-      if (!held_q[i].aborted && held_q[i].t_sof > cyc - 192) close++;
-    end
-
-    // Apply the mode rule, then the set rule
-    if (surely == 0 && maybe == 0) begin
-      running_mode  = mode;
-      running_known = 1;
-      fate          = FATE_KEPT;
-    end else if (running_known && mode == running_mode) fate = FATE_KEPT;
-    else if (running_known && surely > 0) fate = FATE_MODE_DROP;
-    else begin
-      fate          = FATE_UNSURE;
-      running_known = 0;
-    end
-    if (fate == FATE_KEPT && sets_surely >= `MGW_SETS) fate = FATE_SET_DROP;
-    else if (fate == FATE_KEPT && sets_surely + sets_maybe >= `MGW_SETS) fate = FATE_UNSURE;
-
-    if (fate == FATE_KEPT || fate == FATE_UNSURE) begin
-      entry             = new();
-      entry.sof_index   = sof_count;
-      entry.seq         = seq_next;
-      entry.t_sof       = cyc;
-      entry.mode        = mode;
-      entry.sure        = fate == FATE_KEPT;
-      entry.decode_risk = mode != 0 && (close > 0 || recent > 1);
-      held_q.push_back(entry);
-    end
-    if (fate == FATE_UNSURE) predict_unsure++;
+  // Take the fate of this cycle's start of frame from the schedule predictor
+  function mgw_fate_e predict_sof();
+    mgw_sched_frame frame = sched.frames.size() > 0 ? sched.frames[sched.frames.size()-1] : null;
+    mgw_fate_e      fate;
+    if (frame == null || frame.t_sof != cyc || frame.seq != seq_next)
+      $fatal(1, "schedule: start of frame seq %0d in cycle %0d not followed by the predictor", seq_next,
+             cyc);
+    case (frame.fate)
+      SCHED_DROP_MODE: fate = FATE_MODE_DROP;
+      SCHED_DROP_SET: fate = FATE_SET_DROP;
+      default: fate = FATE_KEPT;
+    endcase
     sof_fate[sof_count] = fate;
     return fate;
   endfunction
 
   // Apply the framing rules
   function void framing_error(int kind, string reason);
-    mgw_held entry = find_held(in_sof_index);
     framing_errors++;
     coverage.sample_framing(kind);
     in_frame = 0;
-    if (entry != null) begin
-      entry.left    = 1;
-      entry.aborted = 1;
-      entry.t_left  = cyc;
-    end
     if (verbose) $display("[%0d] ingress: seq %0d aborted (%s)", cyc, in_seq, reason);
   endfunction
 
-  // Open a frame unless it is dropped for its mode, whose beats go unchecked
+  // Open a frame unless it is dropped, whose beats go unchecked
   function void start_frame();
     mgw_fate_e fate;
     in_seq       = seq_next;
     in_sof_index = sof_count;
     in_t_sof     = cyc;
     in_cfg       = take_cfg();
-    fate         = predict_sof(in_cfg.mode);
+    fate         = predict_sof();
     seq_next     = (seq_next + 1) & 16'hFFFF;
     sof_count++;
-    in_frame = fate != FATE_MODE_DROP;
+    in_frame = fate == FATE_KEPT;
     in_beat  = 0;
-    if (fate == FATE_MODE_DROP) begin
-      frames_mode_dropped++;
-      if (verbose)
-        $display("[%0d] ingress: seq %0d dropped for mode %0d while mode %0d runs", cyc, in_seq,
-                 in_cfg.mode, running_mode);
+    if (in_cfg.mode != sched.frames[sched.frames.size()-1].mode)
+      $fatal(1, "schedule: seq %0d takes mode %0d, the predictor mode %0d", in_seq, in_cfg.mode,
+             sched.frames[sched.frames.size()-1].mode);
+    if (fate == FATE_MODE_DROP) frames_mode_dropped++;
+    if (fate == FATE_SET_DROP) begin
+      frames_set_dropped++;
+      frames_missing++;
     end
+    if (verbose && fate != FATE_KEPT)
+      $display("[%0d] ingress: seq %0d dropped at start of frame (%s)", cyc, in_seq, fate.name());
   endfunction
 
   function void store_beat();
@@ -409,7 +307,6 @@ class mgw_env;
   function void complete_frame();
     mgw_record record = new();
     int        model_cfg[24];
-    mgw_held   entry;
     record.seq       = in_seq;
     record.sof_index = in_sof_index;
     record.t_sof     = in_t_sof;
@@ -417,11 +314,6 @@ class mgw_env;
     in_cfg.to_model(hard, model_cfg);
     mgw_model_decode(model_cfg, in_llr, record.info, record.res);
     record.status = mgw_model_status(record.res, in_seq);
-    entry = find_held(in_sof_index);
-    if (entry != null) begin
-      entry.filled   = 1;
-      entry.t_filled = cyc;
-    end
     expect_q.push_back(record);
     coverage.sample_ingress(int'(cyc - in_t_sof) - 127, int'(in_t_sof - reset_release) % 16);
     frames_complete++;
@@ -480,7 +372,6 @@ class mgw_env;
     int        seq = vif.info_tuser[17:2];
     int        mismatches = 0;
     int        mode;
-    mgw_held   entry;
     result.status  = vif.info_tuser[`MGW_TUSER_STATUS];
     result.t_first = out_t_first;
     result.t_last  = cyc;
@@ -489,18 +380,13 @@ class mgw_env;
     // Match the oldest frame with this sequence number
     while (expect_q.size() > 0 && expect_q[0].seq != seq) begin
       if (verbose) $display("[%0d] scoreboard: seq %0d missing", cyc, expect_q[0].seq);
-      mark_missing(expect_q.pop_front());
+      void'(expect_q.pop_front());
       frames_missing++;
     end
     if (expect_q.size() == 0)
       $fatal(1, "scoreboard: frame seq %0d was not expected (out of order, repeated or aborted)",
              seq);
     result.expected = expect_q.pop_front();
-    entry = find_held(result.expected.sof_index);
-    if (entry != null) begin
-      entry.left   = 1;
-      entry.t_left = cyc;
-    end
     if (result.expected.sof_index < src.sent.size())
       result.stimulus = src.sent[result.expected.sof_index];
 
@@ -535,7 +421,6 @@ class mgw_env;
     if (result.latency_exact && result.latency != latency_of(mode))
       $fatal(1, "latency: seq %0d took %0d cycles, expected %0d", seq, result.latency,
              latency_of(mode));
-    if (!result.latency_exact) last_late = cyc;
     if (!result.latency_exact && out_t_first > prev_out_last + `MGW_EG_OUT_LAT + 2)
       $fatal(1, "latency: seq %0d started %0d cycles after the previous frame", seq,
              out_t_first - prev_out_last);
@@ -552,13 +437,7 @@ class mgw_env;
                result.status, result.latency);
   endfunction
 
-  function void mark_missing(mgw_record record);
-    mgw_held entry = find_held(record.sof_index);
-    if (entry != null) entry.missing = 1;
-  endfunction
-
   function void egress_step();
-    if (vif.info_tvalid && !vif.info_tready) last_stall = cyc;
     if (!vif.info_tvalid) return;
     if (!out_started) begin
       out_started = 1;
@@ -585,8 +464,6 @@ class mgw_env;
     out_beat      = 0;
     out_started   = 0;
     seq_next      = 0;
-    held_q.delete();
-    running_known = 0;
     prev_out_last = -100000;
     reset_release = cyc;
   endfunction
@@ -597,6 +474,9 @@ class mgw_env;
       cyc++;
       if (cyc > watchdog) $fatal(1, "watchdog: test still running after %0d cycles", watchdog);
       if (!vif.presetn) regs_reset();
+      sched.verbose = verbose;
+      sched.step(cyc);
+      if (sched.errors.size() != 0) $fatal(1, "schedule: %s", sched.errors[0]);
 
       // Take the configuration before this edge's register write lands
       // Take an output beat on the edge that samples the reset, then drop the rest
@@ -619,8 +499,10 @@ class mgw_env;
     while (cyc - last_in_beat < quiet || cyc - last_out_beat < quiet || out_started)
       @(posedge vif.clk);
     frames_missing += expect_q.size();
-    foreach (expect_q[i]) mark_missing(expect_q[i]);
     expect_q.delete();
+    foreach (sched.frames[i])
+      if (sched.frames[i].fate inside {SCHED_FILL, SCHED_WAIT, SCHED_DECODE})
+        $fatal(1, "schedule: %s never left", sched.frames[i].text());
   endtask
 
   task baseline();
@@ -634,7 +516,7 @@ class mgw_env;
     latency_min           = 1 << 30;
     latency_max           = 0;
     frames_mode_dropped   = 0;
-    predict_unsure        = 0;
+    frames_set_dropped    = 0;
   endtask
 
   // Compare counter changes with the scoreboard since the baseline
@@ -642,7 +524,6 @@ class mgw_env;
     longint unsigned counters[`MGW_COUNTERS];
     longint unsigned sum[`MGW_COUNTERS];
     int              uncorrectable = 0;
-    int              drops_sof;
     apb.read_counters(counters);
     for (int i = 0; i < `MGW_COUNTERS; i++) delta[i] = counters[i] - base_counters[i];
     sum = '{default: 0};
@@ -655,8 +536,9 @@ class mgw_env;
         sum[cnt_veto(k)] += results[i].expected.res[res_veto(k)];
       end
     end
-    $display("accounting: %0d complete, %0d out, %0d missing, %0d dropped for mode, %0d framing errors",
-             frames_complete, results.size(), frames_missing, frames_mode_dropped, framing_errors);
+    $display("accounting: %0d complete, %0d out, %0d missing, %0d dropped for mode, %0d for no set, %0d framing errors",
+             frames_complete, results.size(), frames_missing, frames_mode_dropped,
+             frames_set_dropped, framing_errors);
     $display("accounting: counters in %0d, drop_sof %0d, drop_decode %0d, framing %0d, out %0d",
              delta[CNT_FRAMES_IN], delta[CNT_DROP_SOF], delta[CNT_DROP_DECODE],
              delta[CNT_FRAMING_ERR], delta[CNT_FRAMES_OUT]);
@@ -669,10 +551,12 @@ class mgw_env;
     if (delta[CNT_DROP_SOF] + delta[CNT_DROP_DECODE] != frames_missing + frames_mode_dropped)
       $fatal(1, "accounting: %0d frames missing and %0d dropped for mode, drop counters rose by %0d and %0d",
              frames_missing, frames_mode_dropped, delta[CNT_DROP_SOF], delta[CNT_DROP_DECODE]);
-    drops_sof = int'(delta[CNT_DROP_SOF]) - frames_mode_dropped;
-    if (delta[CNT_FRAMES_IN] != frames_complete - drops_sof)
+    if (delta[CNT_DROP_SOF] != frames_mode_dropped + frames_set_dropped)
+      $fatal(1, "accounting: DROP_SOF rose by %0d, predicted %0d for the mode and %0d for no set",
+             delta[CNT_DROP_SOF], frames_mode_dropped, frames_set_dropped);
+    if (delta[CNT_FRAMES_IN] != frames_complete)
       $fatal(1, "accounting: FRAMES_IN rose by %0d, expected %0d", delta[CNT_FRAMES_IN],
-             frames_complete - drops_sof);
+             frames_complete);
     if (delta[CNT_UNCORR] != uncorrectable)
       $fatal(1, "accounting: UNCORRECTABLE rose by %0d, expected %0d", delta[CNT_UNCORR],
              uncorrectable);

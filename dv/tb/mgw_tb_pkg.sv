@@ -13,6 +13,7 @@ package mgw_tb_pkg;
   `include "mgw_tb_sink.svh"
   `include "mgw_tb_apb.svh"
   `include "mgw_tb_cov.svh"
+  `include "mgw_tb_sched_model.svh"
   `include "mgw_tb_env.svh"
   `include "mgw_tb_enc.svh"
   `include "mgw_tb_mode_tests.svh"

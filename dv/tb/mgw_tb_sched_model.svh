@@ -12,13 +12,6 @@ typedef enum {
   SCHED_FLUSH
 } mgw_sched_fate_e;
 
-// Set and decision-store states seen by a start of frame or a decode start
-typedef enum {
-  SCHED_FREE,
-  SCHED_BUSY,
-  SCHED_UNSURE
-} mgw_sched_state_e;
-
 class mgw_sched_frame;
   int              index;
   int              seq;
@@ -32,6 +25,7 @@ class mgw_sched_frame;
   longint          t_start = -1;
   int              channel = -1;
   longint          t_due = -1;
+  longint          t_launch = -1;
   longint          t_first = -1;
   longint          t_read = -1;
   longint          t_leave = -1;
@@ -54,17 +48,21 @@ endclass
 class mgw_sched_model;
   virtual mgw_tb_if vif;
 
-  // Egress reads a stripe of 16 rows ahead of its beats, so the decision store of a set counts
-  // as read only after the last beat is taken, and as unread until beat READ_BEAT is taken.
-  localparam int READ_BEAT = 95;
-  localparam int LAUNCH_SLACK = 2;
+  // Egress figures at m_axis_info
+  // A launch behind a slow frame comes in the cycle after that frame's last beat is accepted.
+  // The set of a decoded frame counts as read at a slot start once beat READ_BEAT of the frame
+  // was first valid READ_LEAD or more cycles before it.
+  localparam int LAUNCH_AFTER_LAST = 1;
+  localparam int READ_BEAT = 111;
+  localparam int READ_LEAD = 2;
 
   longint          cyc = 0;
-  longint          c0 = 0;
-  bit              rst_prev = 1;
-  bit              presetn_prev = 1;
+  longint          c0 = 2;
+  bit              rst_prev = 0;
+  bit              presetn_prev = 0;
   longint          presetn_low = -1;
   longint          presetn_high = -1;
+  longint          rst_low = -1;
   bit              verbose = 0;
 
   // Track the mode bit of the register file
@@ -90,23 +88,10 @@ class mgw_sched_model;
   longint          prev_leave = -100000;
 
   string           errors[$];
-  string           unsure[$];
 
   function new(virtual mgw_tb_if vif);
     this.vif = vif;
   endfunction
-
-  // Start beside the scoreboard in its time base, with the datapath idle
-  task start(longint now, longint last_reset, int seq);
-    cyc      = now;
-    c0       = last_reset + 2;
-    seq_next = seq;
-    rst_prev = vif.rst_n;
-    presetn_prev = vif.presetn;
-    fork
-      run();
-    join_none
-  endtask
 
   function int mark();
     return frames.size();
@@ -115,11 +100,6 @@ class mgw_sched_model;
   function void error(string text);
     errors.push_back($sformatf("[%0d] %s", cyc, text));
     $display("[%0d] schedule: %s", cyc, text);
-  endfunction
-
-  function void doubt(string text);
-    unsure.push_back($sformatf("[%0d] %s", cyc, text));
-    $display("[%0d] schedule: unsure, %s", cyc, text);
   endfunction
 
   // Mode figures
@@ -153,50 +133,35 @@ class mgw_sched_model;
     return int'(((slot - c0 - 15) / `MGW_SLOT) % 2);
   endfunction
 
-  // Tell whether a decoded frame has been launched to egress before cycle t
-  function mgw_sched_state_e launched(mgw_sched_frame frame, longint t);
-    longint previous = prev_leave;
-    int     position = -1;
-    if (frame.t_first >= 0) return SCHED_FREE;
-    if (t <= frame.t_due - 1) return SCHED_BUSY;
-    foreach (decode_q[i]) if (decode_q[i] == frame) position = i;
-    if (position > 0) return SCHED_BUSY;
-    if (previous < frame.t_due) return t > frame.t_due ? SCHED_FREE : SCHED_UNSURE;
-    if (t > previous + LAUNCH_SLACK) return SCHED_FREE;
-    return SCHED_UNSURE;
+  // Give the launch cycle of a decoded frame, or -1 while a frame ahead of it is still being sent
+  function longint launch_cycle(mgw_sched_frame frame);
+    longint after_previous = prev_leave + LAUNCH_AFTER_LAST;
+    if (frame.t_launch >= 0) return frame.t_launch;
+    if (decode_q.size() == 0 || decode_q[0] != frame) return -1;
+    return frame.t_due > after_previous ? frame.t_due : after_previous;
   endfunction
 
-  // Tell whether the set at index is free for a start of frame in cycle t
-  function mgw_sched_state_e set_state(int index, longint t);
+  // Tell whether the set at index is still held for a start of frame in cycle t
+  function bit set_busy(int index, longint t);
     mgw_sched_frame owner = set_owner[index];
-    if (owner == null) return SCHED_FREE;
+    longint         launch;
+    if (owner == null) return 0;
     case (owner.fate)
-      SCHED_FILL, SCHED_WAIT: return SCHED_BUSY;
-      SCHED_DECODE: return launched(owner, t);
-      SCHED_OUT: return SCHED_FREE;
-      default: return t > owner.t_leave ? SCHED_FREE : SCHED_UNSURE;
+      SCHED_FILL, SCHED_WAIT: return 1;
+      SCHED_DECODE: begin
+        launch = launch_cycle(owner);
+        return launch < 0 || launch >= t;
+      end
+      SCHED_ABORT, SCHED_DROP_DECODE: return owner.t_leave >= t;
+      default: return 0;
     endcase
   endfunction
 
-  // Tell whether egress has read the decision store of a set before slot start t
-  function mgw_sched_state_e read_state(int index, longint t);
+  // Tell whether egress has finished reading the decision store of a set before slot start t
+  function bit read_done(int index, longint t);
     mgw_sched_frame reader = set_reader[index];
-    if (reader == null) return SCHED_FREE;
-    if (reader.fate == SCHED_OUT && reader.t_leave < t) return SCHED_FREE;
-    if (reader.t_read >= 0 && reader.t_read < t) return SCHED_UNSURE;
-    return SCHED_BUSY;
-  endfunction
-
-  // Tell whether a start of frame in cycle t could meet a set it cannot be sure of
-  function bit sof_unsure(longint t);
-    mgw_sched_frame owner = set_owner[fill_pointer];
-    if (filling != null || owner == null) return 0;
-    if (t >= owner.t_sof + launch_of(owner.mode) - 1 && t <= owner.t_sof + launch_of(owner.mode) + 1)
-      return 1;
-    if (owner.fate == SCHED_WAIT && t >= owner.slot_first && t <= owner.slot_first + `MGW_SLOT + 1)
-      return 1;
-    if (owner.fate == SCHED_DROP_DECODE && t <= owner.t_leave + 1) return 1;
-    return set_state(fill_pointer, t) == SCHED_UNSURE;
+    if (reader == null) return 1;
+    return reader.t_read >= 0 && reader.t_read <= t - READ_LEAD;
   endfunction
 
   function bit decoder_holds(longint t, mgw_sched_frame except = null);
@@ -204,7 +169,7 @@ class mgw_sched_model;
     return 0;
   endfunction
 
-  // Leave a frame at cycle t with a fate
+  // Leave a frame in this cycle with a fate
   function void finish(mgw_sched_frame frame, mgw_sched_fate_e fate);
     frame.fate    = fate;
     frame.t_leave = cyc;
@@ -217,16 +182,9 @@ class mgw_sched_model;
     if (!slot_start(cyc)) return;
     channel = channel_of(cyc);
     for (int i = 0; i < waiting.size(); i++) begin
-      mgw_sched_frame   frame = waiting[i];
-      mgw_sched_state_e read;
-      bit               free;
+      mgw_sched_frame frame = waiting[i];
       if (cyc != frame.slot_first && cyc != frame.slot_first + `MGW_SLOT) continue;
-      free = channel_free[channel] <= cyc;
-      read = read_state(frame.set, cyc);
-      if (free && read == SCHED_UNSURE)
-        doubt($sformatf("decode start of seq %0d meets set %0d in its last reads", frame.seq,
-                        frame.set));
-      if (free && read != SCHED_BUSY) begin
+      if (channel_free[channel] <= cyc && read_done(frame.set, cyc)) begin
         frame.fate    = SCHED_DECODE;
         frame.t_start = cyc;
         frame.channel = channel;
@@ -272,14 +230,9 @@ class mgw_sched_model;
       return;
     end
     index = cut != null ? cut.set : fill_pointer;
-    if (cut == null) begin
-      mgw_sched_state_e state = set_state(index, cyc);
-      if (state == SCHED_UNSURE)
-        doubt($sformatf("start of frame seq %0d meets set %0d as it is freed", frame.seq, index));
-      if (state == SCHED_BUSY) begin
-        finish(frame, SCHED_DROP_SET);
-        return;
-      end
+    if (cut == null && set_busy(index, cyc)) begin
+      finish(frame, SCHED_DROP_SET);
+      return;
     end
     frame.fate       = SCHED_FILL;
     frame.set        = index;
@@ -318,7 +271,7 @@ class mgw_sched_model;
     end
   endfunction
 
-  // Follow the output stream and check order and latency
+  // Follow the output stream and check order, launch and latency
   function void egress_step();
     mgw_sched_frame head;
     if (!vif.info_tvalid) return;
@@ -326,16 +279,24 @@ class mgw_sched_model;
     if (!out_started) begin
       out_started = 1;
       if (head == null) error("output frame with no decoded frame waiting");
-      else head.t_first = cyc;
+      else begin
+        longint launch = launch_cycle(head);
+        head.t_first  = cyc;
+        head.t_launch = launch;
+        if (cyc != launch + `MGW_EG_OUT_LAT)
+          error($sformatf("%s presented its first beat in cycle %0d, expected %0d (due %0d, previous last beat %0d)",
+                          head.text(), cyc, launch + `MGW_EG_OUT_LAT, head.t_due, prev_leave));
+      end
     end
+    if (head != null && out_beat == READ_BEAT && head.t_read < 0) head.t_read = cyc;
     if (!vif.info_tready) return;
-    if (head != null && out_beat == READ_BEAT) head.t_read = cyc;
     if (!vif.info_tlast) begin
       out_beat++;
       return;
     end
     out_beat    = 0;
     out_started = 0;
+    prev_leave  = cyc;
     if (head == null) return;
     void'(decode_q.pop_front());
     if (vif.info_tuser[17:2] != head.seq) begin
@@ -346,12 +307,7 @@ class mgw_sched_model;
                       other == null ? "never started" : other.fate.name()));
     end
     head.latency = int'(head.t_first - head.t_sof);
-    if (head.latency < latency_of_mode(head.mode) ||
-        prev_leave < head.t_due && head.latency != latency_of_mode(head.mode))
-      error($sformatf("%s left after %0d cycles, expected %0d", head.text(), head.latency,
-                      latency_of_mode(head.mode)));
     finish(head, SCHED_OUT);
-    prev_leave = cyc;
   endfunction
 
   // Discard every frame on a datapath reset
@@ -380,31 +336,32 @@ class mgw_sched_model;
     if (vif.paddr == 12'h018 && vif.pwdata[0]) pending = 1;
   endfunction
 
-  task run();
-    forever begin
-      @(posedge vif.clk);
-      cyc++;
-      if (!vif.presetn) begin
-        if (presetn_prev) presetn_low = cyc;
-        shadow_mode = `MGW_RST_MODE;
-        active_mode = `MGW_RST_MODE;
-        pending     = 0;
-      end else if (!presetn_prev) presetn_high = cyc;
-      presetn_prev = vif.presetn;
+  // Follow one clock edge, numbered as the scoreboard numbers it
+  function void step(longint now);
+    cyc = now;
+    if (!vif.presetn) begin
+      if (presetn_prev) presetn_low = cyc;
+      shadow_mode = `MGW_RST_MODE;
+      active_mode = `MGW_RST_MODE;
+      pending     = 0;
+    end else if (!presetn_prev) presetn_high = cyc;
+    presetn_prev = vif.presetn;
 
-      if (!vif.rst_n) begin
-        if (rst_prev) egress_step();
-        datapath_reset();
-      end else begin
+    if (!vif.rst_n) begin
+      if (rst_prev) begin
+        rst_low = cyc;
         egress_step();
-        slot_step();
-        ingress_step();
       end
-      rst_prev = vif.rst_n;
-
-      if (vif.presetn) apb_step();
+      datapath_reset();
+    end else begin
+      egress_step();
+      slot_step();
+      ingress_step();
     end
-  endtask
+    rst_prev = vif.rst_n;
+
+    if (vif.presetn) apb_step();
+  endfunction
 
   // Count the events of a fate in cycles first to last, as the counters see them
   function int count(mgw_sched_fate_e fate, longint first = 0, longint last = 64'h7FFF_FFFF_FFFF);
@@ -417,14 +374,15 @@ class mgw_sched_model;
     return total;
   endfunction
 
-  // A frame counts as stored once its last stripe is written, so rst_n that soon after its last
-  // beat leaves the count open.
+  // Count the frames stored in cycles first to last, each when its last stripe is written
+  // The write of a frame that rst_n cuts never lands, so it is counted only when it falls
+  // before the edge that samples rst_n low.
   function int count_filled(longint first = 0, longint last = 64'h7FFF_FFFF_FFFF);
     int total = 0;
     foreach (frames[i]) begin
-      if (frames[i].t_fill < first || frames[i].t_fill > last) continue;
-      if (frames[i].fate == SCHED_FLUSH && frames[i].t_leave <= frames[i].t_fill + `MGW_FILL_LAT)
-        doubt($sformatf("rst_n cuts the store of seq %0d", frames[i].seq));
+      longint written = frames[i].t_fill + `MGW_FILL_LAT;
+      if (frames[i].t_fill < 0 || written < first || written > last) continue;
+      if (frames[i].fate == SCHED_FLUSH && frames[i].t_leave <= written) continue;
       total++;
     end
     return total;
@@ -449,11 +407,11 @@ class mgw_sched_model;
     return line;
   endfunction
 
-  // Require every frame from index first on to have left, and no error or doubt
+  // Require every frame from index first on to have left, and no error
   function int check(int first);
     for (int i = first; i < frames.size(); i++)
       if (frames[i].fate inside {SCHED_FILL, SCHED_WAIT, SCHED_DECODE})
         error($sformatf("%s never left", frames[i].text()));
-    return errors.size() + unsure.size();
+    return errors.size();
   endfunction
 endclass

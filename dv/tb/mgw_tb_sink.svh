@@ -14,6 +14,9 @@ class mgw_sink;
   bit               hold = 0;
   int               stall_left = 0;
 
+  // Take at most this many more beats, or any number while negative
+  int               budget = -1;
+
   function new(virtual mgw_tb_if vif);
     this.vif = vif;
   endfunction
@@ -31,7 +34,8 @@ class mgw_sink;
           ready = stall_left == 0;
         end
       endcase
-      vif.info_tready <= ready && !hold;
+      if (budget > 0 && vif.info_tvalid && vif.info_tready) budget--;
+      vif.info_tready <= ready && !hold && budget != 0;
     end
   endtask
 endclass
