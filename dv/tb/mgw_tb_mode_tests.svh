@@ -1,7 +1,5 @@
 // Six-iteration mode top-level tests
 
-`include "mgw_tb_sched_model.svh"
-
 typedef class mgw_tests;
 
 class mgw_mode_tests;
@@ -30,7 +28,7 @@ class mgw_mode_tests;
     name  = test_name;
     case (name)
       "mode6_throughput", "mode_change", "mode_change_stall", "mode6_presetn", "mode6_rst_n",
-          "mode6_close_starts":
+          "mode6_close_starts", "decode_last_reads":
       start_model();
       default: begin
         taken = 0;
@@ -43,17 +41,15 @@ class mgw_mode_tests;
       "mode_change_stall": test_change_stall();
       "mode6_presetn": test_presetn();
       "mode6_rst_n": test_rst_n();
+      "decode_last_reads": test_last_reads();
       default: test_close_starts();
     endcase
   endtask
 
-  // Start the predictor on the scoreboard's clock count, with the datapath idle
+  // Share the scoreboard's predictor, which has followed every cycle since time zero
   task start_model();
-    sched = new(vif);
+    sched = env.sched;
     sched.verbose = env.verbose;
-    @(posedge vif.clk);
-    #1;
-    sched.start(env.cyc, env.reset_release, env.seq_next);
   endtask
 
   function void fail(string text);
@@ -94,6 +90,14 @@ class mgw_mode_tests;
     while (sched.frames.size() <= index) @(posedge vif.clk);
   endtask
 
+  // Wait until just after the clock edge the scoreboard numbers cycle
+  task wait_cycle(longint cycle);
+    do begin
+      @(posedge vif.clk);
+      #1;
+    end while (env.cyc < cycle);
+  endtask
+
   task commit();
     env.apb.write(12'h018, 32'd1);
   endtask
@@ -124,7 +128,6 @@ class mgw_mode_tests;
     $display("%s: counters in %0d, drop_sof %0d, drop_decode %0d, framing %0d, out %0d", name,
              after[0] - start_counts[0], after[1] - start_counts[1], after[2] - start_counts[2], after[3] - start_counts[3],
              after[4] - start_counts[4]);
-    if (sched.unsure.size() != 0) fail($sformatf("counters not predictable: %s", sched.unsure[0]));
     for (int i = 0; i < 5; i++)
       if (after[i] - start_counts[i] != expected[i])
         fail($sformatf("%s rose by %0d, predicted %0d", names[i], after[i] - start_counts[i],
@@ -139,8 +142,7 @@ class mgw_mode_tests;
       if (sched.frames[i].fate == SCHED_OUT) kept.push_back(sched.frames[i].seq);
       else dropped = {dropped, $sformatf(" %0d", sched.frames[i].seq)};
     if (sched.check(mark) != 0)
-      fail($sformatf("%0d schedule errors and %0d unsure predictions, first: %s", sched.errors.size(),
-                     sched.unsure.size(), sched.errors.size() ? sched.errors[0] : sched.unsure[0]));
+      fail($sformatf("%0d schedule errors, first: %s", sched.errors.size(), sched.errors[0]));
     if (env.results.size() - first != kept.size())
       fail($sformatf("%0d frames out, %0d predicted", env.results.size() - first, kept.size()));
     foreach (kept[i])
@@ -436,9 +438,9 @@ class mgw_mode_tests;
     env.drain();
 
     // Check that no four-iteration frame passes the last six-iteration one
-    if (sched.count_filled(sched.presetn_low, sched.presetn_high) +
-        sched.count(SCHED_OUT, sched.presetn_low, sched.presetn_high) +
-        sched.count(SCHED_DROP_MODE, sched.presetn_low, sched.presetn_high) != 0)
+    if (sched.count_filled(sched.presetn_low + 1, sched.presetn_high) +
+        sched.count(SCHED_OUT, sched.presetn_low + 1, sched.presetn_high) +
+        sched.count(SCHED_DROP_MODE, sched.presetn_low + 1, sched.presetn_high) != 0)
       fail("an event fell inside presetn, so the counters cannot be predicted");
     check_outputs(mark, 0);
     check_counts(zero, sched.presetn_high + 1);
@@ -550,7 +552,6 @@ class mgw_mode_tests;
     longint          first;
     int              mark;
     mgw_frame        previous;
-    longint          sof;
     mgw_cfg          cfg = mode_cfg(1);
 
     env.watchdog = env.cyc + frames * 200 + 20000;
@@ -570,16 +571,9 @@ class mgw_mode_tests;
         default: spacing = $urandom_range(191, 129);
       endcase
       if (i % 8 == 5) frame.scatter_idle($urandom_range(`MGW_IDLE_MAX_6, 1));
-
-      // Move a start of frame off a cycle in which its set is being freed
-      if (previous != null) begin
-        longint earliest = sof + 128 + previous.idle_inside();
-        #1;
-        if (sof + spacing < earliest) spacing = int'(earliest - sof);
-        while (sched.sof_unsure(sof + spacing)) spacing++;
-      end
+      if (previous != null && spacing < 128 + previous.idle_inside())
+        spacing = 128 + previous.idle_inside();
       send_spaced(frame, previous, spacing);
-      sof = sched.frames[sched.frames.size()-1].t_sof;
       previous = frame;
     end
     env.drain();
@@ -592,5 +586,87 @@ class mgw_mode_tests;
     if (count_since(mark, SCHED_DROP_DECODE) == 0) fail("no frame dropped at decode start");
     if (count_since(mark, SCHED_DROP_MODE) != 0) fail("frames dropped for their mode");
     if (count_since(mark, SCHED_OUT) < frames / 3) fail("fewer than a third of the frames out");
+  endtask
+
+  // Start decodes around the cycle in which egress finishes reading the set they need
+  // Frame A is held on the beat before the one that ends the read of its set, and frame B, four
+  // starts later, fills the same set. Egress is released so that the read ends at a chosen offset
+  // from B's first slot start. B comes late enough for both channels to be free at both of its
+  // slot starts.
+  task test_last_reads();
+    int offsets[6] = '{-2, -1, 0, 1, 16, 17};
+    int kept = 0;
+    int dropped = 0;
+    env.watchdog = env.cyc + 60000;
+    for (int mode = 0; mode < 2; mode++) begin
+      mgw_cfg cfg = mode_cfg(mode);
+      top.set_cfg(cfg);
+      $display("%s: %s", name, cfg.text());
+      foreach (offsets[i]) read_trial(mode, offsets[i], kept, dropped);
+    end
+    $display("%s: %0d late decodes kept, %0d dropped", name, kept, dropped);
+  endtask
+
+  task read_trial(bit mode, int offset, ref int kept, ref int dropped);
+    longint unsigned start_counts[5];
+    longint          first;
+    int              mark;
+    mgw_frame        previous;
+    mgw_sched_frame  reader;
+    mgw_sched_frame  frame;
+    longint          slot;
+    longint          read_end;
+    longint          expected_start;
+
+    env.baseline();
+    read_counts(start_counts);
+    first = sched.cyc;
+    mark  = sched.mark();
+
+    // Hold the reader at its last read and release it at the offset
+    env.sink.budget = mgw_sched_model::READ_BEAT - 1;
+    fork
+      for (int i = 0; i < 5; i++) begin
+        mgw_frame next = next_frame(i == 0 ? "reader" : (i == 4 ? "late decode" : "filler"));
+        send_spaced(next, previous, i < 4 ? (mode ? 192 : 128) : (mode ? 450 : 300));
+        previous = next;
+      end
+      begin
+        do begin
+          @(posedge vif.clk);
+          #1;
+        end while (sched.frames.size() < mark + 5);
+        reader   = sched.frames[mark];
+        frame    = sched.frames[mark+4];
+        slot     = sched.slot_after(mode ? frame.t_sof + `MGW_START_6 :
+                                           frame.t_sof + 127 + `MGW_FILL_LAT);
+        read_end = slot - mgw_sched_model::READ_LEAD + offset;
+        if (frame.set != reader.set || env.out_beat != mgw_sched_model::READ_BEAT - 1 ||
+            !vif.info_tvalid)
+          fail($sformatf("%s in set %0d, reader in set %0d held at beat %0d", frame.text(),
+                         frame.set, reader.set, env.out_beat));
+        wait_cycle(read_end - 3);
+        env.sink.budget = -1;
+      end
+    join
+    env.drain();
+
+    // Check the outcome the offset calls for, then every frame and counter
+    if (offset <= 0) expected_start = slot;
+    else if (offset <= `MGW_SLOT) expected_start = slot + `MGW_SLOT;
+    else expected_start = -1;
+    $display("%s: read of set %0d ends %0d cycles from slot start %0d, %s", name, frame.set,
+             read_end - slot, slot, frame.text());
+    if (frame.slot_first != slot) fail($sformatf("%s, first slot %0d expected", frame.text(), slot));
+    if (reader.t_read != read_end)
+      fail($sformatf("read of %s ended in cycle %0d, not %0d", reader.text(), reader.t_read, read_end));
+    if (expected_start < 0 && frame.fate != SCHED_DROP_DECODE ||
+        expected_start >= 0 && (frame.fate != SCHED_OUT || frame.t_start != expected_start))
+      fail($sformatf("%s started in cycle %0d, expected %0d", frame.text(), frame.t_start,
+                     expected_start));
+    check_outputs(mark, 0);
+    check_counts(start_counts, first);
+    if (frame.fate == SCHED_OUT) kept++;
+    else dropped++;
   endtask
 endclass
