@@ -320,10 +320,10 @@ class mgw_iter6_tests;
   endfunction
 
   // Stop after 2j+3 halves: columns vetoed in iterations 1 to j correct the row in half 2j+1
-  function void failing_row_case(int j, output mgw_frame frame, output mgw_cfg cfg);
+  function void failing_row_case(int j, int low, output mgw_frame frame, output mgw_cfg cfg);
     cfg = stop_cfg(2 * j + 3);
     cfg.window = j;
-    step_weights(cfg, j, 1, 5);
+    step_weights(cfg, j, low, 5);
     for (int k = 0; k < j; k++) cfg.t[k] = $urandom_range(7, 2);
     cfg.normalise();
     frame = built_frame($sformatf("failing row for %0d halves", 2 * j + 3));
@@ -356,7 +356,7 @@ class mgw_iter6_tests;
   function void stop_case(int halves, output mgw_frame frame, output mgw_cfg cfg);
     if (hard) band_case(halves, frame, cfg);
     else if (halves % 2 == 0) wrong_bit_case(halves / 2 - 1, 1, $urandom_range(31, 7), frame, cfg);
-    else failing_row_case((halves - 3) / 2, frame, cfg);
+    else failing_row_case((halves - 3) / 2, 1, frame, cfg);
   endfunction
 
   // Fail and veto in iterations 5 and 6
@@ -393,72 +393,71 @@ class mgw_iter6_tests;
              top.name, halves, res[RES_HALVES], res[RES_EARLY], cfg.text());
   endfunction
 
-  // Pick frames that stop early at each half the model reaches
-  task find_stops(mgw_cfg cfg, int wanted[$], int draws, ref mgw_frame picked[int],
-                  ref mgw_cfg picked_cfg[int]);
-    for (int draw = 0; draw < draws && picked.size() < wanted.size(); draw++) begin
+  // Hold early stop back with a last weight below the others
+  // Each frame is built to stop after 2 to 11 halves under rising weights, so that every one of
+  // w_1 to w_5 holds a stop. With w_6 below w_1 to w_5 half 11 weighs less than any stop's half,
+  // so the same frame must run all 12 halves.
+  task test_early_weight();
+    mgw_frame frames[$];
+    mgw_cfg   rising[$];
+    mgw_cfg   falling[$];
+    int       built[$];
+    mgw_frame previous;
+    if (hard) $fatal(1, "mode6_early_weight: the hard build has no weights");
+    env.watchdog = env.cyc + 30000;
+
+    // Build the stops and check both settings in the model
+    for (int halves = 2; halves <= 11; halves++) begin
+      mgw_frame        frame;
+      mgw_cfg          cfg;
+      mgw_cfg          low_last;
+      int              lowest = 12;
       int              res[24];
       longint unsigned digest;
-      mgw_frame        frame;
-      if (draw % 5 == 0) frame = top.codeword_frame(1, 31, "codeword");
-      else
-        frame = top.channel_frame(0, hard ? $urandom_range(820, 420) : $urandom_range(720, 400),
-                                  "stopping");
-      model_run(cfg, frame, res, digest);
-      if (res[RES_EARLY] && !picked.exists(res[RES_HALVES]) && res[RES_HALVES] inside {wanted}) begin
-        frame.label = $sformatf("stops after %0d halves", res[RES_HALVES]);
-        picked[res[RES_HALVES]] = frame;
-        picked_cfg[res[RES_HALVES]] = cfg;
-        $display("mode6 iters: draw %0d stops after %0d halves", draw, res[RES_HALVES]);
-      end
+      if (halves % 2 == 0) wrong_bit_case(halves / 2 - 1, 2, $urandom_range(31, 7), frame, cfg);
+      else failing_row_case((halves - 3) / 2, 2, frame, cfg);
+      cfg.iters = 6;
+      cfg.normalise();
+      expect_stop(cfg, frame, halves);
+      low_last = cfg.copy();
+      for (int k = 0; k < 5; k++) if (low_last.w[k] < lowest) lowest = low_last.w[k];
+      low_last.w[5] = $urandom_range(lowest - 1, 1);
+      low_last.normalise();
+      model_run(low_last, frame, res, digest);
+      if (res[RES_EARLY] || res[RES_HALVES] != 12)
+        $fatal(1, "mode6_early_weight: the model stops a frame after %0d halves with %s",
+               res[RES_HALVES], low_last.text());
+      frame.label = $sformatf("stops after %0d halves", halves);
+      frames.push_back(frame);
+      rising.push_back(cfg);
+      falling.push_back(low_last);
+      built.push_back(halves);
     end
-  endtask
 
-  // Hold early stop back with a last weight below the others
-  // A frame that rising weights stop after half h must run every half when w_6 is the
-  // smallest weight, because a later half would then weigh less than half h.
-  task test_early_weight();
-    mgw_cfg   rising = new();
-    mgw_cfg   falling;
-    mgw_frame picked[int];
-    mgw_cfg   picked_cfg[int];
-    mgw_frame previous;
-    int       wanted[$];
-    if (hard) $fatal(1, "mode6_early_weight: the hard build has no weights");
-    rising.mode   = 1;
-    rising.iters  = 6;
-    rising.window = 2;
-    rising.early  = 1;
-    rising.w      = '{4, 5, 6, 7, 8, 8};
-    rising.t      = '{6, 7, 9, 11, 12, 13};
-    rising.normalise();
-    falling = rising.copy();
-    falling.w[5] = 3;
-    falling.normalise();
-
-    // Find frames that stop in each weight's halves
-    for (int halves = 2; halves <= 11; halves++) wanted.push_back(halves);
-    find_stops(rising, wanted, 600, picked, picked_cfg);
-    for (int weight = 1; weight <= 5; weight++)
-      if (!picked.exists(2 * weight) && !picked.exists(2 * weight + 1))
-        $fatal(1, "mode6_early_weight: no frame stops in the halves of w_%0d", weight);
-
-    // Send them with w_6 below every other weight
+    // Send every frame with its rising weights, then with w_6 lowered
     env.baseline();
-    top.set_cfg(falling);
-    foreach (picked[halves]) begin
-      space_after(picked[halves], previous, 192);
-      $display("mode6_early_weight: %s, sent with %s", picked[halves].label, falling.text());
-      env.src.send(picked[halves]);
-      previous = picked[halves];
-    end
-    env.expect_all_out(picked.size());
+    for (int pass_index = 0; pass_index < 2; pass_index++)
+      foreach (frames[i]) begin
+        mgw_cfg cfg = pass_index ? falling[i] : rising[i];
+        top.set_cfg(cfg);
+        space_after(frames[i], previous, 192);
+        $display("mode6_early_weight: %s, sent with %s", frames[i].label, cfg.text());
+        env.src.send(frames[i]);
+        previous = frames[i];
+      end
+    env.expect_all_out(2 * frames.size());
     check_mode6_results(0);
-    foreach (env.results[i])
-      if (env.results[i].status[`MGW_STS_EARLY])
-        $fatal(1, "mode6_early_weight: seq %0d stopped early with w_6 below w_1 to w_5",
-               env.results[i].expected.seq);
-    $display("mode6_early_weight: %0d frames ran every half", env.results.size());
+    foreach (frames[i]) begin
+      bit [31:0] stopped = env.results[i].status;
+      bit [31:0] held = env.results[i+frames.size()].status;
+      if (stopped[`MGW_STS_HALVES] != built[i] || !stopped[`MGW_STS_EARLY])
+        $fatal(1, "mode6_early_weight: frame built to stop after %0d halves gave status 0x%08h",
+               built[i], stopped);
+      if (held[`MGW_STS_HALVES] != 12 || held[`MGW_STS_EARLY])
+        $fatal(1, "mode6_early_weight: seq %0d stopped with w_6 below w_1 to w_5, status 0x%08h",
+               held[15:0], held);
+    end
+    $display("mode6_early_weight: stops after 2 to 11 halves, all 12 halves with w_6 lowered");
   endtask
 
   // Sweep iterations and windows, fail late and stop early after every half
@@ -796,6 +795,7 @@ class mgw_iter6_tests;
   // Write CTRL by bytes and decode a frame under each setting
   task ctrl_step(bit [31:0] data, bit [3:0] strobe, bit [31:0] expected, string what);
     int first = env.results.size();
+    int sof = env.sof_count;
     env.apb.write(12'h008, data, strobe);
     top.expect_reg(12'h008, expected, what);
     if (env.shadow.ctrl_word() != expected)
@@ -805,8 +805,9 @@ class mgw_iter6_tests;
     repeat (8) @(posedge vif.clk);
     top.expect_reg(12'h020, expected, {what, ", active"});
     env.drain();
-    if (env.results.size() != first + 1 || env.frames_missing != 0)
-      $fatal(1, "ctrl bytes: %s, %0d frames out", what, env.results.size() - first);
+    if (env.sof_fate[sof] != FATE_KEPT || env.results.size() != first + 1 || env.frames_missing != 0)
+      $fatal(1, "ctrl bytes: %s, start of frame %s, %0d frames out", what, env.sof_fate[sof].name(),
+             env.results.size() - first);
     if (env.results[first].expected.cfg.ctrl_word() != expected)
       $fatal(1, "ctrl bytes: %s, frame took 0x%08h", what,
              env.results[first].expected.cfg.ctrl_word());
