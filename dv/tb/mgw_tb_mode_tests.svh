@@ -28,7 +28,7 @@ class mgw_mode_tests;
     name  = test_name;
     case (name)
       "mode6_throughput", "mode_change", "mode_change_stall", "mode6_presetn", "mode6_rst_n",
-          "mode6_close_starts", "decode_last_reads":
+          "mode6_close_starts", "decode_last_reads", "set_free_edges":
       start_model();
       default: begin
         taken = 0;
@@ -42,6 +42,7 @@ class mgw_mode_tests;
       "mode6_presetn": test_presetn();
       "mode6_rst_n": test_rst_n();
       "decode_last_reads": test_last_reads();
+      "set_free_edges": test_set_free_edges();
       default: test_close_starts();
     endcase
   endtask
@@ -668,5 +669,89 @@ class mgw_mode_tests;
     check_counts(start_counts, first);
     if (frame.fate == SCHED_OUT) kept++;
     else dropped++;
+  endtask
+
+  // Send a start of frame in the cycle its set is freed by a launch, and in the cycle after
+  // Frame F0 is launched either on time (six-iteration mode, with its three followers 128 cycles
+  // apart) or in the cycle after its predecessor's last beat, which egress holds. F4 then wants
+  // F0's set.
+  task test_set_free_edges();
+    int kept = 0;
+    int dropped = 0;
+    env.watchdog = env.cyc + 60000;
+    for (int mode = 0; mode < 2; mode++) begin
+      mgw_cfg cfg = mode_cfg(mode);
+      top.set_cfg(cfg);
+      $display("%s: %s", name, cfg.text());
+      for (int late = 0; late < 2; late++) begin
+        launch_trial(mode, 1, late, kept, dropped);
+        if (mode) launch_trial(mode, 0, late, kept, dropped);
+      end
+    end
+    $display("%s: %0d starts of frame kept, %0d dropped at the launch edge", name, kept, dropped);
+  endtask
+
+  task launch_trial(bit mode, bit held, int late, ref int kept, ref int dropped);
+    longint unsigned start_counts[5];
+    longint          first;
+    int              mark;
+    int              base;
+    int              spacing = held ? (mode ? 192 : 128) : 128;
+    mgw_frame        previous;
+    mgw_sched_frame  owner;
+    mgw_sched_frame  frame;
+    longint          launch;
+    bit              expect_drop = late == 0;
+
+    env.baseline();
+    read_counts(start_counts);
+    first = sched.cyc;
+    mark  = sched.mark();
+    base  = held ? mark + 1 : mark;
+
+    // Hold the predecessor on its last beat and release it just before F4 arrives
+    if (held) env.sink.budget = 119;
+    fork
+      for (int i = 0; i < (held ? 6 : 5); i++) begin
+        mgw_frame next = next_frame(held && i == 0 ? "held" : "set owner");
+        int       gap = spacing;
+        if (i == 0) gap = 0;
+        else if (!held && i == 4) gap = `MGW_LAUNCH_6 + late - 3 * 128;
+        send_spaced(next, previous, gap);
+        previous = next;
+      end
+      if (held) begin
+        longint arrival;
+        do begin
+          @(posedge vif.clk);
+          #1;
+        end while (sched.frames.size() < base + 4);
+        arrival = sched.frames[base+3].t_sof + spacing;
+        wait_cycle(arrival - 3 - late);
+        if (env.out_beat != 119 || !vif.info_tvalid)
+          fail($sformatf("predecessor held at beat %0d", env.out_beat));
+        env.sink.budget = -1;
+      end
+    join
+    env.drain();
+
+    // Check the set rule at the edge, then every frame and counter
+    owner  = sched.frames[base];
+    frame  = sched.frames[base+4];
+    launch = owner.t_launch;
+    $display("%s: %s launched in cycle %0d, %s", name, owner.text(), launch, frame.text());
+    if (held && launch != sched.frames[mark].t_leave + 1)
+      fail($sformatf("launch in cycle %0d, predecessor's last beat in %0d", launch,
+                     sched.frames[mark].t_leave));
+    if (!held && launch != owner.t_sof + `MGW_LAUNCH_6)
+      fail($sformatf("launch in cycle %0d, due %0d", launch, owner.t_sof + `MGW_LAUNCH_6));
+    if (frame.t_sof != launch + late)
+      fail($sformatf("start of frame in cycle %0d, launch in %0d", frame.t_sof, launch));
+    if (expect_drop != (frame.fate == SCHED_DROP_SET))
+      fail($sformatf("%s at %0d cycles after the launch", frame.text(), late));
+    check_outputs(mark, 0);
+    check_counts(start_counts, first);
+    if (expect_drop) dropped++;
+    else kept++;
   endtask
 endclass
