@@ -25,13 +25,22 @@ module mgw_dm_in (
     input  wire                      flow_advance_next
 );
 
+  localparam integer BEAT_W = `MGW_DM_BEAT_W;
   localparam integer QUARTER_W = `MGW_DM_LAST_SYMS * `MGW_DM_SYM_W;
   localparam integer POS_W = `MGW_DM_BEAT_IDX_W;
 
   // Keep three beats, so that a beat can be taken in every line-rate cycle
   localparam integer SLOTS = 12;
 
-  reg tready_reg;
+  reg port_ready_reg;
+  reg head_valid_reg;
+  reg head_mark_reg;
+  reg [BEAT_W-1:0] head_data_reg;
+  reg spare_valid_reg;
+  reg spare_mark_reg;
+  reg [BEAT_W-1:0] spare_data_reg;
+
+  reg gear_ready_reg;
   reg synced_reg;
   reg demap_reg;
   reg [POS_W-1:0] pos_reg;
@@ -43,41 +52,71 @@ module mgw_dm_in (
   wire load_first;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Classify the beat
-  // The gearbox takes the beat's events without the reset, because its state is reset with the
-  // rest and this keeps rst_n off its slots and the ready. The events leaving the block drop a
-  // beat on the edge that samples the reset.
-  wire offer = s_axis_sym_tvalid && tready_reg;
-  wire marked = s_axis_sym_tuser[0];
+  // Register the port
+  // The head register holds the beat that the gearbox sees, and the spare register takes the
+  // beat that arrives while the head waits for room. The port sees only these registers, and its
+  // ready is the spare register's empty flag.
+  wire port_take = s_axis_sym_tvalid && port_ready_reg;
+  wire head_free = !head_valid_reg || gear_ready_reg;
+  wire spare_next = !head_free && (spare_valid_reg || port_take);
+
+  assign s_axis_sym_tready = port_ready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_ready_reg  <= 1'b0;
+      head_valid_reg  <= 1'b0;
+      spare_valid_reg <= 1'b0;
+    end else begin
+      port_ready_reg  <= !spare_next;
+      spare_valid_reg <= spare_next;
+      if (head_free) begin
+        head_valid_reg <= spare_valid_reg || port_take;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!spare_valid_reg) begin
+      spare_mark_reg <= s_axis_sym_tuser[0];
+      spare_data_reg <= s_axis_sym_tdata;
+    end
+    if (head_free) begin
+      head_mark_reg <= spare_valid_reg ? spare_mark_reg : s_axis_sym_tuser[0];
+      head_data_reg <= spare_valid_reg ? spare_data_reg : s_axis_sym_tdata;
+    end
+  end
+
+  // Classify the head beat
+  // The events need no reset term, because a beat taken at the edge that samples the reset never
+  // reaches the head, and one taken earlier belongs to the stream before the reset.
+  wire offer = head_valid_reg && gear_ready_reg;
+  wire marked = head_mark_reg;
   wire at_start = (pos_reg == {POS_W{1'b0}});
   wire opens = offer && (synced_reg ? (at_start || marked) : marked);
   wire cuts = offer && synced_reg && marked && !at_start;
   wire keep = offer && (opens ? table_ready : (synced_reg && demap_reg));
-  wire handshake = offer && rst_n;
-  wire start = opens && rst_n;
-  wire resync = cuts && rst_n;
 
-  assign s_axis_sym_tready = tready_reg;
-  assign group_start = start;
-  assign group_resync = resync;
-  assign group_discard = start && !table_ready;
-  assign flow_start = start;
-  assign flow_flush = resync;
+  assign group_start = opens;
+  assign group_resync = cuts;
+  assign group_discard = opens && !table_ready;
+  assign flow_start = opens;
+  assign flow_flush = cuts;
 
   // Follow the group position
   always @(posedge clk) begin
     if (!rst_n) begin
-      tready_reg <= 1'b0;
+      gear_ready_reg <= 1'b0;
       synced_reg <= 1'b0;
       demap_reg <= 1'b0;
       pos_reg <= {POS_W{1'b0}};
     end else begin
-      tready_reg <= room_next;
-      if (start) begin
+      gear_ready_reg <= room_next;
+      if (opens) begin
         synced_reg <= 1'b1;
         demap_reg <= table_ready;
         pos_reg <= {{(POS_W - 1) {1'b0}}, 1'b1};
-      end else if (handshake && synced_reg) begin
+      end else if (offer && synced_reg) begin
         pos_reg <= pos_reg + 1'b1;
       end
     end
@@ -97,7 +136,7 @@ module mgw_dm_in (
       .start       (opens),
       .flush       (cuts),
       .in_valid    (keep),
-      .in_data     (s_axis_sym_tdata),
+      .in_data     (head_data_reg),
       .advance     (advance),
       .advance_next(flow_advance_next),
       .room_next   (room_next),

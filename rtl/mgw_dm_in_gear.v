@@ -70,55 +70,25 @@ module mgw_dm_in_gear #(
   wire [FILL_W-1:0] fill_next = base + (in_valid ? BEAT_Q : {FILL_W{1'b0}});
   wire restart = flush && (old_reg == {FILL_W{1'b0}});
   wire [INDEX_W-1:0] index_next =
-      restart ? {INDEX_W{1'b0}} : (load ? (at_last ? {INDEX_W{1'b0}} : index_reg + 1'b1) : index_reg);
+      restart ? {INDEX_W{1'b0}} : (step ? (at_last ? {INDEX_W{1'b0}} : index_reg + 1'b1) : index_reg);
   wire [FILL_W-1:0] old_next = start ? base : old_reg - (load_old ? need : {FILL_W{1'b0}});
 
-  // Predict the next edge's take for each outcome of the beat
-  // Every outcome is formed from registers, and the beat's handshake and flush only pick one of
-  // the four at the end.
+  // Predict the next edge's take
   // Hold a frame's first word one edge when its last quarter arrives at this edge. This keeps
   // the frame latency the same for all three frames of a group, because a word that completes
   // right behind a two-word beat would otherwise start one edge late.
-  // The table copies load on the first-word flag alone, which keeps the input ports off their
-  // load enables. The flag also rises at edges that load no word (a hold, a flush or a frame's
-  // waiting first word), and a copy loaded then is harmless, because stage 0 then takes no word.
-  localparam integer OUTCOMES = 4;
-  wire [OUTCOMES-1:0] take_case;
-  wire [OUTCOMES-1:0] at_last_case;
-  wire [OUTCOMES-1:0] head_first_case;
-  wire [OUTCOMES-1:0] room_case;
-  wire [OUTCOMES*FILL_W-1:0] left_case;
-  genvar outcome;
-  generate
-    for (outcome = 0; outcome < OUTCOMES; outcome = outcome + 1) begin : g_outcome
-      wire beat = (outcome % 2) == 1;
-      wire cut = outcome >= 2;
-      wire [FILL_W-1:0] base_then = cut ? old_reg : fill_reg - (take ? need : {FILL_W{1'b0}});
-      wire [FILL_W-1:0] fill_then = base_then + (beat ? BEAT_Q : {FILL_W{1'b0}});
-      wire restart_then = cut && (old_reg == {FILL_W{1'b0}});
-      wire [INDEX_W-1:0] index_then = restart_then ? {INDEX_W{1'b0}} :
-          ((take && !cut) ? (at_last ? {INDEX_W{1'b0}} : index_reg + 1'b1) : index_reg);
-      wire at_last_then = (index_then == LAST_WORD);
-      wire [FILL_W-1:0] need_then = at_last_then ? SHORT_Q : WORD_Q;
-      wire key_then = (index_then == {INDEX_W{1'b0}}) || (index_then == KEY1) || (index_then == KEY2);
-      wire recent_then = beat && (fill_then < need_then + BEAT_Q);
-      wire take_then = advance_next && (fill_then >= need_then) && !(key_then && recent_then);
-      wire [FILL_W-1:0] left_then = fill_then - (take_then ? need_then : {FILL_W{1'b0}});
-      assign take_case[outcome] = take_then;
-      assign at_last_case[outcome] = at_last_then;
-      assign head_first_case[outcome] = (index_then == {INDEX_W{1'b0}}) && (fill_then >= WORD_Q);
-      assign room_case[outcome] = (left_then <= SLOTS_ROOM);
-      assign left_case[outcome*FILL_W+:FILL_W] = left_then;
-    end
-  endgenerate
+  // The table copies load on the first-word flag alone, so the flag also rises at edges that
+  // load no word (a hold, a flush or a frame's waiting first word). A copy loaded then is
+  // harmless, because stage 0 then takes no word.
+  wire at_last_next = (index_next == LAST_WORD);
+  wire [FILL_W-1:0] need_next = at_last_next ? SHORT_Q : WORD_Q;
+  wire key_next = (index_next == {INDEX_W{1'b0}}) || (index_next == KEY1) || (index_next == KEY2);
+  wire recent_next = in_valid && (fill_next < need_next + BEAT_Q);
+  wire take_next = advance_next && (fill_next >= need_next) && !(key_next && recent_next);
+  wire [FILL_W-1:0] left_next = fill_next - (take_next ? need_next : {FILL_W{1'b0}});
+  wire head_first_next = (index_next == {INDEX_W{1'b0}}) && (fill_next >= WORD_Q);
 
-  wire [1:0] outcome_pick = {flush, in_valid};
-  wire take_next = take_case[outcome_pick];
-  wire at_last_next = at_last_case[outcome_pick];
-  wire head_first_next = head_first_case[outcome_pick];
-  wire [FILL_W-1:0] base_go_next = left_case[outcome_pick*FILL_W+:FILL_W];
-
-  assign room_next  = room_case[outcome_pick];
+  assign room_next  = (left_next <= SLOTS_ROOM);
   assign load_first = load && (index_reg == {INDEX_W{1'b0}});
   assign head_first = head_first_reg;
   assign word_data  = word_reg;
@@ -127,41 +97,26 @@ module mgw_dm_in_gear #(
   assign word_last  = last_reg;
   assign word_young = young_reg;
 
-  // Place the offered beat behind the fill whether or not it is taken
-  // Slots past the fill hold nothing, so neither the handshake nor the take of a word reaches the
-  // placement. A flush keeps the slots and places the beat at old_reg, and both places come from
-  // registers, so the flush is left as the last select of every slot bit.
-  // Shift out the word and append the beat
-  // Both outcomes are kept as nets of their own, so that synthesis does not fold the flush into
-  // the placement.
-  reg [SLOTS*QUARTER_W-1:0] slot_go_value;
-  reg [SLOTS*QUARTER_W-1:0] slot_cut_value;
-  (* keep *) wire [SLOTS*QUARTER_W-1:0] slot_go = slot_go_value;
-  (* keep *) wire [SLOTS*QUARTER_W-1:0] slot_cut = slot_cut_value;
+  // Shift out the word and place the beat behind the fill whether or not it is taken
+  // Slots past the fill hold nothing, so neither the beat's valid nor the take of a word reaches
+  // the placement. A flush keeps the slots and places the beat at old_reg.
+  wire [FILL_W-1:0] place = flush ? old_reg : base_go_reg;
   integer slot;
   integer part;
   always @* begin
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_go_value[slot*QUARTER_W+:QUARTER_W]  = slot_reg[slot*QUARTER_W+:QUARTER_W];
-      slot_cut_value[slot*QUARTER_W+:QUARTER_W] = slot_reg[slot*QUARTER_W+:QUARTER_W];
-      if (take && !at_last && slot + 3 < SLOTS) begin
-        slot_go_value[slot*QUARTER_W+:QUARTER_W] = slot_reg[(slot+3)*QUARTER_W+:QUARTER_W];
-      end else if (take && at_last && slot + 1 < SLOTS) begin
-        slot_go_value[slot*QUARTER_W+:QUARTER_W] = slot_reg[(slot+1)*QUARTER_W+:QUARTER_W];
+      slot_next[slot*QUARTER_W+:QUARTER_W] = slot_reg[slot*QUARTER_W+:QUARTER_W];
+      if (step && !at_last && slot + 3 < SLOTS) begin
+        slot_next[slot*QUARTER_W+:QUARTER_W] = slot_reg[(slot+3)*QUARTER_W+:QUARTER_W];
+      end else if (step && at_last && slot + 1 < SLOTS) begin
+        slot_next[slot*QUARTER_W+:QUARTER_W] = slot_reg[(slot+1)*QUARTER_W+:QUARTER_W];
       end
       for (part = 0; part < 4; part = part + 1) begin
-        if ({{(32 - FILL_W) {1'b0}}, base_go_reg} + part == slot) begin
-          slot_go_value[slot*QUARTER_W+:QUARTER_W] = in_data[part*QUARTER_W+:QUARTER_W];
-        end
-        if ({{(32 - FILL_W) {1'b0}}, old_reg} + part == slot) begin
-          slot_cut_value[slot*QUARTER_W+:QUARTER_W] = in_data[part*QUARTER_W+:QUARTER_W];
+        if ({{(32 - FILL_W) {1'b0}}, place} + part == slot) begin
+          slot_next[slot*QUARTER_W+:QUARTER_W] = in_data[part*QUARTER_W+:QUARTER_W];
         end
       end
     end
-  end
-
-  always @* begin
-    slot_next = flush ? slot_cut : slot_go;
   end
 
   // Update the buffer state
@@ -180,7 +135,7 @@ module mgw_dm_in_gear #(
       index_reg <= index_next;
       at_last_reg <= at_last_next;
       take_reg <= take_next;
-      base_go_reg <= base_go_next;
+      base_go_reg <= left_next;
       head_first_reg <= head_first_next;
     end
   end

@@ -9,6 +9,12 @@ module mgw_dm_in_chk (
     input        s_axis_sym_tready,
     input        s_axis_sym_tuser,
     input [63:0] tdata_hash,
+    input        offer,
+    input        marked,
+    input [63:0] head_hash,
+    input        head_valid,
+    input        spare_valid,
+    input        gear_ready,
     input        group_start,
     input        group_resync,
     input        group_discard,
@@ -40,9 +46,13 @@ module mgw_dm_in_chk (
   assert property (@(posedge clk) !rst_n |=> !s_axis_sym_tready)
   else $error("s_axis_sym_tready high after a reset cycle");
 
-  a_no_event_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !group_start && !load)
-  else $error("group event or word load in a reset cycle");
+  a_no_load_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !load)
+  else $error("word load in a reset cycle");
+
+  a_no_event_after_reset_edge :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !group_start && !offer)
+  else $error("group event or offered beat after a reset edge");
 
   // Hold an offered beat until it is taken
   a_sym_stable :
@@ -54,24 +64,63 @@ module mgw_dm_in_chk (
   ))
   else $error("symbol beat withdrawn or changed before it was taken");
 
-  // Tie the group events to accepted beats
+  // Pass every accepted beat to the gearbox once and in order
+  typedef struct packed {
+    logic        mark;
+    logic [63:0] hash;
+  } beat_t;
+  beat_t slice_q[$];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slice_q.delete();
+    end else begin
+      if (offer) begin
+        if (slice_q.size() == 0) begin
+          $error("gearbox offered a beat that the port never took");
+        end else begin
+          if (slice_q[0].mark !== marked || slice_q[0].hash !== head_hash) begin
+            $error("beat reached the gearbox changed or out of order");
+          end
+          void'(slice_q.pop_front());
+        end
+      end
+      if (handshake) slice_q.push_back('{s_axis_sym_tuser, tdata_hash});
+      if (slice_q.size() > 2) $error("input slice holds %0d beats", slice_q.size());
+    end
+  end
+
+  // Keep the port ready while the slice has room
+  a_slice_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n
+  ) |-> s_axis_sym_tready == !spare_valid)
+  else $error("s_axis_sym_tready differs from an empty spare register");
+
+  a_spare_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && spare_valid |-> head_valid)
+  else $error("spare register full with the head empty");
+
+  a_offer_head :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> offer == (head_valid && gear_ready))
+  else $error("offered beat differs from the head beat and gearbox ready");
+
+  // Tie the group events to offered beats
   a_start_on_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && group_start |-> handshake)
-  else $error("group_start without an accepted beat");
+  assert property (@(posedge clk) group_start |-> offer)
+  else $error("group_start without an offered beat");
 
   a_marked_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && handshake && s_axis_sym_tuser |-> group_start)
-  else $error("marked beat accepted without a group start");
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && offer && marked |-> group_start)
+  else $error("marked beat offered without a group start");
 
   a_sync_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && group_start && !synced |-> s_axis_sym_tuser && !group_resync)
+      rst_n && group_start && !synced |-> marked && !group_resync)
   else $error("group start before synchronisation without a mark");
 
   a_resync_marked :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && group_resync |-> group_start && s_axis_sym_tuser && synced)
+      rst_n && group_resync |-> group_start && marked && synced)
   else $error("resynchronisation without a marked group start");
 
   a_discard :
@@ -90,8 +139,8 @@ module mgw_dm_in_chk (
 
   a_ready_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && s_axis_sym_tready && !flow_flush |-> fill - removed <= SLOTS - 4)
-  else $error("s_axis_sym_tready high with no room");
+      rst_n && gear_ready && !flow_flush |-> fill - removed <= SLOTS - 4)
+  else $error("gearbox ready with no room");
 
   // Change stage 0 only at advancing edges, or drop a young word at a flush
   a_load_on_advance :
@@ -179,6 +228,12 @@ bind mgw_dm_in mgw_dm_in_chk u_dm_in_chk (
     .s_axis_sym_tready(s_axis_sym_tready),
     .s_axis_sym_tuser (s_axis_sym_tuser[0]),
     .tdata_hash       (s_axis_sym_tdata[63:0] ^ s_axis_sym_tdata[4095:4032]),
+    .offer            (offer),
+    .marked           (head_mark_reg),
+    .head_hash        (head_data_reg[63:0] ^ head_data_reg[4095:4032]),
+    .head_valid       (head_valid_reg),
+    .spare_valid      (spare_valid_reg),
+    .gear_ready       (gear_ready_reg),
     .group_start      (group_start),
     .group_resync     (group_resync),
     .group_discard    (group_discard),
