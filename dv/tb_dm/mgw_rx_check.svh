@@ -13,23 +13,15 @@ typedef enum {
   RX_SCHED_FILL,
   RX_SCHED_WAIT,
   RX_SCHED_DECODE,
-  RX_SCHED_OUT,
   RX_SCHED_DROP_SET,
+  RX_SCHED_DROP_MODE,
   RX_SCHED_DROP_DECODE,
   RX_SCHED_ABORT
 } mgw_rx_sched_e;
 
-// What the schedule knows of a set, a channel or a read at a given edge
-typedef enum {
-  RX_FREE,
-  RX_BUSY,
-  RX_LATER,
-  RX_UNSURE
-} mgw_rx_state_e;
-
 typedef class mgw_rx_expect;
 
-// A frame from its first LLR beat on, with the edges where the decoder may take its start
+// A frame from its first LLR beat on, with the cycles in which the decoder takes its beats
 class mgw_rx_frame;
   int            seq;
   int            group;
@@ -41,41 +33,60 @@ class mgw_rx_frame;
   bit            started = 0;
   mgw_rx_dec_cfg cfg;
 
-  // Decoder occupancy: a frame dropped at its start of frame is never held, and a held frame
-  // leaves at the edge in left_at
+  // Beat 127 at the decoder, or -1 while it has not come or never will
+  longint        fill_end = -1;
+  bit            tail_lost = 0;
+  bit            cut = 0;
+
+  // Fate: a frame dropped at its start of frame is never held, and a held frame leaves in
+  // cycle left_at
   bit            dropped = 0;
   bit            mode_dropped = 0;
+  bit            aborted = 0;
   longint        left_at = -1;
 
-  // Schedule: the set, the edges of beat 127 at the decoder, the decode start or drop, and the
-  // launch and reads that egress shows
+  // Schedule: the set, the two slot starts considered, the decode start or drop, and the launch
+  // and reads that egress shows
   mgw_rx_sched_e sched = RX_SCHED_NONE;
   int            set = -1;
-  bit            keep_pending = 0;
-  longint        fill_lo = -1;
-  longint        fill_hi = -1;
-  longint        start_lo = -1;
-  longint        start_hi = -1;
-  longint        drop_lo = -1;
-  longint        drop_hi = -1;
+  longint        slot_first = -1;
+  longint        start = -1;
+  longint        drop_at = -1;
   longint        due = -1;
   longint        launch = -1;
-  longint        read_at = -1;
+  longint        read_done = -1;
   longint        done_at = -1;
   mgw_rx_expect  record;
+
+  // Cycle in which the frame gave its set back, or -1 while it holds it
+  function longint freed_at();
+    case (sched)
+      RX_SCHED_DROP_DECODE: return drop_at;
+      RX_SCHED_ABORT:       return left_at;
+      RX_SCHED_DECODE:      return launch;
+      default:              return -1;
+    endcase
+  endfunction
 endclass
 
 class mgw_rx_expect;
   int            seq;
   int            group;
   int            frame;
-  mgw_rx_fate_e  fate = RX_FRAME_KEPT;
+  bit            complete = 0;
   mgw_rx_frame   source_frame;
   mgw_rx_dec_cfg cfg;
   byte           info[RX_INFO_BITS];
   int            res[24];
   bit [31:0]     status;
   mgw_rx_bits_t  sent;
+
+  // Kept frames leave, dropped and aborted ones never do
+  function mgw_rx_fate_e fate();
+    if (source_frame.dropped) return RX_FRAME_DROPPED;
+    if (source_frame.aborted || !complete) return RX_FRAME_ABORTED;
+    return RX_FRAME_KEPT;
+  endfunction
 endclass
 
 class mgw_rx_checker;
@@ -86,19 +97,24 @@ class mgw_rx_checker;
   longint              watchdog = 400000;
   bit                  verbose = 0;
 
-  // Frame latency of the demapper, and how late a start of frame can reach the decoder when
-  // the symbols do not follow the line-rate pattern
-  int                  lat_dm;
-  int                  sof_slack = 40;
+  // Demapper output timing: a word is taken lat_word (and one more for the first word of a
+  // frame) cycles after its last symbol beat, and an LLR beat is first valid lat_llr cycles after
+  // the word that completes it, each no earlier than one cycle after the one before
+  int                  lat_word = 2;
+  int                  lat_llr;
+  longint              word_at = -1000;
+  longint              llr_at = -1000;
+  int                  next_word = 0;
+  int                  next_llr = 0;
+  longint              llr_valid[RX_GROUP_OUT_BEATS];
 
-  // Spans from a frame's first to its last completing symbol beat that the decoder surely
-  // keeps or surely aborts, less or more than 127 + G by these margins. The specification
-  // gives no latency for a frame's last beat, so a margin is left for it: two cycles at the
-  // line rate and five otherwise, against up to one and four measured in the demapper's own
-  // tests.
-  int                  keep_margin_exact = 2;
-  int                  keep_margin_other = 5;
-  int                  abort_margin = 17;
+  // Egress has read a set at slot start S once beat read_beat of the frame in it was first valid
+  // in cycle S - 2 or earlier
+  int                  read_beat = 111;
+
+  // The decoder's schedule is followed this many cycles behind the ports, so that every launch
+  // and read of egress that a decision depends on has shown on m_axis_info
+  int                  lag;
 
   // Demapper registers
   bit                  dm_valid = 0;
@@ -129,16 +145,20 @@ class mgw_rx_checker;
   int                  resyncs = 0;
   int                  group_table[$];
   int                  group_syms[];
-  longint              beat_time[RX_GROUP_BEATS];
   mgw_rx_frame         open_frame;
   mgw_rx_frame         last_closed;
   mgw_rx_frame         sof_q[$];
   longint              sof_taken[$];
+
+  // Symbol beat accepted in the cycle before, which the demapper takes in this one
+  bit                  beat_held = 0;
+  bit [4095:0]         beat_held_data;
+  bit                  beat_held_mark;
+  longint              beat_held_at;
   int                  seq_next = 0;
 
   // Decoder occupancy and the running mode
   mgw_rx_frame         held[$];
-  mgw_rx_frame         cut_pending;
   int                  running_mode = 0;
   mgw_rx_frame         sof_log[$];
   int                  mode_drops = 0;
@@ -158,7 +178,10 @@ class mgw_rx_checker;
   int                  frames_dropped = 0;
   int                  aborted_by_resync = 0;
   int                  aborted_by_gap = 0;
+  int                  tails_lost = 0;
+  int                  heads_lost = 0;
   int                  longest_kept_span = 0;
+  int                  shortest_aborted_span = 1000000;
   bit                  check_sent = 0;
   int                  halves_seen[int];
   bit [31:0]           status_seen[int];
@@ -174,38 +197,28 @@ class mgw_rx_checker;
   int                  latency_bounded = 0;
 
   // Decoder schedule
-  bit                  predict_drops = 0;
   longint              c0 = 0;
+  longint              decided = 0;
+  mgw_rx_frame         arrive_q[$];
+  mgw_rx_frame         in_frame;
   mgw_rx_frame         set_owner[`MGW_SETS];
   mgw_rx_frame         set_reader[`MGW_SETS];
   int                  fill_pointer = 0;
-  longint              channel_lo[2] = '{0, 0};
-  longint              channel_hi[2] = '{0, 0};
-  mgw_rx_frame         set_q[$];
+  longint              channel_free[2] = '{0, 0};
   mgw_rx_frame         decode_q[$];
   mgw_rx_frame         launch_q[$];
-  mgw_rx_frame         fill_open;
-  mgw_rx_frame         keep_open;
   bit                  out_valid_seen = 0;
+  bit                  read_seen = 0;
   int                  set_drops = 0;
   int                  decode_drops = 0;
   int                  decode_starts = 0;
-  int                  gap_keeps_by_next = 0;
-
-  // A frame's last LLR beat reaches the decoder no earlier than LAT_DM - 1 cycles after the
-  // symbol beat that completes it, the pipeline without the first word's wait, and before the
-  // next frame's first beat. With no next frame it is taken to come within fill_cap cycles.
-  int                  fill_cap = 64;
-
-  // Egress reads the decision store ahead of its beats. A set counts as read once the last beat
-  // is taken and as unread until beat read_beat is taken.
-  int                  read_beat = 95;
+  int                  second_slot_starts = 0;
+  int                  reads_near_start = 0;
+  int                  launches_near_sof = 0;
 
   // Output sink of the drop tests
   bit                  sink_on = 0;
   int                  sink_ready_percent = 100;
-  mgw_rx_frame         sink_forced;
-  int                  sink_holds = 0;
 
   // Output hold
   bit                  info_held = 0;
@@ -218,7 +231,8 @@ class mgw_rx_checker;
     this.vif  = vif;
     this.hard = hard;
     this.src  = src;
-    lat_dm    = hard ? 12 : 14;
+    lat_llr   = hard ? 10 : 12;
+    lag       = `MGW_EG_OUT_LAT + 4;
     group_syms = new[RX_GROUP_SYMS];
     out_info = new[RX_INFO_BITS];
     mgw_dm_dpi_clear(RX_SLOT_SHADOW);
@@ -248,23 +262,11 @@ class mgw_rx_checker;
     return word;
   endfunction
 
-  // Symbol beats follow the line-rate pattern, so a start of frame reaches the decoder exactly
-  // LAT_DM cycles after the beat that completes it
-  function bit exact();
-    return src != null && mgw_rx_source::line_subset(src.pace_now) && !src.off_pattern;
-  endfunction
-
-  // Refuse a decoder register event at an edge where a start of frame may or may not be taken,
-  // and count those that land within two cycles of one
+  // Count decoder register events that land within two cycles of a start of frame
   function void decoder_event(string what);
-    foreach (sof_q[i]) begin
-      if (sof_q[i].sof_last > sof_q[i].sof_first && cyc >= sof_q[i].sof_first &&
-          cyc <= sof_q[i].sof_last)
-        $fatal(1, "checker: %s at cycle %0d, while the start of seq %0d may be taken, is not predicted",
-               what, cyc, sof_q[i].seq);
-      if (sof_q[i].sof_first - cyc <= 2) dec_events_near_sof++;
-    end
+    foreach (sof_q[i]) if (sof_q[i].sof_first - cyc <= 2) dec_events_near_sof++;
     foreach (sof_taken[i]) if (cyc - sof_taken[i] <= 2) dec_events_near_sof++;
+    if (verbose) $display("[%0d] checker: %s", cyc, what);
   endfunction
 
   // Track a completed APB write
@@ -310,12 +312,13 @@ class mgw_rx_checker;
   endfunction
 
   // Apply a pending commit at a group start
-  function void group_start(bit resync);
+  function void group_start(bit resync, longint accepted);
     if (resync) begin
       resyncs++;
-      cut_group();
+      cut_group(accepted);
     end
     open_frame = null;
+    demap_restart(resync, accepted);
     if (dm_pending && presetn_prev) begin
       mgw_dm_dpi_copy(RX_SLOT_ACTIVE, RX_SLOT_SHADOW);
       dm_valid = 1;
@@ -338,63 +341,83 @@ class mgw_rx_checker;
                group_demapped ? "demapped" : "discarded", table_id, resync ? " (resync)" : "");
   endfunction
 
-  // Decide what a resynchronisation leaves of the frames of the cut group
-  function void cut_group();
-    mgw_rx_frame frame = open_frame;
-    longint      first_edge;
-    longint      last_edge;
-    if (keep_open != null)
-      $fatal(1, "checker: resync at cycle %0d before the start of frame that would keep seq %0d, not predicted",
-             cyc, keep_open.seq);
-    if (frame != null) begin
-      first_edge = frame.t_first + lat_dm - 1;
-      last_edge  = exact() ? frame.t_first + lat_dm : frame.sof_last;
-      if (cyc >= first_edge && cyc <= last_edge)
-        $fatal(1, "checker: resync at cycle %0d, while the first LLR beat of seq %0d may be on its way, is not predicted",
-               cyc, frame.seq);
-      if (cyc < first_edge) begin
+  // Group beat that holds the last quarter of a word
+  static function int word_beat(int word);
+    return word == RX_GROUP_WORDS - 1 ? RX_GROUP_BEATS - 1 : (3 * word + 2) / 4;
+  endfunction
 
-        // The first LLR beat is discarded, so the decoder never sees this frame
-        if (sof_q.size() == 0 || sof_q[$] != frame)
-          $fatal(1, "checker: cut frame seq %0d is not the last start of frame due", frame.seq);
-        void'(sof_q.pop_back());
-        seq_next = (seq_next - 1) & 16'hFFFF;
-        if (verbose) $display("[%0d] checker: seq %0d cut before it left", cyc, frame.seq);
-      end else if (frame.dropped) begin
-        push_dropped(frame);
-      end else begin
-
-        // The decoder aborts the frame at the next start of frame it sees, or at its overrun
-        // edge when the new group brings none
-        frame.left_at = frame.sof_last + 127 + frame.cfg.idle_allowance();
-        cut_pending = frame;
-        push_aborted(frame);
-        aborted_by_resync++;
-        schedule_abort(frame);
+  // Time the words and LLR beats that a symbol beat at group position completes
+  function void demap_timing(int position, longint accepted);
+    while (next_word < RX_GROUP_WORDS && word_beat(next_word) == position) begin
+      bit     first = next_word == 0 || next_word == 114 || next_word == 228;
+      longint earliest = accepted + lat_word + (first ? 1 : 0);
+      word_at = earliest > word_at + 1 ? earliest : word_at + 1;
+      while (next_llr < RX_GROUP_OUT_BEATS && (8 * next_llr + 7) / 9 == next_word) begin
+        llr_at = word_at + lat_llr > llr_at + 1 ? word_at + lat_llr : llr_at + 1;
+        llr_valid[next_llr] = llr_at;
+        next_llr++;
       end
+      next_word++;
     end
+  endfunction
+
+  // Start the timing of a new group. A cut keeps the words and beats due by the cycle after the
+  // marked beat, and the new group's first word comes later than any of them.
+  function void demap_restart(bit resync, longint accepted);
+    if (resync && word_at > accepted + 1) word_at = accepted + 1;
+    if (resync && llr_at > accepted + 1) llr_at = accepted + 1;
+    next_word = 0;
+    next_llr  = 0;
+  endfunction
+
+  // Tell whether an LLR beat first valid in cycle due leaves after a resync whose marked beat
+  // was accepted in cycle accepted
+  function bit leaves_after_cut(longint due, longint accepted);
+    return due <= accepted + 1;
+  endfunction
+
+  // Decide what a resynchronisation leaves of the frames of the cut group
+  function void cut_group(longint accepted);
+    mgw_rx_frame frame = open_frame;
     if (last_closed != null && last_closed.group == groups_started - 1 &&
-        cyc <= last_closed.t_last + lat_dm + 4)
-      $fatal(1, "checker: resync at cycle %0d, while the last LLR beats of seq %0d may be on their way, is not predicted",
-             cyc, last_closed.seq);
+        last_closed.fill_end >= 0 && !leaves_after_cut(last_closed.fill_end, accepted)) begin
+
+      // Beat 127 of the frame before is discarded, so the decoder aborts that frame too
+      last_closed.fill_end  = -1;
+      last_closed.tail_lost = 1;
+      tails_lost++;
+      $display("[%0d] checker: resync discards beat 127 of seq %0d", cyc, last_closed.seq);
+    end
+    if (frame == null) return;
+    frame.cut = 1;
+    if (!leaves_after_cut(frame.sof_first, accepted)) begin
+
+      // The first LLR beat is discarded, so the decoder never sees this frame
+      if (sof_q.size() == 0 || sof_q[$] != frame || arrive_q.size() == 0 || arrive_q[$] != frame)
+        $fatal(1, "checker: cut frame seq %0d is not the last start of frame due", frame.seq);
+      void'(sof_q.pop_back());
+      void'(arrive_q.pop_back());
+      seq_next = (seq_next - 1) & 16'hFFFF;
+      heads_lost++;
+      $display("[%0d] checker: resync discards the first LLR beat of seq %0d", cyc, frame.seq);
+      return;
+    end
+    push_record(frame);
   endfunction
 
   // Give a frame its sequence number where its first LLR beat completes; the decoder takes its
   // settings when the start of frame reaches it
-  function void frame_start(int f);
+  function void frame_start(int f, longint accepted);
     mgw_rx_frame frame = new();
-    frame.seq     = seq_next;
-    frame.group   = groups_started - 1;
-    frame.frame   = f;
-    frame.t_first = cyc;
-    frame.sof_first = cyc + lat_dm;
-    frame.sof_last  = exact() ? frame.sof_first : frame.sof_first + sof_slack;
-    if (cut_pending != null) begin
-      if (frame.sof_first < cut_pending.left_at) cut_pending.left_at = frame.sof_first;
-      cut_pending = null;
-    end
+    frame.seq       = seq_next;
+    frame.group     = groups_started - 1;
+    frame.frame     = f;
+    frame.t_first   = accepted;
+    frame.sof_first = llr_valid[128*f];
+    frame.sof_last  = frame.sof_first;
     open_frame = frame;
     sof_q.push_back(frame);
+    arrive_q.push_back(frame);
     seq_next = (seq_next + 1) & 16'hFFFF;
   endfunction
 
@@ -408,47 +431,12 @@ class mgw_rx_checker;
       end
       frame.cfg     = dec_active.copy();
       frame.started = 1;
-      next_start(frame);
-      decoder_take(frame);
       sof_taken.push_back(cyc);
+      sof_log.push_back(frame);
       if (verbose)
         $display("[%0d] checker: seq %0d starts with %s", cyc, frame.seq, frame.cfg.text());
     end
     while (sof_taken.size() > 0 && cyc - sof_taken[0] > 2) void'(sof_taken.pop_front());
-  endfunction
-
-  // Decide whether the decoder keeps a start of frame. It drops a frame of another mode than the
-  // running mode while it holds any frame, and a frame that leaves at the edge of the start of
-  // frame still counts as held.
-  function void decoder_take(mgw_rx_frame frame);
-    int     surely = 0;
-    int     maybe = 0;
-    mgw_rx_frame still[$];
-    foreach (held[i]) begin
-      if (held[i].left_at >= 0 && held[i].left_at < frame.sof_first) continue;
-      still.push_back(held[i]);
-      if (held[i].left_at >= 0 && held[i].left_at < frame.sof_last) maybe++;
-      else surely++;
-    end
-    held = still;
-    if (surely == 0 && maybe != 0 && frame.cfg.mode != running_mode)
-      $fatal(1, "checker: start of seq %0d in mode %0d may or may not find the decoder empty, not predicted",
-             frame.seq, frame.cfg.mode ? 6 : 4);
-    if (held.size() == 0) begin
-      if (frame.cfg.mode != running_mode) mode_starts++;
-      running_mode = frame.cfg.mode;
-    end else if (frame.cfg.mode != running_mode) begin
-      frame.dropped      = 1;
-      frame.mode_dropped = 1;
-      mode_drops++;
-    end
-    if (!frame.dropped) held.push_back(frame);
-    if (!frame.dropped && predict_drops) set_q.push_back(frame);
-    sof_log.push_back(frame);
-    if (verbose || frame.dropped)
-      $display("[%0d] checker: seq %0d (group %0d frame %0d) in mode %0d %s, %0d frames held in mode %0d",
-               cyc, frame.seq, frame.group, frame.frame, frame.cfg.mode ? 6 : 4,
-               frame.dropped ? "dropped at its start" : "kept", held.size(), running_mode ? 6 : 4);
   endfunction
 
   // Commit strobes of system commits reach the decoder as a write of 1 to COMMIT
@@ -460,29 +448,20 @@ class mgw_rx_checker;
     end
   endfunction
 
-  function void push_dropped(mgw_rx_frame frame);
+  // Queue the record of a frame in sequence order; its fate is read when it is passed over
+  function mgw_rx_expect push_record(mgw_rx_frame frame);
     mgw_rx_expect record = new();
     record.seq   = frame.seq;
     record.group = frame.group;
     record.frame = frame.frame;
-    record.fate  = RX_FRAME_DROPPED;
     record.source_frame = frame;
+    frame.record = record;
     expect_q.push_back(record);
+    return record;
   endfunction
 
-  function void push_aborted(mgw_rx_frame frame);
-    mgw_rx_expect record = new();
-    record.seq   = frame.seq;
-    record.source_frame = frame;
-    record.group = frame.group;
-    record.frame = frame.frame;
-    record.fate  = RX_FRAME_ABORTED;
-    expect_q.push_back(record);
-    if (verbose) $display("[%0d] checker: seq %0d will be aborted", cyc, frame.seq);
-  endfunction
-
-  // Predict a frame from the symbols with the group's table
-  function void frame_expect(int f);
+  // Predict a frame from the symbols with the group's table, once its last symbol beat is in
+  function void frame_expect(int f, longint accepted);
     mgw_rx_frame  frame = open_frame;
     mgw_rx_expect record;
     byte          llr[RX_FRAME_BITS];
@@ -490,44 +469,17 @@ class mgw_rx_checker;
     int           model_cfg[24];
     int           first_sym = (RX_FRAME_BITS * f) / 6;
     int           last_sym = (RX_FRAME_BITS * f + RX_FRAME_BITS - 1) / 6;
-    int           span;
-    int           keep_span;
-    int           abort_span;
     open_frame   = null;
-    frame.t_last = cyc;
+    frame.t_last = accepted;
+    frame.fill_end = llr_valid[128*f+127];
     last_closed  = frame;
-    if (!frame.started)
-      $fatal(1, "checker: seq %0d complete before its start of frame was taken", frame.seq);
+    record = push_record(frame);
+    record.complete = 1;
 
     // Pass over a frame dropped at its start, whose beats the decoder discards unchecked
-    if (frame.dropped) begin
-      push_dropped(frame);
-      return;
-    end
-
-    // The decoder aborts a frame whose beats take longer than the idle allowance of its mode.
-    // With its start of frame at a known edge, a frame is surely aborted once its last beat,
-    // LAT_DM - 1 cycles or more after its symbols, misses the allowance, and a span between
-    // that and the keep margin is kept if the next start of frame comes within 128 + G cycles.
-    span = int'(frame.t_last - frame.t_first);
-    keep_span = 127 + frame.cfg.idle_allowance() -
-        (frame.sof_first == frame.sof_last ? keep_margin_exact : keep_margin_other);
-    abort_span = frame.sof_first == frame.sof_last ? 129 + frame.cfg.idle_allowance() :
-        127 + frame.cfg.idle_allowance() + abort_margin;
-    if (span > keep_span && span < abort_span) begin
-      if (frame.sof_first != frame.sof_last)
-        $fatal(1, "checker: seq %0d spans %0d cycles of symbol beats, between %0d (kept) and %0d (aborted), not predicted",
-               frame.seq, span, keep_span, abort_span);
-      frame.keep_pending = 1;
-    end
-    if (span >= abort_span) begin
-      frame.left_at = frame.sof_last + 127 + frame.cfg.idle_allowance();
-      push_aborted(frame);
-      aborted_by_gap++;
-      schedule_abort(frame);
-      return;
-    end
-    if (span > longest_kept_span) longest_kept_span = span;
+    if (frame.dropped) return;
+    if (!frame.started)
+      $fatal(1, "checker: seq %0d complete before its start of frame was taken", frame.seq);
 
     for (int s = first_sym; s <= last_sym; s++) begin
       int label = hard ? mgw_dm_dpi_label(RX_SLOT_ACTIVE, group_syms[s]) : 0;
@@ -537,61 +489,61 @@ class mgw_rx_checker;
         llr[n] = hard ? byte'((label >> b) & 1) : byte'(mgw_dm_dpi_llr(RX_SLOT_ACTIVE, group_syms[s], b));
       end
     end
-    record = new();
-    record.seq   = frame.seq;
-    record.group = frame.group;
-    record.frame = f;
-    record.source_frame = frame;
-    record.cfg   = frame.cfg;
-    frame.record = record;
+    record.cfg = frame.cfg;
     record.cfg.to_model(hard, model_cfg);
     mgw_rx_model_decode(model_cfg, llr, info, record.res);
     record.info = info;
     record.status = mgw_rx_model_status(record.res, record.seq);
     if (check_sent && src != null && record.group < src.started.size())
       record.sent = src.started[record.group].info[f];
-    expect_q.push_back(record);
-    frames_expected++;
-    fill_done(frame);
-    if (frame.keep_pending) keep_open = frame;
     if (verbose)
       $display("[%0d] checker: seq %0d expected from group %0d frame %0d, %s, status 0x%08h", cyc,
                record.seq, record.group, f, record.cfg.text(), record.status);
   endfunction
 
-  // Follow the demapper's group count
+  // Hold each accepted symbol beat for a cycle, because the demapper takes it one cycle later
   function void symbol_step();
-    bit [4095:0] data;
-    bit          mark;
+    if (beat_held) begin
+      beat_held = 0;
+      symbol_take(beat_held_data, beat_held_mark, beat_held_at, 1);
+    end
     if (!(vif.sym_tvalid && vif.sym_tready)) return;
-    data = vif.sym_tdata;
-    mark = vif.sym_tuser[0];
+    beat_held      = 1;
+    beat_held_data = vif.sym_tdata;
+    beat_held_mark = vif.sym_tuser[0];
+    beat_held_at   = cyc;
+  endfunction
+
+  // Follow the demapper's group count. A beat taken just before rst_n still starts its group,
+  // but none of its frames.
+  function void symbol_take(bit [4095:0] data, bit mark, longint accepted, bit frames);
     if (!synced) begin
       if (!mark) return;
       synced = 1;
       beat = 0;
-      group_start(0);
+      group_start(0, accepted);
     end else if (beat == RX_GROUP_BEATS) begin
       beat = 0;
       if (!mark) flywheel_starts++;
-      group_start(0);
+      group_start(0, accepted);
     end else if (mark) begin
-      group_start(1);
+      group_start(1, accepted);
       beat = 0;
     end
-    beat_time[beat] = cyc;
+    if (!frames) return;
     for (int k = 0; k < RX_SYMS_PER_BEAT; k++) group_syms[beat*RX_SYMS_PER_BEAT+k] = data[32*k+:32];
     if (group_demapped) begin
+      demap_timing(beat, accepted);
       case (beat)
-        0:   frame_start(0);
-        86:  frame_start(1);
-        171: frame_start(2);
+        0:   frame_start(0, accepted);
+        86:  frame_start(1, accepted);
+        171: frame_start(2, accepted);
         default: ;
       endcase
       case (beat)
-        85:  if (open_frame != null) frame_expect(0);
-        170: if (open_frame != null) frame_expect(1);
-        255: if (open_frame != null) frame_expect(2);
+        85:  if (open_frame != null) frame_expect(0, accepted);
+        170: if (open_frame != null) frame_expect(1, accepted);
+        255: if (open_frame != null) frame_expect(2, accepted);
         default: ;
       endcase
     end
@@ -641,21 +593,29 @@ class mgw_rx_checker;
     finish_frame(user[33:2]);
   endfunction
 
-  // Pass over frames that left no output: those predicted aborted, and any other as missing
+  // Pass over frames that left no output: those predicted aborted or dropped, and any other as
+  // missing
   function void skip_frame(mgw_rx_expect record);
-    if (record.fate == RX_FRAME_ABORTED) begin
-      frames_aborted++;
-      if (verbose) $display("[%0d] checker: seq %0d aborted as predicted", cyc, record.seq);
-    end else if (record.fate == RX_FRAME_DROPPED) begin
-      frames_dropped++;
-      if (verbose) $display("[%0d] checker: seq %0d dropped as predicted", cyc, record.seq);
-    end else begin
-      if (record.source_frame != null && record.source_frame.left_at < 0)
-        record.source_frame.left_at = cyc;
-      $display("[%0d] checker: seq %0d (group %0d frame %0d) did not leave", cyc, record.seq,
-               record.group, record.frame);
-      frames_missing++;
-    end
+    case (record.fate())
+      RX_FRAME_ABORTED: begin
+
+        // A frame that a resync cut may overrun before the next group brings a start of frame
+        frames_aborted++;
+        if (record.source_frame.cut || record.source_frame.tail_lost) aborted_by_resync++;
+        else aborted_by_gap++;
+        if (verbose) $display("[%0d] checker: seq %0d aborted as predicted", cyc, record.seq);
+      end
+      RX_FRAME_DROPPED: begin
+        frames_dropped++;
+        if (verbose) $display("[%0d] checker: seq %0d dropped as predicted", cyc, record.seq);
+      end
+      default: begin
+        frames_expected++;
+        $display("[%0d] checker: seq %0d (group %0d frame %0d) did not leave", cyc, record.seq,
+                 record.group, record.frame);
+        frames_missing++;
+      end
+    endcase
   endfunction
 
   function void finish_frame(bit [31:0] status);
@@ -665,13 +625,13 @@ class mgw_rx_checker;
     while (expect_q.size() > 0 && expect_q[0].seq != seq) skip_frame(expect_q.pop_front());
     if (expect_q.size() == 0) $fatal(1, "checker: output frame seq %0d was not expected", seq);
     record = expect_q.pop_front();
-    if (record.fate == RX_FRAME_ABORTED)
+    if (record.fate() == RX_FRAME_ABORTED)
       $fatal(1, "checker: seq %0d (group %0d frame %0d) left, but the decoder should have aborted it",
              seq, record.group, record.frame);
-    if (record.fate == RX_FRAME_DROPPED)
+    if (record.fate() == RX_FRAME_DROPPED)
       $fatal(1, "checker: seq %0d (group %0d frame %0d) left, but the decoder should have dropped it",
              seq, record.group, record.frame);
-    record.source_frame.left_at = cyc;
+    frames_expected++;
     check_latency(record);
     if (status !== record.status)
       $fatal(1, "checker: seq %0d (group %0d frame %0d) status 0x%08h, model 0x%08h with %s", seq,
@@ -730,284 +690,194 @@ class mgw_rx_checker;
     frame_stalls = 0;
   endfunction
 
-  static function longint lowest(longint values[$]);
-    lowest = values[0];
-    foreach (values[i]) if (values[i] < lowest) lowest = values[i];
+  // Slot starts and channels, counted from the first slot start after rst_n
+  function longint slot_base();
+    return c0 + 15;
   endfunction
 
-  static function longint highest(longint values[$]);
-    highest = values[0];
-    foreach (values[i]) if (values[i] > highest) highest = values[i];
-  endfunction
-
-  // Slot starts and channels
   function longint slot_after(longint t);
-    longint base = c0 + 15;
-    if (t < base) return base;
-    return base + `MGW_SLOT * ((t - base) / `MGW_SLOT + 1);
+    if (t < slot_base()) return slot_base();
+    return slot_base() + `MGW_SLOT * ((t - slot_base()) / `MGW_SLOT + 1);
   endfunction
 
   function int channel_of(longint slot);
-    return int'(((slot - c0 - 15) / `MGW_SLOT) % 2);
+    return int'(((slot - slot_base()) / `MGW_SLOT) % 2);
   endfunction
 
-  // Tell whether the set of owner is free for a start of frame in cycle t. A launch shows as the
-  // first output beat EG_OUT_LAT cycles later, so a launch before t is known by t + 5.
-  function mgw_rx_state_e set_state(mgw_rx_frame owner, longint t);
-    if (owner == null) return RX_FREE;
-    case (owner.sched)
-      RX_SCHED_FILL: return RX_BUSY;
-      RX_SCHED_WAIT: return RX_LATER;
-      RX_SCHED_DECODE, RX_SCHED_OUT: begin
-        if (owner.launch >= 0) return owner.launch < t ? RX_FREE : RX_BUSY;
-        if (t <= owner.due || cyc >= t + `MGW_EG_OUT_LAT - 1) return RX_BUSY;
-        return RX_LATER;
-      end
-      RX_SCHED_DROP_DECODE: begin
-        if (owner.drop_hi < t) return RX_FREE;
-        if (owner.drop_lo >= t) return RX_BUSY;
-        return RX_UNSURE;
-      end
-      default: return RX_FREE;
-    endcase
+  function bit slot_start(longint t);
+    return t >= slot_base() && (t - slot_base()) % `MGW_SLOT == 0;
   endfunction
 
-  function mgw_rx_state_e channel_state(int channel, longint slot);
-    if (channel_hi[channel] <= slot) return RX_FREE;
-    if (channel_lo[channel] > slot) return RX_BUSY;
-    return RX_UNSURE;
-  endfunction
-
-  // Read state of a set at a slot start
-  function mgw_rx_state_e read_state(int set, longint t);
-    mgw_rx_frame reader = set_reader[set];
-    if (reader == null) return RX_FREE;
-    if (reader.done_at >= 0 && reader.done_at < t) return RX_FREE;
-    if (reader.read_at >= 0 && reader.read_at < t) return RX_UNSURE;
-    return RX_BUSY;
-  endfunction
-
-  // Apply the set rule to each start of frame kept for its mode
-  function void set_step();
-    while (set_q.size() > 0) begin
-      mgw_rx_frame   frame = set_q[0];
-      mgw_rx_frame   owner = set_owner[fill_pointer];
-      mgw_rx_state_e first = set_state(owner, frame.sof_first);
-      mgw_rx_state_e last = set_state(owner, frame.sof_last);
-      if (first == RX_LATER || last == RX_LATER) return;
-      void'(set_q.pop_front());
-      if (first == RX_UNSURE || last == RX_UNSURE || first != last)
-        $fatal(1, "checker: start of seq %0d meets set %0d (seq %0d) as it is freed, not predicted",
-               frame.seq, fill_pointer, owner.seq);
-      if (first == RX_BUSY) begin
-        frame.sched   = RX_SCHED_DROP_SET;
-        frame.dropped = 1;
-        frame.left_at = frame.sof_first - 1;
-        set_drops++;
-        $display("[%0d] checker: seq %0d (group %0d frame %0d) dropped at its start, set %0d still holds seq %0d",
-                 cyc, frame.seq, frame.group, frame.frame, fill_pointer, owner.seq);
-      end else begin
-        frame.sched = RX_SCHED_FILL;
-        frame.set   = fill_pointer;
-        set_owner[fill_pointer] = frame;
-        if (verbose) $display("[%0d] checker: seq %0d fills set %0d", cyc, frame.seq, frame.set);
-      end
+  // Follow the decoder's schedule up to the cycle whose every input has shown at the ports
+  function void schedule_step();
+    while (decided < cyc - lag) begin
+      decided++;
+      schedule_cycle(decided);
     end
   endfunction
 
-  // End a fill and move the fill pointer
-  function void fill_done(mgw_rx_frame frame);
-    if (!predict_drops) return;
-    if (frame.sched != RX_SCHED_FILL)
-      $fatal(1, "checker: seq %0d complete before its set was decided", frame.seq);
-    frame.sched   = RX_SCHED_WAIT;
-    frame.fill_lo = cyc + lat_dm - 1;
-    fill_pointer  = (frame.set + 1) % `MGW_SETS;
-    decode_q.push_back(frame);
-    fill_open = frame;
+  // Take the decoder's events of one cycle in the order the specification gives them
+  function void schedule_cycle(longint t);
+    mgw_rx_frame arriving = null;
+    if (arrive_q.size() > 0 && arrive_q[0].sof_first == t) arriving = arrive_q.pop_front();
+    if (arrive_q.size() > 0 && arrive_q[0].sof_first <= t)
+      $fatal(1, "checker: start of seq %0d at cycle %0d was passed over", arrive_q[0].seq, t);
+
+    // Close or abort the frame in progress
+    if (in_frame != null && in_frame.fill_end == t) begin
+      in_frame.sched = RX_SCHED_WAIT;
+      in_frame.slot_first = in_frame.cfg.mode ? slot_after(in_frame.sof_first + `MGW_START_6) :
+                                                slot_after(t + `MGW_FILL_LAT);
+      decode_q.push_back(in_frame);
+      if (t - in_frame.sof_first > longest_kept_span) longest_kept_span = int'(t - in_frame.sof_first);
+      if (verbose) $display("[%0d] checker: seq %0d filled set %0d in cycle %0d", cyc, in_frame.seq,
+                            in_frame.set, t);
+      in_frame = null;
+    end else if (in_frame != null && arriving != null) begin
+      abort(in_frame, t, "cut by the next start of frame");
+    end else if (in_frame != null && t == in_frame.sof_first + 127 + in_frame.cfg.idle_allowance()) begin
+      abort(in_frame, t, "beat 127 not taken in time");
+    end
+
+    if (slot_start(t)) decode_slot(t);
+    if (arriving != null) take_start(arriving, t);
   endfunction
 
-  // Give an aborted frame's set back
-  function void schedule_abort(mgw_rx_frame frame);
+  // Abort the frame in progress and give its set back to the fill pointer
+  function void abort(mgw_rx_frame frame, longint t, string why);
+    frame.sched   = RX_SCHED_ABORT;
+    frame.aborted = 1;
+    frame.left_at = t;
+    fill_pointer  = frame.set;
+    in_frame      = null;
+    if (!frame.cut && !frame.tail_lost && frame.fill_end >= 0 &&
+        frame.fill_end - frame.sof_first < shortest_aborted_span)
+      shortest_aborted_span = int'(frame.fill_end - frame.sof_first);
+    $display("[%0d] checker: seq %0d (group %0d frame %0d) aborted in cycle %0d, %s", cyc, frame.seq,
+             frame.group, frame.frame, t, why);
+  endfunction
+
+  // Apply the mode rule and the set rule to a start of frame
+  function void take_start(mgw_rx_frame frame, longint t);
     mgw_rx_frame still[$];
-    if (!predict_drops || frame.dropped) return;
-    if (frame.sched == RX_SCHED_NONE)
-      $fatal(1, "checker: seq %0d aborted before its set was decided, not predicted", frame.seq);
-    frame.sched  = RX_SCHED_ABORT;
-    fill_pointer = frame.set;
-    foreach (decode_q[i]) if (decode_q[i] != frame) still.push_back(decode_q[i]);
-    decode_q = still;
-    if (fill_open == frame) fill_open = null;
+    mgw_rx_frame owner;
+    foreach (held[i]) if (held[i].left_at < 0 || held[i].left_at >= t) still.push_back(held[i]);
+    held = still;
+    if (!frame.started) $fatal(1, "checker: seq %0d reached the schedule before its settings", frame.seq);
+    if (held.size() == 0) begin
+      if (frame.cfg.mode != running_mode) mode_starts++;
+      running_mode = frame.cfg.mode;
+    end else if (frame.cfg.mode != running_mode) begin
+      frame.sched        = RX_SCHED_DROP_MODE;
+      frame.dropped      = 1;
+      frame.mode_dropped = 1;
+      mode_drops++;
+      $display("[%0d] checker: seq %0d (group %0d frame %0d) in mode %0d dropped at its start, %0d frames held in mode %0d",
+               cyc, frame.seq, frame.group, frame.frame, frame.cfg.mode ? 6 : 4, held.size(),
+               running_mode ? 6 : 4);
+      return;
+    end
+
+    // A start of frame that aborts the frame in progress reuses its set, which the abort gave
+    // back in this cycle
+    owner = set_owner[fill_pointer];
+    if (owner != null && owner.left_at == t && owner.sched == RX_SCHED_ABORT) owner = null;
+    if (owner != null && (owner.freed_at() < 0 || owner.freed_at() >= t)) begin
+      frame.sched   = RX_SCHED_DROP_SET;
+      frame.dropped = 1;
+      set_drops++;
+      $display("[%0d] checker: seq %0d (group %0d frame %0d) dropped at its start, set %0d still holds seq %0d",
+               cyc, frame.seq, frame.group, frame.frame, fill_pointer, owner.seq);
+      return;
+    end
+    if (owner != null && owner.freed_at() == t - 1) launches_near_sof++;
+    frame.sched = RX_SCHED_FILL;
+    frame.set   = fill_pointer;
+    set_owner[fill_pointer] = frame;
+    fill_pointer = (fill_pointer + 1) % `MGW_SETS;
+    held.push_back(frame);
+    in_frame = frame;
+    if (verbose) $display("[%0d] checker: seq %0d fills set %0d from cycle %0d", cyc, frame.seq, frame.set, t);
   endfunction
 
-  // Bound the previous frame's beat 127 by this start of frame
-  function void next_start(mgw_rx_frame frame);
-    if (keep_open != null) begin
-      mgw_rx_frame open = keep_open;
-      keep_open = null;
-      if (frame.sof_first != frame.sof_last || frame.sof_last - open.sof_first > 128 + open.cfg.idle_allowance())
-        $fatal(1, "checker: seq %0d starts %0d cycles after seq %0d, whose span is near its idle allowance, not predicted",
-               frame.seq, frame.sof_last - open.sof_first, open.seq);
-      open.keep_pending = 0;
-      gap_keeps_by_next++;
-      if (verbose) $display("[%0d] checker: seq %0d kept, seq %0d starts %0d cycles after it", cyc,
-                            open.seq, frame.seq, frame.sof_last - open.sof_first);
-    end
-    if (fill_open != null) begin
-      fill_open.fill_hi = frame.sof_last - 1;
-      fill_open = null;
-    end
+  // Tell whether egress has finished reading a set before slot start t
+  function bit set_read(int set, longint t);
+    mgw_rx_frame reader = set_reader[set];
+    if (reader == null) return 1;
+    if (reader.read_done < 0) return 0;
+    return reader.read_done <= t - 2;
   endfunction
 
-  // Collect the outcomes at slot starts first and first + 16
-  function void decode_outcomes(mgw_rx_frame frame, longint first, ref longint starts[$],
-                                ref longint drops[$], ref int unsure_reads);
-    for (int k = 0; k < 2; k++) begin
-      longint        slot = first + `MGW_SLOT * k;
-      mgw_rx_state_e channel = channel_state(channel_of(slot), slot);
-      mgw_rx_state_e read = read_state(frame.set, slot);
-      if (channel == RX_BUSY || read == RX_BUSY) begin
-        if (k == 1) drops.push_back(slot);
+  // Start or drop the frames that consider slot start t
+  function void decode_slot(longint t);
+    mgw_rx_frame still[$];
+    foreach (decode_q[i]) begin
+      mgw_rx_frame frame = decode_q[i];
+      int          channel = channel_of(t);
+      bit          second = t == frame.slot_first + `MGW_SLOT;
+      if (t != frame.slot_first && !second) begin
+        still.push_back(frame);
         continue;
       end
-      starts.push_back(slot);
-      if (channel == RX_FREE && read == RX_FREE) return;
-      if (read == RX_UNSURE) unsure_reads++;
-      if (k == 1) drops.push_back(slot);
-    end
-  endfunction
-
-  // Decide decode starts in frame order
-  function void decode_step();
-    while (decode_q.size() > 0) begin
-      mgw_rx_frame frame = decode_q[0];
-      longint      firsts[$];
-      longint      starts[$];
-      longint      drops[$];
-      int          unsure_reads = 0;
-      int          hold = frame.cfg.mode ? `MGW_DECODE_CYCLES_6 : `MGW_DECODE_CYCLES;
-      if (frame.keep_pending) return;
-      if (frame.cfg.mode) begin
-        for (longint t = frame.sof_first; t <= frame.sof_last; t++) begin
-          longint slot = slot_after(t + `MGW_START_6);
-          if (firsts.size() == 0 || firsts[$] != slot) firsts.push_back(slot);
-        end
-      end else begin
-        longint last = frame.fill_lo + fill_cap;
-        if (frame.fill_hi < 0 && cyc < last) return;
-        if (frame.fill_hi >= 0 && frame.fill_hi < last) last = frame.fill_hi;
-        for (longint t = frame.fill_lo; t <= last; t++) begin
-          longint slot = slot_after(t + `MGW_FILL_LAT);
-          if (firsts.size() == 0 || firsts[$] != slot) firsts.push_back(slot);
-        end
-      end
-      if (cyc < firsts[$] + `MGW_SLOT) return;
-      void'(decode_q.pop_front());
-      foreach (firsts[i]) decode_outcomes(frame, firsts[i], starts, drops, unsure_reads);
-      if (starts.size() != 0 && drops.size() != 0)
-        $fatal(1, "checker: decode start of seq %0d in set %0d between %0d and %0d may start or drop (%0d unsure reads), not predicted",
-               frame.seq, frame.set, firsts[0], firsts[$] + `MGW_SLOT, unsure_reads);
-      if (drops.size() != 0) begin
+      if (set_reader[frame.set] != null && set_reader[frame.set].read_done >= t - 4 &&
+          set_reader[frame.set].read_done <= t)
+        reads_near_start++;
+      if (channel_free[channel] <= t && set_read(frame.set, t)) begin
+        frame.sched = RX_SCHED_DECODE;
+        frame.start = t;
+        frame.due   = frame.sof_first + (frame.cfg.mode ? `MGW_LAUNCH_6 : `MGW_LAUNCH);
+        channel_free[channel] = t + (frame.cfg.mode ? `MGW_DECODE_CYCLES_6 : `MGW_DECODE_CYCLES);
+        set_reader[frame.set] = frame;
+        launch_q.push_back(frame);
+        decode_starts++;
+        if (second) second_slot_starts++;
+        if (verbose)
+          $display("[%0d] checker: seq %0d starts decoding in set %0d at slot start %0d", cyc,
+                   frame.seq, frame.set, t);
+      end else if (second) begin
         frame.sched   = RX_SCHED_DROP_DECODE;
-        frame.drop_lo = lowest(drops);
-        frame.drop_hi = highest(drops);
-        frame.left_at = frame.drop_hi;
-        frame.record.fate = RX_FRAME_DROPPED;
-        frames_expected--;
+        frame.dropped = 1;
+        frame.drop_at = t;
+        frame.left_at = t;
         decode_drops++;
-        $display("[%0d] checker: seq %0d (group %0d frame %0d) dropped at decode start %0d, set %0d still read for seq %0d",
-                 cyc, frame.seq, frame.group, frame.frame, frame.drop_hi, frame.set,
-                 set_reader[frame.set] == null ? -1 : set_reader[frame.set].seq);
-        continue;
-      end
-
-      // Hold each channel the frame may take
-      for (int channel = 0; channel < 2; channel++) begin
-        longint times[$];
-        foreach (starts[i]) if (channel_of(starts[i]) == channel) times.push_back(starts[i]);
-        if (times.size() == 0) continue;
-        if (times.size() == starts.size()) begin
-          channel_lo[channel] = lowest(times) + hold;
-          channel_hi[channel] = highest(times) + hold;
-        end else begin
-          if (lowest(times) + hold < channel_lo[channel]) channel_lo[channel] = lowest(times) + hold;
-          if (highest(times) + hold > channel_hi[channel]) channel_hi[channel] = highest(times) + hold;
-        end
-      end
-      frame.sched    = RX_SCHED_DECODE;
-      frame.start_lo = lowest(starts);
-      frame.start_hi = highest(starts);
-      frame.due      = frame.sof_first + (frame.cfg.mode ? `MGW_LAUNCH_6 : `MGW_LAUNCH);
-      set_reader[frame.set] = frame;
-      launch_q.push_back(frame);
-      decode_starts++;
-      if (verbose)
-        $display("[%0d] checker: seq %0d starts decoding in set %0d at %0d to %0d", cyc, frame.seq,
-                 frame.set, frame.start_lo, frame.start_hi);
+        $display("[%0d] checker: seq %0d (group %0d frame %0d) dropped at decode start %0d, %s",
+                 cyc, frame.seq, frame.group, frame.frame, t,
+                 !set_read(frame.set, t) ? $sformatf("set %0d still read for seq %0d", frame.set,
+                                                     set_reader[frame.set].seq) : "channel busy");
+      end else still.push_back(frame);
     end
+    decode_q = still;
   endfunction
 
   // Follow egress launches and reads
   function void egress_step();
-    mgw_rx_frame head;
-    if (!predict_drops) return;
-    head = launch_q.size() > 0 ? launch_q[0] : null;
+    mgw_rx_frame head = launch_q.size() > 0 ? launch_q[0] : null;
     if (vif.info_tvalid === 1'b1 && out_beat == 0 && !out_valid_seen) begin
       out_valid_seen = 1;
       if (head == null) $fatal(1, "checker: output frame with no decoded frame waiting");
       head.launch = cyc - `MGW_EG_OUT_LAT;
+      if (head.launch < head.due)
+        $fatal(1, "checker: seq %0d launched in cycle %0d, due in %0d", head.seq, head.launch, head.due);
     end
-    if (!(vif.info_tvalid && vif.info_tready) || head == null) return;
-    if (out_beat == read_beat) head.read_at = cyc;
-    if (out_beat != 119) return;
+    if (head == null) return;
+    if (vif.info_tvalid === 1'b1 && out_beat == read_beat && !read_seen) begin
+      read_seen = 1;
+      head.read_done = cyc;
+    end
+    if (!(vif.info_tvalid && vif.info_tready) || out_beat != 119) return;
     if (vif.info_tuser[17:2] != head.seq)
       $fatal(1, "checker: output frame seq %0d, the schedule has seq %0d next", vif.info_tuser[17:2],
              head.seq);
-    head.done_at = cyc;
-    head.sched   = RX_SCHED_OUT;
+    head.done_at   = cyc;
+    head.left_at   = cyc;
     out_valid_seen = 0;
+    read_seen      = 0;
     void'(launch_q.pop_front());
   endfunction
 
-  // Find the decode window of the frame waiting for a set
-  function void decode_window(int set, mgw_rx_frame reader, output longint first, output longint last);
-    mgw_rx_frame frame = set_owner[set];
-    first = -1;
-    last  = -1;
-    if (frame == null || frame == reader || !(frame.sched inside {RX_SCHED_FILL, RX_SCHED_WAIT})) return;
-    last = 64'h7FFF_FFFF_FFFF;
-    if (frame.cfg.mode) begin
-      first = slot_after(frame.sof_first + `MGW_START_6);
-      last  = slot_after(frame.sof_last + `MGW_START_6) + `MGW_SLOT;
-    end else if (frame.sched == RX_SCHED_FILL) begin
-      first = slot_after(frame.sof_first + 127 + `MGW_FILL_LAT);
-    end else begin
-      first = slot_after(frame.fill_lo + `MGW_FILL_LAT);
-      if (frame.fill_hi >= 0)
-        last = slot_after((frame.fill_hi < frame.fill_lo + fill_cap ? frame.fill_hi : frame.fill_lo + fill_cap) +
-                          `MGW_FILL_LAT) + `MGW_SLOT;
-    end
-  endfunction
-
-  // Drive m_axis_info_tready at random. Hold beat read_beat unless the rest of the frame can be
-  // taken back to back before the next decode start into its set, or that start has passed,
-  // because the specification leaves a decode start during the last reads open.
+  // Drive m_axis_info_tready at random
   function void sink_step();
-    bit          ready = $urandom_range(99, 0) < sink_ready_percent;
-    mgw_rx_frame reader = launch_q.size() > 0 ? launch_q[0] : null;
-    if (reader != null && out_beat == read_beat && sink_forced != reader) begin
-      longint first;
-      longint last;
-      longint taken = cyc + 1;
-      decode_window(reader.set, reader, first, last);
-      if (first < 0 || taken + 119 - read_beat + 2 < first) sink_forced = reader;
-      else if (taken < last) begin
-        ready = 0;
-        sink_holds++;
-      end
-    end
-    if (reader != null && reader == sink_forced && out_beat >= read_beat) ready = 1;
-    vif.info_tready <= ready;
+    vif.info_tready <= $urandom_range(99, 0) < sink_ready_percent;
   endfunction
 
   // Drop what the datapath held
@@ -1020,25 +890,26 @@ class mgw_rx_checker;
     info_held = 0;
     synced = 0;
     beat = 0;
+    beat_held = 0;
     group_demapped = 0;
+    word_at = -1000;
+    llr_at = -1000;
     seq_next = 0;
     open_frame = null;
     last_closed = null;
     held.delete();
-    cut_pending = null;
+    arrive_q.delete();
+    in_frame     = null;
     set_owner    = '{default: null};
     set_reader   = '{default: null};
     fill_pointer = 0;
-    channel_lo   = '{0, 0};
-    channel_hi   = '{0, 0};
-    set_q.delete();
+    channel_free = '{0, 0};
     decode_q.delete();
     launch_q.delete();
-    fill_open    = null;
-    keep_open    = null;
     out_valid_seen = 0;
-    sink_forced  = null;
+    read_seen    = 0;
     c0           = cyc + 2;
+    decided      = cyc;
     last_frame_out_at = -1000000;
     first_beat_stalled = 0;
     frame_stalls = 0;
@@ -1054,16 +925,14 @@ class mgw_rx_checker;
       // group starting at the edge that first samples presetn low still takes the old values
       if (!vif.rst_n) begin
         if (rst_n_prev) output_step();
+        if (beat_held) symbol_take(beat_held_data, beat_held_mark, beat_held_at, 0);
         datapath_reset();
       end else begin
         decoder_sof_step();
         symbol_step();
         egress_step();
         output_step();
-        if (predict_drops) begin
-          set_step();
-          decode_step();
-        end
+        schedule_step();
       end
       if (sink_on) sink_step();
       rst_n_prev = vif.rst_n;
@@ -1092,7 +961,7 @@ class mgw_rx_checker;
   endtask
 
   function bit kept_waiting();
-    foreach (expect_q[i]) if (expect_q[i].fate == RX_FRAME_KEPT) return 1;
+    foreach (expect_q[i]) if (expect_q[i].fate() == RX_FRAME_KEPT) return 1;
     return 0;
   endfunction
 
@@ -1110,14 +979,17 @@ class mgw_rx_checker;
                       "%0d register events within two cycles of a start of frame, ",
                       "%0d frames expected, %0d checked, %0d against the source, %0d aborted ",
                       "(%0d by resync, %0d by gaps), %0d dropped for their mode, %0d for want of a set, ",
-                      "%0d at decode start, %0d mode changes, ",
+                      "%0d at decode start, %0d decode starts (%0d at the second slot), ",
+                      "%0d reads ending within two cycles of a slot start, ",
+                      "%0d sets freed in the cycle before a start of frame, %0d mode changes, ",
                       "%0d missing, %0d flushed, %0d cut, latency exact for %0d frames and bounded ",
                       "for %0d, output stalled in %0d cycles"},
                      groups_started, flywheel_starts, resyncs, groups_demapped, groups_discarded,
                      commits_applied, sys_commits_applied, dec_writes, dec_commit_writes,
                      dec_events_near_sof + presetn_near_sof, frames_expected, frames_checked,
                      frames_clean, frames_aborted, aborted_by_resync, aborted_by_gap, mode_drops,
-                     set_drops, decode_drops, mode_starts, frames_missing, frames_flushed, frames_cut,
+                     set_drops, decode_drops, decode_starts, second_slot_starts, reads_near_start,
+                     launches_near_sof, mode_starts, frames_missing, frames_flushed, frames_cut,
                      latency_exact, latency_bounded, info_stalls);
   endfunction
 endclass

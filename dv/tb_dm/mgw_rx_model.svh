@@ -33,3 +33,5 @@ localparam int RX_INFO_BITS = 239 * 239;
 localparam int RX_GROUP_SYMS = 32768;
 localparam int RX_GROUP_BEATS = 256;
 localparam int RX_SYMS_PER_BEAT = 128;
+localparam int RX_GROUP_WORDS = 342;
+localparam int RX_GROUP_OUT_BEATS = 384;

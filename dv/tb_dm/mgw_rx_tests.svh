@@ -88,10 +88,8 @@ class mgw_rx_tests;
     $display("%s: %s build", name, hard ? "hard" : "soft");
   endtask
 
-  // Predict the drops at start of frame and decode start, with the output driven at random in
-  // ready_percent of cycles
+  // Drive the output at random, ready in ready_percent of cycles
   function void drop_sink(int ready_percent);
-    chk.predict_drops = 1;
     chk.sink_on = 1;
     chk.sink_ready_percent = ready_percent;
     src.info_drive = 0;
@@ -267,7 +265,9 @@ class mgw_rx_tests;
       end
     join
 
-    // Land system commits a cycle after, in the same cycle as and a cycle before a group start
+    // Land system commits a cycle after, in the same cycle as and a cycle before a group start.
+    // The group starts in the cycle after its first beat is accepted, and the write lands at the
+    // third edge.
     if (chk.dm_pending) src.send(1);
     for (int offset = 0; offset < 3; offset++) begin
       int        applied_before = chk.commits_applied;
@@ -294,6 +294,7 @@ class mgw_rx_tests;
         end
         begin
           apb.bus_lock.get();
+          @(posedge vif.clk);
           apb.transfer(1'b1, 13'h100C, 32'd2, 4'hF, unused, apb.last_error);
           apb.bus_lock.put();
         end
@@ -302,8 +303,8 @@ class mgw_rx_tests;
           src.send(1);
         end
       join
-      if (start_edge != 1 + offset || write_edge != 2)
-        $fatal(1, "%s: group start at edge %0d and commit write at edge %0d, meant %0d and 2", name,
+      if (start_edge != 1 + offset || write_edge != 3)
+        $fatal(1, "%s: first beat at edge %0d and commit write at edge %0d, meant %0d and 3", name,
                start_edge, write_edge, 1 + offset);
       if (chk.commits_applied - applied_before != (offset == 2))
         $fatal(1, "%s: commit %0s the group start applied at it", name,
@@ -619,7 +620,6 @@ class mgw_rx_tests;
     longint          start;
     set_watchdog(60000);
     chk.check_sent = 1;
-    chk.predict_drops = 1;
     cfg.iters = 4;
     cfg.early = 0;
     write_table(RX_FORMAT_8QAM, 0);
@@ -855,7 +855,6 @@ class mgw_rx_tests;
     longint unsigned after[`MGW_COUNTERS];
     set_watchdog(80000);
     chk.check_sent = 1;
-    chk.predict_drops = 1;
     src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
     write_table(RX_FORMAT_8QAM, 0);
     commit(2'b01);
@@ -894,15 +893,15 @@ class mgw_rx_tests;
     src.send(groups);
     wait_out();
     apb.read_counters(0, after);
-    $display("%s: %0d gaps, %0d beats left out, longest span of a kept frame %0d cycles, %0d kept by the next start of frame",
-             name, planned, src.beats_left_out, chk.longest_kept_span, chk.gap_keeps_by_next);
+    $display("%s: %0d gaps, %0d beats left out, at the decoder the longest kept frame took %0d cycles and the shortest aborted one %0d",
+             name, planned, src.beats_left_out, chk.longest_kept_span, chk.shortest_aborted_span);
     $display("%s: decoder counters %s", name, dec_counter_text(after));
 
     // Compare each frame's fate with the plan
     foreach (chk.sof_log[i]) begin
       mgw_rx_frame frame = chk.sof_log[i];
       int          beats = left_out[3*frame.group+frame.frame];
-      bit          kept = frame.record != null;
+      bit          kept = !frame.aborted && !frame.dropped;
       bit          expected = many ? 0 : beats <= keep_limit[frame.frame];
       if (!left_out.exists(3 * frame.group + frame.frame)) continue;
       if (kept != expected)
@@ -926,7 +925,7 @@ class mgw_rx_tests;
           chk.frames_aborted != expect_aborted)
         $fatal(1, "%s: %0d frames checked and %0d aborted, expected %0d and %0d", name,
                chk.frames_checked, chk.frames_aborted, expect_kept, expect_aborted);
-      if (chk.longest_kept_span < 142 || chk.gap_keeps_by_next == 0)
+      if (chk.longest_kept_span < 141)
         $fatal(1, "%s: no frame took longer than %0d cycles, the gaps missed the frames", name,
                chk.longest_kept_span);
     end
@@ -972,8 +971,8 @@ class mgw_rx_tests;
     apb.read_counters(0, after);
     counter_delta(first_counts, after, delta);
     $display("%s: decoder counters %s", name, dec_counter_text(delta));
-    $display("%s: %0d dropped for want of a set, %0d at decode start, %0d decode starts, %0d holds of beat %0d",
-             name, chk.set_drops, chk.decode_drops, chk.decode_starts, chk.sink_holds, chk.read_beat);
+    $display("%s: %0d dropped for want of a set, %0d at decode start, %0d decode starts, %0d reads ending next to a slot start",
+             name, chk.set_drops, chk.decode_drops, chk.decode_starts, chk.reads_near_start);
     if (chk.set_drops == 0 || chk.decode_drops == 0)
       $fatal(1, "%s: %0d drops at start of frame and %0d at decode start, expected some of each", name,
              chk.set_drops, chk.decode_drops);
@@ -999,7 +998,6 @@ class mgw_rx_tests;
     longint unsigned counts[`MGW_COUNTERS];
     set_watchdog(100000);
     chk.check_sent = 1;
-    chk.predict_drops = 1;
     src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
     write_table(RX_FORMAT_8QAM, 0);
     commit(2'b01);
@@ -1031,7 +1029,6 @@ class mgw_rx_tests;
     longint unsigned dm[`MGW_COUNTERS];
     set_watchdog(80000);
     chk.check_sent = 1;
-    chk.predict_drops = 1;
     src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
     write_table(RX_FORMAT_8QAM, 0);
     commit(2'b01);
@@ -1144,9 +1141,8 @@ class mgw_rx_tests;
     if (!chk.halves_seen.exists(12) || chk.halves_seen[12] != 3 * total)
       $fatal(1, "%s: %0d frames ran twelve halves, expected %0d", name,
              chk.halves_seen.exists(12) ? chk.halves_seen[12] : 0, 3 * total);
-    if (chk.latency_exact != 3 * groups[1] || chk.latency_bounded != 3 * groups[0])
-      $fatal(1, "%s: latency exact for %0d and bounded for %0d frames, expected %0d and %0d", name,
-             chk.latency_exact, chk.latency_bounded, 3 * groups[1], 3 * groups[0]);
+    if (chk.latency_exact != 3 * total)
+      $fatal(1, "%s: latency exact for %0d frames, expected %0d", name, chk.latency_exact, 3 * total);
     apb.read_expect(13'h0020, cfg.ctrl_word(), "ACT_CTRL");
     apb.read_expect(13'h003C, cfg.iter56_word(), "ACT_ITER56");
     apb.read_expect(13'h0030, 32'h00000000, "IRQ_STATUS");
@@ -1177,7 +1173,6 @@ class mgw_rx_tests;
     cfgs[2].iters = 7 - cfgs[0].iters;
     cfgs[2].early = 0;
     for (int k = 0; k < 3; k++) $display("%s: settings %0d %s", name, k, cfgs[k].text());
-    chk.predict_drops = 1;
     if (stall) drop_sink(65);
     write_table(RX_FORMAT_8QAM, 0);
     write_dec(cfgs[0]);
