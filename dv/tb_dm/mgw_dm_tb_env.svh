@@ -66,6 +66,7 @@ class mgw_dm_llr_beat;
   int          index;
   bit [3071:0] data;
   longint      t_complete;
+  longint      t_due;
 
   function bit sof();
     return index % 128 == 0;
@@ -174,6 +175,28 @@ class mgw_dm_env;
   longint              presetn_release = -1;
   longint              first_beat_after_release = -1;
   longint              last_group_start = -1;
+
+  // Output timing with m_axis_llr_tready high: a word is taken 2 cycles after its last symbol
+  // beat (3 for the first word of a frame) and an LLR beat is first valid lat_llr cycles after
+  // the word that completes it, each no earlier than one cycle after the one before. The model
+  // holds until the output is stalled, and again once the demapper has emptied.
+  int                  lat_llr;
+  longint              word_at = -1000;
+  longint              llr_at = -1000;
+  int                  next_word = 0;
+  longint              word_time[342];
+  bit                  timing_known = 1;
+  int                  beats_timed = 0;
+  int                  cut_checks = 0;
+  int                  cut_beats_late = 0;
+  int                  cut_beats_discarded = 0;
+  mgw_dm_llr_beat      recent[$];
+
+  // Beat accepted in the cycle before, which the demapper takes in this one
+  bit                  in_held = 0;
+  bit [4095:0]         in_held_data;
+  bit                  in_held_mark;
+  longint              in_held_at;
   longint              last_apb_done = -1;
   bit                  presetn_prev = 0;
   bit                  valid_before = 0;
@@ -191,6 +214,7 @@ class mgw_dm_env;
     apb       = new(vif);
     src       = new(vif);
     sink      = new(vif);
+    lat_llr   = hard ? 10 : 12;
     counters  = '{default: 0};
     snapshot  = '{default: 0};
     snapshot_known = '{default: 1};
@@ -308,6 +332,37 @@ class mgw_dm_env;
       $display("[%0d] scoreboard: %0d beats of group %0d dropped", cyc, dropped, g.serial);
   endfunction
 
+  // At a resync, which takes effect in the cycle after its marked beat was accepted, the beats
+  // of the cut group first valid by this cycle leave and the others are discarded
+  function void cut_check(mgw_dm_group g);
+    int late = 0;
+    int discarded = 0;
+    foreach (recent[i]) if (recent[i].group == g && recent[i].t_due >= cyc - 1) late++;
+    foreach (expect_q[i]) begin
+      if (expect_q[i].group != g) continue;
+      if (expect_q[i].t_due <= cyc)
+        $fatal(1, "cut: group %0d beat %0d, due in cycle %0d, is still held at the resync in cycle %0d",
+               g.serial, expect_q[i].index, expect_q[i].t_due, cyc);
+      discarded++;
+    end
+    cut_checks++;
+    cut_beats_late += late;
+    cut_beats_discarded += discarded;
+    if (verbose)
+      $display("[%0d] cut: group %0d, %0d beats left in the cycles of the resync, %0d discarded", cyc,
+               g.serial, late, discarded);
+  endfunction
+
+  // Time the words and LLR beats of a group up to its beat position
+  function void time_words(mgw_dm_group g, int position, longint accepted);
+    while (next_word < 342 && (next_word == 341 ? 255 : (3 * next_word + 2) / 4) == position) begin
+      longint earliest = accepted + 2 + ((next_word == 0 || next_word == 114 || next_word == 228) ? 1 : 0);
+      word_at = earliest > word_at + 1 ? earliest : word_at + 1;
+      word_time[next_word] = word_at;
+      next_word++;
+    end
+  endfunction
+
   // Start a group at an accepted beat, marked or flywheel
   function void group_start(bit resync);
     mgw_dm_group g = new();
@@ -325,8 +380,15 @@ class mgw_dm_env;
     if (resync && group != null) begin
       keep_front = !rx && vif.llr_tvalid && !vif.llr_tready && expect_q.size() > 0 &&
                    expect_q[0].group == group;
+      if (!rx && timing_known && group.demapped) cut_check(group);
       drop_cut_beats(group, keep_front);
     end
+
+    // A cut keeps the words and beats due by this cycle, and the new group's first word comes
+    // later than any of them
+    if (resync && word_at > cyc) word_at = cyc;
+    if (resync && llr_at > cyc) llr_at = cyc;
+    next_word = 0;
     close_group(resync);
 
     g.serial       = serial++;
@@ -381,7 +443,7 @@ class mgw_dm_env;
   endfunction
 
   // Demap one accepted beat of the current group with the model
-  function void demap_beat(bit [4095:0] data);
+  function void demap_beat(bit [4095:0] data, longint accepted);
     mgw_dm_group g = group;
     int          k = g.beats_in;
     for (int i = 0; i < 128; i++) begin
@@ -403,13 +465,17 @@ class mgw_dm_env;
       end
     end
     g.beats_in++;
+    time_words(g, k, accepted);
 
     // Predict the LLR beats this input beat completes
     while (g.made < GROUP_OUT_BEATS && complete_beat[g.made] == k) begin
       mgw_dm_llr_beat beat = new();
       beat.group      = g;
       beat.index      = g.made;
-      beat.t_complete = cyc;
+      beat.t_complete = accepted;
+      llr_at          = llr_at + 1 > word_time[(8 * g.made + 7) / 9] + lat_llr ? llr_at + 1 :
+                                                                             word_time[(8 * g.made + 7) / 9] + lat_llr;
+      beat.t_due      = llr_at;
       beat.data       = '0;
       for (int n = 0; n < 512; n++) begin
         byte value = g.llr[512*g.made+n];
@@ -421,15 +487,26 @@ class mgw_dm_env;
     end
   endfunction
 
+  // Hold each accepted beat for a cycle, because the demapper's input register passes it on one
+  // cycle later, and its group starts then
   function void input_step();
-    bit mark;
+    if (in_held) begin
+      in_held = 0;
+      take_beat(in_held_data, in_held_mark, in_held_at);
+    end
     if (!(vif.sym_tvalid && vif.sym_tready)) return;
-    mark = vif.sym_tuser[0];
+    in_held      = 1;
+    in_held_data = vif.sym_tdata;
+    in_held_mark = vif.sym_tuser[0];
+    in_held_at   = cyc;
     beats_in++;
     if (first_beat_after_release < 0) first_beat_after_release = cyc;
     if (in_first < 0) in_first = cyc;
     in_last      = cyc;
     last_traffic = cyc;
+  endfunction
+
+  function void take_beat(bit [4095:0] data, bit mark, longint accepted);
     if (!synced) begin
       if (!mark) begin
         unsynced_beats++;
@@ -439,7 +516,7 @@ class mgw_dm_env;
       group_start(0);
     end else if (next_beat == GROUP_BEATS) group_start(0);
     else if (mark) group_start(1);
-    if (group.demapped) demap_beat(vif.sym_tdata);
+    if (group.demapped) demap_beat(data, accepted);
     else group.beats_in++;
     next_beat++;
   endfunction
@@ -454,7 +531,10 @@ class mgw_dm_env;
       out_waiting     = 1;
       out_first_valid = cyc;
     end
-    if (vif.llr_tready !== 1'b1) return;
+    if (vif.llr_tready !== 1'b1) begin
+      timing_known = 0;
+      return;
+    end
     out_waiting  = 0;
     last_traffic = cyc;
     if (expect_q.size() == 0)
@@ -482,6 +562,14 @@ class mgw_dm_env;
     if (mismatches > 0)
       $fatal(1, "scoreboard: group %0d beat %0d has %0d LLRs unlike the model", beat.group.serial,
              beat.index, mismatches);
+    if (timing_known) begin
+      if (out_first_valid != beat.t_due)
+        $fatal(1, "timing: group %0d beat %0d first valid in cycle %0d, due in %0d", beat.group.serial,
+               beat.index, out_first_valid, beat.t_due);
+      beats_timed++;
+    end
+    recent.push_back(beat);
+    if (recent.size() > 4) void'(recent.pop_front());
     beat.group.taken++;
     last_taken = beat;
     beats_out++;
@@ -539,6 +627,11 @@ class mgw_dm_env;
       $display("[%0d] scoreboard: %0d beats dropped by rst_n", cyc, expect_q.size());
     if (!rx) expect_q.delete();
     last_taken  = null;
+    in_held     = 0;
+    timing_known = 1;
+    word_at     = -1000;
+    llr_at      = -1000;
+    recent.delete();
     synced      = 0;
     next_beat   = 0;
     out_waiting = 0;
@@ -703,13 +796,22 @@ class mgw_dm_env;
 
       // Take the output beat of this edge older the input, which may cut a group
       output_step();
-      if (!vif.rst_n) datapath_reset();
-      else begin
+      if (!vif.rst_n) begin
+
+        // A beat taken just before rst_n still starts its group
+        if (in_held) take_beat(in_held_data, in_held_mark, in_held_at);
+        datapath_reset();
+      end else begin
         if (!rst_n_prev) begin
           rst_n_release            = cyc;
           first_beat_after_release = -1;
         end else if (vif.sym_tready !== 1'b1) ready_low++;
         input_step();
+        if (!timing_known && !rx && expect_q.size() == 0 && !in_held && !out_waiting) begin
+          timing_known = 1;
+          word_at = -1000;
+          llr_at  = -1000;
+        end
       end
       rst_n_prev = vif.rst_n;
       if (vif.presetn && !presetn_prev) presetn_release = cyc;

@@ -629,7 +629,8 @@ class mgw_dm_tests;
     finish(3);
   endtask
 
-  // Drive an APB write and a marked beat so that both complete at the same edge
+  // Drive an APB write and a marked beat so that the write completes at the edge where the
+  // group starts, one cycle after its marked beat is accepted
   task collide(bit [11:0] offset, bit [31:0] data, mgw_dm_syms_e kind = SYMS_RANDOM);
     env.wait_sent();
     env.src.drive = 0;
@@ -637,7 +638,6 @@ class mgw_dm_tests;
     fork
       env.apb.write_now(env.address(offset), data);
       begin
-        @(posedge vif.clk);
         vif.sym_tvalid <= 1'b1;
         vif.sym_tuser  <= 1'b1;
         vif.sym_tdata  <= beat(kind);
@@ -1067,17 +1067,18 @@ class mgw_dm_tests;
     push_groups(1, SYMS_RANDOM, 1);
     env.wait_quiet();
 
-    // Drive presetn low and a marked beat so that the same edge samples both
+    // Accept a marked beat one edge before the edge that first samples presetn low, so that its
+    // group starts at that edge
     env.src.drive = 0;
     repeat (4) @(posedge vif.clk);
-    vif.presetn    <= 1'b0;
     vif.sym_tvalid <= 1'b1;
     vif.sym_tuser  <= 1'b1;
     vif.sym_tdata  <= beat(SYMS_RANDOM);
     @(posedge vif.clk);
+    vif.presetn    <= 1'b0;
     vif.sym_tvalid <= 1'b0;
     vif.sym_tuser  <= 1'b0;
-    repeat (2) @(posedge vif.clk);
+    repeat (3) @(posedge vif.clk);
     vif.presetn <= 1'b1;
     env.src.drive = 1;
     @(posedge vif.clk);
