@@ -216,9 +216,17 @@ class mgw_rx_checker;
   int                  reads_near_start = 0;
   int                  launches_near_sof = 0;
 
-  // Output sink of the drop tests
+  // Output sink of the drop tests. With steer_reads it holds the beat before read_beat, so that
+  // read_beat is first valid two cycles or one cycle before a slot start at which the next frame
+  // of the set decides.
   bit                  sink_on = 0;
   int                  sink_ready_percent = 100;
+  bit                  steer_reads = 0;
+  mgw_rx_frame         steer_frame;
+  longint              steer_target = -1;
+  int                  steer_choice = 0;
+  int                  reads_free_at_edge = 0;
+  int                  reads_busy_at_edge = 0;
 
   // Output hold
   bit                  info_held = 0;
@@ -726,8 +734,7 @@ class mgw_rx_checker;
     // Close or abort the frame in progress
     if (in_frame != null && in_frame.fill_end == t) begin
       in_frame.sched = RX_SCHED_WAIT;
-      in_frame.slot_first = in_frame.cfg.mode ? slot_after(in_frame.sof_first + `MGW_START_6) :
-                                                slot_after(t + `MGW_FILL_LAT);
+      in_frame.slot_first = first_slot(in_frame);
       decode_q.push_back(in_frame);
       if (t - in_frame.sof_first > longest_kept_span) longest_kept_span = int'(t - in_frame.sof_first);
       if (verbose) $display("[%0d] checker: seq %0d filled set %0d in cycle %0d", cyc, in_frame.seq,
@@ -741,6 +748,12 @@ class mgw_rx_checker;
 
     if (slot_start(t)) decode_slot(t);
     if (arriving != null) take_start(arriving, t);
+  endfunction
+
+  // First slot start a filled frame considers
+  function longint first_slot(mgw_rx_frame frame);
+    return frame.cfg.mode ? slot_after(frame.sof_first + `MGW_START_6) :
+                            slot_after(frame.fill_end + `MGW_FILL_LAT);
   endfunction
 
   // Abort the frame in progress and give its set back to the fill pointer
@@ -820,8 +833,11 @@ class mgw_rx_checker;
         continue;
       end
       if (set_reader[frame.set] != null && set_reader[frame.set].read_done >= t - 4 &&
-          set_reader[frame.set].read_done <= t)
+          set_reader[frame.set].read_done <= t) begin
         reads_near_start++;
+        if (set_reader[frame.set].read_done == t - 2) reads_free_at_edge++;
+        if (set_reader[frame.set].read_done == t - 1) reads_busy_at_edge++;
+      end
       if (channel_free[channel] <= t && set_read(frame.set, t)) begin
         frame.sched = RX_SCHED_DECODE;
         frame.start = t;
@@ -875,9 +891,30 @@ class mgw_rx_checker;
     void'(launch_q.pop_front());
   endfunction
 
-  // Drive m_axis_info_tready at random
+  // Drive m_axis_info_tready at random, or steer the reads of a set
   function void sink_step();
-    vif.info_tready <= $urandom_range(99, 0) < sink_ready_percent;
+    bit          ready = $urandom_range(99, 0) < sink_ready_percent;
+    mgw_rx_frame head = launch_q.size() > 0 ? launch_q[0] : null;
+    mgw_rx_frame next;
+    if (steer_reads && sink_ready_percent < 100 && head != null && out_beat == read_beat - 1) begin
+      next = set_owner[head.set];
+      if (next != null && next != head && next.sched inside {RX_SCHED_FILL, RX_SCHED_WAIT}) begin
+
+        // Hold the output until the frame that waits for the set has its slot starts
+        if (!next.cfg.mode && next.fill_end < 0) ready = 0;
+        else begin
+          if (steer_frame != head) begin
+            longint slot = first_slot(next) + `MGW_SLOT * (steer_choice / 2);
+            steer_frame  = head;
+            steer_target = slot - 2 + steer_choice % 2;
+            steer_choice = (steer_choice + 1) % 4;
+            if (steer_target - 2 < cyc) steer_target = -1;
+          end
+          if (steer_target >= 0) ready = cyc == steer_target - 2;
+        end
+      end
+    end
+    vif.info_tready <= ready;
   endfunction
 
   // Drop what the datapath held

@@ -950,6 +950,7 @@ class mgw_rx_tests;
     set_watchdog(120000);
     chk.check_sent = 1;
     drop_sink(100);
+    chk.steer_reads = 1;
     src.default_plan = plan(RX_FORMAT_8QAM, 0, snr_cdb[RX_FORMAT_8QAM][hard]);
     write_table(RX_FORMAT_8QAM, 0);
     commit(2'b01);
@@ -971,8 +972,11 @@ class mgw_rx_tests;
     apb.read_counters(0, after);
     counter_delta(first_counts, after, delta);
     $display("%s: decoder counters %s", name, dec_counter_text(delta));
-    $display("%s: %0d dropped for want of a set, %0d at decode start, %0d decode starts, %0d reads ending next to a slot start",
-             name, chk.set_drops, chk.decode_drops, chk.decode_starts, chk.reads_near_start);
+    $display("%s: %0d dropped for want of a set, %0d at decode start, %0d decode starts, beat %0d first valid two cycles before %0d slot starts and one cycle before %0d",
+             name, chk.set_drops, chk.decode_drops, chk.decode_starts, chk.read_beat,
+             chk.reads_free_at_edge, chk.reads_busy_at_edge);
+    if (chk.reads_free_at_edge == 0 || chk.reads_busy_at_edge == 0)
+      $fatal(1, "%s: the reads of a set never ended on both sides of a slot start's decision", name);
     if (chk.set_drops == 0 || chk.decode_drops == 0)
       $fatal(1, "%s: %0d drops at start of frame and %0d at decode start, expected some of each", name,
              chk.set_drops, chk.decode_drops);
