@@ -24,9 +24,10 @@ TEST_LIMIT = 900
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "test"]
 
 HEADER = """\
-# Deliberate test bugs. Each row plants one fault in a copy of the RTL, and the
-# named test must fail on it. They never enter the shipped design. A row whose
-# test reads "eqy TOP [PARAMS]" is proved equal to the original module instead.
+# Deliberate test bugs. Each row plants one fault in a copy of the RTL or of the
+# testbench, and the named test must fail on it. They never enter the shipped
+# design. A row whose test reads "eqy TOP [PARAMS]" is proved equal to the
+# original module instead.
 """
 
 CONTROL_WORDS = re.compile(
@@ -269,8 +270,13 @@ def prepare(mutant_id, rel_path, number, old, new):
         shutil.rmtree(root)
     root.mkdir(parents=True)
     shutil.copytree(REPO / "rtl", root / "rtl")
+
+    # Copy the folder of a testbench file that takes the fault, and link the others
+    planted = rel_path.split("/", 1)[0]
     for name in ("dv", "include", "tests"):
-        if (REPO / name).exists():
+        if name == planted:
+            shutil.copytree(REPO / name, root / name, symlinks=True)
+        elif (REPO / name).exists():
             (root / name).symlink_to(REPO / name)
     target = root / rel_path
     lines = target.read_text().splitlines(keepends=True)
