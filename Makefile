@@ -406,7 +406,9 @@ PNR_LIST_mgw_dm_slice4_hard   := hard.f
 # Give the demapper's input and output stages two more pin layers, because each has over 6,500
 # ports (4,096 symbol bits in and 3,072 word bits out, or 3,456 result bits in and 3,072 LLR
 # bits out).
-PNR_FLOW_mgw_dm_in        := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
+# Repair the input stage's hold to 10 ps as egress's, because its symbol inputs reach the input
+# register through two cells and ended 0.6 ps short at the fast corner after routing.
+PNR_FLOW_mgw_dm_in        := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' HOLD_SLACK_MARGIN=10
 PNR_FLOW_mgw_dm_out       := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
 
 # Top and file list of a block, by default the block's own name and the soft build
