@@ -344,8 +344,7 @@ Every table-copy load enable comes from registers only, and the register
 file squares the magnitudes as a commit is applied, so that the energy stage
 only selects and adds. The symbol input is registered in a slice of its own
 before the input gearbox, so that no input port reaches the placement of a
-beat. The slice adds one cycle to the frame latency (``LAT_DM`` of 15 cycles
-soft and 13 hard).
+beat. The slice adds one cycle to the frame latency (``LAT_DM``).
 
 Gate level of the demapper
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
