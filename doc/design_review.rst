@@ -260,3 +260,63 @@ resets and byte writes, and against the latency bound.
        bound hold in the four-iteration mode, and the known issues list the
        six-iteration latency against the bound as a miss with this reason.
      - ``mode6_latency`` (649 for every frame)
+
+Frame-store networks
+--------------------
+
+The frame store missed layout while the muxes of its rotation and transpose
+sat on wires that cross the die. Its rework orients each tile in its bank
+column, crosses on fixed wiring and rotates at the user end. The rework was
+worked through in the same way before its RTL was written, with row and
+column stripes, the write-back, ingress and egress stripes, the
+six-iteration mode and ``rst_n`` in mid-traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 26
+     - A frame stops early after half 1. The flags of stripe 15 leave the
+       lane's output register in cycle ``B + 61``, and the first read of
+       half 2 is in ``B + 64``. With every request copied into the bank
+       columns a cycle ahead, the scheduler would have to decide the skip
+       from the output registers of 16 lanes, through the stop test, into
+       its request register in one cycle across the die. Registering the
+       flags first would read stripe 0 of the skipped half.
+     - medium
+     - Each lane gives every stripe's success and changed flags one stage
+       ahead of its output register (``MGW_LANE_FLAG_LAT``, 9 cycles), and
+       the scheduler registers them and decides the stop before the next
+       half's first request. The specification fixes the stage.
+     - ``stop_every_half``, ``mode6_stop_every_half``, and
+       ``a_no_access_skipped`` in ``mgw_set_use_chk`` (no frame-store RAM
+       of the set enabled in a skipped half)
+   * - 27
+     - The ingress write rotated the staged rows with no register before they
+       crossed the die, and the egress read crossed the die and rotated
+       before its first register. Each was a 16-to-1 rotation and a die
+       crossing in one cycle (16,384 and 4,096 bits), the combination that
+       failed layout.
+     - medium
+     - Ingress rotates each row into bank order as it enters staging. Egress
+       registers the rows at its end before it rotates them and requests a
+       frame's first stripe a cycle earlier, so the latency stays at 441
+       cycles. The specification gives the egress pipeline.
+     - ``target_latency``, ``mode6_latency``, and the layouts of the bank
+       column, lane end, ingress and egress
+   * - 28
+     - A stripe whose tiles need different rotation amounts cannot take one
+       amount for all its words. In a staircase block row, tile 5 sits in
+       bank 0 and needs amount 11, so a plain rotation by 3 puts the tile of
+       bank 8, from another block, into word 5. An ingress write of such a
+       row fails in the same way.
+     - low
+     - The last level of the rotator (level 8) takes one select bit per
+       word. The product modes set every bit from the stripe.
+     - The rotator cases of ``make unit-fbuf`` (both directions, level-8
+       bits equal, random, and set or clear in one word alone)
