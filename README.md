@@ -193,37 +193,19 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Six-iteration mode: loss against floating-point SABM-SR with six iterations at post-FEC BER 1e-4, BI-AWGN, 500 frames a point | at most 0.2 dB | 0.031 dB (4.361 against 4.330 dB); six iterations gain 0.070 dB over four | `make ber BER_ARGS="--mode 6"` |
 | Six-iteration mode through `mgw_rx` at two thirds of the symbol line rate (49 beats in 120 cycles) | no drop | 54 frames, no drop, every frame exact | `make top TEST=rx_mode6_rate SEED=985` |
 | Encoder, 64 back-to-back frames, output ready | one frame every 128 cycles | 8,192 cycles, input not ready 8 cycles a frame, latency 3 cycles for every beat | `make top TEST=enc_throughput SEED=503` |
-| Slack at 533 MHz, slow corner, full-size design | at least 0 | netlist as written +69.8 ps soft, +79.3 ps hard; estimate of the layout +19.5 ps soft, +13.9 ps hard; no failing endpoint (commit 75f57d5) | `make synth`, `make synth-hard` |
-| Slack at 95% of the period (1782 ps), full-size design | margin run | netlist +61.4 ps soft, +37.1 ps hard; estimate +30.0 ps soft, +7.5 ps hard; no failing endpoint (commit 75f57d5) | `make synth SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
-| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in 22 blocks at their final RTL, among them the register file, monitor, scheduler, ingress and egress, one lane, its halves and the 4-lane engine in both builds, the encoder, and the demapper's input and output stages and 4-unit slices (closest figure +3.3 ps of hold at the fast corner, scheduler); missed by the frame store: hard read network +99.9 ps after global routing but not finished, write network routed at -27.5 ps setup, soft read network -867.0 ps and hard frame store -1507.1 ps after clock tree synthesis, not finished; the banks of a whole frame set do not finish placement | `make pnr-<block>` |
-| Line and branch coverage of `rtl/`, whole suite, both builds | at least 90% each | 98.0% of lines, 99.5% of branches, 246 of 246 cover points hit, without the three runs listed as known failures (commit 7c996f3) | `make coverage` |
-| Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 185 rows (50 of them on the frame store's control rework and the demapper's input gearbox): 179 killed, 116 of them by top-level tests alone, 6 proved equivalent, none survived or waived (commit 7c996f3) | `make mutants` |
-| Full-size netlists of both builds | smoke test in each mode passes, every control output known out of reset from x | both pass, latency 441 and 649 (commit 75f57d5) | `make gate`, `make gate-hard` |
-| Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 14 cycles soft, 12 hard, for frames 0, 1 and 2 | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
-| `s_axis_sym_tready` at the line rate (49 beats in 80 cycles), 66 frames | never low, no frame lost | never low; through `mgw_rx` 66 frames in and out, no drop or framing error | `make top TEST=dm_line_rate SEED=937`, `make top TEST=rx_line_rate SEED=961` |
-| Demapper with symbol beats offered every cycle | two beats in three cycles, nothing lost | 3,072 beats in 4,603 cycles, nothing lost | `make top TEST=dm_full_rate SEED=941` |
+| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in the 15 blocks of [doc/layout.rst](doc/layout.rst), among them the frame store's bank column (WC setup +939.7 ps, BC hold +7.2 ps, commit 78833ef), the register file, monitor, encoder and allocator, both lane halves in both builds, and the demapper's output stage, register file and slices; closest figure +3.8 ps of hold at the fast corner (`mgw_sabm`) | `make pnr-<block>` |
+| Routed netlists | equal to their RTL | every block above proved equivalent | `make equiv-routed-<block>` |
+| Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 15 cycles soft, 13 hard, with `s_axis_sym_tready` never low (commit d80b67c) | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
 | Loss of the bit-exact demapper and decoder against floating-point max-log and SABM-SR at post-FEC BER 1e-4, 4D AWGN, 500 frames a point | at most 0.2 dB | 0.093 dB PM-8QAM, 0.074 dB ring-switched format, with the specified cut of products and energies | `make ber-dm` |
-| Cells of one demapper symbol unit, soft build | at most 30,000 | 27,054 (hard build 23,448 at most) | `make synth-demap` |
-| Slack of the whole demapper at 533 MHz | at least 0 | soft: netlist -140.1 ps at 4 endpoints (missed; -69.5 ps at 155 endpoints at commit ebb566e); hard: netlist -104.6 ps at 1 endpoint (missed), on the input ready from `s_axis_sym_tvalid` (commit 8e52937) | `make synth-demap`, `make synth-demap-hard` |
-| Demapper layout at 533 MHz | as the decoder's blocks | register file and 4-unit slice of both builds pass at commit 8d7567e (slice WC setup +258.9 ps soft, +256.4 ps hard; BC hold +6.3 ps, +8.3 ps) and are proved equal to their RTL; input and output stages passed at earlier RTL | `make pnr-mgw_dm_<block>`, `make equiv-routed-mgw_dm_<block>` |
+| Cells of one demapper symbol unit | at most 30,000 | 27,054 soft, 23,461 hard at most (commit 8e52937) | `make synth-demap`, `make synth-demap-hard` |
 
-The synthesis figures and the worst path of each unit are in
-[doc/synthesis.rst](doc/synthesis.rst), and every laid-out block with its
-size, slacks and area in [doc/layout.rst](doc/layout.rst). Layout takes each
-block from one `syn/pnr/config.mk` and SDC. It covers the register file,
-monitor, scheduler, allocator and encoder, the ingress and egress whole, one
-lane and the 4-lane engine whole in both builds with the lane's two halves on
-their own, the hard build's ingress, one channel and one state bank of the
-frame store at reduced size, the frame-store write and read networks whole in
-both builds, the hard build's whole frame store, and the demapper's input and
-output stages, register file and a slice of four symbol units. The
-frame-store networks and the hard build's frame store do not pass, the banks
-of a whole frame set stall in placement, and the soft frame store as a whole
-and the full top level have not been laid out. Every other block passes at
-its final RTL, but for the demapper's register file, whose layout is one
-line of RTL older.
-The full-size netlists of
-both builds pass their smoke test in each mode and leave reset from unknown values with
-every control output known, and every routed netlist that was checked is
-proved equal to its RTL (`make equiv-routed-<block>`).
-The known issues are listed in [doc/verification.rst](doc/verification.rst).
+Synthesis is described in [doc/synthesis.rst](doc/synthesis.rst) and layout
+in [doc/layout.rst](doc/layout.rst), with every laid-out block, its size,
+slacks and area. Layout takes each block from one `syn/pnr/config.mk` and SDC.
+The frame store is laid out as one bank column and one lane end of each
+build, whose 16 copies meet only through registered crossings, as one
+channel bank and one state bank, and as the hard build's whole store. The
+soft frame store as a whole and the full top level are not laid out. The
+blocks whose RTL changed after their last layout, and every other check that
+is not met or not run, are listed in the known issues of
+[doc/verification.rst](doc/verification.rst).
