@@ -82,8 +82,9 @@ module mgw_egress #(
   reg busy_reg;
   reg sending_reg;
   reg frame_parity_reg;
-  reg [`MGW_SET_W-1:0] frame_set_reg;
   reg [`MGW_SEQ_W-1:0] frame_seq_reg;
+  reg drain_reg;
+  reg [`MGW_SET_W-1:0] drain_set_reg;
 
   // Buffer two stripes
   reg reading_reg;
@@ -162,25 +163,11 @@ module mgw_egress #(
   // Launch the frame read ahead once the previous frame has left
   wire launch = armed_reg && !busy_reg;
 
-  // Issue stripe reads
-  wire read_buffer = read_stripe_reg[0] ^ frame_parity_reg;
-  wire read_issue = reading_reg && !buffer_busy_reg[read_buffer];
-
-  assign eg_rd_valid = start || read_issue;
-  assign eg_rd_set = start ? start_set : frame_set_reg;
-  assign eg_rd_stripe = start ? {STRIPE_W{1'b0}} : read_stripe_reg;
-  assign eg_launch = launch;
-  assign eg_launch_set = next_set_reg;
-  assign eg_drain = read_issue && (read_stripe_reg == LAST_STRIPE);
-  assign eg_drain_set = frame_set_reg;
-
   // Take the row checks of the frame being sent
-  // The last stripe's flags reach the last beat straight from their register. Stripe 15 can be
-  // read only once stripe 13 has left its buffer, and the crossing register leaves no spare
-  // cycle for the sum before the last beat.
+  // The parity stripe's flags are summed one cycle before the last beat can load at the
+  // earliest, so the last beat takes the frame's sum from its register.
   wire stripe_bad = |stripe_flags_reg;
   wire last_flags = flags_valid_reg && flags_last_reg;
-  wire frame_bad = check_done_reg ? frame_bad_reg : (row_bad_reg || stripe_bad);
 
   // Select the next beat
   wire [PAIR_W-1:0] pair = beat_reg[PAIR_W-1:0];
@@ -195,7 +182,7 @@ module mgw_egress #(
   wire status_failed_head;
   assign {status_halves_head, status_early_head, status_fails_head, status_failed_head} =
       status_reg[status_head_reg];
-  wire uncorrectable = status_failed_head || frame_bad;
+  wire uncorrectable = status_failed_head || frame_bad_reg;
   wire [`MGW_STATUS_W-1:0] status = {
     1'b0, uncorrectable, status_fails_head, status_early_head, status_halves_head, frame_seq_reg
   };
@@ -205,10 +192,33 @@ module mgw_egress #(
 
   // Load a beat when the output is free
   wire handshake = out_valid_reg && m_axis_info_tready;
-  wire beat_ready = buffer_full_reg[beat_buffer] && (!last_beat || check_done_reg || last_flags);
+  wire beat_ready = buffer_full_reg[beat_buffer] && (!last_beat || check_done_reg);
   wire load = sending_reg && (wait_reg == {WAIT_W{1'b0}}) && beat_ready &&
       (!out_valid_reg || m_axis_info_tready);
   wire load_last = load && last_beat;
+
+  // Issue stripe reads
+  // Stripe 1 is read at the launch, and every later stripe in the cycle that loads the last pair
+  // of the stripe two before it, since its rows reach that buffer six cycles after the request.
+  // The RAM read of stripe 15 then lands one cycle after eg_drain, ahead of the first engine
+  // read of a frame decoding into the set. Note that eg_rd_valid follows m_axis_info_tready
+  // within the cycle. A busy read buffer always holds the stripe being sent, so the releasing
+  // beat needs no buffer compare.
+  wire beat_release = load && (pair == LAST_PAIR);
+  wire read_buffer = read_stripe_reg[0] ^ parity_reg;
+  wire read_issue = reading_reg && (!buffer_busy_reg[read_buffer] || beat_release);
+  wire read_last = read_issue && (read_stripe_reg == LAST_STRIPE);
+
+  // Take the stripe from the read count, which wraps to stripe 0 after stripe 15
+  // The next frame is chosen only after the last read of the frame before, so the set and the
+  // stripe 0 buffer of the frame read ahead serve every read of that frame.
+  assign eg_rd_valid = start || launch || read_issue;
+  assign eg_rd_set = start ? start_set : next_set_reg;
+  assign eg_rd_stripe = read_stripe_reg;
+  assign eg_launch = launch;
+  assign eg_launch_set = next_set_reg;
+  assign eg_drain = drain_reg;
+  assign eg_drain_set = drain_set_reg;
 
   // Update the control state
   always @(posedge clk) begin
@@ -241,7 +251,6 @@ module mgw_egress #(
       end
       if (start) begin
         parity_reg <= next_buffer;
-        buffer_busy_reg[next_buffer] <= 1'b1;
       end
 
       // Start sending at the launch
@@ -251,20 +260,18 @@ module mgw_egress #(
         sending_reg <= 1'b1;
         frame_parity_reg <= parity_reg;
         reading_reg <= 1'b1;
-        read_stripe_reg <= {{(STRIPE_W - 1) {1'b0}}, 1'b1};
         wait_reg <= WAIT_START;
         beat_reg <= {INDEX_W{1'b0}};
       end else if (wait_reg != {WAIT_W{1'b0}}) begin
         wait_reg <= wait_reg - 1'b1;
       end
 
-      // Reserve a buffer for each read
-      if (read_issue) begin
-        buffer_busy_reg[read_buffer] <= 1'b1;
+      // Count the reads
+      if (eg_rd_valid) begin
         read_stripe_reg <= read_stripe_reg + 1'b1;
-        if (read_stripe_reg == LAST_STRIPE) begin
-          reading_reg <= 1'b0;
-        end
+      end
+      if (read_last) begin
+        reading_reg <= 1'b0;
       end
 
       // Count returned stripes, which go to alternate buffers except after a parity stripe
@@ -314,6 +321,16 @@ module mgw_egress #(
         end
       end
 
+      // Reserve a buffer for each read
+      // This follows the release, because a read takes the buffer that a beat leaves in the
+      // same cycle.
+      if (start) begin
+        buffer_busy_reg[next_buffer] <= 1'b1;
+      end
+      if (launch || read_issue) begin
+        buffer_busy_reg[read_buffer] <= 1'b1;
+      end
+
     end
   end
 
@@ -327,9 +344,21 @@ module mgw_egress #(
 
   always @(posedge clk) begin
     if (launch) begin
-      frame_set_reg <= next_set_reg;
       frame_seq_reg <= next_seq_reg;
     end
+  end
+
+  // Pulse eg_drain one cycle after the read of stripe 15, when beat 111 is first valid
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_reg <= 1'b0;
+    end else begin
+      drain_reg <= read_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    drain_set_reg <= next_set_reg;
   end
 
   // Queue the status words
