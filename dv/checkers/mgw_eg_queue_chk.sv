@@ -21,7 +21,6 @@ module mgw_eg_queue_chk (
     input logic [                  3:0] eg_rd_stripe,
     input logic                         eg_launch,
     input logic [       `MGW_SET_W-1:0] eg_launch_set,
-    input logic                         eg_drain,
     input logic                         m_axis_info_tvalid,
     input logic                         m_axis_info_tready,
     input logic [`MGW_INFO_TUSER_W-1:0] m_axis_info_tuser,
@@ -40,7 +39,7 @@ module mgw_eg_queue_chk (
   localparam logic [AGE_W-1:0] START = AGE_W'(`MGW_LAUNCH - LEAD);
   localparam logic [AGE_W-1:0] START_6 = AGE_W'(`MGW_LAUNCH_6 - LEAD);
 
-  // Reading stripe 15 takes its buffer for this many cycles, and stripe 0 of the next frame
+  // The read of stripe 15 takes its buffer for this many cycles, and stripe 0 of the next frame
   // reuses it.
   localparam int DRAIN_HOLD = `MGW_EG_RD_LAT + LEAD + 1;
 
@@ -69,6 +68,7 @@ module mgw_eg_queue_chk (
   logic [SET_W-1:0] head_set;
   logic head_due;
   logic first_read;
+  logic last_read;
   logic start_free;
   logic last_handshake;
   logic [SEQ_W-1:0] out_seq;
@@ -84,6 +84,7 @@ module mgw_eg_queue_chk (
     head_due = head_valid && (head_now ? push_age >= push_start :
         age_reg[started_reg] >= start_reg[started_reg]);
     first_read = eg_rd_valid && eg_rd_stripe == 0;
+    last_read = eg_rd_valid && eg_rd_stripe == 4'(`MGW_STRIPES - 1);
     start_free = !pending_reg && !reading_reg && drain_age_reg >= DRAIN_HOLD;
     last_handshake = m_axis_info_tvalid && m_axis_info_tready && m_axis_info_tlast;
     out_seq = m_axis_info_tuser[2+:SEQ_W];
@@ -135,7 +136,7 @@ module mgw_eg_queue_chk (
         open_reg <= 1'b0;
       end
       drain_age_reg <= drain_age_reg + 1;
-      if (eg_drain) begin
+      if (last_read) begin
         reading_reg   <= 1'b0;
         drain_age_reg <= 1;
       end
@@ -227,7 +228,6 @@ bind mgw_egress mgw_eg_queue_chk u_eg_queue_chk (
     .eg_rd_stripe      (eg_rd_stripe),
     .eg_launch         (eg_launch),
     .eg_launch_set     (eg_launch_set),
-    .eg_drain          (eg_drain),
     .m_axis_info_tvalid(m_axis_info_tvalid),
     .m_axis_info_tready(m_axis_info_tready),
     .m_axis_info_tuser (m_axis_info_tuser),

@@ -19,6 +19,7 @@ module mgw_egress_chk (
     input                         eg_launch,
     input [       `MGW_SET_W-1:0] eg_launch_set,
     input                         eg_drain,
+    input [       `MGW_SET_W-1:0] eg_drain_set,
     input                         m_axis_info_tvalid,
     input                         m_axis_info_tready,
     input [      `MGW_INFO_W-1:0] m_axis_info_tdata,
@@ -28,6 +29,7 @@ module mgw_egress_chk (
 );
 
   localparam [3:0] LAST_STRIPE = `MGW_STRIPES - 1;
+  localparam [6:0] DRAIN_BEAT = 7'd111;
   localparam integer OUT_LAT = `MGW_EG_OUT_LAT;
   localparam integer LEAD = `MGW_EG_ROT_LAT;
   localparam [`MGW_STAMP_W-1:0] LAUNCH = `MGW_LAUNCH;
@@ -44,8 +46,16 @@ module mgw_egress_chk (
   reg open_reg;
   reg read_reg;
   reg [`MGW_SET_W-1:0] read_set_reg;
+  reg [`MGW_SET_W-1:0] frame_set_reg;
+  reg [6:0] beat_count_reg;
+  reg later_read_reg;
+  reg [6:0] later_read_beat_reg;
+  reg last_read_reg;
+  reg [`MGW_SET_W-1:0] last_read_set_reg;
   int read_age_reg;
   wire first_read = eg_rd_valid && eg_rd_stripe == 0;
+  wire later_read = eg_rd_valid && eg_rd_stripe > 1;
+  wire last_read = eg_rd_valid && eg_rd_stripe == LAST_STRIPE;
 
   // Track a held beat, the frame in progress and a first read not yet launched
   always @(posedge clk) begin
@@ -53,10 +63,17 @@ module mgw_egress_chk (
       held_reg <= 1'b0;
       open_reg <= 1'b0;
       read_reg <= 1'b0;
+      later_read_reg <= 1'b0;
+      last_read_reg <= 1'b0;
     end else begin
       held_reg <= m_axis_info_tvalid && !m_axis_info_tready;
+      later_read_reg <= later_read;
+      later_read_beat_reg <= {eg_rd_stripe - 4'd2, 3'b111};
+      last_read_reg <= last_read;
+      last_read_set_reg <= eg_rd_set;
       if (eg_launch) begin
         open_reg <= 1'b1;
+        frame_set_reg <= eg_launch_set;
       end else if (handshake && m_axis_info_tlast) begin
         open_reg <= 1'b0;
       end
@@ -70,7 +87,14 @@ module mgw_egress_chk (
     end
   end
 
+  // Number each beat from its start of frame
   wire new_beat = m_axis_info_tvalid && !held_reg;
+  wire [6:0] beat_index = sof ? 7'd0 : beat_count_reg;
+  wire spent_beat = new_beat && beat_index[2:0] == 3'b111 && beat_index <= DRAIN_BEAT;
+
+  always @(posedge clk) begin
+    if (handshake) beat_count_reg <= beat_index + 7'd1;
+  end
 
   // Check the stream rules
   a_valid_in_reset :
@@ -132,10 +156,37 @@ module mgw_egress_chk (
       rst_n && read_reg && read_age_reg >= LEAD && !open_reg |-> eg_launch)
   else $error("read-ahead frame not launched while egress is free");
 
-  a_drain_with_stripe_15 :
+  // Read stripe 1 at the launch and each later stripe as the last pair of the stripe two before
+  // it is loaded, so that the RAM read of stripe 15 lands one cycle after eg_drain
+  a_read_stripe_1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      eg_drain == (eg_rd_valid && eg_rd_stripe == LAST_STRIPE))
-  else $error("eg_drain apart from the read of stripe 15");
+      rst_n |-> eg_launch == (eg_rd_valid && eg_rd_stripe == 1))
+  else $error("read of stripe 1 apart from the launch");
+
+  a_read_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && later_read |-> open_reg && eg_rd_set == frame_set_reg)
+  else $error("read of stripe %0d outside the frame being sent", eg_rd_stripe);
+
+  a_read_before_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && later_read_reg |-> new_beat && beat_index == later_read_beat_reg)
+  else $error("stripe read not one cycle before beat %0d is first valid", later_read_beat_reg);
+
+  a_beat_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && spent_beat |-> later_read_reg && later_read_beat_reg == beat_index)
+  else $error("beat %0d first valid without the stripe read a cycle before", beat_index);
+
+  a_drain_after_stripe_15 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> eg_drain == last_read_reg && (!eg_drain || eg_drain_set == last_read_set_reg))
+  else $error("eg_drain apart from the cycle after the read of stripe 15");
+
+  a_drain_at_beat_111 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n |-> eg_drain == (new_beat && beat_index == DRAIN_BEAT))
+  else $error("eg_drain apart from the first valid cycle of beat 111");
 
   // Time the first beat exactly
   a_first_beat_latency :
@@ -172,6 +223,7 @@ bind mgw_egress mgw_egress_chk u_egress_chk (
     .eg_launch         (eg_launch),
     .eg_launch_set     (eg_launch_set),
     .eg_drain          (eg_drain),
+    .eg_drain_set      (eg_drain_set),
     .m_axis_info_tvalid(m_axis_info_tvalid),
     .m_axis_info_tready(m_axis_info_tready),
     .m_axis_info_tdata (m_axis_info_tdata),

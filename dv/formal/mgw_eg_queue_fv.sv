@@ -99,8 +99,13 @@ module mgw_eg_queue_fv (
   logic ev_frame_out;
   logic ev_uncorrectable;
 
+  // Stripe 0 takes the buffer other than the previous stripe 0's, and every later stripe of the
+  // frame alternates from its stripe 0's
   logic read_buffer;
-  assign read_buffer = eg_rd_stripe == 0 ? !u_egress.parity_reg : u_egress.read_buffer;
+  logic last_read;
+  assign read_buffer = eg_rd_stripe == 0 ? !u_egress.parity_reg :
+      eg_rd_stripe[0] ^ u_egress.parity_reg;
+  assign last_read = eg_rd_valid && eg_rd_stripe == LAST_STRIPE;
 
   always_ff @(posedge clk) begin
     if (!rst_n) read_pipe_reg <= '0;
@@ -159,6 +164,7 @@ module mgw_eg_queue_fv (
   logic [SET_W-1:0] pending_set_reg;
   logic [TAG_W-1:0] pending_seq_reg;
   logic open_reg;
+  logic [SET_W-1:0] open_set_reg;
   logic [TAG_W-1:0] open_seq_reg;
   logic reading_reg;
   logic [3:0] drain_age_reg;
@@ -263,6 +269,7 @@ module mgw_eg_queue_fv (
       if (eg_launch) begin
         pending_reg  <= 1'b0;
         open_reg     <= 1'b1;
+        open_set_reg <= pending_set_reg;
         open_seq_reg <= pending_seq_reg;
         reading_reg  <= 1'b1;
       end else if (last_handshake) begin
@@ -270,7 +277,7 @@ module mgw_eg_queue_fv (
       end
 
       if (drain_age_reg != DRAIN_DONE) drain_age_reg <= drain_age_reg + 1'b1;
-      if (eg_drain) begin
+      if (last_read) begin
         reading_reg   <= 1'b0;
         drain_age_reg <= 4'd1;
       end
@@ -290,7 +297,12 @@ module mgw_eg_queue_fv (
       assert (!eg_launch || launch_free);
       assert (!eg_launch || eg_launch_set == pending_set_reg);
       assert (!launch_free || eg_launch);
-      assert (!eg_drain || reading_reg);
+      assert (!last_read || reading_reg);
+      assert (eg_launch == (eg_rd_valid && eg_rd_stripe == 1));
+      assert (!(eg_rd_valid && eg_rd_stripe > 1) || eg_rd_set == open_set_reg);
+      assert (!eg_launch || eg_rd_set == pending_set_reg);
+      assert (eg_drain == (open_reg && !reading_reg && drain_age_reg == 4'd1));
+      assert (!eg_drain || eg_drain_set == open_set_reg);
       assert (!last_handshake || open_reg);
       assert (!last_handshake || out_seq == SEQ_W'(open_seq_reg));
       assert (!last_handshake || out_status == status_of(open_seq_reg));
@@ -356,6 +368,16 @@ module mgw_eg_queue_fv (
       assert (!open_reg || u_egress.frame_seq_reg == SEQ_W'(open_seq_reg));
       assert (!pending_reg || !open_reg || pending_seq_reg == open_seq_reg + 1'b1);
       assert (u_egress.reading_reg == reading_reg);
+      assert (!open_reg || pending_reg || u_egress.next_set_reg == open_set_reg);
+      assert (!reading_reg && !pending_reg || u_egress.read_stripe_reg != 0);
+      assert (reading_reg || pending_reg || u_egress.read_stripe_reg == 0);
+      assert (!pending_reg || u_egress.read_stripe_reg == 4'd1);
+
+      // Read each stripe from 2 on as the last pair of the stripe two before it is loaded
+      assert ((eg_rd_valid && eg_rd_stripe > 1) == (u_egress.load &&
+              u_egress.beat_reg[2:0] == 3'd7 && u_egress.beat_reg < 7'd112));
+      assert (!(eg_rd_valid && eg_rd_stripe > 1) ||
+              eg_rd_stripe == 4'(u_egress.beat_reg >> 3) + 4'd2);
       assert (!reading_reg || open_reg);
       assert (!reading_reg || !pending_reg);
       assert (!u_egress.sending_reg || u_egress.busy_reg);
@@ -451,11 +473,11 @@ module mgw_eg_queue_fv (
             newest = pipe_stripe_reg[k];
           end
         end
-        if (found && reading_reg) assert (u_egress.read_stripe_reg == newest + 4'd1);
+        if (found) assert (u_egress.read_stripe_reg == newest + 4'd1);
         if (!found) begin
           if (reading_reg) begin
             assert (u_egress.capture_stripe_reg == u_egress.read_stripe_reg);
-            assert (u_egress.capture_buffer == u_egress.read_buffer);
+            assert (u_egress.capture_buffer == (u_egress.read_stripe_reg[0] ^ u_egress.parity_reg));
           end else if (pending_reg) begin
             assert (u_egress.capture_stripe_reg == 4'd1);
             assert (u_egress.capture_parity_reg == u_egress.parity_reg);
@@ -481,7 +503,7 @@ module mgw_eg_queue_fv (
             if (5'(stripe) < requested && 5'(stripe) >= released) busy[stripe%2^fp] = 1'b1;
           end
           if (!reading_reg && drain_age_reg < 4'(DRAIN_HOLD)) busy[!fp] = 1'b1;
-          if (reading_reg) assert (requested <= released + 5'd2 && requested >= released);
+          if (reading_reg) assert (requested == released + 5'd2);
         end
         if (pending_reg) busy[u_egress.parity_reg] = 1'b1;
         assert (u_egress.buffer_busy_reg == busy);
@@ -495,6 +517,14 @@ module mgw_eg_queue_fv (
       assert (drain_age_reg != 0 && drain_age_reg <= DRAIN_DONE);
       if (!open_reg) assert (drain_age_reg == DRAIN_DONE);
       if (open_reg && !u_egress.sending_reg) assert (!reading_reg && drain_age_reg == DRAIN_DONE);
+
+      // Sum the row checks before the last beat can load
+      if (u_egress.sending_reg && !reading_reg && drain_age_reg != DRAIN_DONE) begin
+        assert (u_egress.beat_reg <= 7'd111 + 7'(drain_age_reg));
+      end
+      if (u_egress.sending_reg && !reading_reg && drain_age_reg == DRAIN_DONE) begin
+        assert (u_egress.check_done_reg);
+      end
 
       // Finish the row checks once the parity stripe's flags are registered
       assert (!(u_egress.flags_valid_reg && u_egress.flags_last_reg) ||

@@ -12,6 +12,9 @@ module tb_egress;
   localparam integer OUT_LAT = `MGW_EG_OUT_LAT;
   localparam integer RD_LAT = `MGW_EG_RD_LAT;
   localparam integer LEAD = `MGW_EG_ROT_LAT;
+  localparam integer REQ_LEAD = `MGW_FB_REQ_LEAD;
+  localparam integer DRAIN_BEAT = 111;
+  localparam integer NEVER = 1 << 30;
   localparam integer FRAMES = 64;
   localparam [8:0] POLY = 9'h11D;
 
@@ -246,6 +249,7 @@ module tb_egress;
   integer max_queue = 0;
   reg pressure = 1'b0;
   reg [3:0] set_busy = 0;
+  integer drain_cycle[0:3];
   reg [1:0] next_set = 0;
   reg frame_mode = `MGW_MODE_4;
 
@@ -331,6 +335,7 @@ module tb_egress;
       f_set[id] = next_set;
       for (i = 0; i < N; i = i + 1) st_rows[next_set][i] = f_rows[id][i];
       set_busy[next_set] = 1'b1;
+      drain_cycle[next_set] = NEVER;
       launch_q.push_back(id);
       next_set = next_set + 1'b1;
       push_q.push_back(id);
@@ -401,6 +406,58 @@ module tb_egress;
         end
         set_busy[eg_drain_set] = 1'b0;
       end
+    end
+  end
+
+  // Keep every RAM read of a set ahead of a decode that may start in it
+  // A set counts as free at slot start S when eg_drain pulsed in S - 2 or earlier, and the first
+  // engine read of a frame decoding into it can reach the RAM in S.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (eg_drain) drain_cycle[eg_drain_set] = cycle;
+      if (eg_rd_valid && cycle + REQ_LEAD > drain_cycle[eg_rd_set] + 1) begin
+        $error("read of set %0d stripe %0d reaches the RAM in cycle %0d, after its drain in %0d",
+               eg_rd_set, eg_rd_stripe, cycle + REQ_LEAD, drain_cycle[eg_rd_set]);
+        errors = errors + 1;
+      end
+    end
+  end
+
+  // Time each stripe read and the drain from the beats
+  // Stripe 1 is read at the launch, and stripe k from 2 on in the cycle before beat 8k - 9 is
+  // first valid, when the last pair of stripe k - 2 leaves its buffer.
+  integer read_cycle[0:15];
+  integer beat_next = 0;
+  integer beat_index;
+  reg beat_held = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_held <= 1'b0;
+    end else begin
+      if (eg_rd_valid) read_cycle[eg_rd_stripe] = cycle;
+      if ((eg_rd_valid && eg_rd_stripe == 1) != eg_launch) begin
+        $error("read of stripe 1 apart from the launch in cycle %0d", cycle);
+        errors = errors + 1;
+      end
+      beat_index = tuser[`MGW_TUSER_SOF] ? 0 : beat_next;
+      if (tvalid && !beat_held) begin
+        if (beat_index % 8 == 7 && beat_index <= DRAIN_BEAT &&
+            read_cycle[beat_index/8+2] != cycle - 1) begin
+          $error("beat %0d first valid in cycle %0d, stripe %0d read in cycle %0d", beat_index,
+                 cycle, beat_index / 8 + 2, read_cycle[beat_index/8+2]);
+          errors = errors + 1;
+        end
+        if ((beat_index == DRAIN_BEAT) != eg_drain) begin
+          $error("beat %0d first valid in cycle %0d with eg_drain %b", beat_index, cycle, eg_drain);
+          errors = errors + 1;
+        end
+      end else if (eg_drain) begin
+        $error("eg_drain in cycle %0d with no new beat", cycle);
+        errors = errors + 1;
+      end
+      if (tvalid && tready) beat_next <= beat_index + 1;
+      beat_held <= tvalid && !tready;
     end
   end
 
@@ -483,6 +540,7 @@ module tb_egress;
   initial begin
     $display("tb_egress");
     build_generator();
+    for (k = 0; k < 4; k = k + 1) drain_cycle[k] = NEVER;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (10) @(posedge clk);
@@ -633,6 +691,7 @@ module tb_egress;
     first_read_cycle = -1;
     set_busy = 0;
     next_set = 0;
+    for (k = 0; k < 4; k = k + 1) drain_cycle[k] = NEVER;
     last_end = -1000;
     rst_n <= 1'b1;
     t = cycle;
