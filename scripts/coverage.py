@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import contextlib
 import fcntl
 import fnmatch
 import os
@@ -34,13 +35,17 @@ EXCLUSIONS = "dv/coverage/exclusions.txt"
 KNOWN_FAILURES = "dv/tests/known_failures.txt"
 LANE_FILE = "rtl/mgw_lane.v"
 LANE_CHECKER = "dv/checkers/mgw_lane_chk.sv"
+DEMAP_FILE = "rtl/mgw_demap.v"
+SLICE_FILE = "rtl/mgw_dm_slice.v"
+LIBRARIES = {"mgw_lane": "lane", "mgw_dm_slice": "slice"}
 
-# Scheduling: compile jobs of a build, large builds at once, and guesses of the seconds of a
-# task that has not run before. The system top's bench holds both the demapper and the decoder,
-# so its build is guessed the longest.
+# Scheduling: compile jobs of a large build, large verilations at once, and guesses of the
+# seconds of a task that has not run before. The system top's bench holds the decoder besides
+# the demapper, so its build is guessed the longest.
 BUILD_JOBS = 4
 LARGE_BUILDS = 2
-BUILD_GUESS = {"lane": 300.0, "top": 600.0, "dm": 600.0, "rx": 900.0, "unit": 120.0}
+BUILD_GUESS = {"lane": 60.0, "slice": 120.0, "top": 400.0, "dm": 150.0, "rx": 450.0,
+               "unit": 120.0}
 RUN_GUESS = 60.0
 
 print_lock = threading.Lock()
@@ -81,79 +86,110 @@ def run_logged(command, log, cwd=ROOT):
         return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT).returncode
 
 
-# Build one lane as a library, so that the top level compiles it once, not sixteen times
-# The decoder bench and the system top of each build link the same library.
-def build_lane(variant, out, jobs, log):
-    folder = out / f"lane-{variant}"
-    name = f"mgw_lane_{variant}"
-    sources = [entry for entry in expand("dv/tb/tb.f") if not entry.startswith("dv/tb/")]
-    command = ["verilator", "--cc", *COMMON_FLAGS, "--lib-create", name, "--top-module", "mgw_lane",
-               f"-GHARD={1 if variant == 'hard' else 0}", *sources, COVER_FILE,
+# Build a block as a library that its build's benches link, so that it is verilated and compiled
+# once. With coverage on, Verilator writes the code of every lane and every symbol unit once for
+# each instance, so a top level with sixteen lanes, or a demapper with 24 slices of four units,
+# would otherwise compile each of them anew. The lane library serves the decoder's bench and the
+# system top, and the slice library both demapper benches. Parameters beside HARD are fixed in
+# the library, and its wrapper stops a run that sets another value.
+def build_library(module, sources, variant, out, build, log, parameters=None):
+    parameters = parameters or {}
+    folder = out / f"{LIBRARIES[module]}-{variant}"
+    name = f"{module}_{variant}"
+    settings = [f"-G{key}={value}" for key, value in parameters.items()]
+    command = ["verilator", "--cc", *COMMON_FLAGS, "--lib-create", name, "--top-module", module,
+               f"-GHARD={1 if variant == 'hard' else 0}", *settings, *sources, COVER_FILE,
                "--Mdir", str(folder)]
-    if run_logged(command, log) != 0:
+    if build.verilate(command, log) != 0:
         return False
-    if run_logged(["make", "-C", str(folder), "-f", "Vmgw_lane.mk", f"-j{jobs}", *OPTIMIZE], log) != 0:
+    compile_command = ["make", "-C", str(folder), "-f", f"V{module}.mk", f"-j{build.jobs()}",
+                       *OPTIMIZE]
+    if run_logged(compile_command, log) != 0:
         return False
 
-    # Rename the library's wrapper to the lane it stands for
+    # Rename the library's wrapper to the module it stands for, with the parameters that the
+    # benches set
     wrapper = (folder / f"{name}.sv").read_text()
     header = f"module {name} ("
     final = f"final {name}_protectlib_final(handle__V);"
-    if header not in wrapper or final not in wrapper:
+    if header not in wrapper or final not in wrapper or "endmodule" not in wrapper:
         return False
-    wrapper = wrapper.replace(header, "module mgw_lane #(\n    parameter HARD = 0\n) (", 1)
+    declared = "".join(f",\n    parameter {key} = {value}" for key, value in parameters.items())
+    wrapper = wrapper.replace(header, f"module {module} #(\n    parameter HARD = 0{declared}\n) (",
+                              1)
+    checks = "".join(f"    initial if ({key} != {value}) $fatal(1, \"{name} is built for {key} = "
+                     f"{value}\");\n" for key, value in parameters.items())
+    end = wrapper.rfind("endmodule")
+    wrapper = wrapper[:end] + checks + wrapper[end:]
 
-    # Keep every lane model to the end. Its final call deletes the model, and the coverage
+    # Keep every library model to the end. Its final call deletes the model, and the coverage
     # file, written after the final blocks, would then read freed counters.
     wrapper = wrapper.replace(final, "", 1)
-    (folder / "mgw_lane.sv").write_text(wrapper)
+    (folder / f"{module}.sv").write_text(wrapper)
     return (folder / f"lib{name}.a").exists()
+
+
+def build_lane(variant, out, build, log):
+    sources = [entry for entry in expand("dv/tb/tb.f") if not entry.startswith("dv/tb/")]
+    return build_library("mgw_lane", sources, variant, out, build, log)
+
+
+# Build the slice with the unit count that the demapper gives it
+def build_slice(variant, out, build, log):
+    match = re.search(r"parameter\s+SLICE_UNITS\s*=\s*(\d+)", (ROOT / DEMAP_FILE).read_text())
+    if not match:
+        with open(log, "a") as handle:
+            handle.write(f"no SLICE_UNITS default in {DEMAP_FILE}\n")
+        return False
+    sources = [entry for entry in expand("dv/tb_dm/tb.f") if entry.startswith(("rtl/", "+incdir"))]
+    return build_library("mgw_dm_slice", sources, variant, out, build, log,
+                         {"UNITS": int(match.group(1))})
 
 
 # Verilate a testbench into a binary, then compile it in a second step
 # Verilator's own build keeps its process, often 4 GB, for the whole compile, so the compile
 # runs after it has ended.
-def build_binary(arguments, top, folder, jobs, log, optimize=OPTIMIZE):
+def build_binary(arguments, top, folder, build, log, optimize=OPTIMIZE):
     command = ["verilator", "--cc", "--exe", "--main", "--timing", *COMMON_FLAGS, *arguments,
                "--top-module", top, "--Mdir", str(folder)]
-    if run_logged(command, log) != 0:
+    if build.verilate(command, log) != 0:
         return False
-    if run_logged(["make", "-C", str(folder), "-f", f"V{top}.mk", f"-j{jobs}", *optimize],
+    if run_logged(["make", "-C", str(folder), "-f", f"V{top}.mk", f"-j{build.jobs()}", *optimize],
                   log) != 0:
         return False
     return (folder / f"V{top}").exists()
 
 
-def lane_files(variant, out):
-    folder = out / f"lane-{variant}"
-    return [str(folder / "mgw_lane.sv"), str(folder / f"libmgw_lane_{variant}.a")]
+def library_files(module, variant, out):
+    folder = out / f"{LIBRARIES[module]}-{variant}"
+    return [str(folder / f"{module}.sv"), str(folder / f"lib{module}_{variant}.a")]
 
 
-def build_top(variant, out, jobs, log):
+def build_top(variant, out, build, log):
     folder = out / f"top-{variant}"
 
     # Swap the lane for its library and leave its checker inside the library
     sources = [entry for entry in expand("dv/tb/tb.f") if entry not in (LANE_FILE, LANE_CHECKER)]
-    arguments = [*sources, *lane_files(variant, out), COVER_FILE, *model_sources(),
+    arguments = [*sources, *library_files("mgw_lane", variant, out), COVER_FILE, *model_sources(),
                  f"-GHARD={1 if variant == 'hard' else 0}"]
-    return build_binary(arguments, "tb", folder, jobs, log)
+    return build_binary(arguments, "tb", folder, build, log)
 
 
 # Build the demapper's testbench, with mgw_demap alone or inside mgw_rx
-def build_dm(argument, out, jobs, log):
+def build_dm(argument, out, build, log):
     rx, variant = argument
     folder = out / f"{'rx' if rx else 'dm'}-{variant}"
-    sources = expand("dv/tb_dm/tb.f")
-    extra = []
+    # Swap the demapper's slices, and in the system top also the lane, for their libraries
+    sources = [entry for entry in expand("dv/tb_dm/tb.f") if entry not in (SLICE_FILE, LANE_FILE)]
+    extra = library_files("mgw_dm_slice", variant, out)
     if rx:
-        sources = [entry for entry in sources if entry != LANE_FILE]
-        extra = lane_files(variant, out)
+        extra += library_files("mgw_lane", variant, out)
     arguments = [*sources, *extra, COVER_FILE, *model_sources(),
                  f"-GHARD={1 if variant == 'hard' else 0}", f"-GRX={1 if rx else 0}"]
-    return build_binary(arguments, "tb_dm", folder, jobs, log)
+    return build_binary(arguments, "tb_dm", folder, build, log)
 
 
-def build_unit(unit, out, jobs, log):
+def build_unit(unit, out, build, log):
     folder = out / f"unit-{unit}"
     # Link the model only where the testbench calls it, because Verilator leaves out
     # its DPI runtime when nothing is imported
@@ -161,7 +197,7 @@ def build_unit(unit, out, jobs, log):
                       for entry in expand(f"dv/unit/{unit}/tb.f") if entry.endswith(".sv"))
     model = model_sources() if calls_model else []
     arguments = ["-f", f"dv/unit/{unit}/tb.f", COVER_FILE, *model]
-    return build_binary(arguments, f"tb_{unit}", folder, jobs, log, UNIT_OPTIMIZE)
+    return build_binary(arguments, f"tb_{unit}", folder, build, log, UNIT_OPTIMIZE)
 
 
 class Slots:
@@ -207,21 +243,23 @@ class Task:
 def build_list(units_wanted):
     builds = []
     for variant in ("soft", "hard"):
-        builds.append((f"lane-{variant}", [], build_lane, variant, True))
+        builds.append((f"lane-{variant}", [], build_lane, variant, False))
+        builds.append((f"slice-{variant}", [], build_slice, variant, False))
         builds.append((f"top-{variant}", [f"lane-{variant}"], build_top, variant, True))
-        builds.append((f"rx-{variant}", [f"lane-{variant}"], build_dm, (True, variant), True))
-        builds.append((f"dm-{variant}", [], build_dm, (False, variant), True))
+        builds.append((f"rx-{variant}", [f"lane-{variant}", f"slice-{variant}"], build_dm,
+                       (True, variant), True))
+        builds.append((f"dm-{variant}", [f"slice-{variant}"], build_dm, (False, variant), False))
     builds += [(f"unit-{unit}", [], build_unit, unit, False) for unit in units_wanted]
     return builds
 
 
 def build_task(name, needs, builder, argument, large, out):
-    def action(jobs):
+    def action(build):
         log = out / "logs" / f"build-{name}.log"
         log.write_text("")
-        say(f"build-{name} started with -j {jobs}")
+        say(f"build-{name} started")
         start = time.time()
-        passed = builder(argument, out, jobs, log)
+        passed = builder(argument, out, build, log)
         seconds = time.time() - start
         if not passed:
             return False, seconds, f"log in {log}"
@@ -329,26 +367,59 @@ def rank(tasks, times):
     return chain
 
 
-# Run a task in the shared slots when the run has them. A large build waits for two, because its
-# verilation can take 4 GB, a build takes up to as many as it may compile with, and it compiles
-# with the slots it holds. Builds look for free slots more often than runs, because most runs wait for a
-# build.
-def in_slots(task, slots, shared):
-    if task.kind == "build":
-        handles = shared.take(2 if task.large else 1, slots, 0.2)
-    else:
-        handles = shared.take(1, 1, 1.0)
-    try:
-        return task.action(len(handles) if handles else slots)
-    finally:
-        for handle in handles:
+# Verilate no more than LARGE_BUILDS of the large builds at once, because each verilation can
+# take 4 GB. Their compiles, a few hundred megabytes a job, may overlap.
+large_verilations = threading.BoundedSemaphore(LARGE_BUILDS)
+
+
+class Build:
+    """The job slots of one build: those it verilates in, and more for its compile."""
+
+    def __init__(self, large, slots, shared):
+        self.large = large
+        self.slots = slots
+        self.shared = shared
+        self.handles = []
+
+    # Verilate in two shared slots for a large build, so that its memory is counted, else one
+    def verilate(self, command, log):
+        need = 2 if self.large else 1
+        with large_verilations if self.large else contextlib.nullcontext():
+            self.handles += self.shared.take(need, need, 0.2)
+            return run_logged(command, log)
+
+    # Take free slots up to the build's share without waiting, and compile with those held
+    def jobs(self):
+        if not self.shared.files:
+            return self.slots
+        self.handles += self.shared.take(0, max(0, self.slots - len(self.handles)), 0.2)
+        return len(self.handles)
+
+    def close(self):
+        for handle in self.handles:
             handle.close()
 
 
+# Run a task in the shared slots when the run has them. A build takes its slots as it goes, a run
+# one slot. Builds look for free slots more often than runs, because most runs wait for a build.
+def in_slots(task, slots, shared):
+    if task.kind == "run":
+        handles = shared.take(1, 1, 1.0)
+        try:
+            return task.action(1)
+        finally:
+            for handle in handles:
+                handle.close()
+    build = Build(task.large, slots, shared)
+    try:
+        return task.action(build)
+    finally:
+        build.close()
+
+
 # Start the ready task with the longest chain whenever a slot is free
-# A large build takes BUILD_JOBS slots and a unit build two, each compiling with as many jobs,
-# and no more than LARGE_BUILDS of the large builds run at once, because each takes several
-# gigabytes.
+# A large build takes BUILD_JOBS slots and a unit build two, each compiling with up to as many
+# jobs.
 def schedule(tasks, jobs, times_file):
     times = read_times(times_file)
     chain = rank(tasks, times)
@@ -357,7 +428,6 @@ def schedule(tasks, jobs, times_file):
     pending = dict(tasks)
     running = {}
     free = jobs
-    large = 0
     done_runs = 0
     total_runs = sum(1 for task in tasks.values() if task.kind == "run")
     spent = {}
@@ -378,10 +448,9 @@ def schedule(tasks, jobs, times_file):
                            key=lambda task: (-chain[task.name], task.name))
             for task in ready:
                 slots = 1 if task.kind == "run" else min(BUILD_JOBS if task.large else 2, jobs)
-                if slots > free or (task.large and large >= LARGE_BUILDS):
+                if slots > free:
                     continue
                 free -= slots
-                large += task.large
                 del pending[task.name]
                 running[pool.submit(in_slots, task, slots, shared)] = (task, slots)
             if not running:
@@ -391,7 +460,6 @@ def schedule(tasks, jobs, times_file):
             for future in complete:
                 task, slots = running.pop(future)
                 free += slots
-                large -= task.large
                 passed, seconds, reason = future.result()
                 finished[task.name] = passed
                 spent[task.name] = seconds
