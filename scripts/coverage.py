@@ -3,7 +3,6 @@
 
 import argparse
 import concurrent.futures
-import contextlib
 import fcntl
 import fnmatch
 import os
@@ -39,11 +38,10 @@ DEMAP_FILE = "rtl/mgw_demap.v"
 SLICE_FILE = "rtl/mgw_dm_slice.v"
 LIBRARIES = {"mgw_lane": "lane", "mgw_dm_slice": "slice"}
 
-# Scheduling: compile jobs of a large build, large verilations at once, and guesses of the
-# seconds of a task that has not run before. The system top's bench holds the decoder besides
+# Scheduling: compile jobs of a large build, and guesses of the seconds of a task that has not
+# run before. The system top's bench holds the decoder besides
 # the demapper, so its build is guessed the longest.
 BUILD_JOBS = 4
-LARGE_BUILDS = 2
 BUILD_GUESS = {"lane": 60.0, "slice": 120.0, "top": 400.0, "dm": 150.0, "rx": 450.0,
                "unit": 120.0}
 RUN_GUESS = 60.0
@@ -147,8 +145,8 @@ def build_slice(variant, out, build, log):
 
 
 # Verilate a testbench into a binary, then compile it in a second step
-# Verilator's own build keeps its process, often 4 GB, for the whole compile, so the compile
-# runs after it has ended.
+# Verilator's own build keeps its process, up to a gigabyte, for the whole compile, so the
+# compile runs after it has ended.
 def build_binary(arguments, top, folder, build, log, optimize=OPTIMIZE):
     command = ["verilator", "--cc", "--exe", "--main", "--timing", *COMMON_FLAGS, *arguments,
                "--top-module", top, "--Mdir", str(folder)]
@@ -367,26 +365,19 @@ def rank(tasks, times):
     return chain
 
 
-# Verilate no more than LARGE_BUILDS of the large builds at once, because each verilation can
-# take 4 GB. Their compiles, a few hundred megabytes a job, may overlap.
-large_verilations = threading.BoundedSemaphore(LARGE_BUILDS)
-
-
 class Build:
     """The job slots of one build: those it verilates in, and more for its compile."""
 
-    def __init__(self, large, slots, shared):
-        self.large = large
+    def __init__(self, slots, shared):
         self.slots = slots
         self.shared = shared
         self.handles = []
 
-    # Verilate in two shared slots for a large build, so that its memory is counted, else one
+    # Verilate in one slot, because no bench verilates in more than a gigabyte now that the
+    # lanes and demapper slices are libraries
     def verilate(self, command, log):
-        need = 2 if self.large else 1
-        with large_verilations if self.large else contextlib.nullcontext():
-            self.handles += self.shared.take(need, need, 0.2)
-            return run_logged(command, log)
+        self.handles += self.shared.take(1, 1, 0.2)
+        return run_logged(command, log)
 
     # Take free slots up to the build's share without waiting, and compile with those held
     def jobs(self):
@@ -410,7 +401,7 @@ def in_slots(task, slots, shared):
         finally:
             for handle in handles:
                 handle.close()
-    build = Build(task.large, slots, shared)
+    build = Build(slots, shared)
     try:
         return task.action(build)
     finally:
