@@ -1304,6 +1304,13 @@ class mgw_dm_tests;
 
     $display("%s: %0d resyncs, %0d into a group with no table, %0d cutting a demapped group", name,
              plan.resyncs_total, plan.resyncs_discarded, plan.cuts_demapped);
+
+    // Require cuts with the output ready, where beats leave in the cycles of the resync and
+    // beats whose symbols were all accepted are discarded
+    $display("%s: %0d cuts timed, %0d LLR beats left in the cycles of their resync, %0d discarded",
+             name, env.cut_checks, env.cut_beats_late, env.cut_beats_discarded);
+    if (env.cut_checks < 6 || env.cut_beats_late == 0 || env.cut_beats_discarded == 0)
+      $fatal(1, "%s: the cuts did not test the beats in flight both ways", name);
     $display("%s: %0d groups demapped and %0d discarded, %0d frames out", name, plan.groups_total,
              plan.discarded_total, env.frames_out);
   endtask

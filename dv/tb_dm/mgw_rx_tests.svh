@@ -835,13 +835,13 @@ class mgw_rx_tests;
     foreach (chk.halves_seen[h]) $display("%s: %0d frames ran %0d halves", name, chk.halves_seen[h], h);
   endtask
 
-  // Symbol beats left out inside frames. Few: 1, 2 or 3 line-rate beats, which the frame
-  // survives, or just more than its idle allowance takes, which aborts it. At the line rate n
-  // pattern beats take floor or ceil of 80n/49 cycles. A frame is kept when the next start of
-  // frame comes at most 128 + G = 144 cycles after its own, which holds for up to 2 beats in
-  // frame 0 (88 beats to the next frame) and 3 in frames 1 and 2 (85 + 3). It is aborted when its
-  // own span is 145 cycles or more, which holds from 4 beats in frame 0 (85 + 4) and 5 in frames 1
-  // and 2. Many: 20 to 40 beats left out inside one frame of each group.
+  // Symbol beats left out inside frames. Few: 1 to 3 line-rate beats, or just more than the idle
+  // allowance takes. At the line rate k pattern intervals take floor or ceil of 80k/49 cycles,
+  // and a frame takes about one cycle less at the decoder than its symbol beats, which span 85
+  // intervals in frame 0 and 84 in frames 1 and 2. Up to 2 beats in frame 0 and 3 in frames 1 and
+  // 2 are surely kept, and from 4 and 5 surely aborted. With 3 and 4 the frame ends within a
+  // cycle of the allowance, and the checker decides it from the demapper's beat timing. Many: 20
+  // to 40 beats left out inside one frame of each group.
   task test_gaps(bit many);
     int              groups = 9;
     int              planned = 0;
@@ -851,6 +851,8 @@ class mgw_rx_tests;
     int              kept_by_count[int];
     int              expect_kept = 0;
     int              expect_aborted = 0;
+    int              edge_kept = 0;
+    int              edge_aborted = 0;
     longint unsigned start_counts[`MGW_COUNTERS];
     longint unsigned after[`MGW_COUNTERS];
     set_watchdog(80000);
@@ -870,17 +872,16 @@ class mgw_rx_tests;
         planned++;
       end else begin
         for (int f = 0; f < 3; f++) begin
-          int choice = (g + 2 * f) % 4;
-          int beats = choice < 3 ? choice + 1 : abort_limit[f] + $urandom_range(2, 0);
+          int choice = (g + 2 * f) % 5;
+          int beats = choice < 3 ? choice + 1 : (choice == 3 ? abort_limit[f] - 1 : abort_limit[f] + $urandom_range(1, 0));
           int middle = (first[f] + last[f]) / 2;
-          if (beats > keep_limit[f] && beats < abort_limit[f]) beats = keep_limit[f];
           if (beats > 1 && $urandom_range(1, 0)) begin
             src.leave_out(g, $urandom_range(middle - 2, first[f]), beats / 2);
             src.leave_out(g, $urandom_range(last[f], middle + 2), beats - beats / 2);
           end else src.leave_out(g, $urandom_range(last[f], first[f]), beats);
           left_out[3*g+f] = beats;
           if (beats <= keep_limit[f]) expect_kept++;
-          else expect_aborted++;
+          else if (beats >= abort_limit[f]) expect_aborted++;
           planned++;
         end
       end
@@ -903,8 +904,12 @@ class mgw_rx_tests;
       int          beats = left_out[3*frame.group+frame.frame];
       bit          kept = !frame.aborted && !frame.dropped;
       bit          expected = many ? 0 : beats <= keep_limit[frame.frame];
+      bit          at_edge = !many && beats > keep_limit[frame.frame] && beats < abort_limit[frame.frame];
       if (!left_out.exists(3 * frame.group + frame.frame)) continue;
-      if (kept != expected)
+      if (at_edge) begin
+        edge_kept += kept;
+        edge_aborted += !kept;
+      end else if (kept != expected)
         $fatal(1, "%s: seq %0d (group %0d frame %0d) with %0d beats left out %s, expected %s", name,
                frame.seq, frame.group, frame.frame, beats, kept ? "kept" : "aborted",
                expected ? "kept" : "aborted");
@@ -915,6 +920,10 @@ class mgw_rx_tests;
         $fatal(1, "%s: %0d frames aborted by gaps and %0d checked, expected %0d and %0d", name,
                chk.aborted_by_gap, chk.frames_checked, planned, 3 * groups - planned);
     end else begin
+      $display("%s: %0d frames at the edge of the allowance kept and %0d aborted", name, edge_kept,
+               edge_aborted);
+      expect_kept += edge_kept;
+      expect_aborted += edge_aborted;
       for (int beats = 1; beats <= 3; beats++) begin
         $display("%s: %0d frames kept with %0d beats left out", name,
                  kept_by_count.exists(beats) ? kept_by_count[beats] : 0, beats);
@@ -925,9 +934,9 @@ class mgw_rx_tests;
           chk.frames_aborted != expect_aborted)
         $fatal(1, "%s: %0d frames checked and %0d aborted, expected %0d and %0d", name,
                chk.frames_checked, chk.frames_aborted, expect_kept, expect_aborted);
-      if (chk.longest_kept_span < 141)
-        $fatal(1, "%s: no frame took longer than %0d cycles, the gaps missed the frames", name,
-               chk.longest_kept_span);
+      if (chk.longest_kept_span < 142 || chk.shortest_aborted_span > 145)
+        $fatal(1, "%s: the longest kept frame took %0d cycles and the shortest aborted one %0d, the gaps missed the allowance",
+               name, chk.longest_kept_span, chk.shortest_aborted_span);
     end
     if (after[3] - start_counts[3] != chk.frames_aborted || after[4] - start_counts[4] != chk.frames_checked ||
         after[0] - start_counts[0] != chk.frames_checked || after[1] != start_counts[1] || after[2] != start_counts[2])
