@@ -1329,10 +1329,11 @@ Internally the demapper demaps 96 symbols a cycle. It cuts each group into
 start, so that no word holds symbols of two groups. Its LLR output carries at
 most 512 LLRs a cycle, so it takes at most two symbol beats in three cycles
 on average. Backpressure on ``m_axis_llr`` stops the word pipeline as a
-whole, and ``s_axis_sym_tready`` falls once the input buffer of three beats
-and the two beats of the input register are full. ``s_axis_sym_tready``
-comes from a register, and the other ports of ``s_axis_sym`` reach only
-registers.
+whole. Every accepted beat enters the input buffer of four beats from the
+input register in the next cycle, so ``s_axis_sym_tready`` is high only
+while the buffer has room for that beat and the one before it.
+``s_axis_sym_tready`` comes from a register, and the other ports of
+``s_axis_sym`` reach only registers.
 
 With ``m_axis_llr_tready`` high:
 

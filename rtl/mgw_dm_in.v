@@ -29,23 +29,21 @@ module mgw_dm_in (
   localparam integer QUARTER_W = `MGW_DM_LAST_SYMS * `MGW_DM_SYM_W;
   localparam integer POS_W = `MGW_DM_BEAT_IDX_W;
 
-  // Keep three beats, so that a beat can be taken in every line-rate cycle
-  localparam integer SLOTS = 12;
+  // Keep four beats, so that a beat can be taken in every line-rate cycle with one more on its way
+  localparam integer SLOTS = 16;
 
   reg port_ready_reg;
-  reg head_valid_reg;
+  reg head_offered_reg;
+  reg head_ready_reg;
   reg head_mark_reg;
   reg [BEAT_W-1:0] head_data_reg;
-  reg spare_valid_reg;
-  reg spare_mark_reg;
-  reg [BEAT_W-1:0] spare_data_reg;
 
-  reg gear_ready_reg;
   reg synced_reg;
   reg demap_reg;
   reg [POS_W-1:0] pos_reg;
 
-  wire room_next;
+  wire room_one_next;
+  wire room_two_next;
 
   // The first-word load is read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -53,44 +51,34 @@ module mgw_dm_in (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Register the port
-  // The head register holds the beat that the gearbox sees, and the spare register takes the
-  // beat that arrives while the head waits for room. The port sees only these registers, and its
-  // ready is the spare register's empty flag.
-  wire port_take = s_axis_sym_tvalid && port_ready_reg;
-  wire head_free = !head_valid_reg || gear_ready_reg;
-  wire spare_next = !head_free && (spare_valid_reg || port_take);
+  // Every beat taken at the port enters the gearbox from the head register in the next cycle, so
+  // the ready promises room for it and for the beat that may already be in the head. It looks
+  // two beats ahead while it is high and one beat ahead after a cycle in which it was low.
+  wire head_valid = head_offered_reg && head_ready_reg;
 
   assign s_axis_sym_tready = port_ready_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      port_ready_reg  <= 1'b0;
-      head_valid_reg  <= 1'b0;
-      spare_valid_reg <= 1'b0;
+      port_ready_reg   <= 1'b0;
+      head_offered_reg <= 1'b0;
+      head_ready_reg   <= 1'b0;
     end else begin
-      port_ready_reg  <= !spare_next;
-      spare_valid_reg <= spare_next;
-      if (head_free) begin
-        head_valid_reg <= spare_valid_reg || port_take;
-      end
+      port_ready_reg   <= port_ready_reg ? room_two_next : room_one_next;
+      head_offered_reg <= s_axis_sym_tvalid;
+      head_ready_reg   <= port_ready_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (!spare_valid_reg) begin
-      spare_mark_reg <= s_axis_sym_tuser[0];
-      spare_data_reg <= s_axis_sym_tdata;
-    end
-    if (head_free) begin
-      head_mark_reg <= spare_valid_reg ? spare_mark_reg : s_axis_sym_tuser[0];
-      head_data_reg <= spare_valid_reg ? spare_data_reg : s_axis_sym_tdata;
-    end
+    head_mark_reg <= s_axis_sym_tuser[0];
+    head_data_reg <= s_axis_sym_tdata;
   end
 
   // Classify the head beat
   // The events need no reset term, because a beat taken at the edge that samples the reset never
   // reaches the head, and one taken earlier belongs to the stream before the reset.
-  wire offer = head_valid_reg && gear_ready_reg;
+  wire offer = head_valid;
   wire marked = head_mark_reg;
   wire at_start = (pos_reg == {POS_W{1'b0}});
   wire opens = offer && (synced_reg ? (at_start || marked) : marked);
@@ -106,12 +94,10 @@ module mgw_dm_in (
   // Follow the group position
   always @(posedge clk) begin
     if (!rst_n) begin
-      gear_ready_reg <= 1'b0;
       synced_reg <= 1'b0;
       demap_reg <= 1'b0;
       pos_reg <= {POS_W{1'b0}};
     end else begin
-      gear_ready_reg <= room_next;
       if (opens) begin
         synced_reg <= 1'b1;
         demap_reg <= table_ready;
@@ -131,22 +117,23 @@ module mgw_dm_in (
       .KEY_WORD1(114),
       .KEY_WORD2(228)
   ) u_gear (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (opens),
-      .flush       (cuts),
-      .in_valid    (keep),
-      .in_data     (head_data_reg),
-      .advance     (advance),
-      .advance_next(flow_advance_next),
-      .room_next   (room_next),
-      .load_first  (load_first),
-      .head_first  (word_head_first),
-      .word_data   (word_data),
-      .word_valid  (word_valid),
-      .word_first  (word_first),
-      .word_last   (word_last),
-      .word_young  (word_young)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (opens),
+      .flush        (cuts),
+      .in_valid     (keep),
+      .in_data      (head_data_reg),
+      .advance      (advance),
+      .advance_next (flow_advance_next),
+      .room_one_next(room_one_next),
+      .room_two_next(room_two_next),
+      .load_first   (load_first),
+      .head_first   (word_head_first),
+      .word_data    (word_data),
+      .word_valid   (word_valid),
+      .word_first   (word_first),
+      .word_last    (word_last),
+      .word_young   (word_young)
   );
 
 endmodule

@@ -2,7 +2,7 @@
 
 module mgw_dm_in_gear #(
     parameter integer QUARTER_W = 1024,
-    parameter integer SLOTS     = 12,
+    parameter integer SLOTS     = 16,
     parameter integer WORDS     = 342,
     parameter integer KEY_WORD1 = 114,
     parameter integer KEY_WORD2 = 228
@@ -15,7 +15,8 @@ module mgw_dm_in_gear #(
     input  wire [4*QUARTER_W-1:0] in_data,
     input  wire                   advance,
     input  wire                   advance_next,
-    output wire                   room_next,
+    output wire                   room_one_next,
+    output wire                   room_two_next,
     output wire                   load_first,
     output wire                   head_first,
     output wire [3*QUARTER_W-1:0] word_data,
@@ -34,8 +35,10 @@ module mgw_dm_in_gear #(
   localparam [FILL_W-1:0] BEAT_Q = 4;
   localparam [FILL_W-1:0] WORD_Q = 3;
   localparam [FILL_W-1:0] SHORT_Q = 1;
-  localparam integer SLOTS_ROOM_N = SLOTS - 4;
-  localparam [FILL_W-1:0] SLOTS_ROOM = SLOTS_ROOM_N[FILL_W-1:0];
+  localparam integer ROOM_ONE_N = SLOTS - 4;
+  localparam integer ROOM_TWO_N = SLOTS - 8;
+  localparam [FILL_W-1:0] ROOM_ONE = ROOM_ONE_N[FILL_W-1:0];
+  localparam [FILL_W-1:0] ROOM_TWO = ROOM_TWO_N[FILL_W-1:0];
 
   reg [SLOTS*QUARTER_W-1:0] slot_reg;
   reg [SLOTS*QUARTER_W-1:0] slot_next;
@@ -88,13 +91,14 @@ module mgw_dm_in_gear #(
   wire [FILL_W-1:0] left_next = fill_next - (take_next ? need_next : {FILL_W{1'b0}});
   wire head_first_next = (index_next == {INDEX_W{1'b0}}) && (fill_next >= WORD_Q);
 
-  assign room_next  = (left_next <= SLOTS_ROOM);
+  assign room_one_next = (left_next <= ROOM_ONE);
+  assign room_two_next = (left_next <= ROOM_TWO);
   assign load_first = load && (index_reg == {INDEX_W{1'b0}});
   assign head_first = head_first_reg;
-  assign word_data  = word_reg;
+  assign word_data = word_reg;
   assign word_valid = valid_reg;
   assign word_first = first_reg;
-  assign word_last  = last_reg;
+  assign word_last = last_reg;
   assign word_young = young_reg;
 
   // Shift out the word and place the beat behind the fill whether or not it is taken

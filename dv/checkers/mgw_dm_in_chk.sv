@@ -13,8 +13,6 @@ module mgw_dm_in_chk (
     input        marked,
     input [63:0] head_hash,
     input        head_valid,
-    input        spare_valid,
-    input        gear_ready,
     input        group_start,
     input        group_resync,
     input        group_discard,
@@ -36,7 +34,7 @@ module mgw_dm_in_chk (
     input [ 4:0] removed
 );
 
-  localparam integer SLOTS = 12;
+  localparam integer SLOTS = 16;
   localparam integer WORDS = `MGW_DM_WORDS_GROUP;
 
   wire handshake = s_axis_sym_tvalid && s_axis_sym_tready;
@@ -85,24 +83,14 @@ module mgw_dm_in_chk (
         end
       end
       if (handshake) slice_q.push_back('{s_axis_sym_tuser, tdata_hash});
-      if (slice_q.size() > 2) $error("input slice holds %0d beats", slice_q.size());
+      if (slice_q.size() > 1) $error("input register holds %0d beats", slice_q.size());
     end
   end
 
-  // Keep the port ready while the slice has room
-  a_slice_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
-      rst_n
-  ) |-> s_axis_sym_tready == !spare_valid)
-  else $error("s_axis_sym_tready differs from an empty spare register");
-
-  a_spare_behind_head :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && spare_valid |-> head_valid)
-  else $error("spare register full with the head empty");
-
+  // Offer every head beat to the gearbox
   a_offer_head :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> offer == (head_valid && gear_ready))
-  else $error("offered beat differs from the head beat and gearbox ready");
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> offer == head_valid)
+  else $error("offered beat differs from the head beat");
 
   // Tie the group events to offered beats
   a_start_on_beat :
@@ -139,8 +127,8 @@ module mgw_dm_in_chk (
 
   a_ready_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && gear_ready && !flow_flush |-> fill - removed <= SLOTS - 4)
-  else $error("gearbox ready with no room");
+      rst_n && head_valid && !flow_flush |-> fill - removed <= SLOTS - 4)
+  else $error("head beat offered with no room");
 
   // Change stage 0 only at advancing edges, or drop a young word at a flush
   a_load_on_advance :
@@ -231,9 +219,7 @@ bind mgw_dm_in mgw_dm_in_chk u_dm_in_chk (
     .offer            (offer),
     .marked           (head_mark_reg),
     .head_hash        (head_data_reg[63:0] ^ head_data_reg[4095:4032]),
-    .head_valid       (head_valid_reg),
-    .spare_valid      (spare_valid_reg),
-    .gear_ready       (gear_ready_reg),
+    .head_valid       (head_valid),
     .group_start      (group_start),
     .group_resync     (group_resync),
     .group_discard    (group_discard),

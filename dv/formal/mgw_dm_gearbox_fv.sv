@@ -24,7 +24,7 @@ module mgw_dm_gearbox_fv (
   localparam int GROUP_BEATS = 4;
   localparam int GROUP_Q = 4 * GROUP_BEATS;
   localparam int WORDS = 6;
-  localparam int IN_SLOTS = 12;
+  localparam int IN_SLOTS = 16;
   localparam int OUT_SLOTS = 32;
 
   logic started = 1'b0;
@@ -77,21 +77,21 @@ module mgw_dm_gearbox_fv (
       .KEY_WORD1(2),
       .KEY_WORD2(4)
   ) u_in (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .start       (in_start),
-      .flush       (in_flush),
-      .in_valid    (in_valid),
-      .in_data     (in_data),
-      .advance     (advance_in_reg),
-      .advance_next(advance_in_next),
-      .room_next   (room_next),
-      .load_first  (load_first),
-      .word_data   (word_data),
-      .word_valid  (word_valid),
-      .word_first  (word_first),
-      .word_last   (word_last),
-      .word_young  (word_young)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (in_start),
+      .flush        (in_flush),
+      .in_valid     (in_valid),
+      .in_data      (in_data),
+      .advance      (advance_in_reg),
+      .advance_next (advance_in_next),
+      .room_one_next(room_next),
+      .load_first   (load_first),
+      .word_data    (word_data),
+      .word_valid   (word_valid),
+      .word_first   (word_first),
+      .word_last    (word_last),
+      .word_young   (word_young)
   );
 
   wire load = u_in.load;
@@ -127,14 +127,14 @@ module mgw_dm_gearbox_fv (
       loaded_short_reg <= short_word;
       loaded_q_reg <= out_q_reg;
       out_q = out_q_reg;
-      qpos = qpos_reg;
+      qpos  = qpos_reg;
       if (load) begin
         out_q = out_q_reg + need;
-        qpos = qpos_reg + need[3:0];
+        qpos  = qpos_reg + need[3:0];
       end
       if (in_flush && out_q_young) qpos = '0;
       out_q_reg <= out_q;
-      qpos_reg <= qpos;
+      qpos_reg  <= qpos;
 
       young_q = in_flush ? '0 : young_q_reg;
       if (in_start) young_q = '0;
