@@ -183,8 +183,12 @@ class mgw_dm_env;
   int                  lat_llr;
   longint              word_at = -1000;
   longint              llr_at = -1000;
+  longint              word_before = -1000;
+  longint              llr_before = -1000;
   int                  next_word = 0;
+  int                  next_llr = 0;
   longint              word_time[342];
+  longint              llr_time[GROUP_OUT_BEATS];
   bit                  timing_known = 1;
   int                  beats_timed = 0;
   int                  cut_checks = 0;
@@ -384,11 +388,18 @@ class mgw_dm_env;
       drop_cut_beats(group, keep_front);
     end
 
-    // A cut keeps the words and beats due by this cycle, and the new group's first word comes
-    // later than any of them
-    if (resync && word_at > cyc) word_at = cyc;
-    if (resync && llr_at > cyc) llr_at = cyc;
-    next_word = 0;
+    // A cut keeps every word and beat of earlier groups and those of the cut group due by this
+    // cycle, and the new group runs on from them
+    if (resync) begin
+      word_at = word_before;
+      llr_at  = llr_before;
+      for (int j = 0; j < next_word; j++) if (word_time[j] <= cyc) word_at = word_time[j];
+      for (int n = 0; n < next_llr; n++) if (llr_time[n] <= cyc) llr_at = llr_time[n];
+    end
+    word_before = word_at;
+    llr_before  = llr_at;
+    next_word   = 0;
+    next_llr    = 0;
     close_group(resync);
 
     g.serial       = serial++;
@@ -476,6 +487,8 @@ class mgw_dm_env;
       llr_at          = llr_at + 1 > word_time[(8 * g.made + 7) / 9] + lat_llr ? llr_at + 1 :
                                                                              word_time[(8 * g.made + 7) / 9] + lat_llr;
       beat.t_due      = llr_at;
+      llr_time[g.made] = llr_at;
+      next_llr        = g.made + 1;
       beat.data       = '0;
       for (int n = 0; n < 512; n++) begin
         byte value = g.llr[512*g.made+n];
@@ -631,6 +644,10 @@ class mgw_dm_env;
     timing_known = 1;
     word_at     = -1000;
     llr_at      = -1000;
+    word_before = -1000;
+    llr_before  = -1000;
+    next_word   = 0;
+    next_llr    = 0;
     recent.delete();
     synced      = 0;
     next_beat   = 0;
@@ -811,6 +828,8 @@ class mgw_dm_env;
           timing_known = 1;
           word_at = -1000;
           llr_at  = -1000;
+          word_before = -1000;
+          llr_before  = -1000;
         end
       end
       rst_n_prev = vif.rst_n;

@@ -104,8 +104,11 @@ class mgw_rx_checker;
   int                  lat_llr;
   longint              word_at = -1000;
   longint              llr_at = -1000;
+  longint              word_before = -1000;
+  longint              llr_before = -1000;
   int                  next_word = 0;
   int                  next_llr = 0;
+  longint              word_valid[RX_GROUP_WORDS];
   longint              llr_valid[RX_GROUP_OUT_BEATS];
 
   // Egress has read a set at slot start S once beat read_beat of the frame in it was first valid
@@ -360,6 +363,7 @@ class mgw_rx_checker;
       bit     first = next_word == 0 || next_word == 114 || next_word == 228;
       longint earliest = accepted + lat_word + (first ? 1 : 0);
       word_at = earliest > word_at + 1 ? earliest : word_at + 1;
+      word_valid[next_word] = word_at;
       while (next_llr < RX_GROUP_OUT_BEATS && (8 * next_llr + 7) / 9 == next_word) begin
         llr_at = word_at + lat_llr > llr_at + 1 ? word_at + lat_llr : llr_at + 1;
         llr_valid[next_llr] = llr_at;
@@ -369,13 +373,19 @@ class mgw_rx_checker;
     end
   endfunction
 
-  // Start the timing of a new group. A cut keeps the words and beats due by the cycle after the
-  // marked beat, and the new group's first word comes later than any of them.
+  // Start the timing of a new group. A cut keeps every word and beat of earlier groups and those
+  // of the cut group due by the cycle after the marked beat, and the new group runs on from them.
   function void demap_restart(bit resync, longint accepted);
-    if (resync && word_at > accepted + 1) word_at = accepted + 1;
-    if (resync && llr_at > accepted + 1) llr_at = accepted + 1;
-    next_word = 0;
-    next_llr  = 0;
+    if (resync) begin
+      word_at = word_before;
+      llr_at  = llr_before;
+      for (int j = 0; j < next_word; j++) if (word_valid[j] <= accepted + 1) word_at = word_valid[j];
+      for (int n = 0; n < next_llr; n++) if (llr_valid[n] <= accepted + 1) llr_at = llr_valid[n];
+    end
+    word_before = word_at;
+    llr_before  = llr_at;
+    next_word   = 0;
+    next_llr    = 0;
   endfunction
 
   // Tell whether an LLR beat first valid in cycle due leaves after a resync whose marked beat
@@ -931,6 +941,10 @@ class mgw_rx_checker;
     group_demapped = 0;
     word_at = -1000;
     llr_at = -1000;
+    word_before = -1000;
+    llr_before = -1000;
+    next_word = 0;
+    next_llr = 0;
     seq_next = 0;
     open_frame = null;
     last_closed = null;
