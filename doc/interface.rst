@@ -642,8 +642,10 @@ on the wait for a slot, on the iteration count or on early stop.
 
 Egress sends frames in the order they started decoding, each at its launch
 time or, when the previous frame is still being sent because of
-backpressure, as soon as the previous frame's last beat has been accepted.
-Latency returns to 441 (649) once egress has caught up.
+backpressure, in the cycle after the previous frame's last beat is accepted
+(``L + 1`` for a last beat accepted in cycle ``L``). The first beat is valid
+6 cycles after the launch in either case. Latency returns to 441 (649) once
+egress has caught up.
 
 Egress requests a frame's first stripe two cycles before its launch, when
 the frame store holds the frame's final decisions. While the previous frame
@@ -668,8 +670,11 @@ Frame sets and drops
 The block holds four frame sets in ring order. A start of frame takes the set
 at the fill pointer, which then moves to the next set of the ring, and the
 set is free again once its frame is launched to egress, dropped or aborted.
-A start of frame accepted in cycle ``t`` finds no set free when the set at
-the fill pointer was not freed in a cycle before ``t``. An aborted frame
+A set is freed in the cycle of the launch, in the slot start of a drop at
+decode start, or in the cycle of the abort. A start of frame accepted in
+cycle ``t`` finds no set free when the set at the fill pointer was not freed
+in a cycle before ``t``, so a start of frame in the cycle of the launch finds
+the set busy and one in the next cycle finds it free. An aborted frame
 gives its set back to the fill pointer. The set's decision store stays in use until egress has
 read it, and a frame that would start decoding into a set still being read
 is dropped at its decode start. Both drops keep frame order: frames that are
@@ -1044,7 +1049,9 @@ snapshot.
    * - 0
      - FRAMES_IN
      - Frames whose 128 beats were received and stored, counted when the
-       last stripe is written, 4 cycles after beat 127 is accepted
+       last stripe is written, 4 cycles after beat 127 is accepted. A frame
+       whose beat 127 is accepted in cycle ``f`` is counted when ``f + 4``
+       is no later than the cycle in which ``rst_n`` is first sampled low
    * - 1
      - DROP_SOF
      - Frames dropped at start of frame
