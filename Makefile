@@ -338,7 +338,9 @@ $(foreach unit,mgw_ingress mgw_sabm mgw_bdd,$(eval PNR_LIST_$(unit)_hard := hard
 $(foreach unit,mgw_ingress mgw_sabm mgw_bdd,$(eval PNR_PARAMS_$(unit)_hard := HARD=1))
 
 # Give the blocks with the most ports two more pin layers
-PNR_FLOW_mgw_ingress      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
+# Repair the soft ingress hold to 10 ps as egress's, because its configuration inputs reach
+# run_mode_reg through two cells and ended 0.05 ps short at the fast corner after routing.
+PNR_FLOW_mgw_ingress      := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' HOLD_SLACK_MARGIN=10
 
 # Place the bank macros back to back in the middle of the core, because the macro placer put
 # them against the die edge with their pins facing it, and the data nets ran out of tracks there.
