@@ -164,8 +164,6 @@ module mgw_ingress #(
   end
 
   // Flag the last cycle of the idle allowance a cycle ahead
-  // The age runs on outside a frame, where nothing reads it, because an enable from the frame
-  // state would put the stream inputs on the enable of every age bit.
   wire frame_mode = frame_cfg_reg[`MGW_CFG_MODE];
   wire limit_next = !sof_open && (age_reg == (frame_mode ? AGE_BEFORE_LIMIT_6 : AGE_BEFORE_LIMIT));
 
@@ -182,8 +180,10 @@ module mgw_ingress #(
       tready_reg <= 1'b1;
       in_frame_reg <= in_frame_next;
       beat_reg <= beat_next;
-      age_reg <= age_next;
-      at_limit_reg <= limit_next;
+      if (in_frame_next) begin
+        age_reg <= age_next;
+        at_limit_reg <= limit_next;
+      end
       if (sof_beat) begin
         seq_reg <= seq_reg + 1'b1;
       end
