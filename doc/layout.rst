@@ -108,9 +108,10 @@ therefore false paths during synthesis, floorplan and placement, and are
 timed in full from clock tree synthesis on (``syn/pnr/time_resets.tcl``).
 There are no other timing exceptions.
 
-The egress and the demapper's input stage are repaired with a hold margin of
-10 ps (``HOLD_SLACK_MARGIN``). Without it, inputs of both ended up to 2 ps
-short of hold at the fast corner once the routed wires were extracted.
+The egress, the soft ingress and the demapper's input stage are repaired
+with a hold margin of 10 ps (``HOLD_SLACK_MARGIN``). Without it, inputs of
+each ended up to 2 ps short of hold at the fast corner once the routed wires
+were extracted.
 
 Frame store
 ~~~~~~~~~~~
@@ -269,18 +270,6 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 45%
      - 4d723d0
      - ``make pnr-mgw_mon``
-   * - ``mgw_sabm``
-     - +303.4
-     - +15.3
-     - +343.9
-     - +3.8
-     - 0
-     - 0
-     - 44,009
-     - 5,839
-     - 44%
-     - 91bf478
-     - ``make pnr-mgw_sabm``
    * - ``mgw_bdd``
      - +646.0
      - +21.6
@@ -353,18 +342,6 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 43%
      - 9e0adfc
      - ``make pnr-mgw_ram_st``
-   * - ``mgw_sabm_hard``
-     - +315.5
-     - +23.1
-     - +343.8
-     - +7.5
-     - 0
-     - 0
-     - 14,774
-     - 2,215
-     - 45%
-     - 91bf478
-     - ``make pnr-mgw_sabm_hard``
    * - ``mgw_bdd_hard``
      - +646.7
      - +21.6
@@ -377,14 +354,170 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 45%
      - 91bf478
      - ``make pnr-mgw_bdd_hard``
+   * - ``mgw_egress``
+     - +479.9
+     - +14.7
+     - +615.6
+     - +7.7
+     - 0
+     - 0
+     - 83,493
+     - 12,073
+     - 47%
+     - 0a4b815
+     - ``make pnr-mgw_egress``
+   * - ``mgw_engine``
+     - +241.1
+     - +20.3
+     - +307.1
+     - +5.7
+     - 0
+     - 0
+     - 197,111
+     - 25,668
+     - 43%
+     - 03027b0
+     - ``make pnr-mgw_engine``
+   * - ``mgw_engine_hard``
+     - +288.9
+     - +31.6
+     - +330.7
+     - +8.1
+     - 0
+     - 0
+     - 68,068
+     - 9,992
+     - 45%
+     - 74b9bec
+     - ``make pnr-mgw_engine_hard``
+   * - ``mgw_fbuf_col_hard``
+     - +1035.9
+     - +27.2
+     - +1187.5
+     - +10.4
+     - 0
+     - 0
+     - 7,791 and 8 macros
+     - 66,125 (core)
+     - 21%
+     - 3c8ff0c
+     - ``make pnr-mgw_fbuf_col_hard``
+   * - ``mgw_fbuf_lane``
+     - +1070.1
+     - +8.5
+     - +1192.7
+     - +0.6
+     - 0
+     - 0
+     - 24,735
+     - 3,025
+     - 48%
+     - 2292378
+     - ``make pnr-mgw_fbuf_lane``
+   * - ``mgw_fbuf_lane_hard``
+     - +1076.0
+     - +11.6
+     - +1197.2
+     - +1.8
+     - 0
+     - 0
+     - 8,858
+     - 1,101
+     - 48%
+     - 3c8ff0c
+     - ``make pnr-mgw_fbuf_lane_hard``
+   * - ``mgw_ingress``
+     - +367.2
+     - +23.6
+     - +562.2
+     - +10.3
+     - 0
+     - 0
+     - 163,877
+     - 20,134
+     - 46%
+     - 86e71e2
+     - ``make pnr-mgw_ingress``
+   * - ``mgw_ingress_hard``
+     - +311.1
+     - +17.0
+     - +537.3
+     - +2.8
+     - 0
+     - 0
+     - 23,811
+     - 3,217
+     - 48%
+     - 680952a
+     - ``make pnr-mgw_ingress_hard``
+   * - ``mgw_lane``
+     - +331.9
+     - +15.3
+     - +349.8
+     - +2.2
+     - 0
+     - 0
+     - 47,355
+     - 6,235
+     - 43%
+     - 680952a
+     - ``make pnr-mgw_lane``
+   * - ``mgw_lane_hard``
+     - +316.7
+     - +26.1
+     - +345.4
+     - +9.4
+     - 0
+     - 0
+     - 16,360
+     - 2,453
+     - 44%
+     - 0a4b815
+     - ``make pnr-mgw_lane_hard``
+   * - ``mgw_sabm``
+     - +324.0
+     - +15.3
+     - +346.7
+     - +4.0
+     - 0
+     - 0
+     - 44,012
+     - 5,860
+     - 44%
+     - 0a4b815
+     - ``make pnr-mgw_sabm``
+   * - ``mgw_sabm_hard``
+     - +311.8
+     - +10.1
+     - +341.9
+     - +1.9
+     - 0
+     - 0
+     - 14,556
+     - 2,192
+     - 45%
+     - 0a4b815
+     - ``make pnr-mgw_sabm_hard``
+   * - ``mgw_sched``
+     - +126.3
+     - +20.7
+     - +449.3
+     - +7.4
+     - 0
+     - 0
+     - 4,042
+     - 551
+     - 47%
+     - 03027b0
+     - ``make pnr-mgw_sched``
 
-The row of ``mgw_fbuf_col`` gives the core area, which holds the macros. The
-fast-corner hold slack is the closest figure of most blocks, because each
-input port has a minimum delay of 0.
-
-Since commit 91bf478, ``mgw_sabm`` gives its success and changed flags a
-cycle ahead of its outputs on three new ports, taken from registers it
-already had. It has not been laid out again with them.
+The rows of the bank columns give the core area, which holds the macros.
+The fast-corner hold slack is the closest figure of most blocks, because each
+input port has a minimum delay of 0. The RTL of every block in the table is
+unchanged since the commit that laid it out. The scheduler and the 4-lane
+engine were laid out at a commit whose egress was older, and the bank
+columns and lane ends at commits whose other units were older, which their
+layouts do not contain.
 
 Demapper
 --------
@@ -437,6 +570,18 @@ insertion delay of the gated tree, which filled the rows with hold buffers.
      - Utilization
      - RTL commit
      - Make target
+   * - ``mgw_dm_in``
+     - +648.9
+     - +26.4
+     - +698.2
+     - +11.4
+     - 0
+     - 0
+     - 113,719
+     - 15,998
+     - 47%
+     - cc6a851
+     - ``make pnr-mgw_dm_in``
    * - ``mgw_dm_out``
      - +169.1
      - +14.3

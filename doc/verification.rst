@@ -1406,52 +1406,33 @@ Misses
   are not laid out. The frame store is laid out as one bank column and one
   lane end of each build, whose copies meet only through registered
   crossings, and as the hard build's whole store.
-* The following blocks have changed RTL since their last layout and proof,
-  so their figures are not given in ``layout.rst``: ``mgw_sched``,
-  ``mgw_lane``, ``mgw_lane_hard``, ``mgw_engine``, ``mgw_engine_hard``,
-  ``mgw_ingress``, ``mgw_ingress_hard``, ``mgw_egress``,
-  ``mgw_fbuf_col_hard``, ``mgw_fbuf_lane``, ``mgw_fbuf_lane_hard``,
-  ``mgw_fbuf_hard`` and ``mgw_dm_in``. The rows of ``mgw_sabm`` and
-  ``mgw_sabm_hard`` predate its three early-flag outputs, which are taken
-  from registers it already had. The demapper's register file is one line of
-  RTL newer than its layout (the table-ready rule at ``presetn``, commit
-  6a07045), and the hard build's demapper output stage has never been laid
-  out.
+* The hard build misses the margin run at 95% of the period
+  (``SYNTH_PERIOD=1782 make synth-hard``, commit 0a4b815) on two netlist
+  paths: ``paddr[10]`` to ``prdata[0]`` by -9.6 ps, through the register
+  file's read decode, and ``s_axis_llr_tvalid`` to ``u_ingress.age_reg`` by
+  -5.5 ps, through the abort and the frame-state enable of the age counter.
+  The first needs the read data registered in the setup phase of an APB read,
+  and the second needs the age counter's enable taken off the stream inputs.
+  Two other forms of the ingress change were synthesized and gave worse
+  netlist figures on the unbuffered start-of-frame nets (-116.9 and
+  -389.5 ps), so the RTL stays as it is. Both builds meet 1876 ps, and the
+  soft build meets 1782 ps.
+* The demapper's register file is one line of RTL newer than its layout (the
+  table-ready rule at ``presetn``, commit 6a07045), and the hard build's
+  demapper output stage has never been laid out.
 
 Testbench and checkers
 ~~~~~~~~~~~~~~~~~~~~~~
 
-* The schedule prediction of the system checker rests on two figures that
-  the specification does not give. A set counts as read by egress only once
-  its last output beat is taken and as unread until beat 95 is taken, and the
-  drop tests' sink keeps decode starts out of that window, so a decode start
-  during egress's last reads of a set is not tested at system level. A
-  frame's last LLR beat is taken to reach the decoder within 64 cycles of its
-  last symbol beat when no next frame follows. Tests that run off the
-  line-rate pattern or with resets (``rx_loop``, ``rx_sys_commit``,
-  ``rx_commit_every_group``, ``rx_resets``, ``rx_dec_writes``,
-  ``rx_presetn_sof``, ``rx_mode6_rate``) run without it and check that no
-  frame is dropped. The prediction does not hold for every seed.
-  ``make top TEST=rx_info_drops SEED=7`` stops as not predicted at the decode
-  start of seq 27 (slot starts 4669 and 4685), where the channels of earlier
-  frames are known only as ranges. Seeds 991, 992 and 8 (hard build) pass.
-* Under Verilator, the ``make coverage`` runs of ``rx_gaps_many`` (seeds 977
-  and 978 hard) and ``rx_mode_commit_stall`` (seed 990, hard) stop with "not
-  predicted" in the system checker, at a decode start whose window covers a
-  slot start. Verilator draws other random streams from the same seeds, and
-  the simulator runs of ``make test`` pass. The three runs are listed in
-  ``dv/tests/known_failures.txt``, so ``make coverage`` leaves them out of its
-  verdict and its figures.
-* The system checker knows the edge of the decoder's start of frame only
-  while the symbols follow the line-rate pattern. At full rate and after
-  ``rst_n`` it stops a test with "not predicted" when a decoder register
-  write, a commit or ``presetn`` falls in the 40 cycles where the start may
-  come, so those cases are tested at the line rate only.
-* At the line rate a frame's LLRs take about 139 cycles to reach the decoder,
-  within its limit of 143 cycles from start of frame to last beat. With three
-  beats left out of frame 0 of a group, or four out of frame 1 or 2, the
-  system checker cannot tell whether the frame is kept, so ``rx_gaps_few``
-  does not send those cases. ``mgw_demap`` alone takes any gaps.
+* The demapper bench and the system checker time every LLR beat by the
+  specification's rule only while the sink has been ready since the demapper
+  last emptied. After backpressure they restart the rule at the next symbol
+  beat that follows an idle cycle, and check the data and order alone until
+  then.
+* No system test cuts a frame exactly at its first or last LLR beat, and the
+  start of frame that meets the cycle in which a launch frees its set is
+  driven by ``set_free_edges`` on the decoder bench only, not through
+  ``mgw_rx``.
 * A fault that made the demapper window also decode ``paddr[11]`` is not
   caught, because offsets 0x800 to 0xFFF are unmapped in both windows.
 * The decoder bench's rule for a set freed by a drop at decode start or by
@@ -1462,15 +1443,17 @@ Testbench and checkers
 * ``mode6_presetn`` fails, rather than predicts the counters, when a fill,
   an output frame or a mode drop falls while ``presetn`` is low. Its listed
   seed avoids that case.
-* Copies of ``mgw_sched.v`` with the status pipeline's valid inverted, or with
-  the due flag's look-ahead (``due_ahead_reg``) broken, pass
-  ``stop_every_half`` (seed 1301), which runs with egress ready. Neither fault
-  is a row of the planted-fault table, and whether another listed test fails
-  on them was not checked.
-* ``dm_resync_no_table`` checks the number of whole frames out after a cut
-  that was not drained against a lower bound of the testbench's own (30 to
-  40 beats still inside the demapper), not a figure of the specification,
-  and under backpressure only the upper bound.
+* The scheduler's due flag of a finished frame is 1 only in six-iteration
+  tests (``mode6_latency``, ``mode6_close_starts``), so the four-iteration
+  side of the look-ahead is checked at 0 alone. Its planted-fault rows m430
+  and m431 are killed by ``mode6_latency``.
+* The frame-store unit bench sees the stores through the ports only, so the
+  address each bank column uses is checked by ``mgw_fbuf_chk`` and the
+  bank-skew proof, not by the bench. Reads requested before a reset may still
+  leave the frame store after it, and the specification says nothing of them.
+* The ingress unit bench runs in the hard build only when you pass
+  ``-G HARD=1`` to the simulator, because ``make test`` runs unit benches in
+  the soft build.
 * The built frames of ``mode6_iters`` and ``mode6_writes`` all use the scale
   0x10, except where the SCALE register is the change under test.
 * A frame that uses the whole idle allowance and then waits a full channel
@@ -1479,9 +1462,6 @@ Testbench and checkers
   ``launch_deadline`` reaches it. ``store_late_decode`` makes decodes reach
   egress as they fall due, but only once or twice a run, and there is no
   cover point for that case.
-* The last stripe's row flags reach the last output beat straight from their
-  register, with no cycle to spare, because the crossing register of the
-  egress read leaves none. The egress unit test and checker time it.
 * The encoder's input-ready rule is checked cycle by cycle only while the
   output is ready. Under backpressure the tests check the hold rule and the
   data, and the specification gives no timing for the zero rows of a cut
@@ -1496,7 +1476,10 @@ Testbench and checkers
   ``next_chan_reg``) have no row of their own.
 * The text of planted-fault rows m09 and m11 stands more than once in
   ``mgw_ingress.v``, so ``make mutants-reline`` follows them to the nearest
-  copy. Both were checked by their surrounding lines.
+  copy. Both were checked by their surrounding lines. The draw does not reach
+  ``wire`` declarations with a value, ``end else if`` lines or port
+  connections, so the frame store's set hits, the scheduler's due look-ahead
+  and the top's wiring have aimed rows instead (m411 to m420, m430 to m440).
 * The harnesses of ``eg_queue``, ``sched``, ``enc_col`` and ``enc_frame`` name
   internal registers of their units for the induction, so a rewrite of those
   units must update them. The gearbox proof runs at a group of 4 beats and 6
@@ -1513,9 +1496,24 @@ Design and flow
   request at once after reset would lose its request. A request made in the
   first cycle of a reset never reaches a RAM.
 * Hold slack is thin in some blocks after layout, because every input port
-  has a minimum delay of 0. At the fast corner ``mgw_sabm`` has +3.8 ps,
-  ``mgw_ram_st`` +4.1 ps, the encoder +5.1 ps and the demapper's output stage
-  +5.4 ps.
+  has a minimum delay of 0. At the fast corner the lane end has +0.6 ps
+  (+1.8 ps in the hard build), ``mgw_sabm_hard`` +1.9 ps, ``mgw_lane``
+  +2.2 ps and ``mgw_ingress_hard`` +2.8 ps.
+* The scheduler presents ``rd_req_valid`` and ``rd_req_tag`` from its start
+  decision and stop flag in the edge cycle, not from a register of their own,
+  as ``rd_next`` did before, and they go straight to the 16 bank columns'
+  copy registers. Registering them would move the start decision to three
+  cycles before the slot start, which needs the fill completion and the
+  egress drain a further cycle ahead. The scheduler's layout meets with
+  +126.3 ps, but the wire to the bank columns is timed only in a layout of the
+  whole store.
+* The block layouts of the bank column and the lane end do not time the
+  central tag pipeline or the crossing wires between them. Only the hard
+  build's whole store is laid out with them.
+* ``presetn`` reaches the demapper input gearbox's take and ready logic
+  through the table-ready flag in the same cycle. The demapper's symbol
+  inputs reach their registers through about two cells, so their hold rests
+  on the layout's 10 ps repair margin.
 * The fast-corner cell library has an unconditional A-to-Y arc on the XOR2
   and XNOR2 cells that the slow-corner library lacks, and every layout step
   skips it with a warning. The conditional arcs of those cells are still
