@@ -145,9 +145,68 @@ period.
 Results
 -------
 
-Both builds are synthesized in full at 1876 ps and at 1782 ps. The worst path
-of each unit is read from ``paths.txt`` of a run with ``SYNTH_PATHS`` of 5000
-(soft) or 3000 (hard), so that every unit appears.
+Both builds are synthesized in full at 1876 ps and at 1782 ps. The RTL of
+the decoder is the same at every commit of the table. The runs at 1782 ps
+used ``SYNTH_PATHS`` of 5000 (soft) and 3000 (hard), so that every unit
+appears in ``paths.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Figure
+     - Soft, 1876 ps
+     - Hard, 1876 ps
+     - Soft, 1782 ps
+     - Hard, 1782 ps
+   * - Commit
+     - 680952a
+     - 74b9bec
+     - 0498854
+     - 0a4b815
+   * - Cells
+     - 1,407,172
+     - 544,460
+     - 1,404,128
+     - 543,653
+   * - Registers
+     - 300,113
+     - 153,346
+     - 300,113
+     - 153,346
+   * - Worst slack, estimate (ps)
+     - +13
+     - +20
+     - +31
+     - +17
+   * - Worst slack, netlist (ps)
+     - +55.9
+     - +110.1
+     - +103.6
+     - -9.6
+   * - Failing endpoints, netlist
+     - 0
+     - 0
+     - 0
+     - 2
+   * - Run time
+     - 121 s
+     - 66 s
+     - 135 s
+     - 55 s
+
+The worst netlist path of the soft build at 1876 ps runs from ``paddr`` to
+``prdata[13]`` through the register file's read decode. The estimate's worst
+path is the same in every run, from an egress row's buffer select
+(``g_row[n].select_reg``) to its row-check flags (``stripe_flags_reg[n]``)
+through a select net of 257 loads. The hard build misses at 1782 ps on two
+paths, ``paddr[10]`` to ``prdata[0]`` (-9.6 ps) and ``s_axis_llr_tvalid`` to
+``u_ingress.age_reg[7]`` (-5.5 ps). The first needs the read data registered
+in the setup phase of an APB read, and the second needs the age counter's
+enable taken off the stream inputs. Two forms of the second change gave worse
+netlist figures (-116.9 and -389.5 ps) on the unbuffered start-of-frame nets,
+so they were not kept. The misses are listed in the known issues of
+``verification.rst``.
 
 Timing structure
 ----------------
@@ -244,12 +303,35 @@ loads puts one net across a large part of the die, so it is copied beside its
 loads, or its loads are taken away where they only saved power. You should
 check the file after any change to a control path.
 
-The snapshot take of the monitor (``u_mon.u_counters.snap_take_reg``) drives
-the load enables of all 22 counter snapshots (1,056 bits), with 1,080 loads
-in the soft netlist and 1,079 in the hard netlist of commit 75f57d5. Every
-load is inside the monitor, which is laid out as a block of its own, so the
-net does not cross the die. Its worst path met by +698.0 ps in the hard
-netlist at 1876 ps.
+The registers over 1,000 loads in the runs at 1876 ps are listed below. Each
+drives loads inside one block that is laid out on its own and meets timing
+there (``layout.rst``), so none of the nets crosses the die.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 22 42
+
+   * - Registers
+     - Loads, soft (hard)
+     - Loads and reason
+   * - ``rotate_amount_reg`` of each lane end, 3 bits
+     - 3,072 to 4,608 (1,024 to 1,536)
+     - One level of the read rotators of the lane end's 16 words
+   * - ``in_valid_reg`` and ``rotate_valid_reg`` of each lane end
+     - 1,568 to 3,074 (1,025 to 1,040)
+     - Load enables of the lane end's crossing and output registers
+   * - ``wb_amount_reg`` of each lane end, 3 bits
+     - 1,024 to 1,536 (under 1,000)
+     - One level of the write-back rotator
+   * - ``out_lane_reg`` of each lane end, weight and threshold bits
+     - 1,064 to 1,444 (under 1,000)
+     - The lane's scaled reliabilities and marks of 256 positions
+   * - ``data_valid_reg`` of each bank column
+     - 1,545 to 1,575 (under 1,000)
+     - Load enable of the column's output registers
+   * - ``u_mon.u_counters.snap_take_reg``
+     - 1,079 (1,078)
+     - Load enables of all 22 counter snapshots (1,056 bits)
 
 Hard-build frame store
 ----------------------
@@ -329,8 +411,32 @@ of paths across them. The target fails when a symbol unit has more than
 30,000 cells or when any endpoint of the netlist has a negative slack.
 
 The 96 symbol units sit in 24 slices of four, each slice with its own table
-copy. A unit has 27,054 cells in the soft build and 23,390 to 23,461 in the
-hard build (commit 8e52937). It meets the cap for three reasons:
+copy. The table gives the runs at 1876 ps on the RTL of commit 66e3eac.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - ``make synth-demap``
+     - ``make synth-demap-hard``
+   * - Cells
+     - 3,047,584
+     - 2,601,130
+   * - Registers
+     - 305,463
+     - 243,718
+   * - Cells of one symbol unit (cap 30,000)
+     - 27,018
+     - 23,395 to 23,453
+   * - Worst slack, netlist (ps)
+     - +87.7
+     - +61.9
+   * - Failing endpoints
+     - 0
+     - 0
+
+A unit meets the cap for three reasons:
 
 * The specification cuts the five low bits of every product magnitude and
   the six low bits of every energy, so the metrics are 8 and 12 bits wide.
@@ -371,6 +477,9 @@ models and no delays. Each runs two benches.
   reads DM_COMMIT, DM_IRQ_STATUS and the four counters, and expects one group,
   no resynchronisation, no discarded group and the model's count of saturated
   LLRs.
+
+Both builds pass both benches on the netlists of commit 66e3eac
+(``make gate-demap``, ``make gate-demap-hard``).
 
 ``make gate-demap-rtl-soft`` and ``make gate-demap-rtl-hard`` run the group
 bench on the RTL. Note that the netlist's LLR data is x after reset until the

@@ -1369,6 +1369,11 @@ and the macro model. Each runs three tests.
 * The six-iteration smoke test (``mode6_smoke``) on the netlist, in the same
   way.
 
+Both builds pass all three on the netlists of the table in ``synthesis.rst``
+(``make gate`` at commit 680952a, ``make gate-hard`` at commit 74b9bec): the
+control outputs are known from the first edge, ``smoke`` and ``hard_smoke``
+give a latency of 441 cycles and ``mode6_smoke`` 649.
+
 ``make equiv-<block>`` synthesizes one block and proves that netlist equal to
 its RTL. ``make equiv-routed-<block>`` proves the routed netlist of a layout
 (``layout.rst``) against the RTL of the commit it was laid out from. The RAM
