@@ -1375,33 +1375,59 @@ Every LLR beat leaves in a cycle that follows from the cycles in which the
 symbol beats were accepted, for any input pattern, as long as
 ``m_axis_llr_tready`` is high. A quarter is 32 symbols, and quarter ``q``
 of a group lies in its beat ``floor(q/4)``. Word ``j`` (0 to 340) of a group
-holds quarters ``3j`` to ``3j + 2``, and word 341 holds quarter 1023. If the
-beat that holds the last quarter of word ``j`` was accepted in cycle
-``a(j)``, the word is taken into the word register at the end of cycle
+holds quarters ``3j`` to ``3j + 2``, and word 341 holds quarter 1023. LLR
+beat ``n`` of a group (0 to 383, beat ``n - 128f`` of frame ``f``) is
+complete with word ``u(n) = floor((8n + 7)/9)``. The first beats of frames
+0, 1 and 2 complete with words 0, 114 and 228 (group beats 0, 86 and 171),
+and their last beats with words 113, 227 and 341 (group beats 85, 170 and
+255).
 
-``w(j) = max(a(j) + 2 + h(j), w' + 1)``
+The words pass the symbol units in order, and the units stand still in
+some cycles, called holds. If the beat that holds the last quarter of word
+``j`` was accepted in cycle ``a(j)``, the word is taken into the word
+register at the end of cycle ``w(j)``, the first cycle that is not a hold
+and is not earlier than
+
+``max(a(j) + 2 + h(j), w' + 1)``
 
 where ``h(j)`` is 1 for words 0, 114 and 228 and 0 for every other word, and
 ``w'`` is the cycle in which the word before it was taken, of the same group
-or an earlier one. LLR beat ``n`` of a group (0 to 383, beat ``n - 128f`` of
-frame ``f``) is complete with word ``u(n) = floor((8n + 7)/9)``, and it is
-first valid on ``m_axis_llr`` in cycle
+or an earlier one. The word then moves one stage at the end of every cycle
+that is not a hold, and enters the output buffer at the end of cycle
+``e(j)``, the ``(P + 1)``-th cycle after ``w(j)`` that is not a hold, where
+``P = D - 3`` is the symbol unit's pipeline (``D`` is given in the table
+above). LLR beat ``n`` is first valid on ``m_axis_llr`` in cycle
 
-``v(n) = max(w(u(n)) + D, v' + 1)``
+``v(n) = max(e(u(n)) + 2, v' + 1)``
 
 where ``v'`` is the cycle in which the LLR beat before it was first valid, of
-the same group or an earlier one, and ``D`` is given in the table above. The
-first beats of frames 0, 1 and 2 complete with words 0, 114 and 228 (group
-beats 0, 86 and 171), and their last beats with words 113, 227 and 341
-(group beats 85, 170 and 255). Under backpressure on ``m_axis_llr`` the
-beats leave later.
+the same group or an earlier one. Without holds ``v(n)`` is
+``max(w(u(n)) + D, v' + 1)``.
+
+A hold comes from the output buffer, which takes a word only while it has
+room for it. A cycle ``t`` is a hold when word ``8m`` of a group (``m`` from
+0 to 42) would enter the output buffer in it (``t = e(8m)`` by the rule
+above) and LLR beat ``9m - 3`` is not yet valid (``v(9m - 3) > t``). For
+``m = 0`` that beat is the third-last LLR beat before the group that was
+not discarded. The word then enters in cycle ``t + 1``, which is
+``v(9m - 3)``, and every word behind it waits one cycle with it. A hold is
+never followed by another. Holds occur when the words come faster than the
+output sends beats, for example when a symbol beat is offered in every
+cycle, and they can delay a beat that is due after an input gap.
+
+Under backpressure on ``m_axis_llr`` the beats leave later than these rules
+give. The rules apply again, with no earlier word, beat or hold, to the
+symbol beats accepted after a cycle in which no symbol beat was accepted
+and by the end of which every LLR beat completed by the accepted symbol
+beats has been taken.
 
 At a resynchronisation whose marked beat is accepted in cycle ``c``, the LLR
 beats of the cut group with ``v(n) <= c + 1`` leave and the rest of the
 group is discarded. Beats of earlier groups leave as if there had been no
 cut. The words and beats of the new group follow the rules above, with
-``w'`` and ``v'`` taken from the words and beats that were not discarded. At
-the line rate, a cut after the first ten beats of a group discards 11 to 13
+``w'`` and ``v'`` taken from the words and beats that were not discarded.
+The words of the cut group cause no hold from cycle ``c + 1`` on. At the
+line rate, a cut after the first ten beats of a group discards 11 to 13
 LLR beats whose symbols had all been accepted.
 
 Demapper resets

@@ -177,10 +177,17 @@ class mgw_dm_env;
   longint              last_group_start = -1;
 
   // Output timing with m_axis_llr_tready high: a word is taken 2 cycles after its last symbol
-  // beat (3 for the first word of a frame) and an LLR beat is first valid lat_llr cycles after
-  // the word that completes it, each no earlier than one cycle after the one before. The model
+  // beat (3 for the first word of a frame), passes the units in unit_stages + 1 cycles that are
+  // not holds, and an LLR beat is first valid 2 cycles after the word that completes it enters
+  // the output buffer, each no earlier than one cycle after the one before. Word 8m holds the
+  // units for a cycle when it would enter while LLR beat 9m - 3 is not yet valid. The model
   // holds until the output is stalled, and again once the demapper has emptied.
   int                  lat_llr;
+  int                  unit_stages;
+  longint              hold_at[$];
+  int                  hold_group[$];
+  int                  holds_predicted = 0;
+  longint              tail_before[3] = '{default: -1000};
   longint              word_at = -1000;
   longint              llr_at = -1000;
   longint              word_before = -1000;
@@ -219,6 +226,7 @@ class mgw_dm_env;
     src       = new(vif);
     sink      = new(vif);
     lat_llr   = hard ? 10 : 12;
+    unit_stages = lat_llr - 3;
     counters  = '{default: 0};
     snapshot  = '{default: 0};
     snapshot_known = '{default: 1};
@@ -357,12 +365,61 @@ class mgw_dm_env;
                g.serial, late, discarded);
   endfunction
 
+  // Tell whether the units stand still in a cycle
+  function bit units_hold(longint at);
+    foreach (hold_at[i]) if (hold_at[i] == at) return 1;
+    return 0;
+  endfunction
+
+  // Forget the holds, when nothing is left in the units
+  function void holds_reset();
+    hold_at.delete();
+    hold_group.delete();
+    tail_before = '{default: -1000};
+  endfunction
+
+  // Cycle in which the third LLR beat before beat 9m of the group was first valid
+  function longint beat_back(int m);
+    return m == 0 ? tail_before[0] : llr_time[9*m-3];
+  endfunction
+
   // Time the words and LLR beats of a group up to its beat position
   function void time_words(mgw_dm_group g, int position, longint accepted);
+    while (hold_at.size() > 0 && hold_at[0] < accepted) begin
+      void'(hold_at.pop_front());
+      void'(hold_group.pop_front());
+    end
     while (next_word < 342 && (next_word == 341 ? 255 : (3 * next_word + 2) / 4) == position) begin
       longint earliest = accepted + 2 + ((next_word == 0 || next_word == 114 || next_word == 228) ? 1 : 0);
+      longint enter;
+      int     moves = 0;
+
+      // Take the word in the first cycle that is not a hold
       word_at = earliest > word_at + 1 ? earliest : word_at + 1;
+      while (units_hold(word_at)) word_at++;
       word_time[next_word] = word_at;
+
+      // Walk it through the units
+      enter = word_at;
+      while (moves <= unit_stages) begin
+        enter++;
+        if (!units_hold(enter)) moves++;
+      end
+
+      // Hold the units while the output buffer still has three beats to send
+      if (next_word % 8 == 0 && next_word < 341 && beat_back(next_word / 8) > enter) begin
+        hold_at.push_back(enter);
+        hold_group.push_back(g.serial);
+        holds_predicted++;
+        enter++;
+      end
+
+      // Time the LLR beats it completes
+      while (next_llr < GROUP_OUT_BEATS && (8 * next_llr + 7) / 9 == next_word) begin
+        llr_at = enter + 2 > llr_at + 1 ? enter + 2 : llr_at + 1;
+        llr_time[next_llr] = llr_at;
+        next_llr++;
+      end
       next_word++;
     end
   endfunction
@@ -395,7 +452,15 @@ class mgw_dm_env;
       llr_at  = llr_before;
       for (int j = 0; j < next_word; j++) if (word_time[j] <= cyc) word_at = word_time[j];
       for (int n = 0; n < next_llr; n++) if (llr_time[n] <= cyc) llr_at = llr_time[n];
+      for (int i = hold_at.size() - 1; i >= 0; i--)
+        if (hold_group[i] == group.serial && hold_at[i] >= cyc) begin
+          hold_at.delete(i);
+          hold_group.delete(i);
+        end
     end
+    for (int n = 0; n < next_llr; n++)
+      if (!resync || llr_time[n] <= cyc)
+        tail_before = '{tail_before[1], tail_before[2], llr_time[n]};
     word_before = word_at;
     llr_before  = llr_at;
     next_word   = 0;
@@ -484,11 +549,7 @@ class mgw_dm_env;
       beat.group      = g;
       beat.index      = g.made;
       beat.t_complete = accepted;
-      llr_at          = llr_at + 1 > word_time[(8 * g.made + 7) / 9] + lat_llr ? llr_at + 1 :
-                                                                             word_time[(8 * g.made + 7) / 9] + lat_llr;
-      beat.t_due      = llr_at;
-      llr_time[g.made] = llr_at;
-      next_llr        = g.made + 1;
+      beat.t_due      = llr_time[g.made];
       beat.data       = '0;
       for (int n = 0; n < 512; n++) begin
         byte value = g.llr[512*g.made+n];
@@ -648,6 +709,7 @@ class mgw_dm_env;
     llr_before  = -1000;
     next_word   = 0;
     next_llr    = 0;
+    holds_reset();
     recent.delete();
     synced      = 0;
     next_beat   = 0;
@@ -830,6 +892,9 @@ class mgw_dm_env;
           llr_at  = -1000;
           word_before = -1000;
           llr_before  = -1000;
+          for (int j = 0; j < next_word; j++) word_time[j] = -1000;
+          for (int n = 0; n < next_llr; n++) llr_time[n] = -1000;
+          holds_reset();
         end
       end
       rst_n_prev = vif.rst_n;
@@ -980,7 +1045,8 @@ class mgw_dm_env;
     $display("accounting: counters GROUPS %0d RESYNCS %0d DISCARDED %0d SAT_LLRS %0d (model %0d to %0d)",
              values[0], values[1], values[2], values[3], sat_count(low), sat_count(high));
     if (!rx) begin
-      $display("accounting: %0d LLR beats and %0d frames out", beats_out, frames_out);
+      $display("accounting: %0d LLR beats and %0d frames out, %0d timed, %0d unit holds predicted",
+               beats_out, frames_out, beats_timed, holds_predicted);
       if (dec_commit_seen != dec_commit_expected)
         $fatal(1, "dec_commit: %0d pulses, %0d system commits applied", dec_commit_seen,
                dec_commit_expected);

@@ -98,10 +98,16 @@ class mgw_rx_checker;
   bit                  verbose = 0;
 
   // Demapper output timing: a word is taken lat_word (and one more for the first word of a
-  // frame) cycles after its last symbol beat, and an LLR beat is first valid lat_llr cycles after
-  // the word that completes it, each no earlier than one cycle after the one before
+  // frame) cycles after its last symbol beat, passes the units in unit_stages + 1 cycles that
+  // are not holds, and an LLR beat is first valid 2 cycles after the word that completes it
+  // enters the output buffer, each no earlier than one cycle after the one before. Word 8m holds
+  // the units for a cycle when it would enter while LLR beat 9m - 3 is not yet valid.
   int                  lat_word = 2;
   int                  lat_llr;
+  int                  unit_stages;
+  longint              hold_at[$];
+  int                  hold_group[$];
+  longint              tail_before[3] = '{default: -1000};
   longint              word_at = -1000;
   longint              llr_at = -1000;
   longint              word_before = -1000;
@@ -243,6 +249,7 @@ class mgw_rx_checker;
     this.hard = hard;
     this.src  = src;
     lat_llr   = hard ? 10 : 12;
+    unit_stages = lat_llr - 3;
     lag       = `MGW_EG_OUT_LAT + 4;
     group_syms = new[RX_GROUP_SYMS];
     out_info = new[RX_INFO_BITS];
@@ -357,15 +364,52 @@ class mgw_rx_checker;
     return word == RX_GROUP_WORDS - 1 ? RX_GROUP_BEATS - 1 : (3 * word + 2) / 4;
   endfunction
 
+  // Tell whether the demapper's units stand still in a cycle
+  function bit units_hold(longint at);
+    foreach (hold_at[i]) if (hold_at[i] == at) return 1;
+    return 0;
+  endfunction
+
+  // Cycle in which the third LLR beat before beat 9m of the group was first valid
+  function longint beat_back(int m);
+    return m == 0 ? tail_before[0] : llr_valid[9*m-3];
+  endfunction
+
   // Time the words and LLR beats that a symbol beat at group position completes
   function void demap_timing(int position, longint accepted);
+    while (hold_at.size() > 0 && hold_at[0] < accepted) begin
+      void'(hold_at.pop_front());
+      void'(hold_group.pop_front());
+    end
     while (next_word < RX_GROUP_WORDS && word_beat(next_word) == position) begin
       bit     first = next_word == 0 || next_word == 114 || next_word == 228;
       longint earliest = accepted + lat_word + (first ? 1 : 0);
+      longint enter;
+      int     moves = 0;
+
+      // Take the word in the first cycle that is not a hold
       word_at = earliest > word_at + 1 ? earliest : word_at + 1;
+      while (units_hold(word_at)) word_at++;
       word_valid[next_word] = word_at;
+
+      // Walk it through the units
+      enter = word_at;
+      while (moves <= unit_stages) begin
+        enter++;
+        if (!units_hold(enter)) moves++;
+      end
+
+      // Hold the units while the output buffer still has three beats to send
+      if (next_word % 8 == 0 && next_word < RX_GROUP_WORDS - 1 &&
+          beat_back(next_word / 8) > enter) begin
+        hold_at.push_back(enter);
+        hold_group.push_back(groups_started);
+        enter++;
+      end
+
+      // Time the LLR beats it completes
       while (next_llr < RX_GROUP_OUT_BEATS && (8 * next_llr + 7) / 9 == next_word) begin
-        llr_at = word_at + lat_llr > llr_at + 1 ? word_at + lat_llr : llr_at + 1;
+        llr_at = enter + 2 > llr_at + 1 ? enter + 2 : llr_at + 1;
         llr_valid[next_llr] = llr_at;
         next_llr++;
       end
@@ -381,7 +425,15 @@ class mgw_rx_checker;
       llr_at  = llr_before;
       for (int j = 0; j < next_word; j++) if (word_valid[j] <= accepted + 1) word_at = word_valid[j];
       for (int n = 0; n < next_llr; n++) if (llr_valid[n] <= accepted + 1) llr_at = llr_valid[n];
+      for (int i = hold_at.size() - 1; i >= 0; i--)
+        if (hold_group[i] == groups_started && hold_at[i] > accepted) begin
+          hold_at.delete(i);
+          hold_group.delete(i);
+        end
     end
+    for (int n = 0; n < next_llr; n++)
+      if (!resync || llr_valid[n] <= accepted + 1)
+        tail_before = '{tail_before[1], tail_before[2], llr_valid[n]};
     word_before = word_at;
     llr_before  = llr_at;
     next_word   = 0;
@@ -945,6 +997,9 @@ class mgw_rx_checker;
     llr_before = -1000;
     next_word = 0;
     next_llr = 0;
+    hold_at.delete();
+    hold_group.delete();
+    tail_before = '{default: -1000};
     seq_next = 0;
     open_frame = null;
     last_closed = null;
