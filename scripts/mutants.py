@@ -21,13 +21,15 @@ SEED = 20261220
 PER_CLASS = 15
 BUILD_LIMIT = 300
 TEST_LIMIT = 900
+WAIVERS_MAX = 2
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "test"]
 
 HEADER = """\
 # Deliberate test bugs. Each row plants one fault in a copy of the RTL or of the
 # testbench, and the named test must fail on it. They never enter the shipped
 # design. A row whose test reads "eqy TOP [PARAMS]" is proved equal to the
-# original module instead.
+# original module instead. A row whose test reads "waived: REASON" is not run;
+# at most two rows are waived, each with its reason.
 """
 
 CONTROL_WORDS = re.compile(
@@ -613,7 +615,9 @@ def equivalent(row, root):
 
 
 def run_one(row):
-    """Return killed, equivalent, survived or no build for one mutant."""
+    """Return killed, equivalent, waived, survived or no build for one mutant."""
+    if row["test"].startswith("waived:"):
+        return "waived", ""
     try:
         root = prepare(row["id"], row["file"], int(row["line"]), row["old"], row["new"])
     except ValueError as error:
@@ -657,7 +661,8 @@ def run(args):
         return 1
     say(f"mutants: running {len(rows)} of the table's rows")
 
-    counts = {"killed": 0, "equivalent": 0, "survived": 0, "no build": 0, "timed out": 0}
+    counts = {"killed": 0, "equivalent": 0, "waived": 0, "survived": 0, "no build": 0,
+              "timed out": 0}
     survivors = []
     killed_top = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -677,8 +682,14 @@ def run(args):
         say(f"survivor: {survivor}")
     say(f"mutants: {killed_top} of {len(rows)} rows killed by top-level tests alone")
     say(f"mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
-        f"{counts['survived']} survived, "
+        f"{counts['waived']} waived, {counts['survived']} survived, "
         f"{counts['timed out']} timed out, {counts['no build']} did not build")
+
+    # Fail on more waivers in the whole table than the rules allow
+    waived = [row["id"] for row in read_table() if row["test"].startswith("waived:")]
+    if len(waived) > WAIVERS_MAX:
+        say(f"FAIL mutants ({len(waived)} rows waived, at most {WAIVERS_MAX}: {', '.join(waived)})")
+        return 1
     return 1 if counts["survived"] or counts["timed out"] or counts["no build"] else 0
 
 
