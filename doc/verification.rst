@@ -684,28 +684,29 @@ start, and compares every beat on ``m_axis_llr`` bit for bit, ``tuser`` and
 
 In ``mgw_rx`` a system checker predicts each frame's LLRs the same way,
 decodes them with the decoder model and the settings in force at the frame's
-start, and compares every information bit and status word. It places the
-decoder's start of frame ``LAT_DM`` cycles after the symbol beat that
-completes the frame's first LLR beat, which the specification makes exact
-while the symbols follow the line-rate pattern, and applies decoder register
-writes, commits, the strobe of a system commit and ``presetn`` to that edge
-with the collision rules of the specification. It also predicts the frames
-that the decoder aborts, which are the frame cut by a resynchronisation and a
-frame whose symbol beats span more than the idle allowance. The last LLR beat
-of a frame is placed between two bounds: no earlier than ``LAT_DM - 1``
-cycles after the symbol beat that completes it, and before the next frame's
-first beat. A case that these rules leave open stops the test as not
-predicted.
+start, and compares every information bit and status word. It places every
+LLR beat at the decoder by the specification's timing rule (``Demapper
+timing``, with the symbol units' holds), so the start of frame and beat 127
+of each frame are exact for any input pattern while the sink is ready. It
+applies decoder register writes, commits, the strobe of a system commit and
+``presetn`` to those edges with the collision rules of the specification,
+and at a resynchronisation keeps the LLR beats that the cut rule lets leave.
+It also predicts the frames that the decoder aborts, which are the frame cut
+by a resynchronisation and a frame whose LLR beats span more than the idle
+allowance.
 
-Tests that set ``predict_drops`` also predict the decoder's schedule from the
-ports (``mgw_rx_check.svh``). The checker counts slot starts from the release
-of ``rst_n``, gives each kept start of frame the set at the fill pointer, and
+In every system test the checker also predicts the decoder's schedule from
+the ports (``mgw_rx_check.svh``). It counts slot starts from the release of
+``rst_n``, gives each kept start of frame the set at the fill pointer, and
 takes the decode start at the first of the two slot starts that follow whose
-channel is free and whose set egress has read. Each drop is predicted by
-sequence number, the frames that leave must come in the predicted order, and
-DROP_SOF, DROP_DECODE, FRAMES_IN and FRAMES_OUT must match. The random output
-sink of the drop tests keeps decode starts clear of egress's last reads of a
-set (see Known issues).
+channel is free and whose set egress has read (beat 111 of the reading frame
+first valid two cycles before the slot start or earlier). Each drop is
+predicted by sequence number, the frames that leave must come in the
+predicted order, and DROP_SOF, DROP_DECODE, FRAMES_IN and FRAMES_OUT must
+match. ``rx_info_drops`` steers beat 111 to be first valid two and one
+cycles before a waiting frame's slot start, so both outcomes at that edge are
+reached, and row m392 of the planted-fault table moves the checker's slot
+phase by 8 cycles to show that the phase is pinned.
 
 .. list-table::
    :header-rows: 1
@@ -831,9 +832,8 @@ set (see Known issues).
        commit. Every frame is checked against the model and the source.
    * - ``rx_gaps_few``
      - One, two or three line-rate beats left out inside a frame, in one
-       place or two, and frames with just more beats left out than the idle
-       allowance takes (4 to 6 in frame 0 of a group, 5 to 7 in frames 1 and
-       2). Frame 0 takes up to two beats and frames 1 and 2 up to three. The
+       place or two, and frames at the edge of the idle allowance, whose LLR
+       beats span 143 cycles (kept) or 144 (aborted), both reached. The
        frames within the allowance leave exact, each of one, two and three
        beats at least once, and the others are aborted and counted in
        FRAMING_ERR.
@@ -916,9 +916,9 @@ system top, in the soft and the hard build, and every unit testbench. It runs
 every test in ``dv/tests/tests.txt`` on its build and every unit test with
 seed 1, each as soon as its build has passed, several at a time
 (``COVERAGE_JOBS``, by default ``JOBS``). The builds come first, then the runs
-that took longest in the last run in the same folder (``times.txt``), and at
-most two of the large builds run at once, because each takes several
-gigabytes. The target merges the coverage data of all runs, keeps the points
+that took longest in the last run in the same folder (``times.txt``). A build
+verilates in one job slot and takes its compile slots only once verilation
+has finished. The target merges the coverage data of all runs, keeps the points
 of ``rtl/`` and prints the line and branch figures, then every cover point by
 name with its count. A source point counts as covered when any instance in
 either build reached it.
@@ -961,7 +961,10 @@ value alone and whose results ``tb_bdd`` checks against galois. A figure below
 
 The lane is built once per build as a Verilator library, and its wrapper
 replaces ``rtl/mgw_lane.v`` in the top-level testbench and in the system top,
-so that its code is compiled once instead of sixteen times in each. The lane
+so that its code is compiled once instead of sixteen times in each. The
+demapper's slice of four symbol units is built the same way and linked by
+both demapper testbenches, because with coverage on Verilator writes the
+symbol unit's code once for each of its 96 instances. The lane
 checkers and cover points run inside the library. Each testbench is verilated
 first and its C++ compiled after, because Verilator's own build keeps its
 process, up to 4 GB, for the whole compile. The C++ is compiled with ``-O1``,
