@@ -32,24 +32,20 @@ specification and the user guides in `doc/`. It is verified by the C reference
 model and the top-level testbench (75 top-level tests), 8 unit testbenches, a
 cross-check of the model against galois, 135 cover points, 6 proofs, and 108
 planted faults in every hand-written RTL file. The full-size design is
-synthesized at 533 MHz and at 95% of its period with no failing endpoint.
-For release 1.0, `make pnr` passed for the register file, monitor,
-scheduler, allocator, encoder, ingress and egress, for one lane and the
-4-lane engine in both builds with the lane's two halves, for the hard build's
-ingress, and for one channel bank and one state bank of the frame store, and
-each routed netlist was proved equal to its RTL. Each of these blocks passes
-at its final RTL. The frame store does not pass layout, and this is a miss
-of the release. Its networks now give every control that reaches more than
-one bank a cycle of its own to cross the die, from a register in each bank,
-and each bank registers its own reset. The hard build's read network then
-meets timing through global routing (+99.9 ps of setup slack), but its run
-was stopped in detailed routing (`make pnr-mgw_fbuf_rd_hard`). The write
-network routes with -27.5 ps of setup slack (`make pnr-mgw_fbuf_wr`), the soft
-read network stood at -867.0 ps after clock tree synthesis
-(`make pnr-mgw_fbuf_rd`), and the hard build's whole frame store at
--1507.1 ps (`make pnr-mgw_fbuf_hard`), each on paths that need a further
-register stage in the RTL. The banks of a whole frame set, the soft frame
-store as a whole and the full top level are not laid out. What is not met or
+synthesized at 533 MHz with no failing endpoint in either build, and at 95%
+of its period in the soft build (the hard build misses that margin by
+9.6 ps, see the known issues). The frame store is built as 16 bank columns,
+each holding one bank of all four frame sets with its RAM controls and its
+own copies of every request, and 16 lane ends beside the lanes, which rotate
+each lane's words into codeword order. The two meet only through registered
+crossings. `make pnr` passes at 533 MHz, at both corners and with every
+routed netlist proved equal to its RTL, for every block of
+[doc/layout.rst](doc/layout.rst): one bank column and one lane end of each
+build, the register file, monitor, allocator, encoder, scheduler, ingress
+and egress, one lane and the 4-lane engine in both builds with the lane's
+two halves, and the demapper's input stage, register file and slices and
+its soft build's output stage. The soft frame store as a whole and
+the full top level are not laid out. What is not met or
 not run is listed in the known issues of
 [doc/verification.rst](doc/verification.rst).
 
@@ -193,11 +189,15 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Six-iteration mode: loss against floating-point SABM-SR with six iterations at post-FEC BER 1e-4, BI-AWGN, 500 frames a point | at most 0.2 dB | 0.031 dB (4.361 against 4.330 dB); six iterations gain 0.070 dB over four | `make ber BER_ARGS="--mode 6"` |
 | Six-iteration mode through `mgw_rx` at two thirds of the symbol line rate (49 beats in 120 cycles) | no drop | 54 frames, no drop, every frame exact | `make top TEST=rx_mode6_rate SEED=985` |
 | Encoder, 64 back-to-back frames, output ready | one frame every 128 cycles | 8,192 cycles, input not ready 8 cycles a frame, latency 3 cycles for every beat | `make top TEST=enc_throughput SEED=503` |
-| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in the 15 blocks of [doc/layout.rst](doc/layout.rst), among them the frame store's bank column (WC setup +939.7 ps, BC hold +7.2 ps, commit 78833ef), the register file, monitor, encoder and allocator, both lane halves in both builds, and the demapper's output stage, register file and slices; closest figure +3.8 ps of hold at the fast corner (`mgw_sabm`) | `make pnr-<block>` |
+| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in the 27 blocks of [doc/layout.rst](doc/layout.rst), among them the frame store's bank column (WC setup +939.7 ps, commit 78833ef) and lane end (+1070.1 ps, commit 2292378) of each build, the scheduler, ingress, egress, lane and 4-lane engine of both builds, and the demapper's input stage (commit cc6a851); closest figure +0.6 ps of hold at the fast corner (`mgw_fbuf_lane`) | `make pnr-<block>` |
 | Routed netlists | equal to their RTL | every block above proved equivalent | `make equiv-routed-<block>` |
-| Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 15 cycles soft, 13 hard, with `s_axis_sym_tready` never low (commit d80b67c) | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
+| Full-size synthesis at 533 MHz (1876 ps) | no failing endpoint | soft +55.9 ps netlist, +13 ps estimate (commit 680952a); hard +110.1 ps, +20 ps (commit 74b9bec) | `make synth`, `make synth-hard` |
+| Full-size synthesis at 95% of the period (1782 ps) | no failing endpoint | soft +103.6 ps (commit 0498854); hard -9.6 ps at 2 endpoints, a miss (commit 0a4b815) | `SYNTH_PERIOD=1782 make synth`, `make synth-hard` |
+| Full-size netlists in simulation, from x, smoke and six-iteration smoke | control outputs known, latency 441 and 649 | met in both builds | `make gate`, `make gate-hard` |
+| Whole demapper at 1876 ps | no failing endpoint | soft +87.7 ps, hard +61.9 ps (commit 66e3eac); netlists pass `make gate-demap` and `make gate-demap-hard` | `make synth-demap`, `make synth-demap-hard` |
+| Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 15 cycles soft, 13 hard, with `s_axis_sym_tready` never low (commit 66e3eac) | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
 | Loss of the bit-exact demapper and decoder against floating-point max-log and SABM-SR at post-FEC BER 1e-4, 4D AWGN, 500 frames a point | at most 0.2 dB | 0.093 dB PM-8QAM, 0.074 dB ring-switched format, with the specified cut of products and energies | `make ber-dm` |
-| Cells of one demapper symbol unit | at most 30,000 | 27,054 soft, 23,461 hard at most (commit 8e52937) | `make synth-demap`, `make synth-demap-hard` |
+| Cells of one demapper symbol unit | at most 30,000 | 27,018 soft, 23,453 hard at most (commit 66e3eac) | `make synth-demap`, `make synth-demap-hard` |
 
 Synthesis is described in [doc/synthesis.rst](doc/synthesis.rst) and layout
 in [doc/layout.rst](doc/layout.rst), with every laid-out block, its size,
