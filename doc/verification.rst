@@ -1451,10 +1451,10 @@ Testbench and checkers
 * ``mode6_presetn`` fails, rather than predicts the counters, when a fill,
   an output frame or a mode drop falls while ``presetn`` is low. Its listed
   seed avoids that case.
-* The scheduler's due flag of a finished frame is 1 only in six-iteration
-  tests (``mode6_latency``, ``mode6_close_starts``), so the four-iteration
-  side of the look-ahead is checked at 0 alone. Its planted-fault rows m430
-  and m431 are killed by ``mode6_latency``.
+* The scheduler's due flag of a finished frame is 1 only where a frame
+  reaches egress in the cycle it falls due, which ``launch_deadline`` and a
+  few six-iteration tests reach. Its planted-fault rows m430 and m431 are
+  killed by ``launch_deadline`` alone.
 * The frame-store unit bench sees the stores through the ports only, so the
   address each bank column uses is checked by ``mgw_fbuf_chk`` and the
   bank-skew proof, not by the bench. Reads requested before a reset may still
