@@ -42,6 +42,10 @@ LIBRARIES = {"mgw_lane": "lane", "mgw_dm_slice": "slice"}
 # run before. The system top's bench holds the decoder besides
 # the demapper, so its build is guessed the longest.
 BUILD_JOBS = 4
+
+# Give the frame-store bench the share of a large build, because it holds the whole frame store
+# of both builds and its C++ took 36 minutes to compile in one slot
+LARGE_UNITS = {"fbuf"}
 BUILD_GUESS = {"lane": 60.0, "slice": 120.0, "top": 400.0, "dm": 150.0, "rx": 450.0,
                "unit": 120.0}
 RUN_GUESS = 60.0
@@ -247,7 +251,8 @@ def build_list(units_wanted):
         builds.append((f"rx-{variant}", [f"lane-{variant}", f"slice-{variant}"], build_dm,
                        (True, variant), True))
         builds.append((f"dm-{variant}", [f"slice-{variant}"], build_dm, (False, variant), False))
-    builds += [(f"unit-{unit}", [], build_unit, unit, False) for unit in units_wanted]
+    builds += [(f"unit-{unit}", [], build_unit, unit, unit in LARGE_UNITS)
+               for unit in units_wanted]
     return builds
 
 
@@ -409,8 +414,8 @@ def in_slots(task, slots, shared):
 
 
 # Start the ready task with the longest chain whenever a slot is free
-# A large build takes BUILD_JOBS slots and a unit build two, each compiling with up to as many
-# jobs.
+# A large build takes BUILD_JOBS slots and any other build two, each compiling with up to as
+# many jobs.
 def schedule(tasks, jobs, times_file):
     times = read_times(times_file)
     chain = rank(tasks, times)
