@@ -971,6 +971,25 @@ process, up to 4 GB, for the whole compile. The C++ is compiled with ``-O1``,
 except that of the unit testbenches, which is compiled with ``-O0`` because
 each of them runs for about a second.
 
+The last full run (``.ci/run`` at commit 818bf1e) gave the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+   * - Lines of ``rtl/``
+     - at least 90%
+     - 98.0%
+   * - Branches of ``rtl/``
+     - at least 90%
+     - 99.5%
+   * - Cover points
+     - every point
+     - 245 of 246 (``framing_idle_exceeded_mode_6`` missed, see Known
+       issues)
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -1259,6 +1278,17 @@ target fails on any survivor, time-out or row that does not build. Only rows
 of units listed in ``dv/mutants/units.txt`` run, and
 ``MUTANTS_ARGS="--ids m40,m41"`` runs a few rows.
 
+A row whose test reads ``waived: REASON`` is not run, and the target fails
+when more than two rows are waived. The two waived rows (m375 and m386)
+change the demapper's input gearbox only in states it never reaches. eqy's
+proof, which steps once from a free register state, cannot show that, and a
+comparison of the two gearboxes at the size of the gearbox proof, run outside
+the flow, found them equal.
+
+The last full run (``.ci/run`` at commit 818bf1e) ran all 190 rows: 182 were
+killed (106 by top-level tests alone), 6 are proved equivalent, 2 are waived,
+and none survived, timed out or failed to build.
+
 Rows are only ever added, and a row leaves the table only when it no longer
 builds or its line is gone. After an RTL edit, ``make mutants-reline`` points
 each row at the line that now holds its text (the nearest copy when the text
@@ -1432,6 +1462,11 @@ Misses
 Testbench and checkers
 ~~~~~~~~~~~~~~~~~~~~~~
 
+* The cover point ``framing_idle_exceeded_mode_6`` (a six-iteration frame
+  that exceeds its idle allowance of 96 cycles) was not taken in the last
+  full run. The decoder bench's six-iteration tests now send every frame
+  within the allowance, and no test was added for it.
+
 * The demapper bench and the system checker time every LLR beat by the
   specification's rule only while the sink has been ready since the demapper
   last emptied. After backpressure they restart the rule at the next symbol
@@ -1496,6 +1531,16 @@ Testbench and checkers
 
 Design and flow
 ~~~~~~~~~~~~~~~
+
+* ``.ci/run`` took 40 minutes (2,409 s) on a clean clone with eight cores at
+  commit 818bf1e, against the aim of about 30 minutes, with 241 passed and 0
+  failed. One layout ran beside it at the lowest priority from its 13th
+  minute on. ``make test`` took 30 minutes, ``make formal`` 18, ``make
+  mutants`` 13 and ``make lint`` 3. ``make coverage`` took the whole 40
+  minutes, because the frame-store unit bench, which holds the whole frame
+  store of both builds, compiled in one job slot for 36 minutes. Commit
+  1bf895d gives that build the share of a large build. A full run after it
+  has not been made.
 
 * Each bank column registers its own copy of ``rst_n``, so the frame store
   takes no request in the first cycle after ``rst_n`` rises. No unit makes
