@@ -155,13 +155,11 @@ start once both lint builds are done, because each lint build takes about
 `JOB_SLOTS` names), so that no more simulations, builds and proofs run at once
 than the machine has cores, and the planted faults run outside the slots on
 half the cores. Each step leaves its log in `build/ci/`. On a clean clone
-with eight cores and nothing else running, `.ci/run` took 76 minutes
-(212 passed, 1 failed, commit 7c996f3), against the aim of 30 minutes. Its
-longest steps were `make coverage` (76 minutes) and `make test` (73 minutes),
-side by side, with `make mutants` (26 minutes), `make formal` (18 minutes) and
-`make lint` (7 minutes) beside them. The one failure was `make coverage`,
-on three runs that the next commit lists as known failures (see the known
-issues). `make test` runs
+with eight cores, `.ci/run` took 40 minutes (241 passed, 0 failed, commit
+818bf1e), against the aim of 30 minutes. Its longest steps were
+`make coverage` (40 minutes) and `make test` (30 minutes), side by side, with
+`make formal` (18 minutes), `make mutants` (13 minutes) and `make lint`
+(3 minutes) beside them (see the known issues). `make test` runs
 every unit test and every top-level test in `dv/tests/tests.txt` side by side
 and ends with a line `N passed, N failed`. Single runs are `make unit-lane`
 or `make top TEST=smoke SEED=1` (add `VARIANT=hard` for the hard build).
@@ -195,6 +193,8 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Full-size synthesis at 95% of the period (1782 ps) | no failing endpoint | soft +103.6 ps (commit 0498854); hard -9.6 ps at 2 endpoints, a miss (commit 0a4b815) | `SYNTH_PERIOD=1782 make synth`, `make synth-hard` |
 | Full-size netlists in simulation, from x, smoke and six-iteration smoke | control outputs known, latency 441 and 649 | met in both builds | `make gate`, `make gate-hard` |
 | Whole demapper at 1876 ps | no failing endpoint | soft +87.7 ps, hard +61.9 ps (commit 66e3eac); netlists pass `make gate-demap` and `make gate-demap-hard` | `make synth-demap`, `make synth-demap-hard` |
+| Line and branch coverage of `rtl/`, both builds merged | at least 90% each | 98.0% lines, 99.5% branches, 245 of 246 cover points (commit 818bf1e) | `make coverage` |
+| Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 190 rows: 182 killed, 106 of them by top-level tests alone, 6 proved equivalent, 2 waived (commit 818bf1e) | `make mutants` |
 | Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 15 cycles soft, 13 hard, with `s_axis_sym_tready` never low (commit 66e3eac) | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
 | Loss of the bit-exact demapper and decoder against floating-point max-log and SABM-SR at post-FEC BER 1e-4, 4D AWGN, 500 frames a point | at most 0.2 dB | 0.093 dB PM-8QAM, 0.074 dB ring-switched format, with the specified cut of products and energies | `make ber-dm` |
 | Cells of one demapper symbol unit | at most 30,000 | 27,018 soft, 23,453 hard at most (commit 66e3eac) | `make synth-demap`, `make synth-demap-hard` |
