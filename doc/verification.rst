@@ -1443,7 +1443,14 @@ Misses
 * The soft frame store as a whole and the full-size top level of either build
   are not laid out. The frame store is laid out as one bank column and one
   lane end of each build, whose copies meet only through registered
-  crossings, and as the hard build's whole store.
+  crossings.
+* The hard build's whole frame store (``make pnr-mgw_fbuf_hard``) has not
+  finished a layout at the final RTL. The first run was stopped in detailed
+  routing, with a worst setup slack at the slow corner of +27.8 ps after the
+  repair that follows global routing (-727 ps before it, on lane-end output
+  registers and a macro's write data). The second run had passed global
+  routing and was in detailed routing when the figures were written, so its
+  routed slacks and its proof are not given.
 * The hard build misses the margin run at 95% of the period
   (``SYNTH_PERIOD=1782 make synth-hard``, commit 0a4b815) on two netlist
   paths: ``paddr[10]`` to ``prdata[0]`` by -9.6 ps, through the register
