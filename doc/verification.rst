@@ -1444,13 +1444,18 @@ Misses
   are not laid out. The frame store is laid out as one bank column and one
   lane end of each build, whose copies meet only through registered
   crossings.
-* The hard build's whole frame store (``make pnr-mgw_fbuf_hard``) has not
-  finished a layout at the final RTL. The first run was stopped in detailed
-  routing, with a worst setup slack at the slow corner of +27.8 ps after the
-  repair that follows global routing (-727 ps before it, on lane-end output
-  registers and a macro's write data). The second run had passed global
-  routing and was in detailed routing when the figures were written, so its
-  routed slacks and its proof are not given.
+* The hard build's whole frame store (``make pnr-mgw_fbuf_hard``, RTL of
+  commit 11f1a6d, whose frame store is the final one) routes with every net
+  routed and no DRC violation, 388,511 cells and 128 macros on a core of
+  1,133,567 um², and meets setup at both corners (+179.8 ps slow, +579.4 ps
+  fast) and hold at the slow corner (+23.6 ps), but misses hold at the fast
+  corner by -7.8 ps at 37 endpoints (total -49.4 ps). The worst paths run from
+  the input ports ``eng_out_st`` through the lane ends' write-back rotation to
+  their write-back registers, whose inputs have a minimum delay of 0. Its
+  routed netlist is proved equal to the RTL (388,639 cells). It needs the hold
+  repair margin of 10 ps that egress and ingress use, which was not run. An
+  earlier run was stopped in detailed routing, so this is the block's second
+  attempt.
 * The hard build misses the margin run at 95% of the period
   (``SYNTH_PERIOD=1782 make synth-hard``, commit 0a4b815) on two netlist
   paths: ``paddr[10]`` to ``prdata[0]`` by -9.6 ps, through the register
