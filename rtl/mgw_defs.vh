@@ -51,9 +51,12 @@
 `define MGW_STS_EARLY      20
 `define MGW_STS_FAILS      29:21
 `define MGW_STS_UNCORR     30
+`define MGW_STS_DECODES    19:16
+`define MGW_STS_CHAIN_START 20
+`define MGW_STS_CHAIN_END  31
 
 // Frame configuration, latched at an accepted start of frame
-`define MGW_CFG_W          82
+`define MGW_CFG_W          83
 `define MGW_CFG_ITERS      2:0
 `define MGW_CFG_WINDOW     5:3
 `define MGW_CFG_ES         6
@@ -71,29 +74,42 @@
 `define MGW_CFG_W6         69:65
 `define MGW_CFG_T5         75:70
 `define MGW_CFG_T6         81:76
+`define MGW_CFG_STAIR      82
 `define MGW_WEIGHT_W       5
 `define MGW_THRESH_W       6
 `define MGW_SCALE_W        8
 
 // Stripe tag, carried from the read request to the write-back
-`define MGW_TAG_W          25
+// The staircase mode reads stripe[2:0] as the pair stripe, half[1:0] as the decode number less
+// one and pair as the pair number mod 16. The product modes set both write enables and both
+// first flags alike.
+`define MGW_TAG_W          34
 `define MGW_TAG_SET        1:0
 `define MGW_TAG_COL        2
 `define MGW_TAG_STRIPE     6:3
 `define MGW_TAG_CHAN       7
 `define MGW_TAG_HALF       11:8
-`define MGW_TAG_FIRST      12
-`define MGW_TAG_WEIGHT     17:13
-`define MGW_TAG_THRESH     23:18
-`define MGW_TAG_VETO       24
+`define MGW_TAG_STAIR      12
+`define MGW_TAG_PAIR       16:13
+`define MGW_TAG_WE_LO      17
+`define MGW_TAG_WE_HI      18
+`define MGW_TAG_FIRST_LO   19
+`define MGW_TAG_FIRST_HI   20
+`define MGW_TAG_FORCE      21
+`define MGW_TAG_WEIGHT     26:22
+`define MGW_TAG_THRESH     32:27
+`define MGW_TAG_VETO       33
 
 // Lane controls, the top bits of the tag, copied for each lane
-`define MGW_TAG_LANE       24:12
-`define MGW_LANE_W         13
-`define MGW_LANE_FIRST     0
-`define MGW_LANE_WEIGHT    5:1
-`define MGW_LANE_THRESH    11:6
-`define MGW_LANE_VETO      12
+// LO covers codeword positions 0 to 127 and HI positions 128 to 255.
+`define MGW_TAG_LANE       33:19
+`define MGW_LANE_W         15
+`define MGW_LANE_FIRST_LO  0
+`define MGW_LANE_FIRST_HI  1
+`define MGW_LANE_FORCE     2
+`define MGW_LANE_WEIGHT    7:3
+`define MGW_LANE_THRESH    13:8
+`define MGW_LANE_VETO      14
 
 // Half-iteration and iteration indexes, and the limits of the two modes
 `define MGW_HALF_W         4
@@ -102,6 +118,31 @@
 `define MGW_ITERS_MAX_6    6
 `define MGW_MODE_4         1'b0
 `define MGW_MODE_6         1'b1
+
+// Staircase-code mode: blocks, stream, steps, copy and launch
+`define MGW_SC_ROWS        128
+`define MGW_SC_INFO        111
+`define MGW_SC_TILES       8
+`define MGW_SC_BEATS       32
+`define MGW_SC_ROWS_BEAT   4
+`define MGW_SC_INFO_W      444
+`define MGW_SC_GAP         8
+`define MGW_SC_PERIOD      40
+`define MGW_SC_STEP_LEAD   5
+`define MGW_SC_FLUSH_LEAD  5
+`define MGW_SC_SLOT        8
+`define MGW_SC_STEP        32
+`define MGW_SC_SLOTS       4
+`define MGW_SC_DECODES     4
+`define MGW_SC_FLUSH_STEPS 6
+`define MGW_SC_COPY_STEP   6
+`define MGW_SC_COPY_OFS    48
+`define MGW_SC_COPY_SPACE  2
+`define MGW_SC_BLOCK_W     4
+`define MGW_SC_STORE_SLOTS 8
+`define MGW_SC_SLOT_FREE_BEAT 28
+`define MGW_SC_LAUNCH      342
+`define MGW_LATENCY_S      348
 
 // Lane result widths
 `define MGW_CNT_W          9
@@ -160,5 +201,6 @@
 `define MGW_RST_W6         5'd8
 `define MGW_RST_T5         6'd12
 `define MGW_RST_T6         6'd13
+`define MGW_RST_STAIR      1'b0
 
 `endif

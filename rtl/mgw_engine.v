@@ -60,7 +60,10 @@ module mgw_engine #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      // The staircase controls reach the lanes with their per-half inputs.
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [`MGW_LANE_W-1:0] controls = in_lane[lane*`MGW_LANE_W+:`MGW_LANE_W];
+      /* verilator lint_on UNUSEDSIGNAL */
 
       mgw_lane #(
           .HARD(HARD)
@@ -68,7 +71,7 @@ module mgw_engine #(
           .clk              (clk),
           .rst_n            (rst_n),
           .in_valid         (in_valid),
-          .in_first         (controls[`MGW_LANE_FIRST]),
+          .in_first         (controls[`MGW_LANE_FIRST_HI]),
           .in_weight        (controls[`MGW_LANE_WEIGHT]),
           .in_thresh        (controls[`MGW_LANE_THRESH]),
           .in_veto_en       (controls[`MGW_LANE_VETO]),

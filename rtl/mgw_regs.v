@@ -153,6 +153,7 @@ module mgw_regs #(
   assign reset_cfg[`MGW_CFG_W6] = `MGW_RST_W6;
   assign reset_cfg[`MGW_CFG_T5] = `MGW_RST_T5;
   assign reset_cfg[`MGW_CFG_T6] = `MGW_RST_T6;
+  assign reset_cfg[`MGW_CFG_STAIR] = `MGW_RST_STAIR;
 
   // Keep the leading one bits of written scale and weights
   mgw_keep_ones #(

@@ -268,13 +268,16 @@ module mgw_sched_chan #(
   assign read_valid = live_next && go_next;
 
   always @* begin
-    read_tag                 = {TAG_W{1'b0}};
-    read_tag[`MGW_TAG_SET]   = set_next;
-    read_tag[`MGW_TAG_COL]   = read_column;
-    read_tag[`MGW_TAG_CHAN]  = CHAN[0];
-    read_tag[`MGW_TAG_HALF]  = half_next;
-    read_tag[`MGW_TAG_FIRST] = (half_next == {HALF_W{1'b0}});
-    read_tag[`MGW_TAG_VETO]  = (half_next[HALF_W-1:1] < cfg_reg[`MGW_CFG_WINDOW]);
+    read_tag                    = {TAG_W{1'b0}};
+    read_tag[`MGW_TAG_SET]      = set_next;
+    read_tag[`MGW_TAG_COL]      = read_column;
+    read_tag[`MGW_TAG_CHAN]     = CHAN[0];
+    read_tag[`MGW_TAG_HALF]     = half_next;
+    read_tag[`MGW_TAG_WE_LO]    = 1'b1;
+    read_tag[`MGW_TAG_WE_HI]    = 1'b1;
+    read_tag[`MGW_TAG_FIRST_LO] = (half_next == {HALF_W{1'b0}});
+    read_tag[`MGW_TAG_FIRST_HI] = (half_next == {HALF_W{1'b0}});
+    read_tag[`MGW_TAG_VETO]     = (half_next[HALF_W-1:1] < cfg_reg[`MGW_CFG_WINDOW]);
     case (half_next)
       4'd0, 4'd1, 4'd2: read_tag[`MGW_TAG_WEIGHT] = cfg_reg[`MGW_CFG_W1];
       4'd3, 4'd4:       read_tag[`MGW_TAG_WEIGHT] = cfg_reg[`MGW_CFG_W2];

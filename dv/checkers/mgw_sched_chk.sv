@@ -304,7 +304,7 @@ module mgw_sched_chk (
   a_read_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
     rst_n && rd_valid |-> rd_half <= rd_final && rd_tag[`MGW_TAG_COL] == rd_half[0] &&
-      rd_tag[`MGW_TAG_FIRST] == (rd_half == '0) && rd_tag[`MGW_TAG_THRESH] == rd_thresh &&
+      rd_tag[`MGW_TAG_FIRST_HI] == (rd_half == '0) && rd_tag[`MGW_TAG_THRESH] == rd_thresh &&
       rd_tag[`MGW_TAG_VETO] == rd_veto && (rd_half == '0 || rd_tag[`MGW_TAG_WEIGHT] == rd_weight))
   else $error("read tag fields disagree with the frame configuration and half");
 

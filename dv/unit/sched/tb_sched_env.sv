@@ -341,7 +341,10 @@ module tb_sched_env #(
         tag[`MGW_TAG_STRIPE] = i;
         tag[`MGW_TAG_CHAN] = (s / `MGW_SLOT) % 2;
         tag[`MGW_TAG_HALF] = h;
-        tag[`MGW_TAG_FIRST] = (h == 0);
+        tag[`MGW_TAG_WE_LO] = 1'b1;
+        tag[`MGW_TAG_WE_HI] = 1'b1;
+        tag[`MGW_TAG_FIRST_LO] = (h == 0);
+        tag[`MGW_TAG_FIRST_HI] = (h == 0);
         tag[`MGW_TAG_WEIGHT] = (h == 0) ? 0 : weight_of(seq, h);
         tag[`MGW_TAG_THRESH] = thresh_of(seq, h);
         tag[`MGW_TAG_VETO] = (h / 2 + 1 <= cfg[`MGW_CFG_WINDOW]);
@@ -470,7 +473,7 @@ module tb_sched_env #(
         logic [TAG_W-1:0] want, got;
         want = exp_read[now];
         got  = rd_tag;
-        if (want[`MGW_TAG_FIRST]) begin
+        if (want[`MGW_TAG_FIRST_HI]) begin
           want[`MGW_TAG_WEIGHT] = '0;
           got[`MGW_TAG_WEIGHT]  = '0;
         end
