@@ -7,7 +7,9 @@ decoder with scaled reliabilities (SABM-SR) on 16 component-decoder lanes, for
 one to four iterations at one frame every 128 cycles, or in the six-iteration
 mode for one to six iterations at one frame every 192 cycles. The hard build
 runs iterative bounded-distance decoding (iBDD) on the same lanes and
-schedule, in both modes.
+schedule, in both modes. A third mode decodes a staircase code built from the
+same component code, as a chain of 128 x 128 blocks (see
+`Staircase-code mode`_).
 
 Frames enter on ``s_axis_llr`` as 128 beats of two array rows, are held in one
 of four frame sets, are decoded row by row and column by column in 16-cycle
@@ -720,8 +722,10 @@ Modes
      - 128
      - 192
 
-The mode of a frame is the mode bit of the configuration it takes at its
-start of frame, after any commit that the start of frame takes. The window
+The staircase-code mode (CTRL bit 3) is a third mode with figures of its
+own, given in `Staircase-code mode`_. The mode of a frame is given by the
+mode bits of the configuration it takes at its start of frame, after any
+commit that the start of frame takes. The window
 resets to 4, the largest value of the four-iteration mode, so you should
 write l = 6 together with the mode bit when you select the six-iteration
 mode. The measured gain of the larger window is in ``doc/ber.rst``. The decoder
@@ -752,6 +756,281 @@ six-iteration mode and 560 in the four-iteration mode, so the first start of
 frame of the new mode can be accepted 769 or 561 cycles after it. Under
 backpressure the drain lasts longer. Every frame that is not dropped keeps
 its order and its latency.
+
+Staircase-code mode
+-------------------
+
+With CTRL bit 3 set, the decoder runs a staircase code on the same lanes,
+frame store and engine. The stream is a chain of blocks of 128 x 128 bits
+instead of a sequence of independent frames, and the decoder slides a
+window of seven blocks along the chain, decoding each block four times with
+the block before it and four times with the block after it. A block leaves a
+fixed 348 cycles after its start of frame. Both builds have the mode: the
+soft build runs the soft lane algorithm and the hard build iBDD.
+
+Staircase code
+~~~~~~~~~~~~~~
+
+The chain is blocks ``B_j`` of 128 rows and 128 columns. Row ``r`` of
+``[B_{j-1}^T | B_j]`` is a codeword of the component code of the product
+modes (extended BCH(256,239), same positions and syndromes): position
+``q < 128`` holds ``B_{j-1}[q][r]``, bit ``r`` of column ``q`` of the
+previous block, and position ``128 + c`` holds ``B_j[r][c]``. Columns 0 to
+110 of a block are information, columns 111 to 126 the BCH parity and
+column 127 the overall parity, so a block carries 14,208 information bits
+and the rate is 111/128. Pair ``p`` means the 128 codewords of
+``[B_{p-1}^T | B_p]``. Every bit of ``B_j`` lies in one codeword of pair
+``j`` (its row) and one of pair ``j + 1`` (its column). The encoder starts a
+chain from ``B_{-1} = 0``.
+
+Block stream
+~~~~~~~~~~~~
+
+A block is a frame of 32 beats on ``s_axis_llr``. Beat ``k`` carries rows
+``4k`` to ``4k + 3``. LLR ``i`` of the beat (``tdata[6i+5:6i]``, or
+``tdata[i]`` in the hard build) is row ``4k + floor(i/128)``, column
+``i mod 128``. The first beat has ``tuser[0]`` high and beat 31 has
+``tlast`` high, and no other beat has either.
+
+The idle allowance ``G_S`` is 8 cycles, so beat 31 of a block whose start of
+frame is accepted in cycle ``t0`` must be accepted by cycle ``t0 + 39``. The
+framing errors are those of the product modes with beat 31 in place of beat
+127: ``tlast`` on beats 0 to 30, no ``tlast`` on beat 31, a start of frame
+on beats 1 to 31 and an overrun at the end of cycle ``t0 + 39``. An aborted
+block is discarded and counted in FRAMING_ERR. A start of frame that is
+accepted and not dropped is a block start. Every accepted start of frame
+takes a sequence number, as in the product modes.
+
+Chains
+~~~~~~
+
+A chain starts with the first block completed (its beat 31 accepted) after
+``rst_n``, after a flush has ended, or after a change to the staircase mode.
+Block starts of a chain must come at most ``P = 40`` cycles apart. The chain
+breaks in two ways, at a cycle ``X``:
+
+* A block that starts after a completed block of the chain is aborted.
+  ``X`` is the cycle of the offending beat, or ``t0 + 39`` for an overrun.
+* No block starts in cycles ``t0_e + 1`` to ``t0_e + 40``, where ``t0_e``
+  is the start of the last block. ``X`` is ``t0_e + 40``.
+
+The last block completed before the break is the chain end ``e``. A block
+aborted before any block of a chain has completed breaks nothing, because
+there is no chain yet. Every break is counted in CHAIN_BREAKS and sets
+IRQ_STATUS bit 5.
+
+Decode schedule
+~~~~~~~~~~~~~~~
+
+When block ``k`` of a chain completes in cycle ``t_last``, its last 16 rows
+are written to the frame store in cycle ``t_last + 4`` and step ``k`` starts
+in cycle ``T_k = t_last + 5``. Steps of a chain are therefore 32 to 48 cycles
+apart. A step has four slots of 8 cycles, which decode pairs in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Pair
+     - Decode of the pair
+   * - 0
+     - ``k - 4``
+     - 3
+   * - 1
+     - ``k - 2``
+     - 2
+   * - 2
+     - ``k``
+     - 1
+   * - 3
+     - ``k - 5``
+     - 4
+
+Stripe ``t`` of a pair (0 to 7) is its codewords ``16t`` to ``16t + 15``, one
+on each lane. Stripe ``t`` of slot ``i`` is read in cycle ``T_k + 8i + t``
+and written back 16 cycles later, with the 4/10/2 split of the product
+modes. Pair ``p`` is thus decoded in steps ``p``, ``p + 2``, ``p + 4`` and
+``p + 5``, and any two pairs decoded within 24 cycles of each other share no
+block, so a read never overtakes the write-back of a block it needs.
+
+Decode ``d`` of pair ``p`` runs when ``B_{p-1}`` and ``B_p`` are both
+blocks of the chain, ``p`` is not the chain's first block, and ``d`` is at
+most the iteration count ``N`` of block ``p``. Otherwise its slot is kept
+and makes no frame-store access. Pair ``p`` runs with the configuration of
+block ``p``. Decode ``d`` uses the soft lane algorithm of the product modes
+with ``SR = w_d * mu + L``, the threshold ``T_d`` and the veto while
+``d <= l``. There is no early stop, and CTRL bit 8 has no effect.
+
+A bit read for its first decode takes ``mu = 0`` and, where ``SR = 0``, the
+channel sign, as half-iteration 0 does, and its state is not read from the
+frame store. This applies to positions 128 to 255 (block ``B_p``) in decode
+1 of every pair, and to positions 0 to 127 in decode 1 of pair ``c + 1``,
+where ``c`` is the chain's first block. Every other bit takes ``h`` and
+``f`` from its last decode, in whichever pair that was.
+
+A block that no decode writes still gets its decisions before it is sent.
+In a chain of one block ``c``, the slot of pair ``c + 1``'s decode 1 (step
+``c + 1``, slot 2) runs with every lane result forced to failure and writes
+only ``B_c``, which gets ``h`` equal to the channel sign bit and ``f = 0``.
+
+Flush
+~~~~~
+
+At a break the decoder flushes the chain: it runs the steps ``e + 1`` to
+``e + 6`` that the chain still needs, one every 32 cycles, skipping every
+pair with a missing block, so that every block of the window is decoded to
+the end and sent at its launch time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Start
+   * - ``e + 1``
+     - ``T_{e+1} = max(T_e + 32, X + 5)``
+   * - ``e + m`` (``m`` = 2 to 6)
+     - ``T_{e+1} + 32(m - 1)``
+
+The flush ends at ``F = T_{e+6}``. A start of frame accepted in any cycle
+from ``X`` to ``F - 1`` is dropped and counted in DROP_SOF, takes a sequence
+number and any pending commit, sets the frame-dropped interrupt and has its
+beats discarded without a framing check. This includes the start of frame
+that cuts a block in cycle ``X``. A start of frame in cycle ``F`` or later
+begins a new chain.
+
+Frame-store mapping
+~~~~~~~~~~~~~~~~~~~
+
+Every block start takes a block number, 0 for the first after ``rst_n``,
+aborted blocks included. A group is the eight banks ``8h`` to ``8h + 7`` of
+one frame set, so the frame store holds eight groups of two block slots.
+Block ``j`` lives in group ``j mod 8``: set ``floor(j/2) mod 4``, bank half
+``h = j mod 2`` and block slot ``s = floor(j/8) mod 2``. Its tile ``(r, c)``
+(``r, c`` = 0 to 7) is in bank ``8h + ((r + c) mod 8)`` at address
+``8s + r``. There is no allocator in the mode, and ingress never drops a
+block for want of space.
+
+Every store of every group has at most one user in any cycle. Ingress
+writes block ``k + 1``'s channel store, 16 rows every 4 beats. A step reads
+the channel and state stores of the current pair's two groups and writes
+back the state of the pair two slots earlier. Egress copies ``B_j`` from its
+group's state store within ``[T_{j+6} + 48, T_{j+8} + 32)``. A half read for
+its first decode leaves its state store free. The first channel write of
+block ``k + 2`` comes at least 4 cycles after step ``k``'s last read of
+block ``k - 6``, which shares its group.
+
+Egress copy and latency
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``B_j``'s decisions are final 48 cycles after step ``j + 6`` starts. Egress
+reads tile row ``s`` (rows ``16s`` to ``16s + 15``) of ``B_j`` from the frame
+store in cycle ``C_j + 2s``, with ``C_j = T_{j+6} + 48``, and copies it into
+its block store, which has eight slots (slot ``j mod 8``). ``T_{j+6}`` is
+the step's start in the chain or in the flush, so every block of a chain is
+copied. The copies also check the row codewords of pair ``j``: the copy of
+``B_{j-1}`` accumulates the syndromes and parity of each codeword's first
+128 positions, and the copy of ``B_j`` adds the rest and tests for zero.
+
+A block is sent from the store at a fixed launch time. Block ``j`` whose
+start of frame was accepted in cycle ``t0`` is launched in cycle
+``t0 + 342`` and its first beat is valid in cycle ``t0 + 348`` when egress
+is ready, so the latency ``LAT_S`` from the start-of-frame handshake to the
+first output beat is 348 cycles for every block. It does not depend on gaps
+within ``G_S``, on ``N``, on the block's place in its chain or on a flush.
+Blocks leave in the order they started, each once. Behind a block still being
+sent, a block is launched in the cycle after that block's last beat is
+accepted, and its first beat is valid 6 cycles after the launch.
+
+A block's store slot must be free when its copy begins. Block ``j`` is
+dropped at its copy when the slot still holds block ``j - 8``, that is, when
+block ``j - 8`` was kept and its beat 28 was not valid on ``m_axis_info`` in
+any cycle up to ``C_j - 1``. A dropped block is counted in DROP_EGRESS, sets
+the frame-dropped interrupt, leaves the decoder in cycle ``C_j`` and is never
+sent. The blocks after it are sent in order.
+
+Egress sends 32 beats a block, which is the input's own rate when blocks
+come back to back, so the time lost to a stall of ``m_axis_info`` is made
+up only through gaps in the input (about 2.8 cycles a block at the line
+rate). The tolerance is cumulative: with blocks back to back, stalls adding
+up to 155 cycles drop nothing, and further stall cycles drop blocks.
+
+Output blocks
+~~~~~~~~~~~~~
+
+A block leaves as 32 beats on ``m_axis_info``. Beat ``k`` carries
+information rows ``4k`` to ``4k + 3`` of the block, row ``4k + i`` in
+``tdata[111i+110:111i]`` with column ``c`` at bit ``111i + c``, and
+``tdata[477:444]`` is zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``tuser`` bits
+     - Meaning
+   * - 0
+     - Start of frame, high on beat 0 only
+   * - 1
+     - High on every beat
+   * - 33:2
+     - Status word on beat 31, zero on other beats
+
+``tlast`` is high on beat 31. The status word of a block differs from that
+of a frame:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 15:0
+     - ``seq``
+     - Sequence number of the block's start-of-frame beat
+   * - 19:16
+     - ``decodes``
+     - Decodes run that wrote the block: those of pair ``j`` unless the
+       block starts its chain, plus those of pair ``j + 1`` unless it ends
+       its chain (0 to 8, and 0 for a block written by the forced failure)
+   * - 20
+     - ``chain_start``
+     - The block is the first of its chain, so pair ``j`` is neither
+       decoded nor checked
+   * - 29:21
+     - ``fails``
+     - Failed codewords of the last decode run of pair ``j`` plus those of
+       the last decode run of pair ``j + 1`` (0 to 256)
+   * - 30
+     - ``uncorrectable``
+     - ``fails`` is nonzero, a row codeword of pair ``j`` is not a
+       codeword, or the block was written by the forced failure
+   * - 31
+     - ``chain_end``
+     - The block is the last of its chain
+
+The row check catches a miscorrection in a block's last decode, which leaves
+every codeword of the decode successful and the block wrong.
+
+Throughput and the mode rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With egress ready, blocks may arrive back to back (32 beats, one a cycle)
+or spread within their allowance, and ``s_axis_llr_tready`` never falls and
+no block is dropped. At 250.7 Gb/s a block arrives every 34.8 cycles on
+average.
+
+The staircase mode is a third running mode beside the four- and
+six-iteration modes, with the rule of `Modes`_: a start of frame whose mode
+is not the running mode is dropped (DROP_SOF) while the decoder holds any
+frame or block. A block is held from its accepted start of frame until it
+leaves: at its abort, at its drop at the copy (cycle ``C_j``), or when its
+last output beat is accepted. The mode of a frame is the staircase mode when
+CTRL bit 3 of its configuration is set, otherwise the six-iteration mode when
+bit 7 is set, otherwise the four-iteration mode. A change out of the mode
+therefore waits for the chain to break by its timeout, for the flush, and for
+the last block to leave, 379 cycles after its start of frame with egress
+ready. ``presetn`` returns CTRL to the four-iteration reset value while
+blocks are in flight, which is handled the same way, and blocks already
+accepted keep the configuration they carry.
 
 Encoder
 -------
@@ -872,6 +1151,10 @@ Configuration
      - 1
      - 0 or 1
      - Six-iteration mode when 1
+   * - Staircase mode
+     - 1
+     - 0 or 1
+     - Staircase-code mode when 1, whatever the six-iteration bit
    * - Iterations ``N``
      - 3
      - 1 to 4, or 1 to 6 in the six-iteration mode
@@ -935,16 +1218,18 @@ return 0.
    * - 0x004
      - BUILD
      - RO
-     - 0x00021000 (soft), 0x00021001 (hard)
+     - 0x00031000 (soft), 0x00031001 (hard)
      - [0] hard build, [12:8] lanes, [31:16] version
    * - 0x008
      - CTRL
      - RW
      - 0x00000144
-     - [2:0] iterations, [6:4] window, [7] six-iteration mode, [8]
-       early-stop enable. A write of byte 0 clamps the iterations to 1 up
-       to ``M`` (0 is written as 1) and the window to at most ``M``, where
-       ``M`` is 6 if the [7] written with them is 1 and 4 otherwise
+     - [2:0] iterations, [3] staircase mode, [6:4] window, [7]
+       six-iteration mode, [8] early-stop enable. A write of byte 0 clamps
+       the iterations to 1 up to ``M`` (0 is written as 1) and the window to
+       at most ``M``, where ``M`` is 6 if the [7] written with them is 1 and
+       [3] is 0, and 4 otherwise. A write of byte 0 with [3] = 1 also clears
+       [7]
    * - 0x00C
      - SCALE
      - RW
@@ -995,7 +1280,7 @@ return 0.
      - RW1C
      - 0
      - [0] frame dropped, [1] framing error, [2] uncorrectable frame,
-       [3] counter saturated, [4] encoder framing error
+       [3] counter saturated, [4] encoder framing error, [5] chain break
    * - 0x034
      - IRQ_ENABLE
      - RW
@@ -1023,7 +1308,14 @@ return 0.
      - 0
      - Snapshot of counter ``i``, bits 47:32 in [15:0]
 
-Counter ``i`` runs from 0 to 21, so the snapshot registers end at 0x0EC.
+   * - 0x100
+     - ENC_CTRL
+     - RW
+     - 0
+     - [0] encoder staircase mode, applied at the encoder's next start of
+       frame
+
+Counter ``i`` runs from 0 to 23, so the snapshot registers end at 0x0FC.
 
 Writes to read-only registers are ignored and do not raise ``pslverr``.
 Bytes whose ``pstrb`` bit is low keep their value, and COMMIT, SNAPSHOT and
@@ -1036,7 +1328,7 @@ any bit is set in both IRQ_STATUS and IRQ_ENABLE.
 Counters
 ~~~~~~~~
 
-The monitor keeps 22 counters of 48 bits that saturate at ``2^48 - 1``. They
+The monitor keeps 24 counters of 48 bits that saturate at ``2^48 - 1``. They
 are read through their snapshot registers, which hold 0 until the first
 snapshot.
 
@@ -1091,12 +1383,29 @@ snapshot.
    * - 20 to 21
      - VETO_ITER5 to VETO_ITER6
      - Vetoed codewords, likewise
+   * - 22
+     - CHAIN_BREAKS
+     - Staircase chains broken by an abort or a timeout
+   * - 23
+     - DROP_EGRESS
+     - Staircase blocks dropped at their copy because their egress store
+       slot was still in use
 
 CORR_ONES and CORR_ZEROS add, for every decoded frame, the positions where
 the final decision differs from the channel sign. Their sum estimates the
 pre-FEC error count. The counts are taken from the last half-iteration run
 only, because every half covers all 65,536 bits once and earlier halves would
 count the same channel error again.
+
+In the staircase mode every counter of frames counts blocks. FRAMES_IN
+counts a block 4 cycles after its beat 31 is accepted, with the same edge
+at ``rst_n``. FAIL_ITERd and VETO_ITERd add the failed and vetoed codewords
+of decode ``d`` of every pair, 128 codewords a pair. CORR_ONES and
+CORR_ZEROS add, for every block, the positions where its final decision
+differs from the channel sign. They are taken from the decode that wrote the
+block last, which is the later of the last decode of pair ``j`` and the last
+decode of pair ``j + 1``. A block written by the forced failure adds nothing
+to any of these.
 
 Collisions
 ~~~~~~~~~~
@@ -1142,6 +1451,24 @@ Collisions
    * - COMMIT write that changes the mode and a start of frame in one cycle
      - The frame takes the configuration active before the write, and its
        mode is checked against the running mode.
+   * - CTRL byte 0 written with bits 3 and 7 both set
+     - Staircase mode. Bit 7 is cleared and the iterations and window are
+       clamped to 4.
+   * - Start of frame that cuts a block after a completed block of its chain
+     - The block is aborted (FRAMING_ERR), the chain breaks (CHAIN_BREAKS)
+       and the new start of frame is dropped (DROP_SOF).
+   * - Start of frame in cycle ``t0_e + 40`` of a chain
+     - A block start of the chain. One in cycle ``t0_e + 41`` comes after
+       the timeout and is dropped.
+   * - Start of frame in cycle ``F - 1`` of a flush
+     - Dropped. One in cycle ``F`` begins a new chain.
+   * - Copy of block ``j`` and beat 28 of block ``j - 8`` first valid in
+       cycle ``C_j - 1``
+     - Block ``j`` is kept. If that beat is first valid in cycle ``C_j`` or
+       later, block ``j`` is dropped.
+   * - Block aborted while no block of a chain has completed
+     - A framing error only. No chain breaks and nothing is dropped after
+       it.
 
 4D demapper
 -----------
