@@ -158,3 +158,77 @@ void mgw_enc_model_awgn(const char *code, int snr_cdb, int seed, char *llr)
         llr[i] = (char)mgw_quantize(2.0 * y / noise_var);
     }
 }
+
+/* Staircase encoder */
+#define SC_ROWS 128
+#define SC_INFO 111
+#define SC_BLOCK (SC_ROWS * SC_ROWS)
+
+/* Encode row r of B_j from column r of B_{j-1} (zero when previous is NULL) */
+static void enc_sc_row(const char *previous, int row, const char *info_row, char *code_row)
+{
+    unsigned char message[MGW_K];
+    unsigned char word[MGW_N];
+
+    for (int q = 0; q < SC_ROWS; q++)
+        message[q] = previous ? (unsigned char)(previous[q * SC_ROWS + row] & 1) : 0;
+    for (int c = 0; c < SC_INFO; c++)
+        message[SC_ROWS + c] = (unsigned char)(info_row[c] & 1);
+    enc_word(message, 1, word, 1);
+    for (int c = 0; c < SC_ROWS; c++)
+        code_row[c] = (char)word[SC_ROWS + c];
+}
+
+/* Blocks are row-major, one bit a byte: previous and code 128 x 128, info 128 x 111 */
+void mgw_enc_sc_block(const char *previous, const char *info, char *code)
+{
+    enc_init();
+    for (int r = 0; r < SC_ROWS; r++)
+        enc_sc_row(previous, r, info + r * SC_INFO, code + r * SC_ROWS);
+}
+
+/* Encode a chain of blocks that starts from a zero block */
+void mgw_enc_sc_chain(int blocks, const char *info, char *code)
+{
+    for (int j = 0; j < blocks; j++)
+        mgw_enc_sc_block(j ? code + (j - 1) * SC_BLOCK : NULL, info + j * SC_ROWS * SC_INFO,
+                         code + j * SC_BLOCK);
+}
+
+/* Take rows as packed bit vectors, column c at bit c, four 32-bit words a row */
+void mgw_enc_sc_block_packed(const uint32_t *previous, const uint32_t *info, uint32_t *code)
+{
+    static char previous_bits[SC_BLOCK];
+    static char info_bits[SC_ROWS * SC_INFO];
+    static char code_bits[SC_BLOCK];
+
+    for (int r = 0; r < SC_ROWS; r++) {
+        for (int c = 0; c < SC_ROWS; c++)
+            previous_bits[r * SC_ROWS + c] = (char)((previous[4 * r + c / 32] >> (c % 32)) & 1);
+        for (int c = 0; c < SC_INFO; c++)
+            info_bits[r * SC_INFO + c] = (char)((info[4 * r + c / 32] >> (c % 32)) & 1);
+    }
+
+    mgw_enc_sc_block(previous_bits, info_bits, code_bits);
+
+    memset(code, 0, 4 * SC_ROWS * sizeof *code);
+    for (int r = 0; r < SC_ROWS; r++)
+        for (int c = 0; c < SC_ROWS; c++)
+            code[4 * r + c / 32] |= (uint32_t)(code_bits[r * SC_ROWS + c] & 1) << (c % 32);
+}
+
+/* Send a code block over BI-AWGN at the mode's rate, Eb/N0 in units of 0.01 dB */
+void mgw_enc_sc_awgn(const char *code, int snr_cdb, int seed, char *llr)
+{
+    struct mgw_rng rng;
+    double rate = (double)SC_INFO / (double)SC_ROWS;
+    double ebn0 = pow(10.0, snr_cdb / 1000.0);
+    double noise_var = 1.0 / (2.0 * rate * ebn0);
+
+    mgw_rng_seed(&rng, (uint64_t)(uint32_t)seed ^ 0x656E6353ull);
+    for (int i = 0; i < SC_BLOCK; i++) {
+        double y = (code[i] & 1 ? -1.0 : 1.0) + sqrt(noise_var) * mgw_rng_normal(&rng);
+
+        llr[i] = (char)mgw_quantize(2.0 * y / noise_var);
+    }
+}
