@@ -4,8 +4,8 @@ CC     = gcc
 CFLAGS ?= -O2 -std=c99 -Wall -Wextra -pedantic
 BUILD  ?= ../../build/model
 
-MODEL_SRC  := mgw_model.c mgw_enc_model.c mgw_dm_model.c
-MODEL_HDR  := mgw_model.h mgw_internal.h mgw_dm_model.h
+MODEL_SRC  := mgw_model.c mgw_sc_model.c mgw_enc_model.c mgw_dm_model.c
+MODEL_HDR  := mgw_model.h mgw_sc_model.h mgw_internal.h mgw_dm_model.h
 
 .PHONY: all lib ber ber-dm clean
 

@@ -17,6 +17,28 @@ struct mgw_rng {
     uint64_t s[4];
 };
 
+struct mgw_lane_config {
+    int hard;
+    int first;
+    int first_lo;
+    int first_hi;
+    int force;
+    int weight;
+    int thresh;
+    int veto;
+};
+
+struct mgw_lane_result {
+    int ok;
+    int changed;
+    int vetoed;
+    int ones;
+    int zeros;
+    int ones_lo;
+    int zeros_lo;
+    int lr;
+};
+
 struct mgw_flips {
     int ok;
     int count;
@@ -36,6 +58,9 @@ int  mgw_lr_s3(int pos);
 int  mgw_choose(const unsigned char *y, const unsigned char *reliable, int lr, int soft, int veto,
                 struct mgw_flips *chosen, int *vetoed);
 int  mgw_is_codeword(const unsigned char *y);
+void mgw_encode_line(unsigned char *line, int stride);
+void mgw_lane_run(const struct mgw_lane_config *cfg, const unsigned char *ch, const unsigned char *st_in,
+                  unsigned char *st_out, struct mgw_lane_result *res);
 
 int mgw_iter_weight(const int *cfg, int iter);
 int mgw_iter_thresh(const int *cfg, int iter);

@@ -12,23 +12,6 @@
 #define BDD_FAIL    3
 #define TWO_PI      6.283185307179586476925286766559
 
-struct lane_config {
-    int hard;
-    int first;
-    int weight;
-    int thresh;
-    int veto;
-};
-
-struct lane_result {
-    int ok;
-    int changed;
-    int vetoed;
-    int ones;
-    int zeros;
-    int lr;
-};
-
 struct bdd_entry {
     unsigned char errors;
     unsigned char pos[2];
@@ -318,8 +301,8 @@ int mgw_choose(const unsigned char *y, const unsigned char *reliable, int lr, in
     return 1;
 }
 
-static void lane_run(const struct lane_config *cfg, const unsigned char *ch, const unsigned char *st_in,
-                     unsigned char *st_out, struct lane_result *res)
+void mgw_lane_run(const struct mgw_lane_config *cfg, const unsigned char *ch, const unsigned char *st_in,
+                  unsigned char *st_out, struct mgw_lane_result *res)
 {
     unsigned char    y[MGW_N];
     unsigned char    reliable[MGW_N];
@@ -335,20 +318,21 @@ static void lane_run(const struct lane_config *cfg, const unsigned char *ch, con
 
     /* Form hard input, marks and least reliable bit */
     for (int j = 0; j < MGW_N; j++) {
+        int first = cfg->first || (j < MGW_N / 2 ? cfg->first_lo : cfg->first_hi);
         int ref, mag, mu, sr, size;
 
         if (cfg->hard) {
             sign[j] = ch[j] & 1;
-            y[j] = cfg->first ? sign[j] : (st_in[j] & 1);
+            y[j] = first ? sign[j] : (st_in[j] & 1);
             reliable[j] = 0;
             continue;
         }
 
         sign[j] = (ch[j] >> 3) & 1;
-        ref = cfg->first ? sign[j] : (st_in[j] & 1);
+        ref = first ? sign[j] : (st_in[j] & 1);
         mag = ch[j] & 7;
         mu = 0;
-        if (!cfg->first && (st_in[j] & 2))
+        if (!first && (st_in[j] & 2))
             mu = (st_in[j] & 1) ? -1 : 1;
         sr = cfg->weight * mu + (sign[j] ? -mag : mag);
         y[j] = sr < 0 ? 1 : sr > 0 ? 0 : (unsigned char)ref;
@@ -364,6 +348,10 @@ static void lane_run(const struct lane_config *cfg, const unsigned char *ch, con
 
     /* Run attempts A and B */
     chosen = mgw_choose(y, reliable, lr, !cfg->hard, cfg->veto, &a, &res->vetoed) ? &a : &none;
+    if (cfg->force) {
+        chosen = &none;
+        res->vetoed = 0;
+    }
 
     /* Write new state and counts */
     for (int i = 0; i < chosen->count; i++)
@@ -372,16 +360,23 @@ static void lane_run(const struct lane_config *cfg, const unsigned char *ch, con
     res->changed = differs || chosen->count > 0;
     res->lr = cfg->hard ? 0 : lr;
     for (int j = 0; j < MGW_N; j++) {
+        int one = sign[j] && !y[j];
+        int zero = !sign[j] && y[j];
+
         st_out[j] = (unsigned char)(cfg->hard ? y[j] : ((res->ok << 1) | y[j]));
-        res->ones += sign[j] && !y[j];
-        res->zeros += !sign[j] && y[j];
+        res->ones += one;
+        res->zeros += zero;
+        if (j < MGW_N / 2) {
+            res->ones_lo += one;
+            res->zeros_lo += zero;
+        }
     }
 }
 
 void mgw_model_lane(const int *lcfg, const char *ch, const char *st_in, char *st_out, int *flags)
 {
-    struct lane_config cfg;
-    struct lane_result res;
+    struct mgw_lane_config cfg;
+    struct mgw_lane_result res;
 
     mgw_init();
     cfg.hard = lcfg[0] != 0;
@@ -389,7 +384,10 @@ void mgw_model_lane(const int *lcfg, const char *ch, const char *st_in, char *st
     cfg.weight = lcfg[2];
     cfg.thresh = lcfg[3];
     cfg.veto = lcfg[4] != 0;
-    lane_run(&cfg, (const unsigned char *)ch, (const unsigned char *)st_in, (unsigned char *)st_out, &res);
+    cfg.first_lo = lcfg[5] != 0;
+    cfg.first_hi = lcfg[6] != 0;
+    cfg.force = lcfg[7] != 0;
+    mgw_lane_run(&cfg, (const unsigned char *)ch, (const unsigned char *)st_in, (unsigned char *)st_out, &res);
 
     flags[0] = res.ok;
     flags[1] = res.changed;
@@ -397,8 +395,8 @@ void mgw_model_lane(const int *lcfg, const char *ch, const char *st_in, char *st
     flags[3] = res.ones;
     flags[4] = res.zeros;
     flags[5] = res.lr;
-    flags[6] = 0;
-    flags[7] = 0;
+    flags[6] = res.ones_lo;
+    flags[7] = res.zeros_lo;
 }
 
 /* Weight and threshold of iteration 1 to 6 */
@@ -459,7 +457,7 @@ void mgw_model_decode(const int *cfg, const char *in, char *info, int *res)
     }
 
     for (int half = 0; half < halves; half++) {
-        struct lane_config lane;
+        struct mgw_lane_config lane;
         int                column = half & 1;
         int                iter = half / 2 + 1;
         int                fails = 0;
@@ -467,6 +465,7 @@ void mgw_model_decode(const int *cfg, const char *in, char *info, int *res)
         int                changed = 0;
         int                stop;
 
+        memset(&lane, 0, sizeof lane);
         lane.hard = hard;
         lane.first = half == 0;
         lane.weight = mgw_half_weight(cfg, half);
@@ -477,7 +476,7 @@ void mgw_model_decode(const int *cfg, const char *in, char *info, int *res)
 
         /* Decode every codeword of the half */
         for (int cw = 0; cw < MGW_N; cw++) {
-            struct lane_result out;
+            struct mgw_lane_result out;
             int                base = column ? cw : cw * MGW_N;
             int                step = column ? MGW_N : 1;
 
@@ -485,7 +484,7 @@ void mgw_model_decode(const int *cfg, const char *in, char *info, int *res)
                 cw_ch[j] = ch[base + j * step];
                 cw_st[j] = st[base + j * step];
             }
-            lane_run(&lane, cw_ch, cw_st, cw_out, &out);
+            mgw_lane_run(&lane, cw_ch, cw_st, cw_out, &out);
             for (int j = 0; j < MGW_N; j++)
                 st[base + j * step] = cw_out[j];
 
@@ -550,7 +549,7 @@ int mgw_model_status(const int *res, int seq)
 }
 
 /* Encode one row or column in place */
-static void encode_line(unsigned char *line, int stride)
+void mgw_encode_line(unsigned char *line, int stride)
 {
     uint32_t rem = 0;
     int      parity = 0;
@@ -576,9 +575,9 @@ void mgw_model_encode(const char *info, char *code)
             frame[r * MGW_N + c] = (unsigned char)(info[r * MGW_K + c] & 1);
 
     for (int r = 0; r < MGW_K; r++)
-        encode_line(frame + r * MGW_N, 1);
+        mgw_encode_line(frame + r * MGW_N, 1);
     for (int c = 0; c < MGW_N; c++)
-        encode_line(frame + c, MGW_N);
+        mgw_encode_line(frame + c, MGW_N);
 }
 
 /* Seed xoshiro256** through splitmix64 */

@@ -10,7 +10,11 @@ extern "C" {
    w1..w4, T1..T4, six-iteration mode, w5, w6, T5, T6, then six zeros.
    Result res[24]: halves run, early, fails, uncorrectable, corrected ones,
    corrected zeros, fails of iterations 1..4, vetoes of iterations 1..4,
-   fails of iterations 5..6, vetoes of iterations 5..6, then six zeros. */
+   fails of iterations 5..6, vetoes of iterations 5..6, then six zeros.
+   Lane lcfg[8]: hard, first, weight, threshold, veto, first of positions
+   0..127, first of positions 128..255, forced failure. Lane flags[8]: ok,
+   changed, vetoed, ones, zeros, least reliable position, ones and zeros
+   among positions 0..127. */
 int  mgw_model_store_llr(int x, int scale);
 void mgw_model_lane(const int *lcfg, const char *ch, const char *st_in, char *st_out, int *flags);
 void mgw_model_decode(const int *cfg, const char *in, char *info, int *res);
