@@ -35,6 +35,7 @@ def load_model(build):
     lib.mgw_enc_sc_chain.argtypes = [ctypes.c_int, char_p, char_p]
     lib.mgw_enc_sc_block_packed.argtypes = [word_p, word_p, word_p]
     lib.mgw_enc_sc_awgn.argtypes = [char_p, ctypes.c_int, ctypes.c_int, char_p]
+    lib.mgw_sc_encode.argtypes = [char_p, ctypes.c_int, char_p]
     return lib
 
 
@@ -189,6 +190,20 @@ def unpack_rows(words, width):
     return np.array(rows, dtype=np.int8)
 
 
+def check_decoder_model(lib, rng):
+    """The decoder model's own staircase encoder gives the same chains"""
+    bad = total = 0
+    for kind in ("random", "sparse", "dense", "one"):
+        for blocks in (1, 5):
+            info = draw_info(rng, blocks, kind)
+            code = ctypes.create_string_buffer(blocks * BLOCK)
+            lib.mgw_sc_encode(buf(info), blocks, code)
+            other = to_np(code, (blocks, ROWS, ROWS))
+            bad += int((other != model_chain(lib, info)).any())
+            total += 1
+    report("decoder model's encoder", bad, total)
+
+
 def check_channel(lib, rng):
     """Sign errors follow the AWGN rate at the mode's code rate, and a seed repeats"""
     bad = total = 0
@@ -227,6 +242,7 @@ def main():
     check_single_bits(lib, ref)
     print("check_enc_sc: forms and channel", flush=True)
     check_block_forms(lib, rng)
+    check_decoder_model(lib, rng)
     check_channel(lib, rng)
     if failures:
         print("FAIL check_enc_sc: " + ", ".join(failures))
