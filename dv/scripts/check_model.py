@@ -225,10 +225,11 @@ def soft_lane_expect(veto, sign, stored, y, reliable, lr, decoded):
         new_h, success = y, False
     vetoed = veto_a or (not ok_a and veto_b)
     changed = bool((y != stored).any()) or (success and bool((new_h != y).any()))
-    ones = int(((sign == 1) & (new_h == 0)).sum())
-    zeros = int(((sign == 0) & (new_h == 1)).sum())
+    ones = (sign == 1) & (new_h == 0)
+    zeros = (sign == 0) & (new_h == 1)
     state = (new_h | (int(success) << 1)).astype(np.int8)
-    return state, [int(success), int(changed), int(vetoed), ones, zeros, lr, 0, 0]
+    return state, [int(success), int(changed), int(vetoed), int(ones.sum()), int(zeros.sum()), lr,
+                   int(ones[:N // 2].sum()), int(zeros[:N // 2].sum())]
 
 
 def check_soft_lane(lib, ref, rng):
