@@ -11,6 +11,8 @@ rtl/mgw_enc.v
 rtl/mgw_enc_col.v
 rtl/mgw_enc_row.v
 rtl/mgw_eg_queue.v
+rtl/mgw_eg_stair.v
+rtl/mgw_eg_stair_check.v
 rtl/mgw_egress.v
 rtl/mgw_engine.v
 rtl/mgw_fbuf.v
@@ -32,6 +34,7 @@ rtl/mgw_sat_counters.v
 rtl/mgw_sabm.v
 rtl/mgw_sched.v
 rtl/mgw_sched_chan.v
+rtl/mgw_sched_stair.v
 rtl/mgw_syndrome.v
 rtl/mgw_top.v
 rtl/mgw_dm_argmin.v

@@ -21,9 +21,21 @@ module mgw_egress #(
     input  [                    3:0] status_halves,
     input                            status_early,
     input  [         `MGW_CNT_W-1:0] status_fails,
+    input                            copy_valid,
+    input  [    `MGW_SC_BLOCK_W-1:0] copy_block,
+    input  [         `MGW_SEQ_W-1:0] copy_seq,
+    input  [       `MGW_STAMP_W-1:0] copy_stamp,
+    input  [                    3:0] copy_decodes,
+    input                            copy_chain_start,
+    input                            copy_chain_end,
+    input                            copy_status_valid,
+    input  [         `MGW_CNT_W-1:0] copy_fails,
+    input                            copy_forced,
     output                           eg_rd_valid,
     output [         `MGW_SET_W-1:0] eg_rd_set,
     output [                    3:0] eg_rd_stripe,
+    output                           eg_rd_stair,
+    output                           eg_rd_half,
     input                            eg_rd_data_valid,
     input  [`MGW_STRIPES*`MGW_N-1:0] eg_rd_h,
     output                           eg_launch,
@@ -35,8 +47,10 @@ module mgw_egress #(
     output [        `MGW_INFO_W-1:0] m_axis_info_tdata,
     output [  `MGW_INFO_TUSER_W-1:0] m_axis_info_tuser,
     output                           m_axis_info_tlast,
+    output                           eg_drop,
     output                           ev_frame_out,
-    output                           ev_uncorrectable
+    output                           ev_uncorrectable,
+    output                           ev_drop_egress
 );
 
   localparam integer N = `MGW_N;
@@ -160,6 +174,54 @@ module mgw_egress #(
       .full      (queue_full)
   );
 
+  // Send staircase blocks from their own store
+  wire stair_rd_valid;
+  wire [`MGW_SET_W-1:0] stair_rd_set;
+  wire [3:0] stair_rd_stripe;
+  wire stair_rd_half;
+  wire stair_returns;
+  wire stair_active;
+  wire stair_load;
+  wire [`MGW_INFO_W-1:0] stair_data;
+  wire [`MGW_INFO_TUSER_W-1:0] stair_user;
+  wire stair_last;
+  wire stair_uncorrectable;
+  wire stair_drop;
+
+  mgw_eg_stair u_stair (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .time_now          (time_now),
+      .copy_valid        (copy_valid),
+      .copy_block        (copy_block),
+      .copy_seq          (copy_seq),
+      .copy_stamp        (copy_stamp),
+      .copy_decodes      (copy_decodes),
+      .copy_chain_start  (copy_chain_start),
+      .copy_chain_end    (copy_chain_end),
+      .copy_status_valid (copy_status_valid),
+      .copy_fails        (copy_fails),
+      .copy_forced       (copy_forced),
+      .rd_valid          (stair_rd_valid),
+      .rd_set            (stair_rd_set),
+      .rd_stripe         (stair_rd_stripe),
+      .rd_half           (stair_rd_half),
+      .rd_returns        (stair_returns),
+      .rd_rows           (cross_reg),
+      .out_free          (!out_valid_reg || m_axis_info_tready),
+      .out_done          (ev_frame_out),
+      .active            (stair_active),
+      .load              (stair_load),
+      .load_data         (stair_data),
+      .load_user         (stair_user),
+      .load_last         (stair_last),
+      .load_uncorrectable(stair_uncorrectable),
+      .drop              (stair_drop)
+  );
+
+  // Take only the product stripes into the stripe buffers
+  wire stripe_valid = eg_rd_data_valid && !stair_returns;
+
   // Launch the frame read ahead once the previous frame has left
   wire launch = armed_reg && !busy_reg;
 
@@ -212,9 +274,11 @@ module mgw_egress #(
   // Take the stripe from the read count, which wraps to stripe 0 after stripe 15
   // The next frame is chosen only after the last read of the frame before, so the set and the
   // stripe 0 buffer of the frame read ahead serve every read of that frame.
-  assign eg_rd_valid = start || launch || read_issue;
-  assign eg_rd_set = start ? start_set : next_set_reg;
-  assign eg_rd_stripe = read_stripe_reg;
+  assign eg_rd_valid = start || launch || read_issue || stair_rd_valid;
+  assign eg_rd_set = stair_rd_valid ? stair_rd_set : start ? start_set : next_set_reg;
+  assign eg_rd_stripe = stair_rd_valid ? stair_rd_stripe : read_stripe_reg;
+  assign eg_rd_stair = stair_rd_valid;
+  assign eg_rd_half = stair_rd_valid && stair_rd_half;
   assign eg_launch = launch;
   assign eg_launch_set = next_set_reg;
   assign eg_drain = drain_reg;
@@ -275,8 +339,8 @@ module mgw_egress #(
       end
 
       // Count returned stripes, which go to alternate buffers except after a parity stripe
-      cross_valid_reg <= eg_rd_data_valid;
-      if (eg_rd_data_valid) begin
+      cross_valid_reg <= stripe_valid;
+      if (stripe_valid) begin
         capture_stripe_reg <= capture_stripe_reg + 1'b1;
         if (capture_stripe_reg == LAST_STRIPE) begin
           capture_parity_reg <= !capture_parity_reg;
@@ -308,6 +372,9 @@ module mgw_egress #(
         if (out_last_reg) begin
           busy_reg <= 1'b0;
         end
+      end
+      if (stair_load) begin
+        out_valid_reg <= 1'b1;
       end
       if (load) begin
         out_valid_reg <= 1'b1;
@@ -391,7 +458,7 @@ module mgw_egress #(
   wire capture_buffer = capture_stripe_reg[0] ^ capture_parity_reg;
 
   always @(posedge clk) begin
-    if (eg_rd_data_valid) begin
+    if (stripe_valid) begin
       cross_buffer_reg <= capture_buffer;
       cross_first_reg  <= (capture_stripe_reg == {STRIPE_W{1'b0}});
       cross_last_reg   <= (capture_stripe_reg == LAST_STRIPE);
@@ -432,8 +499,8 @@ module mgw_egress #(
           load_even_reg <= 1'b0;
           load_odd_reg  <= 1'b0;
         end else begin
-          load_even_reg <= eg_rd_data_valid && !capture_buffer;
-          load_odd_reg  <= eg_rd_data_valid && capture_buffer;
+          load_even_reg <= stripe_valid && !capture_buffer;
+          load_odd_reg  <= stripe_valid && capture_buffer;
         end
       end
 
@@ -495,14 +562,16 @@ module mgw_egress #(
 
   // Load the output registers
   // The next beat is kept apart from the load enable, which comes late from the output ready,
-  // so that synthesis does not fold the enable into the row selection.
-  (* keep *) wire [`MGW_INFO_W-1:0] out_next = {upper_row, lower_row};
+  // so that synthesis does not fold the enable into the row selection. The staircase beat is
+  // chosen by the block in progress for the same reason.
+  (* keep *) wire [`MGW_INFO_W-1:0] out_next = stair_active ? stair_data : {upper_row, lower_row};
+  wire out_load = load || stair_load;
 
   always @(posedge clk) begin
-    if (load) begin
+    if (out_load) begin
       out_data_reg <= out_next;
-      out_user_reg <= beat_user;
-      out_uncorrectable_reg <= last_beat && uncorrectable;
+      out_user_reg <= stair_active ? stair_user : beat_user;
+      out_uncorrectable_reg <= stair_active ? stair_uncorrectable : last_beat && uncorrectable;
     end
   end
 
@@ -510,8 +579,8 @@ module mgw_egress #(
   always @(posedge clk) begin
     if (!rst_n) begin
       out_last_reg <= 1'b0;
-    end else if (load) begin
-      out_last_reg <= last_beat;
+    end else if (out_load) begin
+      out_last_reg <= stair_active ? stair_last : last_beat;
     end
   end
 
@@ -521,5 +590,7 @@ module mgw_egress #(
   assign m_axis_info_tlast = out_last_reg;
   assign ev_frame_out = handshake && out_last_reg;
   assign ev_uncorrectable = handshake && out_uncorrectable_reg;
+  assign eg_drop = stair_drop;
+  assign ev_drop_egress = stair_drop;
 
 endmodule

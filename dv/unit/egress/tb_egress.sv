@@ -118,9 +118,21 @@ module tb_egress;
       .status_halves     (status_halves),
       .status_early      (status_early),
       .status_fails      (status_fails),
+      .copy_valid        (1'b0),
+      .copy_block        (4'd0),
+      .copy_seq          (16'd0),
+      .copy_stamp        (12'd0),
+      .copy_decodes      (4'd0),
+      .copy_chain_start  (1'b0),
+      .copy_chain_end    (1'b0),
+      .copy_status_valid (1'b0),
+      .copy_fails        (9'd0),
+      .copy_forced       (1'b0),
       .eg_rd_valid       (eg_rd_valid),
       .eg_rd_set         (eg_rd_set),
       .eg_rd_stripe      (eg_rd_stripe),
+      .eg_rd_stair       (),
+      .eg_rd_half        (),
       .eg_rd_data_valid  (eg_rd_data_valid),
       .eg_rd_h           (eg_rd_h),
       .eg_launch         (eg_launch),
@@ -133,7 +145,9 @@ module tb_egress;
       .m_axis_info_tuser (tuser),
       .m_axis_info_tlast (tlast),
       .ev_frame_out      (ev_frame_out),
-      .ev_uncorrectable  (ev_uncorrectable)
+      .ev_uncorrectable  (ev_uncorrectable),
+      .eg_drop           (),
+      .ev_drop_egress    ()
   );
 
   // Multiply in GF(2^8)
