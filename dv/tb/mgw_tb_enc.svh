@@ -12,8 +12,33 @@ import "DPI-C" mgw_enc_model_awgn_dpi = function void mgw_enc_model_awgn(
   output byte llr     []
 );
 
+import "DPI-C" function void mgw_enc_sc_block_packed(
+  input  bit [127:0] previous[128],
+  input  bit [110:0] info    [128],
+  output bit [127:0] code    [128]
+);
+
+import "DPI-C" function void mgw_enc_sc_awgn(
+  input  byte code    [16384],
+  input  int  snr_cdb,
+  input  int  seed,
+  output byte llr     [16384]
+);
+
 localparam int ENC_BEATS_IN = `MGW_ENC_BEATS_IN;
 localparam int ENC_BEATS_OUT = `MGW_ENC_BEATS_OUT;
+
+// Staircase blocks
+localparam int ENC_SC_BEATS = `MGW_SC_BEATS;
+localparam int ENC_SC_ROWS = `MGW_SC_ROWS;
+localparam int ENC_SC_INFO = `MGW_SC_INFO;
+localparam int ENC_SC_BITS = ENC_SC_ROWS * ENC_SC_ROWS;
+localparam int ENC_SC_INFO_BITS = ENC_SC_ROWS * ENC_SC_INFO;
+`ifdef MGW_ENC_LAT_S
+localparam int ENC_LAT_S = `MGW_ENC_LAT_S;
+`else
+localparam int ENC_LAT_S = -1;
+`endif
 
 // Framing cases seen by the reference monitor
 localparam int ENC_ERR_EARLY_TLAST = 0;
@@ -35,6 +60,7 @@ class mgw_enc_frame;
   int    beats = ENC_BEATS_IN;
   int    tlast_beat = ENC_BEATS_IN - 1;
   bit    with_sof = 1;
+  bit    stair = 0;
 
   function new();
     idle_after = '{default: 0};
@@ -54,7 +80,16 @@ class mgw_enc_frame;
 
   function void scatter_idle(int total);
     idle_after = '{default: 0};
-    for (int i = 0; i < total; i++) idle_after[$urandom_range(ENC_BEATS_IN - 2, 0)]++;
+    for (int i = 0; i < total; i++)
+      idle_after[$urandom_range((stair ? ENC_SC_BEATS : ENC_BEATS_IN) - 2, 0)]++;
+  endfunction
+
+  // Turn the frame into a staircase block of 32 beats
+  function void make_block();
+    stair      = 1;
+    beats      = ENC_SC_BEATS;
+    tlast_beat = ENC_SC_BEATS - 1;
+    for (int i = ENC_SC_INFO_BITS; i < INFO_BITS; i++) info[i] = 0;
   endfunction
 
   // Stop after beat count beats, with tlast on beat last or on none (-1)
@@ -83,6 +118,14 @@ class mgw_enc_source;
   // Drive one beat and hold it until taken or stopped
   task put_beat(mgw_enc_frame frame, int beat);
     bit [477:0] data;
+    if (frame.stair) begin
+      data = '0;
+      for (int i = 0; i < 4; i++)
+        for (int c = 0; c < ENC_SC_INFO; c++)
+          data[ENC_SC_INFO*i+c] = frame.info[(4*beat+i)*ENC_SC_INFO+c][0];
+      put_data(frame, beat, data);
+      return;
+    end
     for (int c = 0; c < 239; c++) begin
       data[c] = frame.info[2*beat*239+c][0];
       if (beat < ENC_BEATS_IN - 1) data[239+c] = frame.info[(2*beat+1)*239+c][0];
@@ -97,6 +140,10 @@ class mgw_enc_source;
       end
     end
 
+    put_data(frame, beat, data);
+  endtask
+
+  task put_data(mgw_enc_frame frame, int beat, bit [477:0] data);
     vif.enc_in_tvalid <= 1'b1;
     vif.enc_in_tdata  <= data;
     vif.enc_in_tuser  <= (beat == 0 && frame.with_sof);
@@ -161,6 +208,17 @@ class mgw_enc_expect;
   longint t_in[ENC_BEATS_IN];
   bit     complete = 0;
   int     errors = 0;
+  bit     stair = 0;
+  bit     chain_start = 0;
+  int     chain_index = 0;
+
+  function int beats_in_max();
+    return stair ? ENC_SC_BEATS : ENC_BEATS_IN;
+  endfunction
+
+  function int beats_out();
+    return stair ? ENC_SC_BEATS : ENC_BEATS_OUT;
+  endfunction
 endclass
 
 // Coded frame as seen on m_axis_enc
@@ -221,6 +279,16 @@ class mgw_enc_env;
   longint unsigned  base_frames = 0;
   longint unsigned  base_errors = 0;
 
+  // Follow the staircase chain on both ports
+  bit               stair_next = 0;
+  bit               chain_fresh = 1;
+  int               chain_blocks = 0;
+  bit [127:0]       chain_code[128];
+  bit [127:0]       seen_code[128];
+  int               blocks_out = 0;
+  int               rows_checked = 0;
+  int               chain_starts_seen = 0;
+
   function new(virtual mgw_tb_if vif, mgw_apb apb);
     this.vif = vif;
     this.apb = apb;
@@ -238,7 +306,8 @@ class mgw_enc_env;
   endfunction
 
   function void finish_input();
-    mgw_enc_model_frame(current.info, current.code);
+    if (current.stair) encode_block(current);
+    else mgw_enc_model_frame(current.info, current.code);
     current.complete = 1;
     in_frame = 0;
     if (verbose)
@@ -246,8 +315,29 @@ class mgw_enc_env;
                current.beats_in, current.errors);
   endfunction
 
+  // Encode a block against the previous block of its chain with the model
+  function void encode_block(mgw_enc_expect record);
+    bit [110:0] info[128];
+    bit [127:0] code[128];
+    if (record.chain_start) chain_code = '{default: '0};
+    for (int r = 0; r < ENC_SC_ROWS; r++)
+      for (int c = 0; c < ENC_SC_INFO; c++) info[r][c] = record.info[r*ENC_SC_INFO+c][0];
+    mgw_enc_sc_block_packed(chain_code, info, code);
+    for (int r = 0; r < ENC_SC_ROWS; r++)
+      for (int c = 0; c < ENC_SC_ROWS; c++) record.code[r*ENC_SC_ROWS+c] = code[r][c];
+    chain_code = code;
+  endfunction
+
   function void store_beat();
     int beat = current.beats_in;
+    if (current.stair) begin
+      for (int i = 0; i < 4; i++)
+        for (int c = 0; c < ENC_SC_INFO; c++)
+          current.info[(4*beat+i)*ENC_SC_INFO+c] = vif.enc_in_tdata[ENC_SC_INFO*i+c];
+      current.t_in[beat] = cyc;
+      current.beats_in++;
+      return;
+    end
     for (int c = 0; c < 239; c++) begin
       current.info[2*beat*239+c] = vif.enc_in_tdata[c];
       if (beat < ENC_BEATS_IN - 1) current.info[(2*beat+1)*239+c] = vif.enc_in_tdata[239+c];
@@ -259,6 +349,16 @@ class mgw_enc_env;
   function void start_frame();
     current = new();
     current.index = started++;
+    current.stair = stair_next;
+
+    // Restart the chain from a zero block after a reset or a product frame
+    if (!stair_next) chain_fresh = 1;
+    else begin
+      current.chain_start = chain_fresh;
+      if (chain_fresh) chain_blocks = 0;
+      current.chain_index = chain_blocks++;
+      chain_fresh = 0;
+    end
     expect_q.push_back(current);
     in_frame = 1;
     last_sof = cyc;
@@ -283,10 +383,11 @@ class mgw_enc_env;
     if (vif.enc_in_tuser[0]) begin
       if (in_frame) begin
         int cut_beat = current.beats_in;
+        bit cut_stair = current.stair;
         framing_error(ENC_ERR_CUT, $sformatf("start of frame on beat %0d", cut_beat));
         finish_input();
-        close_input(vif.enc_in_tlast ? 256 - cut_beat : 129 - cut_beat);
-      end else if (vif.enc_in_tlast) close_input(127);
+        if (!cut_stair) close_input(vif.enc_in_tlast ? 256 - cut_beat : 129 - cut_beat);
+      end else if (vif.enc_in_tlast && !stair_next) close_input(127);
       start_frame();
       store_beat();
       if (vif.enc_in_tlast) begin
@@ -303,9 +404,11 @@ class mgw_enc_env;
     end
 
     store_beat();
-    if (current.beats_in == ENC_BEATS_IN || vif.enc_in_tlast) close_input(128 - current.beats_in);
-    if (current.beats_in == ENC_BEATS_IN) begin
-      if (!vif.enc_in_tlast) framing_error(ENC_ERR_NO_TLAST, "no tlast on beat 119");
+    if (!current.stair && (current.beats_in == ENC_BEATS_IN || vif.enc_in_tlast))
+      close_input(128 - current.beats_in);
+    if (current.beats_in == current.beats_in_max()) begin
+      if (!vif.enc_in_tlast)
+        framing_error(ENC_ERR_NO_TLAST, $sformatf("no tlast on beat %0d", current.beats_in - 1));
       else tlast_cycles.push_back(cyc);
       finish_input();
     end else if (vif.enc_in_tlast) begin
@@ -318,15 +421,19 @@ class mgw_enc_env;
   function void finish_output(mgw_enc_expect record);
     mgw_enc_seen result = new();
     int          mismatches = 0;
-    for (int i = 0; i < FRAME_BITS; i++) begin
+    int          width = record.stair ? ENC_SC_ROWS : 256;
+    int          bits = record.stair ? ENC_SC_BITS : FRAME_BITS;
+    for (int i = 0; i < bits; i++) begin
       if (out_code[i] != record.code[i]) begin
         if (mismatches < 4)
-          $display("enc scoreboard: frame %0d row %0d column %0d is %0d, model %0d", record.index,
-                   i / 256, i % 256, out_code[i], record.code[i]);
+          $display("enc scoreboard: %s %0d row %0d column %0d is %0d, model %0d",
+                   record.stair ? "block" : "frame", record.index, i / width, i % width,
+                   out_code[i], record.code[i]);
         mismatches++;
       end
     end
-    if (check_syndromes) check_codeword(record.index);
+    if (record.stair) check_pairs(record);
+    else if (check_syndromes) check_codeword(record.index);
     if (mismatches > 0)
       $fatal(1, "enc scoreboard: frame %0d has %0d coded bits unlike the model (%0d input beats, %0d errors)",
              record.index, mismatches, record.beats_in, record.errors);
@@ -336,6 +443,7 @@ class mgw_enc_env;
     result.t_last   = cyc;
     seen.push_back(result);
     frames_out++;
+    blocks_out += record.stair;
     if (verbose) $display("[%0d] enc scoreboard: frame %0d matched", cyc, record.index);
   endfunction
 
@@ -355,8 +463,35 @@ class mgw_enc_env;
     end
   endfunction
 
+  // Check every row of [B_{j-1}^T | B_j] of a block seen on m_axis_enc
+  // The previous block is the one seen before it in the chain, not the model's, so that the
+  // check holds on its own.
+  function void check_pairs(mgw_enc_expect record);
+    bit [127:0] block[128];
+    if (record.chain_start) begin
+      seen_code = '{default: '0};
+      chain_starts_seen++;
+    end
+    for (int r = 0; r < ENC_SC_ROWS; r++)
+      for (int c = 0; c < ENC_SC_ROWS; c++) block[r][c] = out_code[r*ENC_SC_ROWS+c][0];
+    for (int r = 0; r < ENC_SC_ROWS; r++) begin
+      bit [255:0] word;
+      for (int q = 0; q < ENC_SC_ROWS; q++) word[q] = seen_code[q][r];
+      word[255:128] = block[r];
+      if (!mgw_gf::is_codeword(word))
+        $fatal(1, "enc codeword: block %0d (chain block %0d) row %0d of [B_{j-1}^T | B_j] is not a codeword",
+               record.index, record.chain_index, r);
+    end
+    rows_checked += ENC_SC_ROWS;
+    seen_code = block;
+  endfunction
+
   // Check beat timing against the input handshake or the previous beat
   function void check_timing(mgw_enc_expect record);
+    if (record.stair) begin
+      check_timing_sc(record);
+      return;
+    end
     if (out_beat < record.beats_in) begin
       longint t = record.t_in[out_beat];
       int     latency = int'(beat_t_valid - t);
@@ -373,6 +508,26 @@ class mgw_enc_env;
     end else if (out_beat >= ENC_BEATS_IN && beat_t_valid != prev_accept + 1)
       $fatal(1, "enc timing: frame %0d parity beat %0d valid %0d cycles after the previous beat was taken",
              record.index, out_beat, beat_t_valid - prev_accept);
+  endfunction
+
+  // Time a block beat from its own input beat, exactly when nothing stalled it
+  function void check_timing_sc(mgw_enc_expect record);
+    longint t;
+    int     latency;
+    if (out_beat >= record.beats_in) return;
+    if (ENC_LAT_S < 0) $fatal(1, "enc latency: no staircase latency defined for the encoder");
+    t       = record.t_in[out_beat];
+    latency = int'(beat_t_valid - t);
+    if (latency < ENC_LAT_S)
+      $fatal(1, "enc latency: block %0d beat %0d valid %0d cycles after its input beat, at least %0d",
+             record.index, out_beat, latency, ENC_LAT_S);
+    if (latency > latency_max) latency_max = latency;
+    if (ready_low_last < t && prev_accept <= t + ENC_LAT_S - 1) begin
+      exact_beats++;
+      if (latency != ENC_LAT_S)
+        $fatal(1, "enc latency: block %0d beat %0d valid %0d cycles after its input beat, expected %0d",
+               record.index, out_beat, latency, ENC_LAT_S);
+    end
   endfunction
 
   function void output_step();
@@ -404,10 +559,10 @@ class mgw_enc_env;
       if (vif.enc_out_tuser[0] !== (out_beat == 0))
         $fatal(1, "enc: tuser[0]=%b on output beat %0d of frame %0d", vif.enc_out_tuser[0],
                out_beat, record.index);
-      if (vif.enc_out_tlast !== (out_beat == ENC_BEATS_OUT - 1))
+      if (vif.enc_out_tlast !== (out_beat == record.beats_out() - 1))
         $fatal(1, "enc: tlast=%b on output beat %0d of frame %0d", vif.enc_out_tlast, out_beat,
                record.index);
-      if (out_beat < ENC_BEATS_IN && !record.complete && out_beat >= record.beats_in)
+      if (out_beat < record.beats_in_max() && !record.complete && out_beat >= record.beats_in)
         $fatal(1, "enc: output beat %0d of frame %0d before its input beat", out_beat,
                record.index);
       check_timing(record);
@@ -416,14 +571,20 @@ class mgw_enc_env;
 
     // Take the beat
     record = expect_q[0];
-    for (int c = 0; c < 256; c++) begin
-      out_code[2*out_beat*256+c]   = vif.enc_out_tdata[c];
-      out_code[(2*out_beat+1)*256+c] = vif.enc_out_tdata[256+c];
+    if (record.stair) begin
+      for (int i = 0; i < 4; i++)
+        for (int c = 0; c < ENC_SC_ROWS; c++)
+          out_code[(4*out_beat+i)*ENC_SC_ROWS+c] = vif.enc_out_tdata[ENC_SC_ROWS*i+c];
+    end else begin
+      for (int c = 0; c < 256; c++) begin
+        out_code[2*out_beat*256+c]     = vif.enc_out_tdata[c];
+        out_code[(2*out_beat+1)*256+c] = vif.enc_out_tdata[256+c];
+      end
     end
     beat_valid    = 0;
     prev_accept   = cyc;
     last_out_beat = cyc;
-    if (out_beat == ENC_BEATS_OUT - 1) begin
+    if (out_beat == record.beats_out() - 1) begin
       if (!record.complete) $fatal(1, "enc: frame %0d ended before its input", record.index);
       void'(expect_q.pop_front());
       finish_output(record);
@@ -441,6 +602,7 @@ class mgw_enc_env;
     beat_valid = 0;
     hold_pending = 0;
     prev_accept = -1000;
+    chain_fresh = 1;
   endfunction
 
   task monitor();
@@ -500,6 +662,9 @@ class mgw_enc_env;
     frames_flushed = 0;
     exact_beats    = 0;
     latency_max    = 0;
+    blocks_out     = 0;
+    rows_checked   = 0;
+    chain_starts_seen = 0;
   endtask
 
   // Compare the counters with the monitor since the baseline
@@ -537,6 +702,9 @@ class mgw_enc_env;
   function void report();
     $display("enc: %0d frames out, %0d beats on exact latency, latency max %0d, %0d flushed, %0d cut by reset",
              frames_out, exact_beats, latency_max, frames_flushed, frames_cut);
+    if (blocks_out > 0)
+      $display("enc staircase: %0d blocks out, %0d rows of [B_{j-1}^T | B_j] checked, %0d chain starts",
+               blocks_out, rows_checked, chain_starts_seen);
     $display("enc cases: early tlast %0d, start with tlast %0d, no tlast %0d, cut %0d, stray beats %0d",
              case_count[ENC_ERR_EARLY_TLAST], case_count[ENC_ERR_SOF_TLAST],
              case_count[ENC_ERR_NO_TLAST], case_count[ENC_ERR_CUT], case_count[ENC_STRAY]);

@@ -6,6 +6,7 @@ typedef class mgw_control_tests;
 typedef class mgw_spec_tests;
 typedef class mgw_iter6_tests;
 typedef class mgw_stop_tests;
+typedef class mgw_enc_sc_tests;
 
 class mgw_tests;
   virtual mgw_tb_if vif;
@@ -182,6 +183,7 @@ class mgw_tests;
     mgw_spec_tests     spec = new(this);
     mgw_iter6_tests    iter6 = new(this);
     mgw_stop_tests     stop = new(this);
+    mgw_enc_sc_tests   enc_sc = new(this);
     bit                taken;
 
     datapath.run(test_name, taken);
@@ -191,6 +193,7 @@ class mgw_tests;
     if (!taken) iter6.run(test_name, taken);
     if (!taken) stop.run(test_name, taken);
     if (!taken) mgw_mode_tests::dispatch(this, test_name, taken);
+    if (!taken) enc_sc.dispatch(test_name, taken);
     if (!taken) $fatal(1, "tb: unknown test %s", test_name);
   endtask
 
@@ -1844,3 +1847,5 @@ class mgw_tests;
 endclass
 
 `include "mgw_tb_stop_tests.svh"
+
+`include "mgw_tb_enc_sc_tests.svh"

@@ -1,0 +1,449 @@
+// Encoder staircase-mode tests
+
+class mgw_enc_sc_tests;
+  mgw_tests         top;
+  virtual mgw_tb_if vif;
+  bit               hard;
+  mgw_env           env;
+  mgw_enc_env       enc;
+  string            name;
+
+  function new(mgw_tests top);
+    this.top = top;
+    vif      = top.vif;
+    hard     = top.hard;
+    env      = top.env;
+    enc      = new(vif, env.apb);
+  endfunction
+
+  task dispatch(string test_name, output bit taken);
+    taken = 1;
+    case (test_name)
+      "enc_sc_throughput", "enc_sc_gaps", "enc_sc_backpressure", "enc_sc_random", "enc_sc_cut",
+          "enc_sc_reset", "enc_sc_mode":
+      ;
+      default: begin
+        taken = 0;
+        return;
+      end
+    endcase
+    run(test_name);
+  endtask
+
+  task run(string test_name);
+    name        = test_name;
+    enc.verbose = env.verbose;
+    fork
+      enc.monitor();
+      enc.sink.run();
+    join_none
+    set_mode(1);
+    enc.baseline();
+    case (name)
+      "enc_sc_throughput": test_throughput();
+      "enc_sc_gaps": test_gaps();
+      "enc_sc_backpressure": test_backpressure();
+      "enc_sc_random": test_random(48);
+      "enc_sc_cut": test_cut();
+      "enc_sc_reset": test_reset();
+      default: test_mode();
+    endcase
+    enc.report();
+  endtask
+
+  // Write ENC_CTRL while the encoder input is idle
+  task set_mode(bit stair);
+    env.apb.write(12'h100, {31'b0, stair});
+    enc.stair_next = stair;
+    $display("[%0d] %s: ENC_CTRL = %0d", enc.cyc, name, stair);
+  endtask
+
+  // Draw blocks and frames
+  function mgw_enc_frame block(string label, int density_percent = 50);
+    mgw_enc_frame frame = new();
+    frame.fill(density_percent);
+    frame.make_block();
+    frame.label = label;
+    return frame;
+  endfunction
+
+  function mgw_enc_frame product_frame(string label);
+    mgw_enc_frame frame = new();
+    frame.fill();
+    frame.label = label;
+    return frame;
+  endfunction
+
+  function mgw_enc_frame stray_beats(int count, bit with_tlast);
+    mgw_enc_frame frame = block("stray");
+    frame.with_sof = 0;
+    frame.cut(count, with_tlast ? count - 1 : -1);
+    return frame;
+  endfunction
+
+  function mgw_enc_frame gapped_block(string label, int gap_max, int idle_max);
+    mgw_enc_frame frame = block(label, $urandom_range(9, 0) == 0 ? 2 : 50);
+    frame.gap_before = $urandom_range(gap_max, 0);
+    frame.scatter_idle($urandom_range(idle_max, 0));
+    return frame;
+  endfunction
+
+  task set_sink(int mode);
+    enc.sink.mode          = mgw_sink_mode_e'(mode);
+    enc.sink.ready_percent = $urandom_range(95, 30);
+    enc.sink.burst_max     = $urandom_range(120, 4);
+    $display("%s: sink mode %0d, ready %0d%%, bursts up to %0d", name, mode,
+             enc.sink.ready_percent, enc.sink.burst_max);
+  endtask
+
+  // Require every started block out, exact, counted and in one chain unless stated
+  task expect_all_out(string what, int started_before, int chain_starts = -1);
+    enc.drain();
+    enc.check_counters(what);
+    if (enc.frames_out != enc.started - started_before)
+      $fatal(1, "%s: %0d frames started, %0d out", what, enc.started - started_before,
+             enc.frames_out);
+    if (chain_starts >= 0 && enc.chain_starts_seen != chain_starts)
+      $fatal(1, "%s: %0d chain starts, expected %0d", what, enc.chain_starts_seen, chain_starts);
+  endtask
+
+  function void expect_ready_high(string what);
+    if (enc.ready_low_cycles.size() != 0)
+      $fatal(1, "%s: s_axis_enc_tready low in %0d cycles, first %0d", what,
+             enc.ready_low_cycles.size(), enc.ready_low_cycles[0]);
+  endfunction
+
+  // Back-to-back blocks at one beat a cycle into a ready output
+  task test_throughput();
+    longint span;
+    int     blocks = 64;
+    env.watchdog  = 20000;
+    enc.sink.mode = SINK_READY;
+    repeat (4) @(posedge vif.clk);
+    enc.baseline();
+    for (int i = 0; i < blocks; i++)
+      enc.src.send(block("back to back", i == 0 ? 0 : i == 1 ? 100 : 50));
+    expect_all_out("enc_sc throughput", 0, 1);
+    if (enc.blocks_out != blocks || enc.framing_errors != 0)
+      $fatal(1, "enc_sc throughput: %0d blocks out, %0d framing errors", enc.blocks_out,
+             enc.framing_errors);
+    expect_ready_high("enc_sc throughput");
+    if (enc.exact_beats != blocks * ENC_SC_BEATS)
+      $fatal(1, "enc_sc throughput: %0d beats on exact latency, expected %0d", enc.exact_beats,
+             blocks * ENC_SC_BEATS);
+
+    // Time the blocks on both ports
+    for (int i = 1; i < blocks; i++)
+      if (enc.seen[i].expected.t_in[0] - enc.seen[i-1].expected.t_in[0] != ENC_SC_BEATS)
+        $fatal(1, "enc_sc throughput: block %0d started %0d cycles after the previous one", i,
+               enc.seen[i].expected.t_in[0] - enc.seen[i-1].expected.t_in[0]);
+    span = enc.seen[blocks-1].t_last - enc.seen[0].t_first + 1;
+    $display("enc_sc throughput: %0d blocks in %0d cycles on m_axis_enc, latency %0d, s_axis_enc_tready never low",
+             blocks, span, enc.latency_max);
+    if (span != blocks * ENC_SC_BEATS)
+      $fatal(1, "enc_sc throughput: %0d cycles, expected %0d", span, blocks * ENC_SC_BEATS);
+  endtask
+
+  // Gaps inside and between blocks with the output ready
+  task test_gaps();
+    int blocks = 40;
+    env.watchdog  = 40000;
+    enc.sink.mode = SINK_READY;
+    for (int i = 0; i < blocks; i++) enc.src.send(gapped_block("gaps", i % 4 == 0 ? 60 : 8, 8));
+    expect_all_out("enc_sc gaps", 0, 1);
+    expect_ready_high("enc_sc gaps");
+    if (enc.exact_beats != blocks * ENC_SC_BEATS)
+      $fatal(1, "enc_sc gaps: %0d beats on exact latency, expected %0d", enc.exact_beats,
+             blocks * ENC_SC_BEATS);
+    $display("enc_sc gaps: %0d blocks, every beat %0d cycles after its input beat", blocks,
+             ENC_LAT_S);
+  endtask
+
+  // Back-to-back blocks into random and bursty backpressure, then a ready output again
+  task test_backpressure();
+    int blocks = 0;
+    env.watchdog = 80000;
+    for (int round = 0; round < 4; round++) begin
+      set_sink(round % 2 == 0 ? int'(SINK_RANDOM) : int'(SINK_BURSTS));
+      for (int i = 0; i < 12; i++) enc.src.send(block("backpressure"));
+      blocks += 12;
+    end
+    expect_all_out("enc_sc backpressure", 0, 1);
+    $display("enc_sc backpressure: %0d blocks, s_axis_enc_tready low in %0d cycles, latency max %0d",
+             blocks, enc.ready_low_cycles.size(), enc.latency_max);
+
+    // Recover the line rate
+    enc.sink.mode = SINK_READY;
+    repeat (4) @(posedge vif.clk);
+    enc.baseline();
+    for (int i = 0; i < 8; i++) enc.src.send(block("after backpressure"));
+    expect_all_out("enc_sc backpressure recovery", 0, 0);
+    expect_ready_high("enc_sc backpressure recovery");
+    if (enc.exact_beats != 8 * ENC_SC_BEATS)
+      $fatal(1, "enc_sc backpressure: %0d beats on exact latency after the stalls",
+             enc.exact_beats);
+  endtask
+
+  // Random chains with gaps, backpressure and malformed blocks
+  function mgw_enc_frame random_block();
+    mgw_enc_frame frame = gapped_block("random", 30, 12);
+    if ($urandom_range(5, 0) == 0)
+      case ($urandom_range(3, 0))
+        0: frame.cut($urandom_range(ENC_SC_BEATS - 1, 1), -1);
+        1: begin
+          int last = $urandom_range(ENC_SC_BEATS - 2, 0);
+          frame.cut($urandom_range(ENC_SC_BEATS, last + 1), last);
+        end
+        2: frame.tlast_beat = -1;
+        default: begin
+          frame.with_sof = 0;
+          frame.cut($urandom_range(6, 1), $urandom_range(1, 0) ? 0 : -1);
+        end
+      endcase
+    return frame;
+  endfunction
+
+  task test_random(int blocks);
+    env.watchdog = 400 * blocks + 20000;
+    for (int i = 0; i < blocks; i++) begin
+      if (i % 8 == 0) set_sink(i == 0 ? int'(SINK_RANDOM) : $urandom_range(2, 0));
+      enc.src.send(random_block());
+    end
+    enc.sink.mode = SINK_READY;
+
+    // Close a block that the last draw left open
+    @(posedge vif.clk);
+    if (enc.in_frame) enc.src.send(block("close"));
+    expect_all_out("enc_sc random", 0, 1);
+    $display("enc_sc random: %0d blocks out, %0d framing errors, %0d beats on exact latency",
+             enc.blocks_out, enc.framing_errors, enc.exact_beats);
+    if (enc.exact_beats == 0) $fatal(1, "enc_sc random: no beat was timed exactly");
+  endtask
+
+  // Cut one block inside a chain and check that the chain carries on through it
+  task cut_section(string section, mgw_enc_frame frames[$], int errors, int outputs);
+    bit [31:0] status;
+    $display("enc_sc cut: %s", section);
+    env.apb.write(12'h030, 32'h10);
+    enc.baseline();
+    foreach (frames[i]) enc.src.send(frames[i]);
+    enc.drain();
+    enc.check_counters({"enc_sc cut: ", section});
+    if (enc.framing_errors != errors || enc.frames_out != outputs)
+      $fatal(1, "enc_sc cut: %s gave %0d errors and %0d blocks, expected %0d and %0d", section,
+             enc.framing_errors, enc.frames_out, errors, outputs);
+    if (enc.chain_starts_seen != 0)
+      $fatal(1, "enc_sc cut: %s restarted the chain", section);
+    top.read_reg(12'h030, status);
+    if (status[4] !== (errors != 0))
+      $fatal(1, "enc_sc cut: %s left IRQ_STATUS at 0x%08h", section, status);
+  endtask
+
+  function mgw_enc_frame early_tlast(int beat, int sent = -1);
+    mgw_enc_frame frame = block($sformatf("tlast on beat %0d", beat));
+    frame.cut(sent < 0 ? beat + 1 : sent, beat);
+    return frame;
+  endfunction
+
+  function mgw_enc_frame cut_by_sof(int beats);
+    mgw_enc_frame frame = block($sformatf("cut at beat %0d", beats));
+    frame.cut(beats, -1);
+    return frame;
+  endfunction
+
+  task test_cut();
+    int           early_beats[4] = '{0, 1, 15, 30};
+    int           cut_beats[3] = '{1, 16, 31};
+    mgw_enc_frame frames[$];
+    env.watchdog  = 120000;
+    enc.sink.mode = SINK_READY;
+
+    // Open the chain
+    enc.src.send(block("chain start"));
+    enc.drain();
+    if (enc.chain_starts_seen != 1) $fatal(1, "enc_sc cut: the first block started no chain");
+
+    // Blocks 1 to 10 with tlast on beat 10 of block 6 and its other beats as stray beats
+    frames.delete();
+    for (int i = 1; i <= 10; i++)
+      frames.push_back(i == 6 ? early_tlast(10, ENC_SC_BEATS) : block("chain"));
+    cut_section("tlast on beat 10 of a block in a run of ten", frames, 1, 10);
+
+    // Cut with tlast
+    foreach (early_beats[i])
+      cut_section($sformatf("tlast on beat %0d", early_beats[i]),
+                  '{block("before"), early_tlast(early_beats[i]), block("after")}, 1, 3);
+
+    // Cut with a start of frame
+    foreach (cut_beats[i])
+      cut_section($sformatf("start of frame on beat %0d", cut_beats[i]),
+                  '{block("before"), cut_by_sof(cut_beats[i]), block("cutting"), block("after")},
+                  1, 4);
+    begin
+      mgw_enc_frame single = block("start of frame with tlast");
+      single.cut(1, 0);
+      cut_section("start of frame with tlast cutting a block",
+                  '{cut_by_sof(20), single, block("after")}, 2, 3);
+    end
+
+    // Leave out tlast on beat 31
+    begin
+      mgw_enc_frame frame = block("no tlast");
+      frame.tlast_beat = -1;
+      cut_section("no tlast on beat 31, then stray beats", '{frame, stray_beats(5, 1),
+                                                              block("next")}, 1, 2);
+    end
+
+    // Send stray beats between blocks
+    cut_section("stray beats between blocks", '{block("complete"), stray_beats(4, 0),
+                                                block("next")}, 0, 2);
+
+    // Repeat under backpressure
+    set_sink(int'(SINK_BURSTS));
+    frames.delete();
+    for (int i = 0; i < 8; i++)
+      frames.push_back(i == 3 ? early_tlast(12) : i == 5 ? cut_by_sof(7) : block("chain"));
+    cut_section("tlast on beat 12 and a cut at beat 7 under backpressure", frames, 2, 8);
+    enc.sink.mode = SINK_READY;
+    env.apb.write(12'h030, 32'h10);
+  endtask
+
+  // Pulse rst_n with a block half sent and start a block in the first cycle after it
+  task reset_encoder(string what, int cycles);
+    int started_before;
+    bit [31:0] data;
+    @(posedge vif.clk);
+    vif.rst_n <= 1'b0;
+    enc.src.stop = 1;
+    fork
+      env.apb.write(12'h034, 32'h10);
+    join_none
+    repeat (cycles) @(posedge vif.clk);
+    enc.src.stop = 0;
+    vif.rst_n <= 1'b1;
+    started_before = enc.started;
+    fork
+      begin
+        @(posedge vif.clk);
+        env.apb.read(12'h100, data);
+      end
+    join_none
+    enc.src.send(block("first after reset"));
+    if (enc.started != started_before + 1 || enc.last_sof != enc.last_release + 1)
+      $fatal(1, "%s: start of frame taken in cycle %0d, reset released in cycle %0d", what,
+             enc.last_sof, enc.last_release);
+    if (data !== 32'h1) $fatal(1, "%s: ENC_CTRL read 0x%08h after rst_n", what, data);
+  endtask
+
+  task test_reset();
+    mgw_enc_frame frame;
+    env.watchdog = 60000;
+
+    for (int round = 0; round < 3; round++) begin
+      string what = round == 0 ? "enc_sc reset: rst_n at input beat 14" :
+          round == 1 ? "enc_sc reset: rst_n at output beat 20" :
+          "enc_sc reset: rst_n with the output stalled";
+      $display("%s", what);
+      enc.sink.mode = SINK_READY;
+      enc.baseline();
+      for (int i = 0; i < 3; i++) enc.src.send(block("before"));
+      frame = block("cut by reset");
+      fork
+        enc.src.send(frame);
+      join_none
+      case (round)
+        0: while (!(enc.in_frame && enc.current.beats_in >= 14)) @(posedge vif.clk);
+        1: while (!(enc.expect_q.size() > 0 && enc.expect_q[0].index == enc.started - 1 &&
+                    enc.out_beat >= 20)) @(posedge vif.clk);
+        default: begin
+          while (!(enc.in_frame && enc.current.beats_in >= 6)) @(posedge vif.clk);
+          enc.sink.hold = 1;
+          repeat ($urandom_range(8, 2)) @(posedge vif.clk);
+        end
+      endcase
+      reset_encoder(what, $urandom_range(5, 1));
+      enc.sink.hold = 0;
+      for (int i = 0; i < 3; i++) enc.src.send(block("after"));
+      enc.drain();
+      if (enc.frames_flushed + enc.frames_cut == 0)
+        $fatal(1, "%s: no block was in flight at the reset", what);
+      if (enc.chain_starts_seen != (round == 0 ? 2 : 1) || enc.seen[$-3].expected.chain_start != 1)
+        $fatal(1, "%s: the first block after the reset did not restart the chain", what);
+      enc.check_counters(what);
+      $display("%s: %0d blocks out, %0d abandoned, chain restarted from a zero block", what,
+               enc.frames_out, enc.frames_flushed);
+    end
+    env.apb.write(12'h034, 32'h0);
+  endtask
+
+  // Change the mode each way between blocks, inside a block and back to back
+  task test_mode();
+    int           started_before = enc.started;
+    int           starts = 0;
+    mgw_enc_frame frame;
+    env.watchdog  = 120000;
+    enc.sink.mode = SINK_READY;
+
+    $display("enc_sc mode: staircase chain, product frame, staircase chain");
+    for (int i = 0; i < 3; i++) enc.src.send(block("first chain"));
+    enc.drain();
+    set_mode(0);
+    enc.src.send(product_frame("product"));
+    enc.drain();
+    set_mode(1);
+    for (int i = 0; i < 3; i++) enc.src.send(block("second chain"));
+    starts += 2;
+
+    $display("enc_sc mode: ENC_CTRL written inside a block");
+    fork
+      begin
+        frame = block("written inside");
+        frame.scatter_idle(20);
+        enc.src.send(frame);
+        enc.src.send(product_frame("product after"));
+      end
+      begin
+        while (!(enc.in_frame && enc.current.beats_in >= 10)) @(posedge vif.clk);
+        env.apb.write(12'h100, 32'h0);
+        enc.stair_next = 0;
+        if (!enc.in_frame || !enc.current.stair)
+          $fatal(1, "enc_sc mode: ENC_CTRL written after the block ended");
+      end
+    join
+    fork
+      begin
+        enc.src.send(product_frame("written inside a product frame"));
+        for (int i = 0; i < 2; i++) enc.src.send(block("third chain"));
+      end
+      begin
+        while (!(enc.in_frame && enc.current.beats_in >= 40)) @(posedge vif.clk);
+        set_mode(1);
+      end
+    join
+    starts += 1;
+
+    $display("enc_sc mode: back to back under backpressure");
+    set_sink(int'(SINK_RANDOM));
+    fork
+      begin
+        for (int i = 0; i < 3; i++) enc.src.send(block("end of third chain"));
+        enc.src.send(product_frame("back to back product"));
+        for (int i = 0; i < 3; i++) enc.src.send(block("fourth chain"));
+      end
+      begin
+        int last_index = enc.chain_blocks + 2;
+        while (!(enc.in_frame && enc.current.stair && enc.current.chain_index == last_index))
+          @(posedge vif.clk);
+        set_mode(0);
+        while (!(enc.in_frame && !enc.current.stair && enc.current.beats_in >= 60))
+          @(posedge vif.clk);
+        set_mode(1);
+      end
+    join
+    starts += 1;
+    enc.sink.mode = SINK_READY;
+    expect_all_out("enc_sc mode", started_before, starts);
+    $display("enc_sc mode: %0d blocks and %0d product frames out, %0d chain starts",
+             enc.blocks_out, enc.frames_out - enc.blocks_out, enc.chain_starts_seen);
+  endtask
+endclass
