@@ -17,6 +17,11 @@ module mgw_sched #(
     input wire [`MGW_STAMP_W-1:0] fill_rec_stamp,
     input wire [  `MGW_CFG_W-1:0] fill_rec_cfg,
 
+    input  wire                       sc_done,
+    input  wire [`MGW_SC_BLOCK_W-1:0] fill_rec_block,
+    input  wire                       chain_break,
+    output wire                       flush_end,
+
     input  wire [ `MGW_SETS-1:0] st_busy,
     output wire                  dec_start,
     output wire [`MGW_SET_W-1:0] dec_start_set,
@@ -33,14 +38,13 @@ module mgw_sched #(
     input wire [LANES-1:0] res_early_changed,
 
     input wire                        res_valid,
-    // Only the channel, half and stripe of a returned tag are needed.
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [      `MGW_TAG_W-1:0] res_tag,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [           LANES-1:0] res_ok,
     input wire [           LANES-1:0] res_vetoed,
     input wire [LANES*`MGW_CNT_W-1:0] res_ones,
     input wire [LANES*`MGW_CNT_W-1:0] res_zeros,
+    input wire [         LANES*8-1:0] res_ones_lo,
+    input wire [         LANES*8-1:0] res_zeros_lo,
 
     output wire                    done_valid,
     output wire [  `MGW_SET_W-1:0] done_set,
@@ -53,6 +57,17 @@ module mgw_sched #(
     output wire [           3:0] status_halves,
     output wire                  status_early,
     output wire [`MGW_CNT_W-1:0] status_fails,
+
+    output wire                       copy_valid,
+    output wire [`MGW_SC_BLOCK_W-1:0] copy_block,
+    output wire [     `MGW_SEQ_W-1:0] copy_seq,
+    output wire [   `MGW_STAMP_W-1:0] copy_stamp,
+    output wire [                3:0] copy_decodes,
+    output wire                       copy_chain_start,
+    output wire                       copy_chain_end,
+    output wire                       copy_status_valid,
+    output wire [     `MGW_CNT_W-1:0] copy_fails,
+    output wire                       copy_forced,
 
     output wire                   ev_drop_decode,
     output wire                   ev_half_valid,
@@ -79,6 +94,8 @@ module mgw_sched #(
   localparam integer GROUP = 4;
   localparam integer GROUPS = (LANES + GROUP - 1) / GROUP;
   localparam integer GROUP_W = CNT_W + 2;
+  localparam integer LO_CNT_W = 8;
+  localparam integer LO_W = LO_CNT_W + 2;
   localparam [PHASE_W-1:0] LAST_PHASE = {PHASE_W{1'b1}};
   localparam integer REQ_LEAD_N = `MGW_FB_REQ_LEAD;
   localparam [CHAN_BIT:0] REQ_LEAD = REQ_LEAD_N[CHAN_BIT:0];
@@ -142,10 +159,13 @@ module mgw_sched #(
   // the start decision drives few loads. Synthesis must not merge the copy.
   (* keep *) reg pend_hold_reg;
 
-  wire rec_valid = fill_done || pend_valid_reg;
-  wire rec_second = !fill_done && pend_second_reg;
-  wire [SET_W-1:0] rec_set = fill_done ? fill_rec_set : pend_set_reg;
-  wire [CFG_W-1:0] rec_cfg = fill_done ? fill_rec_cfg : pend_cfg_reg;
+  // Staircase blocks go to the step sequencer alone
+  wire frame_done = fill_done && !fill_rec_cfg[`MGW_CFG_STAIR];
+
+  wire rec_valid = frame_done || pend_valid_reg;
+  wire rec_second = !frame_done && pend_second_reg;
+  wire [SET_W-1:0] rec_set = frame_done ? fill_rec_set : pend_set_reg;
+  wire [CFG_W-1:0] rec_cfg = frame_done ? fill_rec_cfg : pend_cfg_reg;
 
   // Age the pending frame a cycle ahead
   // The flag describes the stamp that the record registers hold in the next cycle. The ingress
@@ -181,7 +201,7 @@ module mgw_sched #(
     if (launch || drop) begin
       pend_valid_next  = 1'b0;
       pend_second_next = 1'b0;
-    end else if (fill_done) begin
+    end else if (frame_done) begin
       pend_valid_next  = 1'b1;
       pend_second_next = rec_edge;
     end else if (rec_edge && pend_valid_reg) begin
@@ -312,13 +332,17 @@ module mgw_sched #(
 
   reg [GROUPS*GROUP_W-1:0] result_ones;
   reg [GROUPS*GROUP_W-1:0] result_zeros;
+  reg [GROUPS*LO_W-1:0] result_ones_lo;
+  reg [GROUPS*LO_W-1:0] result_zeros_lo;
 
   always @* begin : p_group_sum
     integer group;
     integer member;
     integer lane;
-    result_ones  = {GROUPS * GROUP_W{1'b0}};
-    result_zeros = {GROUPS * GROUP_W{1'b0}};
+    result_ones     = {GROUPS * GROUP_W{1'b0}};
+    result_zeros    = {GROUPS * GROUP_W{1'b0}};
+    result_ones_lo  = {GROUPS * LO_W{1'b0}};
+    result_zeros_lo = {GROUPS * LO_W{1'b0}};
     for (group = 0; group < GROUPS; group = group + 1) begin
       for (member = 0; member < GROUP; member = member + 1) begin
         lane = group * GROUP + member;
@@ -327,6 +351,10 @@ module mgw_sched #(
               {2'b00, res_ones[lane*CNT_W+:CNT_W]};
           result_zeros[group*GROUP_W+:GROUP_W] = result_zeros[group*GROUP_W+:GROUP_W] +
               {2'b00, res_zeros[lane*CNT_W+:CNT_W]};
+          result_ones_lo[group*LO_W+:LO_W] = result_ones_lo[group*LO_W+:LO_W] +
+              {2'b00, res_ones_lo[lane*LO_CNT_W+:LO_CNT_W]};
+          result_zeros_lo[group*LO_W+:LO_W] = result_zeros_lo[group*LO_W+:LO_W] +
+              {2'b00, res_zeros_lo[lane*LO_CNT_W+:LO_CNT_W]};
         end
       end
     end
@@ -342,6 +370,9 @@ module mgw_sched #(
   reg [CNT_W-1:0] count_vetoes_reg;
   reg [GROUPS*GROUP_W-1:0] count_ones_reg;
   reg [GROUPS*GROUP_W-1:0] count_zeros_reg;
+  reg [GROUPS*LO_W-1:0] count_ones_lo_reg;
+  reg [GROUPS*LO_W-1:0] count_zeros_lo_reg;
+  reg [TAG_W-1:0] count_tag_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -350,6 +381,9 @@ module mgw_sched #(
       count_valid_reg <= res_valid;
     end
   end
+
+  wire count_stair = count_tag_reg[`MGW_TAG_STAIR];
+  wire count_frame = count_valid_reg && !count_stair;
 
   always @(posedge clk) begin
     count_chan_reg   <= res_tag[`MGW_TAG_CHAN];
@@ -360,6 +394,13 @@ module mgw_sched #(
     count_vetoes_reg <= result_vetoes;
     count_ones_reg   <= result_ones;
     count_zeros_reg  <= result_zeros;
+  end
+
+  // The low-half counts and the whole tag serve only the staircase steps
+  always @(posedge clk) begin
+    count_ones_lo_reg  <= result_ones_lo;
+    count_zeros_lo_reg <= result_zeros_lo;
+    count_tag_reg      <= res_tag;
   end
 
   // Channel records
@@ -405,7 +446,7 @@ module mgw_sched #(
           .flag_last   (flag_last_reg),
           .flag_ok     (flag_ok),
           .flag_changed(flag_changed),
-          .count_valid (count_valid_reg && (count_chan_reg == chan)),
+          .count_valid (count_frame && (count_chan_reg == chan)),
           .count_first (count_first_reg),
           .count_fails (count_fails_reg),
           .count_vetoes(count_vetoes_reg),
@@ -437,8 +478,64 @@ module mgw_sched #(
     read_tag[`MGW_TAG_STRIPE] = next_stripe_reg;
   end
 
-  assign rd_req_valid = chan_read[next_chan];
-  assign rd_req_tag   = read_tag;
+  // Staircase steps
+  wire stair_read;
+  wire [TAG_W-1:0] stair_tag;
+  wire stair_half_valid;
+  wire [ITER_W-1:0] stair_half_iter;
+  wire [CNT_W-1:0] stair_half_fails;
+  wire [CNT_W-1:0] stair_half_vetoes;
+  wire stair_corr_valid;
+  wire [CORR_W-1:0] stair_corr_ones;
+  wire [CORR_W-1:0] stair_corr_zeros;
+
+  mgw_sched_stair #(
+      .GROUPS (GROUPS),
+      .GROUP_W(GROUP_W),
+      .LO_W   (LO_W)
+  ) u_stair (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .sc_done          (sc_done),
+      .fill_rec_block   (fill_rec_block),
+      .fill_rec_seq     (fill_rec_seq),
+      .fill_rec_stamp   (fill_rec_stamp),
+      .fill_rec_cfg     (fill_rec_cfg),
+      .chain_break      (chain_break),
+      .flush_end        (flush_end),
+      .read_valid       (stair_read),
+      .read_tag         (stair_tag),
+      .count_valid      (count_valid_reg && count_stair),
+      .count_tag        (count_tag_reg),
+      .count_fails      (count_fails_reg),
+      .count_vetoes     (count_vetoes_reg),
+      .count_ones       (count_ones_reg),
+      .count_zeros      (count_zeros_reg),
+      .count_ones_lo    (count_ones_lo_reg),
+      .count_zeros_lo   (count_zeros_lo_reg),
+      .copy_valid       (copy_valid),
+      .copy_block       (copy_block),
+      .copy_seq         (copy_seq),
+      .copy_stamp       (copy_stamp),
+      .copy_decodes     (copy_decodes),
+      .copy_chain_start (copy_chain_start),
+      .copy_chain_end   (copy_chain_end),
+      .copy_status_valid(copy_status_valid),
+      .copy_fails       (copy_fails),
+      .copy_forced      (copy_forced),
+      .half_valid       (stair_half_valid),
+      .half_iter        (stair_half_iter),
+      .half_fails       (stair_half_fails),
+      .half_vetoes      (stair_half_vetoes),
+      .corr_valid       (stair_corr_valid),
+      .corr_ones        (stair_corr_ones),
+      .corr_zeros       (stair_corr_zeros)
+  );
+
+  // Share the request port
+  // Blocks and frames are never in flight together, so at most one side requests.
+  assign rd_req_valid = chan_read[next_chan] || stair_read;
+  assign rd_req_tag   = stair_read ? stair_tag : read_tag;
 
   // Report each half run
   reg ev_half_valid_reg;
@@ -462,10 +559,10 @@ module mgw_sched #(
     end
   end
 
-  assign ev_half_valid  = ev_half_valid_reg;
-  assign ev_half_iter   = ev_half_iter_reg;
-  assign ev_half_fails  = ev_half_fails_reg;
-  assign ev_half_vetoes = ev_half_vetoes_reg;
+  assign ev_half_valid  = ev_half_valid_reg || stair_half_valid;
+  assign ev_half_iter   = stair_half_valid ? stair_half_iter : ev_half_iter_reg;
+  assign ev_half_fails  = stair_half_valid ? stair_half_fails : ev_half_fails_reg;
+  assign ev_half_vetoes = stair_half_valid ? stair_half_vetoes : ev_half_vetoes_reg;
 
   // Push the finished frame to egress
   // The two channels finish at different slot edges, so at most one finish is seen at a time.
@@ -567,8 +664,8 @@ module mgw_sched #(
   assign status_halves = status_halves_reg;
   assign status_early  = status_early_reg;
   assign status_fails  = status_fails_reg;
-  assign ev_corr_valid = ev_corr_valid_reg;
-  assign ev_corr_ones  = ev_corr_ones_reg;
-  assign ev_corr_zeros = ev_corr_zeros_reg;
+  assign ev_corr_valid = ev_corr_valid_reg || stair_corr_valid;
+  assign ev_corr_ones  = stair_corr_valid ? stair_corr_ones : ev_corr_ones_reg;
+  assign ev_corr_zeros = stair_corr_valid ? stair_corr_zeros : ev_corr_zeros_reg;
 
 endmodule

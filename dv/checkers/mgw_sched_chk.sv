@@ -70,6 +70,12 @@ module mgw_sched_chk (
   assign rd_valid = req_valid_pipe[REQ_LEAD];
   assign rd_tag   = req_tag_pipe[REQ_LEAD];
 
+  // Staircase reads and results have a checker of their own
+  logic rd_frame;
+  logic res_frame;
+  assign rd_frame  = rd_valid && !rd_tag[`MGW_TAG_STAIR];
+  assign res_frame = res_valid && !res_tag[`MGW_TAG_STAIR];
+
   // Follow each record to the decode end
   logic [RECORD_LEAD:1] record_valid_pipe;
   logic [SET_W-1:0] record_set_pipe[1:RECORD_LEAD];
@@ -148,7 +154,7 @@ module mgw_sched_chk (
       .dec_start_set(dec_start_set),
       .dec_drop     (dec_drop),
       .dec_drop_set (dec_drop_set),
-      .rd_valid     (rd_valid),
+      .rd_valid     (rd_frame),
       .rd_tag       (rd_tag),
       .done_valid   (record_valid),
       .done_set     (record_set),
@@ -234,7 +240,7 @@ module mgw_sched_chk (
       for (int chan = 0; chan < 2; chan++) begin
         if (dec_start && chan_now == chan) read_seen_reg[chan] <= 1'b0;
       end
-      if (rd_valid) begin
+      if (rd_frame) begin
         read_seen_reg[rd_tag[`MGW_TAG_CHAN]] <= 1'b1;
         read_half_reg[rd_tag[`MGW_TAG_CHAN]] <= rd_tag[`MGW_TAG_HALF];
         read_time_reg[rd_tag[`MGW_TAG_CHAN]] <= time_now;
@@ -286,24 +292,24 @@ module mgw_sched_chk (
   // Reads
   a_read_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && rd_valid |-> rd_chan == chan_now && rd_stripe == time_now[3:0])
+    rst_n && rd_frame |-> rd_chan == chan_now && rd_stripe == time_now[3:0])
   else $error("read outside its channel slot or stripe cycle");
 
   a_read_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && rd_valid |-> active_now[rd_chan] && rd_tag[`MGW_TAG_SET] == set_now[rd_chan] &&
+    rst_n && rd_frame |-> active_now[rd_chan] && rd_tag[`MGW_TAG_SET] == set_now[rd_chan] &&
       age_now[rd_chan] == STAMP_W'(HALF_CYCLES * rd_half + rd_stripe))
   else $error("read not at its frame slot");
 
   a_read_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && rd_valid && read_seen_reg[rd_chan] && rd_half != read_half_reg[rd_chan] && !dec_start |->
+    rst_n && rd_frame && read_seen_reg[rd_chan] && rd_half != read_half_reg[rd_chan] && !dec_start |->
       rd_half == read_half_reg[rd_chan] + 4'd1 && since_read > STAMP_W'(WRITE_LAT))
   else $error("half read before the previous half was written back");
 
   a_read_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && rd_valid |-> rd_half <= rd_final && rd_tag[`MGW_TAG_COL] == rd_half[0] &&
+    rst_n && rd_frame |-> rd_half <= rd_final && rd_tag[`MGW_TAG_COL] == rd_half[0] &&
       rd_tag[`MGW_TAG_FIRST_HI] == (rd_half == '0) && rd_tag[`MGW_TAG_THRESH] == rd_thresh &&
       rd_tag[`MGW_TAG_VETO] == rd_veto && (rd_half == '0 || rd_tag[`MGW_TAG_WEIGHT] == rd_weight))
   else $error("read tag fields disagree with the frame configuration and half");
@@ -311,7 +317,7 @@ module mgw_sched_chk (
   // The scheduler names each registered flag from its counter, so it must match the tag
   a_flag_stripe :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && res_valid |-> flag_valid && flag_chan == res_tag[`MGW_TAG_CHAN] &&
+    rst_n && res_frame |-> flag_valid && flag_chan == res_tag[`MGW_TAG_CHAN] &&
       flag_first == (res_tag[`MGW_TAG_STRIPE] == 4'd0) &&
       flag_last == (res_tag[`MGW_TAG_STRIPE] == 4'd15))
   else $error("registered lane flags named with another channel or stripe than their tag");
@@ -469,7 +475,7 @@ bind mgw_sched mgw_sched_chk u_sched_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .time_now       (time_now),
-    .fill_done      (fill_done),
+    .fill_done      (frame_done),
     .fill_rec_set   (fill_rec_set),
     .fill_rec_stamp (fill_rec_stamp),
     .fill_rec_cfg   (fill_rec_cfg),

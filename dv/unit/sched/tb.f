@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/mgw_popcount.v
 rtl/mgw_sched_chan.v
+rtl/mgw_sched_stair.v
 rtl/mgw_sched.v
 dv/checkers/mgw_sched_track.sv
 dv/checkers/mgw_sched_chk.sv
