@@ -7,4 +7,5 @@ dv/checkers/mgw_sched_track.sv
 dv/checkers/mgw_sched_chk.sv
 dv/checkers/mgw_sched_chan_chk.sv
 dv/unit/sched/tb_sched_env.sv
+dv/unit/sched/tb_sched_stair_env.sv
 dv/unit/sched/tb_sched.sv

@@ -61,6 +61,22 @@ module tb_sched;
       .force_busy    (force_busy)
   );
 
+  tb_sched_stair_env #(
+      .HARD(0),
+      .SALT(11)
+  ) u_stair_soft (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  tb_sched_stair_env #(
+      .HARD(1),
+      .SALT(23)
+  ) u_stair_hard (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // Clock and cycle count
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -661,6 +677,12 @@ module tb_sched;
                1, 11, 1);
 
     if (!u_soft.idle() || !u_hard.idle()) $fatal(1, "tb_sched: expectations left over");
+
+    // Staircase steps on their own instances, both builds side by side
+    fork
+      u_stair_soft.run_cases();
+      u_stair_hard.run_cases();
+    join
     $display("tb_sched: %0d reads and %0d half reports checked in each build", u_soft.reads,
              u_soft.halves_seen);
     $display("PASS tb_sched");

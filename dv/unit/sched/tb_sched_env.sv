@@ -90,6 +90,9 @@ module tb_sched_env #(
   logic [ `MGW_CORR_W-1:0] ev_corr_zeros;
   logic [   `MGW_SETS-1:0] alloc_busy;
   logic [   `MGW_SETS-1:0] st_busy;
+  logic                    flush_end;
+  logic                    copy_valid;
+  logic                    copy_status_valid;
 
   assign st_busy = alloc_busy | force_busy;
 
@@ -105,6 +108,10 @@ module tb_sched_env #(
       .fill_rec_seq     (fill_rec_seq),
       .fill_rec_stamp   (fill_rec_stamp),
       .fill_rec_cfg     (fill_rec_cfg),
+      .sc_done          (1'b0),
+      .fill_rec_block   ('0),
+      .chain_break      (1'b0),
+      .flush_end        (flush_end),
       .st_busy          (st_busy),
       .dec_start        (dec_start),
       .dec_start_set    (dec_start_set),
@@ -123,6 +130,8 @@ module tb_sched_env #(
       .res_vetoed       (res_vetoed),
       .res_ones         (res_ones),
       .res_zeros        (res_zeros),
+      .res_ones_lo      ('0),
+      .res_zeros_lo     ('0),
       .done_valid       (done_valid),
       .done_set         (done_set),
       .done_seq         (done_seq),
@@ -133,6 +142,16 @@ module tb_sched_env #(
       .status_halves    (status_halves),
       .status_early     (status_early),
       .status_fails     (status_fails),
+      .copy_valid       (copy_valid),
+      .copy_block       (),
+      .copy_seq         (),
+      .copy_stamp       (),
+      .copy_decodes     (),
+      .copy_chain_start (),
+      .copy_chain_end   (),
+      .copy_status_valid(copy_status_valid),
+      .copy_fails       (),
+      .copy_forced      (),
       .ev_drop_decode   (ev_drop_decode),
       .ev_half_valid    (ev_half_valid),
       .ev_half_iter     (ev_half_iter),
@@ -467,6 +486,9 @@ module tb_sched_env #(
         fail($sformatf(
              "dec_drop %b ev_drop_decode %b, expected %b", dec_drop, ev_drop_decode, exp_drop_now));
       if (exp_drop_now && dec_drop_set !== exp_set_now) fail("dec_drop_set");
+
+      if (flush_end !== 1'b0 || copy_valid !== 1'b0 || copy_status_valid !== 1'b0)
+        fail("staircase output in a product mode");
 
       // Check the read
       if (exp_read.exists(now)) begin
