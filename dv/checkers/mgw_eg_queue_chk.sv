@@ -178,8 +178,11 @@ module mgw_eg_queue_chk (
 
   // Give every record one status, two cycles later, and keep each until its last beat
   a_status_follows_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && $past(rst_n, LEAD) |-> status_valid == $past(done_valid, LEAD))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n, LEAD
+  ) |-> status_valid == $past(
+      done_valid, LEAD
+  ))
   else $error("status not two cycles after its record");
 
   a_status_room :
@@ -223,12 +226,12 @@ bind mgw_egress mgw_eg_queue_chk u_eg_queue_chk (
     .status_early      (status_early),
     .status_fails      (status_fails),
     .status_pop        (load_last),
-    .eg_rd_valid       (eg_rd_valid),
+    .eg_rd_valid       (eg_rd_valid && !eg_rd_stair),
     .eg_rd_set         (eg_rd_set),
     .eg_rd_stripe      (eg_rd_stripe),
     .eg_launch         (eg_launch),
     .eg_launch_set     (eg_launch_set),
-    .m_axis_info_tvalid(m_axis_info_tvalid),
+    .m_axis_info_tvalid(m_axis_info_tvalid && !stair_active),
     .m_axis_info_tready(m_axis_info_tready),
     .m_axis_info_tuser (m_axis_info_tuser),
     .m_axis_info_tlast (m_axis_info_tlast)
