@@ -16,6 +16,8 @@ package mgw_tb_pkg;
   `include "mgw_tb_sched_model.svh"
   `include "mgw_tb_env.svh"
   `include "mgw_tb_enc.svh"
+  `include "mgw_tb_sc.svh"
+  `include "mgw_tb_sc_tests.svh"
   `include "mgw_tb_mode_tests.svh"
   `include "mgw_tb_tests.svh"
   `include "mgw_tb_enc_tests.svh"

@@ -193,6 +193,7 @@ class mgw_tests;
     if (!taken) iter6.run(test_name, taken);
     if (!taken) stop.run(test_name, taken);
     if (!taken) mgw_mode_tests::dispatch(this, test_name, taken);
+    if (!taken) mgw_sc_tests::dispatch(this, test_name, taken);
     if (!taken) enc_sc.dispatch(test_name, taken);
     if (!taken) $fatal(1, "tb: unknown test %s", test_name);
   endtask

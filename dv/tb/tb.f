@@ -18,6 +18,7 @@ dv/checkers/mgw_enc_track.sv
 dv/checkers/mgw_enc_chk.sv
 dv/checkers/mgw_enc_frame_chk.sv
 dv/checkers/mgw_port_chk.sv
+dv/checkers/mgw_sc_port_chk.sv
 dv/tb/mgw_tb_if.sv
 dv/tb/mgw_tb_pkg.sv
 dv/tb/tb.sv

@@ -1,0 +1,680 @@
+// Staircase-mode top-level tests
+
+typedef class mgw_tests;
+
+class mgw_sc_tests;
+  mgw_tests         top;
+  virtual mgw_tb_if vif;
+  bit               hard;
+  mgw_sc_env        env;
+  string            name;
+
+  function new(mgw_tests top);
+    this.top = top;
+    vif      = top.vif;
+    hard     = top.hard;
+    env      = new(vif, hard);
+  endfunction
+
+  // Take every sc_* test, leaving taken low for any other name
+  static task dispatch(mgw_tests top, string test_name, output bit taken);
+    mgw_sc_tests tests;
+    taken = test_name.len() > 3 && test_name.substr(0, 2) == "sc_";
+    if (!taken) return;
+
+    // Stop the product scoreboard and sink, which cannot follow blocks, before starting our own
+    disable fork;
+    tests = new(top);
+    tests.run(test_name);
+  endtask
+
+  task run(string test_name);
+    name = test_name;
+    env.verbose = $test$plusargs("VERBOSE");
+    fork
+      env.monitor();
+      env.sink.run();
+    join_none
+    repeat (2) @(posedge vif.clk);
+    set_cfg(stair_cfg());
+    env.baseline();
+    case (name)
+      "sc_smoke": test_smoke();
+      "sc_targets": test_targets();
+      "sc_config_mix": test_config_mix();
+      "sc_codeword": test_codeword();
+      "sc_hr_window": test_hr_window();
+      "sc_breaks": test_breaks();
+      "sc_flush_edges": test_flush_edges();
+      "sc_single_block": test_single_block();
+      "sc_row_check": test_row_check();
+      "sc_egress_stall": test_egress_stall();
+      "sc_mode_change": test_mode_change(0);
+      "sc_mode_change_stall": test_mode_change(1);
+      "sc_resets": test_resets();
+      "sc_corners": test_corners();
+      default: $fatal(1, "tb: unknown test %s", name);
+    endcase
+    env.report();
+  endtask
+
+  function void fail(string text);
+    $fatal(1, "%s: %s", name, text);
+  endfunction
+
+  // Draw a staircase configuration as the register file reduces it
+  function mgw_sc_cfg stair_cfg(int iters = -1, int window = -1);
+    mgw_sc_cfg cfg = new();
+    cfg.stair  = 1;
+    cfg.iters  = iters < 0 ? $urandom_range(4, 1) : iters;
+    cfg.window = window < 0 ? $urandom_range(4, 0) : window;
+    cfg.early  = $urandom_range(1, 0);
+    cfg.scale  = $urandom_range(8'h20, 8'h08);
+    for (int k = 0; k < 4; k++) begin
+      cfg.w[k] = $urandom_range(12, 1);
+      cfg.t[k] = $urandom_range(14, 3);
+    end
+    reduce(cfg);
+    return cfg;
+  endfunction
+
+  function mgw_sc_cfg product_cfg(bit six);
+    mgw_sc_cfg cfg = stair_cfg();
+    cfg.stair  = 0;
+    cfg.mode   = six;
+    cfg.iters  = six ? `MGW_ITERS_MAX_6 : $urandom_range(4, 1);
+    cfg.window = $urandom_range(cfg.iters, 0);
+    for (int k = 4; k < 6; k++) begin
+      cfg.w[k] = $urandom_range(12, 1);
+      cfg.t[k] = $urandom_range(14, 3);
+    end
+    reduce(cfg);
+    return cfg;
+  endfunction
+
+  function void reduce(mgw_sc_cfg cfg);
+    cfg.write_ctrl_word(cfg.ctrl_image());
+    cfg.write_scale(cfg.scale);
+    cfg.write_weights(cfg.weights_word());
+    cfg.write_iter56(cfg.iter56_word());
+  endfunction
+
+  task set_cfg(mgw_sc_cfg cfg, bit commit = 1);
+    env.apb.write(12'h008, cfg.ctrl_image());
+    env.apb.write(12'h00C, cfg.scale_word());
+    env.apb.write(12'h010, cfg.weights_word());
+    env.apb.write(12'h014, cfg.thresh_word());
+    if (cfg.mode) env.apb.write(12'h01C, cfg.iter56_word());
+    if (commit) env.apb.write(12'h018, 32'd1);
+  endtask
+
+  // Build blocks of one chain
+  function mgw_frame new_block(string label);
+    mgw_frame block = new();
+    block.beats      = `MGW_SC_BEATS;
+    block.tlast_beat = `MGW_SC_BEATS - 1;
+    block.label      = label;
+    block.known_code = 1;
+    return block;
+  endfunction
+
+  // Encode random information from B_{-1} = 0 and pass it through the channel or give every
+  // bit a magnitude from low to high when snr_cdb is negative
+  function void make_chain(int count, int snr_cdb, int low, int high, ref mgw_frame blocks[$],
+                           input string label);
+    byte prev[SC_BITS];
+    byte info[SC_INFO_BITS];
+    byte code[SC_BITS];
+    byte llr[SC_BITS];
+    prev = '{default: 0};
+    for (int b = 0; b < count; b++) begin
+      mgw_frame block = new_block(label);
+      foreach (info[i]) info[i] = $urandom_range(1, 0);
+      mgw_sc_encode_block(prev, info, code);
+      if (snr_cdb >= 0) mgw_sc_channel(code, snr_cdb, $urandom, llr);
+      else foreach (llr[i]) llr[i] = mgw_frame::signed_llr(code[i], $urandom_range(high, low));
+      for (int i = 0; i < SC_BITS; i++) begin
+        block.llr[i]  = llr[i];
+        block.code[i] = code[i];
+      end
+      block.expect_clean = snr_cdb < 0;
+      blocks.push_back(block);
+      prev = code;
+    end
+  endfunction
+
+  function void channel_chain(int count, int snr_cdb, ref mgw_frame blocks[$],
+                              input string label = "channel");
+    make_chain(count, snr_cdb, 0, 0, blocks, label);
+  endfunction
+
+  function void codeword_chain(int count, int low, int high, ref mgw_frame blocks[$],
+                               input string label = "codeword");
+    make_chain(count, -1, low, high, blocks, label);
+  endfunction
+
+  function bit channel_sign(byte x);
+    return hard ? x != 0 : x < 0;
+  endfunction
+
+  function int noisy_snr();
+    return hard ? $urandom_range(760, 700) : $urandom_range(600, 540);
+  endfunction
+
+  // Spread extra idle cycles before and inside a block, keeping beat 31 inner G_S
+  function void spread(mgw_frame block, int extra);
+    int inner = $urandom_range(extra, 0);
+    block.idle_after = '{default: 0};
+    block.gap_before = extra - inner;
+    for (int i = 0; i < inner; i++) block.idle_after[$urandom_range(30, 0)]++;
+  endfunction
+
+  task send_all(mgw_frame blocks[$]);
+    foreach (blocks[i]) env.src.send(blocks[i]);
+  endtask
+
+  // Return just after the edge numbered t, so that a beat driven now is sampled at t + 1
+  task wait_cycle(longint t);
+    while (env.cyc < t) begin
+      @(posedge vif.clk);
+      #1;
+    end
+  endtask
+
+  // Wait for the next break and the end of its flush
+  task wait_break(int seen);
+    while (env.breaks == seen) @(posedge vif.clk);
+    wait_cycle(env.flush_end);
+  endtask
+
+  task finish(int expected_out);
+    env.drain();
+    env.check_accounting();
+    if (env.results.size() != expected_out)
+      fail($sformatf("%0d blocks and frames out, expected %0d", env.results.size(), expected_out));
+  endtask
+
+  // One noisy chain ended by its timeout
+  task test_smoke();
+    mgw_frame blocks[$];
+    env.watchdog = 5000;
+    channel_chain(12, noisy_snr(), blocks, "smoke");
+    $display("%s: 12 blocks back to back, %s", name, env.active.label());
+    send_all(blocks);
+    finish(12);
+    if (env.breaks != 1 || env.exact_count != 12) fail("expected one break and 12 exact latencies");
+  endtask
+
+  // Throughput and latency: one chain of 256 blocks back to back, then 256 at the line rate
+  task test_targets();
+    mgw_frame blocks                [$];
+    longint   start = env.cyc;
+    int       first = env.sof_count;
+    env.watchdog = 40000;
+    channel_chain(512, noisy_snr(), blocks, "targets");
+    for (int i = 256; i < 512; i++) spread(blocks[i], i % 5 == 0 ? 2 : 3);
+
+    // Commit a new N, window, weights and thresholds every 16 blocks
+    fork
+      for (int i = 0; i < 512; i++) begin
+        env.src.send(blocks[i]);
+        if (i == 255) begin
+          $display("%s: 256 blocks back to back in %0d cycles", name, env.cyc - start);
+          start = env.cyc;
+        end
+      end
+      for (int i = 16; i < 512; i += 16) begin
+        while (env.sof_count < first + i) @(posedge vif.clk);
+        set_cfg(stair_cfg());
+      end
+    join
+    $display("%s: 256 blocks at the line rate in %0d cycles", name, env.cyc - start);
+    finish(512);
+    if (env.ready_fell) fail("s_axis_llr_tready fell");
+    if (env.drops_flush + env.drops_mode + env.drops_egress != 0) fail("a block was dropped");
+    if (env.breaks != 1) fail($sformatf("%0d chain breaks, expected 1", env.breaks));
+    if (env.exact_count != 512 || env.latency_max != `MGW_LATENCY_S)
+      fail($sformatf(
+           "latency %0d to %0d, %0d exact", env.latency_min, env.latency_max, env.exact_count));
+    $display("%s: 512 blocks, tready never low, none dropped, latency %0d for every block", name,
+             `MGW_LATENCY_S);
+  endtask
+
+  // Every N and window, with a commit before every block
+  task test_config_mix();
+    mgw_frame blocks     [$];
+    int       count = 40;
+    bit       seen       [5] [5];
+    env.watchdog = 15000;
+    channel_chain(count, noisy_snr(), blocks, "config mix");
+    fork
+      for (int i = 0; i < count; i++) begin
+        spread(blocks[i], 8);
+        env.src.send(blocks[i]);
+      end
+      for (int i = 0; i < count; i++) begin
+        int pair = i % 20;
+        int taken;
+        set_cfg(stair_cfg(pair / 5 + 1, pair % 5));
+        taken = env.sof_count;
+        while (env.sof_count == taken) @(posedge vif.clk);
+      end
+    join
+    finish(count);
+    foreach (env.results[i]) seen[env.results[i].cfg.iters][env.results[i].cfg.window] = 1;
+    for (int n = 1; n <= 4; n++)
+      for (int l = 0; l <= 4; l++)
+        if (!seen[n][l]) fail($sformatf("no block ran with N=%0d l=%0d", n, l));
+    $display("%s: %0d blocks covered N = 1 to 4 with l = 0 to 4", name, count);
+  endtask
+
+  // Chains that are codewords leave unchanged whatever their magnitudes
+  task test_codeword();
+    int ranges  [4][2] = '{'{1, 31}, '{1, 3}, '{20, 31}, '{0, 1}};
+    int out = 0;
+    env.watchdog = 20000;
+    foreach (ranges[r]) begin
+      mgw_frame blocks[$];
+      set_cfg(stair_cfg());
+      codeword_chain(10, ranges[r][0], ranges[r][1], blocks);
+      $display("%s: 10 codeword blocks, magnitudes %0d to %0d", name, ranges[r][0], ranges[r][1]);
+      foreach (blocks[i]) spread(blocks[i], $urandom_range(8, 0));
+      send_all(blocks);
+      out += 10;
+      env.drain(100);
+    end
+    finish(out);
+    foreach (env.results[i]) begin
+      bit [31:0] status = env.results[i].status;
+      if (status[`MGW_STS_FAILS] != 0 || status[`MGW_STS_UNCORR])
+        fail($sformatf("codeword block seq %0d has status 0x%08h", env.results[i].seq, status));
+    end
+  endtask
+
+  // With w = 1, T = 2 and N <= l, bits with a stored magnitude of 3 or more keep their sign
+  task test_hr_window();
+    mgw_frame  blocks                [$];
+    mgw_sc_cfg cfg = stair_cfg(4, 4);
+    int        held = 0;
+    env.watchdog = 10000;
+    cfg.w = '{1, 1, 1, 1, 1, 1};
+    cfg.t = '{2, 2, 2, 2, 2, 2};
+    set_cfg(cfg);
+    channel_chain(16, hard ? 700 : 520, blocks, "reliable");
+    send_all(blocks);
+    finish(16);
+    foreach (env.results[b]) begin
+      mgw_sc_item item = env.results[b];
+      for (int i = 0; i < SC_INFO_BITS; i++) begin
+        int x = item.llr[(i/111)*128+i%111];
+        if (hard || (mgw_model_store_llr(x, cfg.scale) & 7) < 3) continue;
+        held++;
+        if (item.info[i] != (x < 0))
+          fail($sformatf(
+               "seq %0d row %0d column %0d changed with LLR %0d", item.seq, i / 111, i % 111, x));
+      end
+    end
+    $display("%s: %0d reliable information bits kept their channel sign", name, held);
+  endtask
+
+  // Make a cut block: early tlast on beat b, no tlast, a start of frame on beat b, or an overrun
+  function mgw_frame cut_block(mgw_frame block, int kind, int b);
+    case (kind)
+      0: begin
+        block.beats = b + 1;
+        block.tlast_beat = b;
+      end
+      1: block.tlast_beat = -1;
+      2: begin
+        block.beats = b;
+        block.tlast_beat = -1;
+      end
+      default: begin
+        block.idle_after = '{default: 0};
+        block.idle_after[b] = `MGW_SC_GAP + 1;
+      end
+    endcase
+    return block;
+  endfunction
+
+  // Breaks by timeout and by every kind of abort, at several chain lengths
+  task test_breaks();
+    int lengths[6] = '{1, 2, 3, 5, 7, 9};
+    string kinds[5] = '{"timeout", "early tlast", "no tlast", "cutting start of frame", "overrun"};
+    int out = 0;
+    int breaks;
+    env.watchdog = 60000;
+    foreach (kinds[k]) begin
+      foreach (lengths[l]) begin
+        mgw_frame blocks                    [$];
+        int       b = $urandom_range(30, 1);
+        channel_chain(lengths[l] + 1, noisy_snr(), blocks, kinds[k]);
+        foreach (blocks[i]) spread(blocks[i], $urandom_range(8, 0));
+        if (k == 0) void'(blocks.pop_back());
+        else void'(cut_block(blocks[lengths[l]], k - 1, b));
+        $display("%s: chain of %0d ended by %s (beat %0d)", name, lengths[l], kinds[k], b);
+        breaks = env.breaks;
+        send_all(blocks);
+
+        // Cut with a start of frame that is itself dropped, then send a whole block into the flush
+        if (k == 3) begin
+          mgw_frame extra[$];
+          channel_chain(1, noisy_snr(), extra, "dropped");
+          send_all(extra);
+        end
+        out += lengths[l];
+        wait_break(breaks);
+        repeat ($urandom_range(40, 0)) @(posedge vif.clk);
+      end
+    end
+
+    // An aborted first block breaks nothing
+    begin
+      mgw_frame blocks[$];
+      channel_chain(4, noisy_snr(), blocks, "aborted first");
+      void'(cut_block(blocks[0], 0, 10));
+      send_all(blocks);
+      out += 3;
+    end
+    finish(out);
+    if (env.breaks != 5 * 6 + 1) fail($sformatf("%0d breaks, expected 31", env.breaks));
+  endtask
+
+  // Starts of frame at t0_e + 40 and + 41, and at F - 1 and F
+  task test_flush_edges();
+    mgw_frame blocks[$];
+    mgw_frame probe;
+    longint flush_end;
+    env.watchdog = 15000;
+
+    // Keep a chain alive with a start exactly 40 cycles after the last one
+    channel_chain(4, noisy_snr(), blocks, "edges");
+    foreach (blocks[i]) blocks[i].gap_before = i > 0 ? `MGW_SC_GAP : 0;
+    send_all(blocks);
+
+    // Start one cycle late, which the timeout has already broken
+    blocks.delete();
+    channel_chain(1, noisy_snr(), blocks, "late");
+    blocks[0].gap_before = `MGW_SC_GAP + 1;
+    send_all(blocks);
+    if (env.breaks != 1 || env.drops_flush != 1)
+      fail("start at t0_e + 41 not dropped by the flush");
+
+    // Probe F - 1 with a lone start of frame, then start a chain at F
+    flush_end = env.flush_end;
+    wait_cycle(flush_end - 2);
+    probe = new_block("probe");
+    probe.beats = 1;
+    probe.tlast_beat = -1;
+    blocks.delete();
+    channel_chain(3, noisy_snr(), blocks, "after flush");
+    env.src.send(probe);
+    send_all(blocks);
+    if (env.drops_flush != 2) fail("start of frame at F - 1 not dropped");
+    finish(4 + 3);
+  endtask
+
+  // A chain of one block leaves with its channel signs, no decode and the uncorrectable flag
+  task test_single_block();
+    int out = 0;
+    int breaks;
+    env.watchdog = 20000;
+    for (int trial = 0; trial < 4; trial++) begin
+      mgw_frame blocks[$];
+      channel_chain(2, noisy_snr(), blocks, "single");
+      foreach (blocks[0].llr[i]) if (i < SC_BITS && blocks[0].llr[i] == 0) blocks[0].llr[i] = 1;
+      if (trial % 2 == 0) void'(blocks.pop_back());
+      else void'(cut_block(blocks[1], trial == 1 ? 0 : 3, $urandom_range(20, 1)));
+      $display("%s: one block ended by %s", name, trial % 2 ? "an abort" : "a timeout");
+      breaks = env.breaks;
+      send_all(blocks);
+      out++;
+      wait_break(breaks);
+    end
+    finish(out);
+    foreach (env.results[r]) begin
+      mgw_sc_item item = env.results[r];
+      bit [31:0] status = item.status;
+      if (status[`MGW_STS_DECODES] != 0 || !status[`MGW_STS_UNCORR] ||
+          !status[`MGW_STS_CHAIN_START] || !status[`MGW_STS_CHAIN_END] ||
+          status[`MGW_STS_FAILS] != 0)
+        fail($sformatf("single block seq %0d has status 0x%08h", item.seq, status));
+      for (int i = 0; i < SC_INFO_BITS; i++)
+      if (item.info[i] != channel_sign(item.llr[(i/111)*128+i%111]))
+        fail($sformatf(
+             "single block seq %0d row %0d column %0d is not the channel sign",
+             item.seq,
+             i / 111,
+             i % 111
+             ));
+    end
+  endtask
+
+  // A miscorrection in B_j's last decode that only the row check of pair j can see
+  task test_row_check();
+    mgw_frame  blocks                     [$];
+    mgw_sc_cfg cfg = stair_cfg(1, 0);
+    int        j = 3;
+    int        r = $urandom_range(127, 0);
+    int        pos                        [3];
+    int        d;
+    int        e;
+    env.watchdog = 10000;
+
+    // Find three errors of row r in B_{j+1} that complete to {errors, d, e, 255} with d, e in B_j
+    do begin
+      foreach (pos[i]) pos[i] = $urandom_range(254, 128);
+    end while (pos[0] == pos[1] || pos[1] == pos[2] || pos[0] == pos[2] || !mgw_gf::weight_six(
+        pos[0], pos[1], pos[2], d, e
+    ) || e >= 128);
+    $display("%s: row %0d of pair %0d, errors at %0d %0d %0d, miscorrection onto %0d %0d and 255",
+             name, r, j + 1, pos[0], pos[1], pos[2], d, e);
+
+    // Send strong zero blocks with the three errors and a weak overall parity bit
+    cfg.scale = 'h10;
+    cfg.w = '{4, 4, 4, 4, 4, 4};
+    cfg.t = '{6, 6, 6, 6, 6, 6};
+    set_cfg(cfg);
+    for (int b = 0; b < 8; b++) begin
+      mgw_frame block = new_block("row check");
+      foreach (block.code[i]) block.code[i] = 0;
+      for (int i = 0; i < SC_BITS; i++) block.llr[i] = 7;
+      if (b == j + 1) begin
+        foreach (pos[i]) block.llr[r*128+pos[i]-128] = -7;
+        block.llr[r*128+127] = 1;
+      end
+      blocks.push_back(block);
+    end
+    send_all(blocks);
+    finish(8);
+    begin
+      mgw_sc_item item = env.results[j];
+      if (item.res[SC_RES_ROW_CHECK] != 1 || item.status[`MGW_STS_FAILS] != 0)
+        fail($sformatf(
+             "model gives row check %0d and %0d fails for B_%0d; construction did not hold",
+             item.res[SC_RES_ROW_CHECK],
+             item.status[`MGW_STS_FAILS],
+             j
+             ));
+      if (!item.status[`MGW_STS_UNCORR]) fail("B_j left without the uncorrectable flag");
+    end
+  endtask
+
+  // Egress stalls inner the tolerance at the line rate, then past it
+  task test_egress_stall();
+    int     stalls      [2] = '{90, 420};
+    int     at          [2] = '{10, 50};
+    int     count = 100;
+    longint start;
+    env.watchdog = 40000;
+    foreach (stalls[s]) begin
+      mgw_frame blocks                     [$];
+      int       drops = env.drops_egress;
+      int       first = env.results.size();
+      channel_chain(count, noisy_snr(), blocks, "stall");
+      foreach (blocks[i]) spread(blocks[i], i % 5 == 0 ? 2 : 3);
+      start = env.cyc;
+      fork
+        send_all(blocks);
+
+        // Stall at blocks 10 and 50, leaving 40 blocks of line-rate gaps to catch up
+        foreach (at[k]) begin
+          wait_cycle(start + at[k] * 35);
+          env.sink.hold = 1;
+          repeat (stalls[s]) @(posedge vif.clk);
+          env.sink.hold = 0;
+        end
+      join
+      env.drain(100);
+      $display("%s: two stalls of %0d cycles, %0d blocks dropped at egress, last latency %0d",
+               name, stalls[s], env.drops_egress - drops,
+               env.results[env.results.size()-1].t_first - env.results[env.results.size()-1].t0);
+      if (s == 0 && env.drops_egress != 0) fail("stalls inner the tolerance dropped blocks");
+      if (s == 0 && env.results[env.results.size()-1].t_first -
+          env.results[env.results.size()-1].t0 != `MGW_LATENCY_S)
+        fail("latency did not recover after the stalls");
+      if (s == 1 && env.drops_egress == drops) fail("stalls past the tolerance dropped nothing");
+    end
+    finish(2 * count - env.drops_egress);
+  endtask
+
+  // Send frames of one mode back to back, six-iteration frames at their full rate
+  task send_mode(mgw_run_mode_e mode, int count);
+    mgw_frame frames[$];
+    if (mode == MODE_STAIR) begin
+      channel_chain(count, noisy_snr(), frames, "mode change");
+      foreach (frames[i]) spread(frames[i], $urandom_range(8, 0));
+    end else begin
+      for (int i = 0; i < count; i++) begin
+        frames.push_back(top.channel_frame(0, hard ? 800 : 650, "mode change"));
+        frames[i].gap_before = mode == MODE_SIX ? 70 : $urandom_range(10, 0);
+      end
+    end
+    send_all(frames);
+  endtask
+
+  // Change between every pair of modes under traffic, with backpressure when stall is set
+  task test_mode_change(bit stall);
+    mgw_run_mode_e order[7] = '{
+        MODE_STAIR,
+        MODE_FOUR,
+        MODE_STAIR,
+        MODE_SIX,
+        MODE_FOUR,
+        MODE_SIX,
+        MODE_STAIR
+    };
+    int mode_drops = 0;
+    env.watchdog = 60000;
+    foreach (order[m]) begin
+      mgw_sc_cfg cfg = order[m] == MODE_STAIR ? stair_cfg() : product_cfg(order[m] == MODE_SIX);
+      int        count = order[m] == MODE_STAIR ? 40 : 6;
+      set_cfg(cfg);
+      $display("%s: change to %s", name, order[m].name());
+
+      // Keep sending the new mode while the old one drains
+      fork
+        send_mode(order[m], count);
+        if (stall) begin
+          env.sink.hold = 1;
+          repeat ($urandom_range(300, 100)) @(posedge vif.clk);
+          env.sink.hold = 0;
+        end
+      join
+    end
+    finish(env.results.size());
+    if (env.drops_mode == 0) fail("no start of frame was dropped for its mode");
+    foreach (order[m]) begin
+      bit seen = 0;
+      foreach (env.results[i]) if (env.results[i].mode == order[m]) seen = 1;
+      if (!seen) fail($sformatf("no %s frame came out", order[m].name()));
+    end
+    $display("%s: %0d frames and blocks out, %0d dropped for their mode", name, env.results.size(),
+             env.drops_mode);
+  endtask
+
+  // rst_n and presetn in mid-chain, each followed by an access in the first cycle
+  task test_resets();
+    mgw_frame        blocks[$];
+    bit       [31:0] data;
+    bit              error;
+    int              first;
+    env.watchdog = 30000;
+
+    // Reset the datapath in mid-chain and start a block in the first cycle after
+    channel_chain(20, noisy_snr(), blocks, "before rst_n");
+    fork
+      begin
+        fork
+          send_all(blocks);
+          repeat (14 * 32 + 10) @(posedge vif.clk);
+        join_any
+        disable fork;
+      end
+    join
+    $display("%s: rst_n in mid-chain after %0d blocks out", name, env.results.size());
+    top.pulse_rst_n(4);
+    blocks.delete();
+    channel_chain(10, noisy_snr(), blocks, "after rst_n");
+    first = env.items.size();
+    send_all(blocks);
+    if (env.items[first].seq != 0 || env.items[first].t0 != env.reset_release + 1)
+      fail("the block after rst_n was not accepted in the first cycle with seq 0");
+    env.drain(100);
+
+    // Reset the register file in mid-chain, read CTRL in the first cycle after, and keep sending
+    // Counters restart at presetn, so this part is checked by the scoreboard alone.
+    blocks.delete();
+    channel_chain(30, noisy_snr(), blocks, "around presetn");
+    fork
+      send_all(blocks);
+      begin
+        repeat (10 * 32 + 5) @(posedge vif.clk);
+        top.pulse_presetn(3);
+        env.apb.transfer(1'b0, 12'h008, 32'd0, 4'd0, data, error);
+        if (data != 32'h144 || error) fail($sformatf("CTRL reads 0x%08h after presetn", data));
+      end
+    join
+    env.drain(100);
+    $display("%s: after presetn, %0d dropped for their mode, %0d framing errors", name,
+             env.drops_mode, env.framing_errors);
+    if (env.drops_mode == 0) fail("no block was dropped for its mode after presetn");
+
+    // Return to the mode and run a chain with the counters checked
+    set_cfg(stair_cfg());
+    env.baseline();
+    blocks.delete();
+    channel_chain(10, noisy_snr(), blocks, "after presetn");
+    send_all(blocks);
+    finish(10);
+  endtask
+
+  // Ties, zero LLRs and errors confined to the parity columns
+  task test_corners();
+    mgw_frame blocks[$];
+    env.watchdog = 20000;
+
+    // Zero LLRs and equal magnitudes
+    channel_chain(10, noisy_snr(), blocks, "ties and zeros");
+    foreach (blocks[b])
+      for (int i = 0; i < SC_BITS; i++) begin
+        int choice = $urandom_range(9, 0);
+        if (choice == 0) blocks[b].llr[i] = 0;
+        else if (choice < 4) blocks[b].llr[i] = blocks[b].llr[i] < 0 ? -4 : 4;
+      end
+    send_all(blocks);
+    env.drain(100);
+
+    // Errors in columns 111 to 127 only, at most one a row
+    set_cfg(stair_cfg());
+    blocks.delete();
+    codeword_chain(10, 6, 31, blocks, "parity errors");
+    foreach (blocks[b])
+      for (int r = 0; r < 128; r += 3) begin
+        int i = r * 128 + $urandom_range(127, 111);
+        blocks[b].llr[i] = mgw_frame::signed_llr(!blocks[b].code[i], $urandom_range(6, 1));
+      end
+    send_all(blocks);
+    finish(20);
+  endtask
+endclass
