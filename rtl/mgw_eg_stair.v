@@ -147,6 +147,7 @@ module mgw_eg_stair (
   wire kept = decide && !held_reg[slot];
   wire [`MGW_STAMP_W-1:0] target = stamp_reg + LAUNCH;
   wire [`MGW_STAMP_W-1:0] time_next = time_now + 1'b1;
+  wire [`MGW_STAMP_W-1:0] age_next = time_next - stamp_reg;
 
   // Launch the oldest block from its due time, once the block before it has left
   wire [SLOT_W-1:0] head_slot = order_reg[head_reg];
@@ -282,6 +283,8 @@ module mgw_eg_stair (
   end
 
   // Mark waiting blocks due from the cycle of their launch
+  // A block kept after its launch time is due at once, so that a late copy cannot stall the
+  // blocks behind it.
   wire [SLOTS-1:0] due_next;
 
   genvar i;
@@ -311,7 +314,7 @@ module mgw_eg_stair (
       if (kept) begin
         held_reg[slot] <= 1'b1;
         waiting_reg[slot] <= 1'b1;
-        due_reg[slot] <= (time_next == target);
+        due_reg[slot] <= (age_next >= LAUNCH);
         tail_reg <= tail_reg + 1'b1;
       end
     end

@@ -10,3 +10,4 @@ rtl/mgw_egress.v
 dv/checkers/mgw_egress_chk.sv
 dv/checkers/mgw_eg_queue_chk.sv
 dv/unit/egress/tb_egress.sv
+dv/unit/egress/tb_egress_stair.sv

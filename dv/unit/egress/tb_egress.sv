@@ -150,6 +150,15 @@ module tb_egress;
       .ev_drop_egress    ()
   );
 
+  // Run the staircase testbench beside the product one
+  wire stair_done;
+  integer stair_errors;
+
+  tb_egress_stair u_stair (
+      .done  (stair_done),
+      .errors(stair_errors)
+  );
+
   // Multiply in GF(2^8)
   function automatic [7:0] gf_mul(input [7:0] a, input [7:0] b);
     integer i;
@@ -322,15 +331,15 @@ module tb_egress;
       done_valid <= 1'b0;
     end
     if (status_pipe[LEAD-1] >= 0) begin
-      status_valid <= 1'b1;
+      status_valid  <= 1'b1;
       status_halves <= f_halves[status_pipe[LEAD-1]];
-      status_early <= f_early[status_pipe[LEAD-1]];
-      status_fails <= f_fails[status_pipe[LEAD-1]];
+      status_early  <= f_early[status_pipe[LEAD-1]];
+      status_fails  <= f_fails[status_pipe[LEAD-1]];
     end else begin
-      status_valid <= 1'b0;
+      status_valid  <= 1'b0;
       status_halves <= $urandom;
-      status_early <= $urandom;
-      status_fails <= $urandom;
+      status_early  <= $urandom;
+      status_fails  <= $urandom;
     end
     for (stage = LEAD - 1; stage > 0; stage = stage - 1) status_pipe[stage] = status_pipe[stage-1];
     status_pipe[0] = push_id;
@@ -401,7 +410,9 @@ module tb_egress;
         if (first_read_cycle < 0 || first_read_set != f_set[id] ||
             first_read_cycle > cycle - LEAD ||
             (cycle != last_end + 1 && first_read_cycle != cycle - LEAD) ||
-            first_read_cycle + LEAD < f_stamp_cycle[id] + launch_of(f_mode[id])) begin
+            first_read_cycle + LEAD < f_stamp_cycle[id] + launch_of(
+                f_mode[id]
+            )) begin
           $error("frame %0d launched in cycle %0d after its stripe 0 read in cycle %0d set %0d",
                  id, cycle, first_read_cycle, first_read_set);
           errors = errors + 1;
@@ -727,6 +738,8 @@ module tb_egress;
       $error("no frame was read ahead of a launch held by backpressure");
       errors = errors + 1;
     end
+    wait (stair_done);
+    errors = errors + stair_errors;
     if (errors != 0) $fatal(1, "tb_egress: %0d errors", errors);
     $display("PASS tb_egress");
     $finish;
