@@ -504,3 +504,293 @@ bind mgw_sched mgw_sched_chk u_sched_chk (
     .status_halves  (status_halves),
     .status_early   (status_early)
 );
+
+// Staircase step checker
+// The step times come from sc_done and chain_break alone, as the contract between ingress and
+// the scheduler gives them, and the reads, copies and flush end are held to them.
+module mgw_sched_stair_chk (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       sc_done,
+    input logic [`MGW_SC_BLOCK_W-1:0] fill_rec_block,
+    input logic                       chain_break,
+    input logic                       flush_end,
+    input logic                       rd_req_valid,
+    input logic [     `MGW_TAG_W-1:0] rd_req_tag,
+    input logic                       copy_valid,
+    input logic [`MGW_SC_BLOCK_W-1:0] copy_block,
+    input logic                       copy_status_valid
+);
+
+  localparam int TAG_W = `MGW_TAG_W;
+  localparam int REQ_LEAD = `MGW_FB_REQ_LEAD;
+  localparam int WRITE_LAT = `MGW_FB_RD_LAT + `MGW_LANE_LAT + `MGW_FB_WR_LAT;
+  localparam int BLOCKS = 16;
+  localparam int SLOT = `MGW_SC_SLOT;
+  localparam int STEP = `MGW_SC_STEP;
+  localparam int NEAR = 4 * SLOT - 1;
+  localparam int COPY_NOTICE = 3;
+  localparam int STATUS_LAG = 7;
+  localparam int FLUSH_STEPS = `MGW_SC_FLUSH_STEPS;
+
+  // Slot and step offset of decode d, from the slot order k-4, k-2, k, k-5
+  localparam int DECODE_SLOT[4] = '{2, 1, 0, 3};
+  localparam int DECODE_STEP[4] = '{0, 2, 4, 5};
+
+  typedef logic [31:0] cycle_t;
+
+  // Follow each request to the cycle of its RAM read
+  logic [REQ_LEAD:1] req_valid_pipe;
+  logic [TAG_W-1:0] req_tag_pipe[1:REQ_LEAD];
+  logic rd_valid;
+  logic [TAG_W-1:0] rd_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_pipe <= '0;
+    end else begin
+      req_valid_pipe[1] <= rd_req_valid && rd_req_tag[`MGW_TAG_STAIR];
+      for (int stage = 2; stage <= REQ_LEAD; stage++)
+      req_valid_pipe[stage] <= req_valid_pipe[stage-1];
+    end
+    req_tag_pipe[1] <= rd_req_tag;
+    for (int stage = 2; stage <= REQ_LEAD; stage++) req_tag_pipe[stage] <= req_tag_pipe[stage-1];
+  end
+
+  assign rd_valid = req_valid_pipe[REQ_LEAD];
+  assign rd_tag   = req_tag_pipe[REQ_LEAD];
+
+  // Name the fields of a read
+  logic [3:0] rd_pair;
+  logic [3:0] rd_prev;
+  logic [3:0] rd_half;
+  logic [3:0] rd_stripe4;
+  logic [1:0] rd_decode;
+  logic [2:0] rd_stripe;
+  logic [6:0] rd_slot_id;
+  logic [3:0] rd_step;
+  cycle_t rd_due;
+
+  always_comb begin
+    rd_pair    = rd_tag[`MGW_TAG_PAIR];
+    rd_prev    = rd_pair - 4'd1;
+    rd_half    = rd_tag[`MGW_TAG_HALF];
+    rd_stripe4 = rd_tag[`MGW_TAG_STRIPE];
+    rd_decode  = rd_half[1:0];
+    rd_stripe  = rd_stripe4[2:0];
+    rd_slot_id = {rd_tag[`MGW_TAG_FORCE], rd_decode, rd_pair};
+    rd_step    = rd_pair + 4'(DECODE_STEP[rd_decode]);
+  end
+
+  // Chain and step times
+  cycle_t cycle;
+  logic chain_live;
+  logic [3:0] last_block;
+  logic [2:0] span;
+  cycle_t last_done;
+  logic flush_pend;
+  cycle_t flush_last;
+  cycle_t step_time[BLOCKS];
+  logic [BLOCKS-1:0] step_live;
+  logic [BLOCKS-1:0] step_copy;
+
+  // Block writes, with the slot that wrote each block last
+  cycle_t write_time[BLOCKS];
+  logic [6:0] writer[BLOCKS];
+  logic [BLOCKS-1:0] written;
+
+  // Reads of the last NEAR - 1 cycles, which cover every slot that starts less than three slots
+  // before the current one
+  logic [NEAR-1:1] near_valid;
+  logic [3:0] near_pair[1:NEAR-1];
+  logic [2:0] near_stripe[1:NEAR-1];
+  logic [6:0] near_slot_id[1:NEAR-1];
+
+  // Copies
+  logic copy_missing;
+  logic copy_wrong;
+  logic copy_early;
+
+  always_comb begin
+    copy_missing = 1'b0;
+    for (int step = 0; step < BLOCKS; step++) begin
+      if (step_live[step] && step_copy[step] && cycle == step_time[step] + `MGW_SC_COPY_OFS - COPY_NOTICE &&
+          !(copy_valid && copy_block == 4'(step - 6)))
+        copy_missing = 1'b1;
+    end
+    copy_wrong = copy_valid && !(step_live[4'(copy_block + 6)] && step_copy[4'(copy_block + 6)] &&
+                                 cycle == step_time[4'(copy_block + 6)] + `MGW_SC_COPY_OFS - COPY_NOTICE);
+    copy_early = copy_valid && written[copy_block] &&
+        !(write_time[copy_block] < cycle + COPY_NOTICE);
+  end
+
+  // Reads
+  logic read_late;
+  logic read_shared;
+  logic read_early;
+  logic read_first;
+  logic read_force;
+
+  always_comb begin
+    read_late = rd_valid && !(step_live[rd_step] &&
+                              cycle == step_time[rd_step] + SLOT * DECODE_SLOT[rd_decode] + rd_stripe);
+    // Slot 3 of a step reads pair k-5 from 17 cycles after slot 0 has read pair k-4, which is
+    // safe because the stripes of slot 0 are written back by then, so the rule is taken on the
+    // slot starts.
+    read_shared = 1'b0;
+    for (int age = 1; age < NEAR; age++) begin
+      if (rd_valid && near_valid[age] && age + near_stripe[age] - rd_stripe < 3 * SLOT) begin
+        if (near_pair[age] == rd_pair) begin
+          if (near_slot_id[age] != rd_slot_id || age >= SLOT) read_shared = 1'b1;
+        end else if (near_pair[age] == rd_pair + 4'd1 || near_pair[age] == rd_prev) begin
+          read_shared = 1'b1;
+        end
+      end
+    end
+    read_early = rd_valid &&
+        ((written[rd_prev] && writer[rd_prev] != rd_slot_id && !(cycle > write_time[rd_prev])) ||
+         (written[rd_pair] && writer[rd_pair] != rd_slot_id && !(cycle > write_time[rd_pair])));
+    read_first = rd_valid && rd_stripe == 3'd0 &&
+        (rd_tag[`MGW_TAG_FIRST_LO] != !written[rd_prev] ||
+         rd_tag[`MGW_TAG_FIRST_HI] != !written[rd_pair]);
+    read_force = rd_valid && rd_tag[`MGW_TAG_FORCE] &&
+        (rd_tag[`MGW_TAG_WE_HI] || rd_decode != 2'd0 || !rd_tag[`MGW_TAG_FIRST_LO]);
+  end
+
+  // Follow the chain, the steps and the writes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle      <= '0;
+      chain_live <= 1'b0;
+      span       <= '0;
+      flush_pend <= 1'b0;
+      step_live  <= '0;
+      written    <= '0;
+      near_valid <= '0;
+    end else begin
+      cycle <= cycle + 1;
+
+      // Record each read and its write-back
+      near_valid[1]   <= rd_valid;
+      near_pair[1]    <= rd_pair;
+      near_stripe[1]  <= rd_stripe;
+      near_slot_id[1] <= rd_slot_id;
+      for (int age = 2; age < NEAR; age++) begin
+        near_valid[age]   <= near_valid[age-1];
+        near_pair[age]    <= near_pair[age-1];
+        near_stripe[age]  <= near_stripe[age-1];
+        near_slot_id[age] <= near_slot_id[age-1];
+      end
+      if (rd_valid && rd_tag[`MGW_TAG_WE_LO]) begin
+        written[rd_prev]    <= 1'b1;
+        writer[rd_prev]     <= rd_slot_id;
+        write_time[rd_prev] <= cycle + WRITE_LAT;
+      end
+      if (rd_valid && rd_tag[`MGW_TAG_WE_HI]) begin
+        written[rd_pair]    <= 1'b1;
+        writer[rd_pair]     <= rd_slot_id;
+        write_time[rd_pair] <= cycle + WRITE_LAT;
+      end
+
+      // Step k of a completed block starts at t_last + 5
+      if (sc_done) begin
+        automatic logic [2:0] span_new = !chain_live ? 3'd0 : (span == 3'd7) ? span : span + 3'd1;
+        chain_live                <= 1'b1;
+        last_block                <= fill_rec_block;
+        last_done                 <= cycle;
+        span                      <= span_new;
+        step_time[fill_rec_block] <= cycle + 4;
+        step_live[fill_rec_block] <= 1'b1;
+        step_copy[fill_rec_block] <= span_new >= 3'd6;
+        written[fill_rec_block]   <= 1'b0;
+      end
+
+      // A break runs steps e+1 .. e+6 from max(T_e + 32, X + 5), one every 32 cycles
+      if (chain_break && chain_live) begin
+        automatic cycle_t first = step_time[last_block] + STEP;
+        if (cycle + 4 > first) first = cycle + 4;
+        for (int m = 1; m <= FLUSH_STEPS; m++) begin
+          step_time[4'(last_block+m)] <= first + STEP * (m - 1);
+          step_live[4'(last_block+m)] <= 1'b1;
+          step_copy[4'(last_block+m)] <= 32'(span) + m >= 6;
+        end
+        flush_last <= first + STEP * (FLUSH_STEPS - 1);
+        flush_pend <= 1'b1;
+        chain_live <= 1'b0;
+      end
+      if (flush_pend && cycle + 1 == flush_last) flush_pend <= 1'b0;
+    end
+  end
+
+  // Steps
+  a_step_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && sc_done && chain_live |-> cycle - last_done >= STEP && cycle - last_done <= STEP + 16 &&
+      fill_rec_block == last_block + 4'd1)
+  else $error("staircase blocks of one chain completed outside 32 to 48 cycles or out of order");
+
+  a_quiet_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && flush_pend |-> !sc_done)
+  else $error("staircase block completed during a flush");
+
+  a_break_chain :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && chain_break |-> chain_live)
+  else $error("chain break without a chain");
+
+  a_flush_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n |-> flush_end == (flush_pend && cycle + 1 == flush_last))
+  else $error("flush_end not in the cycle before the last flush step");
+
+  // Reads
+  a_read_step :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !read_late)
+  else $error("staircase read outside its slot of step T_k = t_last + 5 or of the flush");
+
+  a_read_pairs :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !read_shared)
+  else $error("reads from pairs that share a block in slots less than 24 cycles apart");
+
+  a_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !read_early)
+  else $error("pair read before the write-back of the decode that last wrote one of its blocks");
+
+  a_read_first :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !read_first)
+  else $error("first-decode flag differs from whether the half's block has been written");
+
+  a_read_force :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !read_force)
+  else $error("forced slot that writes B_p, reads state or is not a first decode");
+
+  // Copies
+  a_copy_time :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !copy_wrong && !copy_missing)
+  else $error("egress copy of B_j not commanded exactly in C_j - 3, C_j = T_{j+6} + 48");
+
+  a_copy_final :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> !copy_early)
+  else $error("egress copy of B_j before its last write-back");
+
+  a_copy_status :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && cycle >= STATUS_LAG |->
+    copy_status_valid == $past(
+      copy_valid, STATUS_LAG
+  ))
+  else $error("copy status not 7 cycles after its command");
+
+endmodule
+
+bind mgw_sched mgw_sched_stair_chk u_sched_stair_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .sc_done          (sc_done),
+    .fill_rec_block   (fill_rec_block),
+    .chain_break      (chain_break),
+    .flush_end        (flush_end),
+    .rd_req_valid     (rd_req_valid),
+    .rd_req_tag       (rd_req_tag),
+    .copy_valid       (copy_valid),
+    .copy_block       (copy_block),
+    .copy_status_valid(copy_status_valid)
+);
