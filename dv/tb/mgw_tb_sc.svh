@@ -82,21 +82,21 @@ class mgw_sc_item;
   longint               t0;
   mgw_run_mode_e        mode;
   mgw_sc_cfg            cfg;
-  mgw_sc_fate_e         fate            = SC_FILL;
-  int                   number          = -1;
-  int                   beat            = 0;
-  int                   chain           = -1;
-  int                   position        = -1;
-  longint               t_last          = -1;
-  longint               t_step          = -1;
-  longint               t_copy          = -1;
-  longint               t_leave         = -1;
-  longint               t_beat28        = -1;
-  longint               t_first         = -1;
-  byte                  llr       [];
-  byte                  info      [];
-  int                   res       [24];
-  bit                   finished        = 0;
+  mgw_sc_fate_e         fate = SC_FILL;
+  int                   number = -1;
+  int                   beat = 0;
+  int                   chain = -1;
+  int                   position = -1;
+  longint               t_last = -1;
+  longint               t_step = -1;
+  longint               t_copy = -1;
+  longint               t_leave = -1;
+  longint               t_beat28 = -1;
+  longint               t_first = -1;
+  byte                  llr[];
+  byte                  info[];
+  int                   res[24];
+  bit                   finished = 0;
   bit            [31:0] status;
 
   function bit holds(longint t);
@@ -132,63 +132,63 @@ class mgw_sc_env;
   mgw_source              src;
   mgw_sink                sink;
   mgw_apb                 apb;
-  longint                 cyc                             = 0;
-  longint                 watchdog                        = 100000;
-  bit                     verbose                         = 0;
+  longint                 cyc = 0;
+  longint                 watchdog = 100000;
+  bit                     verbose = 0;
 
   // Track the register file
-  mgw_sc_cfg              shadow                          = new();
-  mgw_sc_cfg              active                          = new();
-  bit                     pending                         = 0;
-  bit               [5:0] irq_enable                      = 0;
+  mgw_sc_cfg              shadow = new();
+  mgw_sc_cfg              active = new();
+  bit                     pending = 0;
+  bit               [5:0] irq_enable = 0;
 
   // Track the datapath
-  mgw_sc_item             items            [          $];
+  mgw_sc_item             items[$];
   mgw_sc_item             filling;
-  mgw_sc_item             out_q            [          $];
-  mgw_sc_item             model_q          [          $];
-  mgw_sc_item             by_number[int];
-  mgw_run_mode_e          running                         = MODE_FOUR;
-  int                     seq_next                        = 0;
-  int                     sof_count                       = 0;
-  int                     number_next                     = 0;
-  bit                     rst_prev                        = 0;
-  longint                 reset_release                   = 0;
-  longint                 last_in_beat                    = 0;
-  longint                 last_out_beat                   = 0;
-  bit                     ready_fell                      = 0;
+  mgw_sc_item             out_q[$];
+  mgw_sc_item             model_q[$];
+  mgw_sc_item             by_slot[int];
+  mgw_run_mode_e          running = MODE_FOUR;
+  int                     seq_next = 0;
+  int                     sof_count = 0;
+  int                     number_next = 0;
+  bit                     rst_prev = 0;
+  longint                 reset_release = 0;
+  longint                 last_in_beat = 0;
+  longint                 last_out_beat = 0;
+  bit                     ready_fell = 0;
 
   // Track the open chain and the flush
-  mgw_sc_item             chain            [          $];
-  longint                 steps            [          $];
-  int                     chain_id                        = -1;
-  bit                     chain_open                      = 0;
-  longint                 last_start                      = 0;
-  longint                 flush_x                         = -1;
-  longint                 flush_end                       = -1;
+  mgw_sc_item             chain[$];
+  longint                 steps[$];
+  int                     chain_id = -1;
+  bit                     chain_open = 0;
+  longint                 last_start = 0;
+  longint                 flush_x = -1;
+  longint                 flush_end = -1;
 
   // Assemble output frames
-  bit                     out_started                     = 0;
-  int                     out_beat                        = 0;
-  longint                 out_first                       = 0;
-  longint                 prev_leave                      = -100000;
-  byte                    out_info         [         ];
+  bit                     out_started = 0;
+  int                     out_beat = 0;
+  longint                 out_first = 0;
+  longint                 prev_leave = -100000;
+  byte                    out_info[];
 
   // Tally events since the baseline
-  int                     completed                       = 0;
-  int                     framing_errors                  = 0;
-  int                     breaks                          = 0;
-  int                     drops_flush                     = 0;
-  int                     drops_mode                      = 0;
-  int                     drops_egress                    = 0;
-  int                     uncorrectable_out               = 0;
-  longint                 sum              [SC_COUNTERS];
-  mgw_sc_item             results          [          $];
-  int                     latency_min                     = 1 << 30;
-  int                     latency_max                     = 0;
-  int                     exact_count                     = 0;
-  int                     behind_count                    = 0;
-  longint unsigned        base             [SC_COUNTERS];
+  int                     completed = 0;
+  int                     framing_errors = 0;
+  int                     breaks = 0;
+  int                     drops_flush = 0;
+  int                     drops_mode = 0;
+  int                     drops_egress = 0;
+  int                     uncorrectable_out = 0;
+  longint                 sum[SC_COUNTERS];
+  mgw_sc_item             results[$];
+  int                     latency_min = 1 << 30;
+  int                     latency_max = 0;
+  int                     exact_count = 0;
+  int                     behind_count = 0;
+  longint unsigned        base[SC_COUNTERS];
 
   function new(virtual mgw_tb_if vif, bit hard);
     this.vif  = vif;
@@ -410,8 +410,7 @@ class mgw_sc_env;
     item.beat = 1;
     if (item.stair()) begin
       item.number = number_next++;
-      by_number[item.number] = item;
-      last_start = cyc;
+      last_start  = cyc;
     end
     if (vif.llr_tlast) abort(item, "one-beat frame");
   endfunction
@@ -447,12 +446,16 @@ class mgw_sc_env;
   endfunction
 
   // Decide the egress copies due in this cycle
+  // A slot is busy while the last block copied into it has not shown beat 28. That block is
+  // j - 8 unless j - 8 was itself dropped, after a stall of about eight block periods.
   function void copy_step();
     for (int i = 0; i < out_q.size(); i++) begin
       mgw_sc_item item = out_q[i];
       mgw_sc_item holder;
+      int         slot;
       if (!item.stair() || item.t_copy != cyc) continue;
-      if (by_number.exists(item.number - 8)) holder = by_number[item.number-8];
+      slot = item.number % `MGW_SC_STORE_SLOTS;
+      if (by_slot.exists(slot)) holder = by_slot[slot];
       if (holder != null && holder.fate inside {SC_KEPT, SC_OUT} &&
           (holder.t_beat28 < 0 || holder.t_beat28 > cyc - 1)) begin
         item.fate    = SC_DROP_EGRESS;
@@ -462,7 +465,7 @@ class mgw_sc_env;
         i--;
         note($sformatf(
              "egress: %s dropped at its copy, slot still holds seq %0d", item.text(), holder.seq));
-      end
+      end else by_slot[slot] = item;
     end
   endfunction
 
@@ -633,7 +636,7 @@ class mgw_sc_env;
     filling = null;
     out_q.delete();
     model_q.delete();
-    by_number.delete();
+    by_slot.delete();
     chain.delete();
     steps.delete();
     chain_open  = 0;
