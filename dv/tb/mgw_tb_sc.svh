@@ -676,6 +676,27 @@ class mgw_sc_env;
     end
   endtask
 
+  // Start the monitor and the sink, after the caller has stopped the product scoreboard
+  task start();
+    verbose = $test$plusargs("VERBOSE");
+    fork
+      monitor();
+      sink.run();
+    join_none
+    repeat (2) @(posedge vif.clk);
+  endtask
+
+  // Send one block of LLRs in A6 order (llr[r*128 + c]), or of input bits in the hard build
+  task send_block(byte llr[], int gap = 0, string label = "block");
+    mgw_frame block = new();
+    block.beats      = `MGW_SC_BEATS;
+    block.tlast_beat = `MGW_SC_BEATS - 1;
+    block.gap_before = gap;
+    block.label      = label;
+    for (int i = 0; i < SC_BITS; i++) block.llr[i] = hard ? (llr[i][0] ? -1 : 1) : llr[i];
+    src.send(block);
+  endtask
+
   // Read every counter through a snapshot
   task read_counters(output longint unsigned counters[SC_COUNTERS]);
     bit [31:0] low;

@@ -22,20 +22,20 @@ class mgw_sc_tests;
     taken = test_name.len() > 3 && test_name.substr(0, 2) == "sc_";
     if (!taken) return;
 
-    // Stop the product scoreboard and sink, which cannot follow blocks, before starting our own
-    disable fork;
     tests = new(top);
+    take_over(tests.env);
     tests.run(test_name);
+  endtask
+
+  // Stop the product scoreboard and sink, which cannot follow blocks, and start env in their place
+  // Every process the caller has forked is stopped with them.
+  static task take_over(mgw_sc_env env);
+    disable fork;
+    env.start();
   endtask
 
   task run(string test_name);
     name = test_name;
-    env.verbose = $test$plusargs("VERBOSE");
-    fork
-      env.monitor();
-      env.sink.run();
-    join_none
-    repeat (2) @(posedge vif.clk);
     set_cfg(stair_cfg());
     env.baseline();
     case (name)
