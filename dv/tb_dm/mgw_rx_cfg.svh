@@ -2,6 +2,7 @@
 
 class mgw_rx_dec_cfg;
   int mode = 0;
+  int stair = 0;
   int iters = 4;
   int window = 4;
   int early = 1;
@@ -24,6 +25,7 @@ class mgw_rx_dec_cfg;
   function mgw_rx_dec_cfg copy();
     copy = new();
     copy.mode = mode;
+    copy.stair = stair;
     copy.iters = iters;
     copy.window = window;
     copy.early = early;
@@ -36,12 +38,19 @@ class mgw_rx_dec_cfg;
     return mode ? 6 : 4;
   endfunction
 
+  // Running mode: 0 four-iteration, 1 six-iteration, 2 staircase
+  function int run_mode();
+    return stair ? 2 : mode;
+  endfunction
+
   // Idle allowance and latency of a frame with this configuration
   function int idle_allowance();
+    if (stair) return `MGW_SC_GAP;
     return mode ? `MGW_IDLE_MAX_6 : `MGW_IDLE_MAX;
   endfunction
 
   function int latency();
+    if (stair) return `MGW_LATENCY_S;
     return mode ? `MGW_LATENCY_6 : `MGW_LATENCY;
   endfunction
 
@@ -76,8 +85,8 @@ class mgw_rx_dec_cfg;
   endfunction
 
   function string text();
-    return $sformatf("mode %0d N=%0d l=%0d es=%0d scale=0x%02h w=%0d,%0d,%0d,%0d,%0d,%0d T=%0d,%0d,%0d,%0d,%0d,%0d",
-                     mode ? 6 : 4, iters, window, early, scale, w[0], w[1], w[2], w[3], w[4], w[5],
+    return $sformatf("mode %0s N=%0d l=%0d es=%0d scale=0x%02h w=%0d,%0d,%0d,%0d,%0d,%0d T=%0d,%0d,%0d,%0d,%0d,%0d",
+                     stair ? "S" : mode ? "6" : "4", iters, window, early, scale, w[0], w[1], w[2], w[3], w[4], w[5],
                      t[0], t[1], t[2], t[3], t[4], t[5]);
   endfunction
 
@@ -86,6 +95,7 @@ class mgw_rx_dec_cfg;
     bit [31:0] word = 0;
     word[2:0] = iters[2:0];
     word[6:4] = window[2:0];
+    word[3] = stair[0];
     word[7] = mode[0];
     word[8] = early[0];
     return word;
@@ -111,7 +121,10 @@ class mgw_rx_dec_cfg;
   // mode bit written in the same byte, not the one in place before.
   function void write_ctrl(bit [31:0] word, bit [3:0] strobe = 4'hF);
     if (strobe[0]) begin
-      int limit = word[7] ? 6 : 4;
+      int limit;
+      if (word[3]) word[7] = 1'b0;
+      limit  = word[7] ? 6 : 4;
+      stair  = word[3];
       mode   = word[7];
       iters  = word[2:0];
       window = word[6:4];

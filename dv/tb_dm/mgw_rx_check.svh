@@ -58,6 +58,11 @@ class mgw_rx_frame;
   longint        done_at = -1;
   mgw_rx_expect  record;
 
+  // Staircase block: its LLRs and the step it starts
+  bit            block = 0;
+  byte           llr[];
+  longint        step_at = -1;
+
   // Cycle in which the frame gave its set back, or -1 while it holds it
   function longint freed_at();
     case (sched)
@@ -80,6 +85,8 @@ class mgw_rx_expect;
   int            res[24];
   bit [31:0]     status;
   mgw_rx_bits_t  sent;
+  bit            block = 0;
+  bit            modelled = 0;
 
   // Kept frames leave, dropped and aborted ones never do
   function mgw_rx_fate_e fate();
@@ -237,6 +244,30 @@ class mgw_rx_checker;
   int                  reads_free_at_edge = 0;
   int                  reads_busy_at_edge = 0;
 
+  // Staircase blocks: demapper framing, chain and flush
+  bit                  dm_stair_shadow = 0;
+  bit                  dm_stair_active = 0;
+  bit                  group_blocks = 0;
+  mgw_rx_frame         block_q[$];
+  mgw_rx_frame         fill_q[$];
+  mgw_rx_expect        model_q[$];
+  bit                  chain_open = 0;
+  longint              chain_last_start = -1;
+  longint              chain_last_step = -1;
+  longint              last_block_start = -1;
+  longint              flush_from = -1;
+  longint              flush_until = -1;
+  bit                  out_block = 0;
+  int                  blocks_pushed = 0;
+  int                  blocks_checked = 0;
+  int                  blocks_flush_dropped = 0;
+  int                  blocks_mode_dropped = 0;
+  int                  blocks_aborted = 0;
+  int                  chain_starts = 0;
+  int                  chain_breaks = 0;
+  int                  block_latency_exact = 0;
+  int                  uncorrectable_blocks = 0;
+
   // Output hold
   bit                  info_held = 0;
   bit [477:0]          info_held_data;
@@ -267,6 +298,7 @@ class mgw_rx_checker;
     dec_active     = new();
     dec_pending    = 0;
     dec_commit_at.delete();
+    dm_stair_shadow = 0;
   endfunction
 
   static function bit [31:0] merge(bit [31:0] old, bit [31:0] data, bit [3:0] strobe);
@@ -294,6 +326,7 @@ class mgw_rx_checker;
       if (offset == 12'h008) begin
         mgw_dm_dpi_set_shift(RX_SLOT_SHADOW,
                             merge(mgw_dm_dpi_get_shift(RX_SLOT_SHADOW), data, strobe) & 'hF);
+        if (strobe[RX_DM_STAIR_BIT/8]) dm_stair_shadow = data[RX_DM_STAIR_BIT];
       end else if (offset == 12'h00C) begin
         if (strobe[0] && (data[0] || data[1])) begin
           dm_pending = 1;
@@ -339,6 +372,7 @@ class mgw_rx_checker;
     demap_restart(resync, accepted);
     if (dm_pending && presetn_prev) begin
       mgw_dm_dpi_copy(RX_SLOT_ACTIVE, RX_SLOT_SHADOW);
+      dm_stair_active = dm_stair_shadow;
       dm_valid = 1;
       commits_applied++;
       table_id++;
@@ -350,6 +384,7 @@ class mgw_rx_checker;
       dm_pending_sys = 0;
     end
     group_demapped = dm_valid && presetn_prev;
+    group_blocks = dm_stair_active;
     groups_started++;
     if (group_demapped) groups_demapped++;
     else if (presetn_prev && vif.presetn) groups_discarded++;
@@ -602,7 +637,15 @@ class mgw_rx_checker;
     end
     if (!frames) return;
     for (int k = 0; k < RX_SYMS_PER_BEAT; k++) group_syms[beat*RX_SYMS_PER_BEAT+k] = data[32*k+:32];
-    if (group_demapped) begin
+    if (group_demapped && group_blocks) begin
+      demap_timing(beat, accepted);
+      for (int b = 0; b < RX_SC_BLOCKS; b++) begin
+        if (beat == llr_beat_at(RX_SC_BEATS * b + RX_SC_BEATS - 1) && open_frame != null &&
+            open_frame.frame == b)
+          block_finish(b, accepted);
+        if (beat == llr_beat_at(RX_SC_BEATS * b)) block_begin(b, accepted);
+      end
+    end else if (group_demapped) begin
       demap_timing(beat, accepted);
       case (beat)
         0:   frame_start(0, accepted);
@@ -618,6 +661,257 @@ class mgw_rx_checker;
       endcase
     end
     beat++;
+  endfunction
+
+  // Symbol beat of the group that completes LLR beat n
+  static function int llr_beat_at(int n);
+    return word_beat((8 * n + 7) / 9);
+  endfunction
+
+  // Open block b of the group where its first LLR beat is timed
+  function void block_begin(int b, longint accepted);
+    mgw_rx_frame frame = new();
+    frame.seq       = seq_next;
+    frame.group     = groups_started - 1;
+    frame.frame     = b;
+    frame.block     = 1;
+    frame.t_first   = accepted;
+    frame.sof_first = llr_valid[RX_SC_BEATS*b];
+    frame.sof_last  = frame.sof_first;
+    open_frame = frame;
+    sof_q.push_back(frame);
+    block_q.push_back(frame);
+    seq_next = (seq_next + 1) & 16'hFFFF;
+  endfunction
+
+  // Close block b once its last symbol is in, with its LLRs from the group's table
+  function void block_finish(int b, longint accepted);
+    mgw_rx_frame  frame = open_frame;
+    mgw_rx_expect record;
+    int           first = RX_SC_BITS * b;
+    open_frame     = null;
+    frame.t_last   = accepted;
+    frame.fill_end = llr_valid[RX_SC_BEATS*b+RX_SC_BEATS-1];
+    last_closed    = frame;
+    record = push_record(frame);
+    record.complete = 1;
+    record.block    = 1;
+    frame.llr = new[RX_SC_BITS];
+    for (int i = 0; i < RX_SC_BITS; i++) begin
+      int n = first + i;
+      int s = n / 6;
+      frame.llr[i] = hard ? byte'((mgw_dm_dpi_label(RX_SLOT_ACTIVE, group_syms[s]) >> (n % 6)) & 1) :
+                            byte'(mgw_dm_dpi_llr(RX_SLOT_ACTIVE, group_syms[s], n % 6));
+    end
+    if (check_sent && src != null && frame.group < src.started.size())
+      record.sent = src.started[frame.group].info[b];
+  endfunction
+
+  // Take the finished blocks of the model in chain order
+  function void model_pop();
+    byte info[RX_SC_INFO_BITS];
+    int  res[24];
+    while (mgw_rx_sc_pop(info, res)) begin
+      mgw_rx_expect record;
+      if (model_q.size() == 0) $fatal(1, "checker: the model finished a block that was not pushed");
+      record = model_q.pop_front();
+      if (res[1] != record.seq)
+        $fatal(1, "checker: the model finished seq %0d, seq %0d was next", res[1], record.seq);
+      foreach (info[i]) record.info[i] = info[i];
+      record.res      = res;
+      record.status   = res[0];
+      record.modelled = 1;
+      if (verbose)
+        $display("[%0d] checker: seq %0d from the model, status 0x%08h", cyc, record.seq,
+                 record.status);
+    end
+  endfunction
+
+  // End the chain at a break in cycle x and open the flush window up to F
+  function void break_chain(longint x, string why);
+    longint first_step = chain_last_step + `MGW_SC_STEP > x + `MGW_SC_FLUSH_LEAD ?
+        chain_last_step + `MGW_SC_STEP : x + `MGW_SC_FLUSH_LEAD;
+    flush_from  = x;
+    flush_until = first_step + `MGW_SC_STEP * (`MGW_SC_FLUSH_STEPS - 1);
+    chain_open  = 0;
+    chain_breaks++;
+    void'(mgw_rx_sc_end_chain());
+    model_pop();
+    $display("[%0d] checker: chain breaks in cycle %0d (%s), flush until %0d", cyc, x, why,
+             flush_until);
+  endfunction
+
+  // Apply the chain, flush and mode rules to the blocks of cycle t
+  function void block_cycle(longint t);
+    mgw_rx_frame still[$];
+
+    // Take block starts
+    while (block_q.size() > 0 && block_q[0].sof_first <= t) begin
+      mgw_rx_frame frame = block_q.pop_front();
+      if (frame.sof_first != t) $fatal(1, "checker: start of block seq %0d passed over", frame.seq);
+      if (!frame.started) $fatal(1, "checker: seq %0d reached the schedule before its settings", frame.seq);
+      if (t >= flush_from && t < flush_until) begin
+        frame.dropped = 1;
+        frame.sched   = RX_SCHED_DROP_MODE;
+        blocks_flush_dropped++;
+        $display("[%0d] checker: seq %0d (group %0d block %0d) dropped in the flush", cyc,
+                 frame.seq, frame.group, frame.frame);
+        continue;
+      end
+      still.delete();
+      foreach (held[i]) if (held[i].left_at < 0 || held[i].left_at >= t) still.push_back(held[i]);
+      held = still;
+      if (held.size() == 0) begin
+        if (frame.cfg.run_mode() != running_mode) mode_starts++;
+        running_mode = frame.cfg.run_mode();
+      end else if (frame.cfg.run_mode() != running_mode) begin
+        frame.dropped      = 1;
+        frame.mode_dropped = 1;
+        frame.sched        = RX_SCHED_DROP_MODE;
+        mode_drops++;
+        blocks_mode_dropped++;
+        $display("[%0d] checker: seq %0d (group %0d block %0d) in mode %0d dropped at its start, %0d held in mode %0d",
+                 cyc, frame.seq, frame.group, frame.frame, frame.cfg.run_mode(), held.size(),
+                 running_mode);
+        continue;
+      end
+      held.push_back(frame);
+      frame.sched = RX_SCHED_FILL;
+      fill_q.push_back(frame);
+      last_block_start = t;
+    end
+
+    // Complete blocks: a block in a product mode ends with tlast on beat 31 and is aborted
+    while (fill_q.size() > 0 && fill_q[0].fill_end >= 0 && fill_q[0].fill_end <= t) begin
+      mgw_rx_frame frame = fill_q.pop_front();
+      int          model_cfg[24];
+      if (frame.cfg.run_mode() != 2) begin
+        frame.aborted = 1;
+        frame.sched   = RX_SCHED_ABORT;
+        frame.left_at = frame.fill_end;
+        blocks_aborted++;
+        $display("[%0d] checker: seq %0d (group %0d block %0d) aborted by tlast on beat 31 in mode %0d",
+                 cyc, frame.seq, frame.group, frame.frame, frame.cfg.run_mode());
+        continue;
+      end
+      frame.sched = RX_SCHED_DECODE;
+      frame.step_at = frame.fill_end + `MGW_SC_STEP_LEAD;
+      frame.cfg.to_model(hard, model_cfg);
+      if (!chain_open) chain_starts++;
+      void'(mgw_rx_sc_push(frame.llr, model_cfg, frame.seq, !chain_open));
+      chain_open       = 1;
+      chain_last_start = frame.sof_first;
+      chain_last_step  = frame.step_at;
+      model_q.push_back(frame.record);
+      blocks_pushed++;
+      model_pop();
+    end
+
+    // Break the chain when no block starts within the period
+    if (chain_open && t == chain_last_start + `MGW_SC_PERIOD && last_block_start == chain_last_start)
+      break_chain(t, "timeout");
+  endfunction
+
+  // Tell whether the next output beat belongs to a block
+  function bit block_output_next();
+    if (out_beat != 0) return out_block;
+    foreach (expect_q[i]) if (expect_q[i].fate() == RX_FRAME_KEPT) return expect_q[i].block;
+    return 0;
+  endfunction
+
+  // Check one block output beat and the block at its last beat
+  function void block_output_step();
+    bit [33:0] user = vif.info_tuser;
+    if (out_beat == 0) first_beat_at = cyc;
+    if (user[0] !== (out_beat == 0) || user[1] !== 1'b1 || vif.info_tlast !== (out_beat == RX_SC_BEATS - 1))
+      $fatal(1, "checker: block output beat %0d has tuser %b tlast %b", out_beat, user[1:0],
+             vif.info_tlast);
+    if (out_beat != RX_SC_BEATS - 1 && user[33:2] !== 0)
+      $fatal(1, "checker: status set on block output beat %0d", out_beat);
+    if (vif.info_tdata[477:444] !== 0) $fatal(1, "checker: bits 477:444 of block beat %0d not zero", out_beat);
+    if ($isunknown(vif.info_tdata) || $isunknown(user)) $fatal(1, "checker: unknown output bits");
+    for (int i = 0; i < 4; i++)
+      for (int c = 0; c < 111; c++) out_info[(4*out_beat+i)*111+c] = vif.info_tdata[111*i+c];
+    if (out_beat < RX_SC_BEATS - 1) begin
+      out_beat++;
+      return;
+    end
+    out_beat  = 0;
+    out_block = 0;
+    finish_block(user[33:2]);
+  endfunction
+
+  function void finish_block(bit [31:0] status);
+    mgw_rx_expect record;
+    mgw_rx_frame  frame;
+    int           seq = status[15:0];
+    int           wrong = 0;
+    longint       due;
+    while (expect_q.size() > 0 && expect_q[0].seq != seq) skip_frame(expect_q.pop_front());
+    if (expect_q.size() == 0) $fatal(1, "checker: output block seq %0d was not expected", seq);
+    record = expect_q.pop_front();
+    frame  = record.source_frame;
+    if (record.fate() != RX_FRAME_KEPT || !record.block)
+      $fatal(1, "checker: seq %0d (group %0d unit %0d) left as a block, but it was %s", seq,
+             record.group, record.frame, !record.block ? "a frame" : record.fate().name());
+    if (!record.modelled)
+      $fatal(1, "checker: seq %0d left before the model finished it", seq);
+    frames_expected++;
+
+    // Time the first beat, exactly when the output ran free
+    due = frame.sof_first + frame.cfg.latency();
+    if (first_beat_at < due)
+      $fatal(1, "checker: seq %0d first beat %0d cycles after its start of frame, LAT_S is %0d", seq,
+             first_beat_at - frame.sof_first, frame.cfg.latency());
+    if (!first_beat_stalled && last_frame_out_at < due - `MGW_EG_OUT_LAT - 1) begin
+      if (first_beat_at != due || (frame_stalls == 0 && cyc != first_beat_at + RX_SC_BEATS - 1))
+        $fatal(1, "checker: seq %0d beats from %0d to %0d cycles after its start of frame, LAT_S is %0d",
+               seq, first_beat_at - frame.sof_first, cyc - frame.sof_first, frame.cfg.latency());
+      block_latency_exact++;
+    end
+    last_frame_out_at  = cyc;
+    first_beat_stalled = 0;
+    frame_stalls       = 0;
+    frame.left_at      = cyc;
+
+    if (status !== record.status)
+      $fatal(1, "checker: seq %0d (group %0d block %0d) status 0x%08h, model 0x%08h with %s", seq,
+             record.group, record.frame, status, record.status, frame.cfg.text());
+    for (int i = 0; i < RX_SC_INFO_BITS; i++) begin
+      if (out_info[i] != record.info[i]) begin
+        if (wrong < 4)
+          $display("checker: seq %0d row %0d column %0d is %0d, model %0d", seq, i / 111, i % 111,
+                   out_info[i], record.info[i]);
+        wrong++;
+      end
+    end
+    if (wrong != 0)
+      $fatal(1, "checker: seq %0d (group %0d block %0d) has %0d information bits unlike the model",
+             seq, record.group, record.frame, wrong);
+    if (record.sent.size() != 0) begin
+      for (int i = 0; i < RX_SC_INFO_BITS; i++) wrong += out_info[i] != record.sent[i];
+      if (wrong != 0)
+        $fatal(1, "checker: seq %0d (group %0d block %0d) has %0d information bits unlike the source",
+               seq, record.group, record.frame, wrong);
+      frames_clean++;
+    end
+    uncorrectable_blocks += status[30];
+    halves_seen[status[19:16]]++;
+    status_seen[seq] = status;
+    frames_checked++;
+    blocks_checked++;
+    if (verbose || blocks_checked % 48 == 0)
+      $display("[%0d] checker: %0d blocks match the model, last seq %0d status 0x%08h", cyc,
+               blocks_checked, seq, status);
+  endfunction
+
+  function string block_summary();
+    return $sformatf({"%0d blocks pushed to the model, %0d checked, %0d chain starts, %0d breaks, ",
+                      "%0d dropped in a flush, %0d dropped for their mode, %0d aborted, ",
+                      "%0d uncorrectable, latency exact for %0d"},
+                     blocks_pushed, blocks_checked, chain_starts, chain_breaks,
+                     blocks_flush_dropped, blocks_mode_dropped, blocks_aborted,
+                     uncorrectable_blocks, block_latency_exact);
   endfunction
 
   // Check one output beat and a whole frame at its last beat
@@ -639,6 +933,11 @@ class mgw_rx_checker;
     end
 
     if (!(vif.info_tvalid && vif.info_tready)) return;
+    if (block_output_next()) begin
+      out_block = 1;
+      block_output_step();
+      return;
+    end
     user = vif.info_tuser;
     if (user[0] && out_beat != 0) begin
       frames_cut++;
@@ -810,6 +1109,7 @@ class mgw_rx_checker;
 
     if (slot_start(t)) decode_slot(t);
     if (arriving != null) take_start(arriving, t);
+    block_cycle(t);
   endfunction
 
   // First slot start a filled frame considers
@@ -840,16 +1140,16 @@ class mgw_rx_checker;
     held = still;
     if (!frame.started) $fatal(1, "checker: seq %0d reached the schedule before its settings", frame.seq);
     if (held.size() == 0) begin
-      if (frame.cfg.mode != running_mode) mode_starts++;
-      running_mode = frame.cfg.mode;
-    end else if (frame.cfg.mode != running_mode) begin
+      if (frame.cfg.run_mode() != running_mode) mode_starts++;
+      running_mode = frame.cfg.run_mode();
+    end else if (frame.cfg.run_mode() != running_mode) begin
       frame.sched        = RX_SCHED_DROP_MODE;
       frame.dropped      = 1;
       frame.mode_dropped = 1;
       mode_drops++;
-      $display("[%0d] checker: seq %0d (group %0d frame %0d) in mode %0d dropped at its start, %0d frames held in mode %0d",
-               cyc, frame.seq, frame.group, frame.frame, frame.cfg.mode ? 6 : 4, held.size(),
-               running_mode ? 6 : 4);
+      $display("[%0d] checker: seq %0d (group %0d frame %0d) in mode %0d dropped at its start, %0d frames held in mode %0d (0 four-iteration, 1 six-iteration, 2 staircase)",
+               cyc, frame.seq, frame.group, frame.frame, frame.cfg.run_mode(), held.size(),
+               running_mode);
       return;
     end
 
@@ -930,6 +1230,7 @@ class mgw_rx_checker;
   // Follow egress launches and reads
   function void egress_step();
     mgw_rx_frame head = launch_q.size() > 0 ? launch_q[0] : null;
+    if (block_output_next()) return;
     if (vif.info_tvalid === 1'b1 && out_beat == 0 && !out_valid_seen) begin
       out_valid_seen = 1;
       if (head == null) $fatal(1, "checker: output frame with no decoded frame waiting");
@@ -1019,6 +1320,16 @@ class mgw_rx_checker;
     last_frame_out_at = -1000000;
     first_beat_stalled = 0;
     frame_stalls = 0;
+    block_q.delete();
+    fill_q.delete();
+    model_q.delete();
+    chain_open = 0;
+    chain_last_start = -1;
+    last_block_start = -1;
+    flush_from = -1;
+    flush_until = -1;
+    out_block = 0;
+    mgw_sc_reset();
   endfunction
 
   task monitor();

@@ -35,3 +35,34 @@ localparam int RX_GROUP_BEATS = 256;
 localparam int RX_SYMS_PER_BEAT = 128;
 localparam int RX_GROUP_WORDS = 342;
 localparam int RX_GROUP_OUT_BEATS = 384;
+
+// Staircase blocks
+import "DPI-C" function void mgw_sc_reset();
+
+import "DPI-C" mgw_sc_push_dpi = function int mgw_rx_sc_push(
+  input byte llr         [],
+  input int  cfg         [24],
+  input int  seq,
+  input int  chain_start
+);
+
+import "DPI-C" mgw_sc_end_chain = function int mgw_rx_sc_end_chain();
+
+import "DPI-C" mgw_sc_pop_dpi = function int mgw_rx_sc_pop(
+  output byte info [],
+  output int  res  [24]
+);
+
+import "DPI-C" mgw_enc_sc_block_packed = function void mgw_rx_enc_sc_block(
+  input  bit [127:0] previous[128],
+  input  bit [110:0] info    [128],
+  output bit [127:0] code    [128]
+);
+
+localparam int RX_SC_BITS = 128 * 128;
+localparam int RX_SC_INFO_BITS = 128 * 111;
+localparam int RX_SC_BLOCKS = 12;
+localparam int RX_SC_BEATS = 32;
+
+// Framing bit of the demapper's CTRL register
+localparam int RX_DM_STAIR_BIT = 4;

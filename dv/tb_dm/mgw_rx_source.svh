@@ -18,25 +18,27 @@ class mgw_rx_tx_plan;
   int format_seed = 0;
   int snr_cdb = 2000;
   bit mark = 1;
+  bit blocks = 0;
 endclass
 
 class mgw_rx_group;
   int           index;
-  mgw_rx_bits_t info[3];
-  mgw_rx_bits_t code[3];
+  mgw_rx_bits_t info[];
+  mgw_rx_bits_t code[];
+  int           unit_bits = RX_FRAME_BITS;
   int           sym[];
   int           labels[];
   mgw_rx_tx_plan plan;
   int           channel_seed;
 
-  // Gather label b of symbol s from bit 6s+b of the three frames
+  // Gather label b of symbol s from bit 6s+b of the three frames or twelve blocks
   function void make_labels();
     labels = new[RX_GROUP_SYMS];
     for (int s = 0; s < RX_GROUP_SYMS; s++) begin
       int label = 0;
       for (int b = 0; b < 6; b++) begin
         int n = 6 * s + b;
-        label |= int'(code[n/RX_FRAME_BITS][n%RX_FRAME_BITS] & 1) << b;
+        label |= int'(code[n/unit_bits][n%unit_bits] & 1) << b;
       end
       labels[s] = label;
     end
@@ -77,6 +79,15 @@ class mgw_rx_source;
   bit                  enc_stalled_user;
   bit                  enc_stalled_last;
   int                  enc_stalls = 0;
+
+  // Staircase blocks through the encoder, chained from a zero block
+  bit                  enc_blocks = 0;
+  bit                  info_block[$];
+  mgw_rx_bits_t        coded_blocks[$];
+  mgw_rx_bits_t        kept_block_info[$];
+  bit [127:0]          enc_chain[128];
+  int                  enc_blocks_checked = 0;
+  bit                  enc_chain_open = 0;
 
   // Symbol side
   mgw_rx_tx_plan       plans[int];
@@ -128,6 +139,37 @@ class mgw_rx_source;
     end
   endtask
 
+  // Drive staircase blocks of random information into the encoder, which must be in the mode
+  task encode_blocks(int blocks);
+    for (int n = 0; n < blocks; n++) begin
+      mgw_rx_bits_t info = new[RX_SC_INFO_BITS];
+      bit [31:0]    word;
+      for (int i = 0; i < RX_SC_INFO_BITS; i++) begin
+        if (i % 32 == 0) word = $urandom;
+        info[i] = word[i%32];
+      end
+      info_sent.push_back(info);
+      info_keep.push_back(1);
+      info_block.push_back(1);
+      for (int beat = 0; beat < RX_SC_BEATS; beat++) begin
+        bit [477:0] data = 0;
+        for (int i = 0; i < 4; i++)
+          for (int c = 0; c < 111; c++) data[111*i+c] = info[(4*beat+i)*111+c][0];
+        vif.enc_in_tvalid <= 1'b1;
+        vif.enc_in_tdata  <= data;
+        vif.enc_in_tuser  <= beat == 0;
+        vif.enc_in_tlast  <= beat == RX_SC_BEATS - 1;
+        do @(posedge vif.clk); while (!(vif.enc_in_tready && vif.rst_n));
+      end
+      vif.enc_in_tvalid <= 1'b0;
+      vif.enc_in_tuser  <= 1'b0;
+      vif.enc_in_tlast  <= 1'b0;
+      enc_frames_sent++;
+      if (n % 48 == 47 || n == blocks - 1)
+        $display("[%0d] source: %0d blocks into the encoder", cyc, n + 1);
+    end
+  endtask
+
   // Send one frame ending at beat last. A cut frame carries zero rows after its last beat and
   // is checked but not kept for the symbol stream.
   task encode_frame(int last, bit keep);
@@ -139,6 +181,7 @@ class mgw_rx_source;
     end
     info_sent.push_back(info);
     info_keep.push_back(keep);
+    info_block.push_back(0);
     for (int beat = 0; beat <= last; beat++) begin
       bit [477:0] data = 0;
       for (int c = 0; c < 239; c++) begin
@@ -162,6 +205,7 @@ class mgw_rx_source;
     if (!vif.rst_n) begin
       if (enc_beat != 0) $fatal(1, "source: reset cut a coded frame at beat %0d", enc_beat);
       enc_stalled = 0;
+      enc_chain_open = 0;
       return;
     end
 
@@ -178,6 +222,10 @@ class mgw_rx_source;
     end
 
     if (!(vif.enc_out_tvalid && vif.enc_out_tready)) return;
+    if (enc_frames_checked < info_block.size() && info_block[enc_frames_checked]) begin
+      block_step();
+      return;
+    end
     if (vif.enc_out_tuser[0] !== (enc_beat == 0) || vif.enc_out_tlast !== (enc_beat == 127))
       $fatal(1, "source: coded beat %0d has tuser %b tlast %b", enc_beat, vif.enc_out_tuser[0],
              vif.enc_out_tlast);
@@ -202,10 +250,47 @@ class mgw_rx_source;
       if (wrong != 0)
         $fatal(1, "source: coded frame %0d differs from the model in %0d bits", enc_frames_checked,
                wrong);
+      enc_chain_open = 0;
       if (info_keep[enc_frames_checked]) begin
         coded.push_back(code);
         kept_info.push_back(info_sent[enc_frames_checked]);
       end
+      enc_frames_checked++;
+    end
+  endfunction
+
+  // Collect a coded block and compare it with the encoder model's chain
+  function void block_step();
+    if (vif.enc_out_tuser[0] !== (enc_beat == 0) || vif.enc_out_tlast !== (enc_beat == RX_SC_BEATS - 1))
+      $fatal(1, "source: coded block beat %0d has tuser %b tlast %b", enc_beat,
+             vif.enc_out_tuser[0], vif.enc_out_tlast);
+    enc_rows[enc_beat] = vif.enc_out_tdata;
+    if (enc_beat < RX_SC_BEATS - 1) begin
+      enc_beat++;
+      return;
+    end
+    enc_beat = 0;
+    begin
+      mgw_rx_bits_t code = new[RX_SC_BITS];
+      bit [110:0]   info[128];
+      bit [127:0]   model[128];
+      int           wrong = 0;
+      for (int r = 0; r < 128; r++)
+        for (int c = 0; c < 111; c++) info[r][c] = info_sent[enc_frames_checked][r*111+c][0];
+      if (!enc_chain_open) enc_chain = '{default: '0};
+      enc_chain_open = 1;
+      mgw_rx_enc_sc_block(enc_chain, info, model);
+      for (int k = 0; k < RX_SC_BEATS; k++)
+        for (int c = 0; c < 512; c++) code[512*k+c] = enc_rows[k][c];
+      for (int r = 0; r < 128; r++)
+        for (int c = 0; c < 128; c++) wrong += code[128*r+c] != model[r][c];
+      if (wrong != 0)
+        $fatal(1, "source: coded block %0d differs from the encoder model in %0d bits",
+               enc_blocks_checked, wrong);
+      enc_chain = model;
+      coded_blocks.push_back(code);
+      kept_block_info.push_back(info_sent[enc_frames_checked]);
+      enc_blocks_checked++;
       enc_frames_checked++;
     end
   endfunction
@@ -227,17 +312,22 @@ class mgw_rx_source;
     return plans.exists(index) ? plans[index] : default_plan;
   endfunction
 
-  // Take three coded frames as the next group once they are there
+  // Take three coded frames or twelve blocks as the next group once they are there
   function mgw_rx_group next_group();
-    mgw_rx_group group;
-    if (coded.size() < 3) return null;
+    mgw_rx_group   group;
+    mgw_rx_tx_plan next = plan_of(groups_built);
+    int            units = next.blocks ? RX_SC_BLOCKS : 3;
+    if ((next.blocks ? coded_blocks.size() : coded.size()) < units) return null;
     group = new();
     group.index = groups_built;
-    for (int f = 0; f < 3; f++) begin
-      group.code[f] = coded.pop_front();
-      group.info[f] = kept_info.pop_front();
+    group.unit_bits = next.blocks ? RX_SC_BITS : RX_FRAME_BITS;
+    group.code = new[units];
+    group.info = new[units];
+    for (int f = 0; f < units; f++) begin
+      group.code[f] = next.blocks ? coded_blocks.pop_front() : coded.pop_front();
+      group.info[f] = next.blocks ? kept_block_info.pop_front() : kept_info.pop_front();
     end
-    group.plan = plan_of(groups_built);
+    group.plan = next;
     group.channel_seed = $urandom;
     group.make_labels();
     group.map_symbols();

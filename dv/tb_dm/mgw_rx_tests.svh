@@ -7,6 +7,7 @@
 `include "mgw_rx_check.svh"
 
 typedef class mgw_dm_env;
+typedef class mgw_rx_sc_tests;
 
 class mgw_rx_tests;
   virtual mgw_dm_tb_if vif;
@@ -40,7 +41,7 @@ class mgw_rx_tests;
       "rx_info_stall", "rx_resync_line", "rx_mode6_rate", "rx_mode_commit",
       "rx_mode_commit_stall", "rx_info_drops": ;
       default: begin
-        taken = 1'b0;
+        mgw_rx_sc_tests::run_sc(env, name, taken);
         return;
       end
     endcase
@@ -1306,3 +1307,5 @@ class mgw_rx_tests;
     foreach (chk.halves_seen[h]) $display("%s: %0d frames ran %0d halves", name, chk.halves_seen[h], h);
   endtask
 endclass
+
+`include "mgw_rx_sc_tests.svh"
