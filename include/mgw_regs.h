@@ -22,6 +22,7 @@
 #define MGW_REG_COUNTER_BASE  0x040u
 #define MGW_REG_COUNTER_LO(i) (MGW_REG_COUNTER_BASE + 8u * (unsigned)(i))
 #define MGW_REG_COUNTER_HI(i) (MGW_REG_COUNTER_BASE + 8u * (unsigned)(i) + 4u)
+#define MGW_REG_ENC_CTRL      0x100u
 
 /* Identification */
 #define MGW_ID_VALUE          0x4D475746u
@@ -34,6 +35,7 @@
 /* CTRL and ACT_CTRL */
 #define MGW_CTRL_ITERS_SHIFT  0
 #define MGW_CTRL_ITERS_MASK   (0x7u << MGW_CTRL_ITERS_SHIFT)
+#define MGW_CTRL_STAIR        (1u << 3)
 #define MGW_CTRL_WINDOW_SHIFT 4
 #define MGW_CTRL_WINDOW_MASK  (0x7u << MGW_CTRL_WINDOW_SHIFT)
 #define MGW_CTRL_MODE6        (1u << 7)
@@ -66,6 +68,9 @@
 #define MGW_ITER56_T6_SHIFT   24
 #define MGW_ITER56_T6_MASK    (0x3Fu << MGW_ITER56_T6_SHIFT)
 
+/* ENC_CTRL */
+#define MGW_ENC_CTRL_STAIR    (1u << 0)
+
 /* COMMIT and SNAPSHOT */
 #define MGW_COMMIT_REQUEST    (1u << 0)
 #define MGW_COMMIT_PENDING    (1u << 0)
@@ -77,7 +82,8 @@
 #define MGW_IRQ_UNCORR        (1u << 2)
 #define MGW_IRQ_SAT           (1u << 3)
 #define MGW_IRQ_ENC_FRAMING   (1u << 4)
-#define MGW_IRQ_ALL           0x1Fu
+#define MGW_IRQ_CHAIN_BREAK   (1u << 5)
+#define MGW_IRQ_ALL           0x3Fu
 
 /* Counter indexes */
 #define MGW_CNT_FRAMES_IN     0
@@ -94,7 +100,9 @@
 #define MGW_CNT_FAIL_ITER6    19
 #define MGW_CNT_VETO_ITER5    20
 #define MGW_CNT_VETO_ITER6    21
-#define MGW_COUNTERS          22
+#define MGW_CNT_CHAIN_BREAKS  22
+#define MGW_CNT_DROP_EGRESS   23
+#define MGW_COUNTERS          24
 
 /* Failed and vetoed codewords of iteration k in 1..6; iterations 5 and 6 follow the encoder */
 #define MGW_CNT_FAIL_ITER(k)  ((k) <= 4 ? 7 + (k) : 13 + (k))
@@ -102,16 +110,33 @@
 #define MGW_COUNTER_HI_MASK   0xFFFFu
 #define MGW_COUNTER_MAX       0xFFFFFFFFFFFFull
 
+/* Status word, tuser[33:2] of the last output beat */
+#define MGW_STS_SEQ_SHIFT     0
+#define MGW_STS_SEQ_MASK      (0xFFFFu << MGW_STS_SEQ_SHIFT)
+#define MGW_STS_HALVES_SHIFT  16
+#define MGW_STS_HALVES_MASK   (0xFu << MGW_STS_HALVES_SHIFT)
+#define MGW_STS_EARLY         (1u << 20)
+#define MGW_STS_FAILS_SHIFT   21
+#define MGW_STS_FAILS_MASK    (0x1FFu << MGW_STS_FAILS_SHIFT)
+#define MGW_STS_UNCORR        (1u << 30)
+
+/* Status word of a staircase block, where the fields at 16 to 20 and 31 differ */
+#define MGW_STS_DECODES_SHIFT 16
+#define MGW_STS_DECODES_MASK  (0xFu << MGW_STS_DECODES_SHIFT)
+#define MGW_STS_CHAIN_START   (1u << 20)
+#define MGW_STS_CHAIN_END     (1u << 31)
+
 /* Reset values */
-#define MGW_BUILD_VERSION     0x0002u
-#define MGW_RST_BUILD_SOFT    0x00021000u
-#define MGW_RST_BUILD_HARD    0x00021001u
+#define MGW_BUILD_VERSION     0x0003u
+#define MGW_RST_BUILD_SOFT    0x00031000u
+#define MGW_RST_BUILD_HARD    0x00031001u
 #define MGW_RST_CTRL          0x00000144u
 #define MGW_RST_SCALE         0x00000007u
 #define MGW_RST_WEIGHTS       0x08060505u
 #define MGW_RST_THRESH        0x0D0B0706u
 #define MGW_RST_ITER56        0x0D0C0808u
 #define MGW_RST_IRQ_ENABLE    0x00000000u
+#define MGW_RST_ENC_CTRL      0x00000000u
 
 /* Receive top windows */
 #define MGW_RX_DEC_BASE       0x0000u

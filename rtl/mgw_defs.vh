@@ -179,9 +179,9 @@
 `define MGW_ENC_LAT        3
 
 // Monitor counters
-`define MGW_COUNTERS       22
+`define MGW_COUNTERS       24
 `define MGW_COUNTER_W      48
-`define MGW_IRQ_W          5
+`define MGW_IRQ_W          6
 
 // Register reset values
 `define MGW_RST_ITERS      3'd4

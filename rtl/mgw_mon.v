@@ -19,6 +19,8 @@ module mgw_mon (
     input  [                 `MGW_CORR_W-1:0] ev_corr_zeros,
     input                                     ev_enc_frame,
     input  [                             1:0] ev_enc_framing_err,
+    input                                     ev_chain_break,
+    input                                     ev_drop_egress,
     input                                     snapshot,
     output [`MGW_COUNTERS*`MGW_COUNTER_W-1:0] snap_counters,
     output                                    sat_event
@@ -45,6 +47,8 @@ module mgw_mon (
   localparam CNT_ENC_FRAMING_ERR = 17;
   localparam CNT_FAIL_ITER5 = 18;
   localparam CNT_VETO_ITER5 = 20;
+  localparam CNT_CHAIN_BREAKS = 22;
+  localparam CNT_DROP_EGRESS = 23;
   localparam ITERS_LOW = 4;
 
   reg [COUNTERS*AMOUNT_W-1:0] amount_next;
@@ -72,6 +76,8 @@ module mgw_mon (
     amount_next[CNT_UNCORRECTABLE*AMOUNT_W] = ev_uncorrectable;
     amount_next[CNT_ENC_FRAMES*AMOUNT_W] = ev_enc_frame;
     amount_next[CNT_ENC_FRAMING_ERR*AMOUNT_W+:2] = ev_enc_framing_err;
+    amount_next[CNT_CHAIN_BREAKS*AMOUNT_W] = ev_chain_break;
+    amount_next[CNT_DROP_EGRESS*AMOUNT_W] = ev_drop_egress;
     if (ev_corr_valid) begin
       amount_next[CNT_CORR_ONES*AMOUNT_W+:AMOUNT_W]  = ev_corr_ones;
       amount_next[CNT_CORR_ZEROS*AMOUNT_W+:AMOUNT_W] = ev_corr_zeros;

@@ -26,6 +26,8 @@ module mgw_regs #(
     input                                         ev_uncorr,
     input                                         ev_sat,
     input                                         ev_enc_framing,
+    input                                         ev_chain_break,
+    output                                        enc_stair,
     output                                        irq
 );
 
@@ -47,10 +49,11 @@ module mgw_regs #(
   localparam [11:0] ADDR_SNAPSHOT = 12'h038;
   localparam [11:0] ADDR_ACT_ITER56 = 12'h03C;
   localparam [11:0] ADDR_COUNTER_BASE = 12'h040;
+  localparam [11:0] ADDR_ENC_CTRL = 12'h100;
 
   // Constant fields
   localparam [31:0] ID_VALUE = 32'h4D47_5746;
-  localparam [15:0] VERSION = 16'h0002;
+  localparam [15:0] VERSION = 16'h0003;
   localparam [4:0] LANES = 5'd16;
 
   // Field widths and limits
@@ -76,6 +79,7 @@ module mgw_regs #(
   localparam IRQ_UNCORR = 2;
   localparam IRQ_SAT = 3;
   localparam IRQ_ENC_FRAMING = 4;
+  localparam IRQ_CHAIN_BREAK = 5;
 
   // Shadow and active configuration
   reg [`MGW_CFG_W-1:0] shadow_reg;
@@ -88,6 +92,8 @@ module mgw_regs #(
   reg [IRQ_W-1:0] irq_status_next;
   reg [IRQ_W-1:0] irq_enable_reg;
   reg [IRQ_W-1:0] irq_enable_next;
+  reg enc_stair_reg;
+  reg enc_stair_next;
 
   wire [`MGW_CFG_W-1:0] reset_cfg;
   wire access;
@@ -110,7 +116,7 @@ module mgw_regs #(
   wire [`MGW_SCALE_W-1:0] scale_kept;
   wire [WEIGHTS*WEIGHT_W-1:0] weights_kept;
 
-  // Clamp the iteration count to 1..4, or 1..6 in the six-iteration mode
+  // Clamp the iteration count to 1..4, or 1..6 with the six-iteration limit
   function [ITERS_W-1:0] clamp_iters;
     input [ITERS_W-1:0] value;
     input mode;
@@ -123,7 +129,7 @@ module mgw_regs #(
     end
   endfunction
 
-  // Clamp the window to 0..4, or 0..6 in the six-iteration mode
+  // Clamp the window to 0..4, or 0..6 with the six-iteration limit
   function [WINDOW_W-1:0] clamp_window;
     input [WINDOW_W-1:0] value;
     input mode;
@@ -200,6 +206,7 @@ module mgw_regs #(
       end
       ADDR_CTRL: begin
         read_data[2:0] = shadow_reg[`MGW_CFG_ITERS];
+        read_data[3]   = shadow_reg[`MGW_CFG_STAIR];
         read_data[6:4] = shadow_reg[`MGW_CFG_WINDOW];
         read_data[7]   = shadow_reg[`MGW_CFG_MODE];
         read_data[8]   = shadow_reg[`MGW_CFG_ES];
@@ -226,6 +233,7 @@ module mgw_regs #(
       end
       ADDR_ACT_CTRL: begin
         read_data[2:0] = active_reg[`MGW_CFG_ITERS];
+        read_data[3]   = active_reg[`MGW_CFG_STAIR];
         read_data[6:4] = active_reg[`MGW_CFG_WINDOW];
         read_data[7]   = active_reg[`MGW_CFG_MODE];
         read_data[8]   = active_reg[`MGW_CFG_ES];
@@ -252,6 +260,7 @@ module mgw_regs #(
         read_data[21:16] = active_reg[`MGW_CFG_T5];
         read_data[29:24] = active_reg[`MGW_CFG_T6];
       end
+      ADDR_ENC_CTRL: read_data[0] = enc_stair_reg;
       default: begin
         if (counter_hit && counter_offset[2]) begin
           read_data[15:0] = counter_value[47:32];
@@ -288,14 +297,17 @@ module mgw_regs #(
     commit_write = 1'b0;
     irq_clear_write = 1'b0;
     irq_enable_next = irq_enable_reg;
+    enc_stair_next = enc_stair_reg;
 
     if (write_access) begin
       case (paddr)
         ADDR_CTRL: begin
+          // Clear the six-iteration bit and keep the limit of 4 when the staircase bit is set
           if (pstrb[0]) begin
-            shadow_next[`MGW_CFG_MODE]   = pwdata[7];
-            shadow_next[`MGW_CFG_ITERS]  = clamp_iters(pwdata[2:0], pwdata[7]);
-            shadow_next[`MGW_CFG_WINDOW] = clamp_window(pwdata[6:4], pwdata[7]);
+            shadow_next[`MGW_CFG_STAIR]  = pwdata[3];
+            shadow_next[`MGW_CFG_MODE]   = pwdata[7] && !pwdata[3];
+            shadow_next[`MGW_CFG_ITERS]  = clamp_iters(pwdata[2:0], pwdata[7] && !pwdata[3]);
+            shadow_next[`MGW_CFG_WINDOW] = clamp_window(pwdata[6:4], pwdata[7] && !pwdata[3]);
           end
           if (pstrb[1]) shadow_next[`MGW_CFG_ES] = pwdata[8];
         end
@@ -326,6 +338,9 @@ module mgw_regs #(
         ADDR_IRQ_ENABLE: begin
           if (pstrb[0]) irq_enable_next = pwdata[IRQ_W-1:0];
         end
+        ADDR_ENC_CTRL: begin
+          if (pstrb[0]) enc_stair_next = pwdata[0];
+        end
         default: ;
       endcase
     end
@@ -353,6 +368,7 @@ module mgw_regs #(
     irq_events[IRQ_UNCORR] = ev_uncorr;
     irq_events[IRQ_SAT] = ev_sat;
     irq_events[IRQ_ENC_FRAMING] = ev_enc_framing;
+    irq_events[IRQ_CHAIN_BREAK] = ev_chain_break;
   end
 
   // Clear written ones, then let events win
@@ -363,6 +379,7 @@ module mgw_regs #(
   end
 
   assign irq = |(irq_status_reg & irq_enable_reg);
+  assign enc_stair = enc_stair_reg;
 
   // Pulse a snapshot in the write cycle. It is not registered, so that a read right
   // after the write already sees the new snapshot.
@@ -376,12 +393,14 @@ module mgw_regs #(
       pending_reg <= 1'b0;
       irq_status_reg <= {IRQ_W{1'b0}};
       irq_enable_reg <= {IRQ_W{1'b0}};
+      enc_stair_reg <= 1'b0;
     end else begin
       shadow_reg <= shadow_next;
       active_reg <= active_next;
       pending_reg <= pending_next;
       irq_status_reg <= irq_status_next;
       irq_enable_reg <= irq_enable_next;
+      enc_stair_reg <= enc_stair_next;
     end
   end
 

@@ -70,12 +70,18 @@ module mgw_top #(
   wire                          ch_wr_valid;
   wire [        `MGW_SET_W-1:0] ch_wr_set;
   wire [                   3:0] ch_wr_stripe;
+  wire                          ch_wr_stair;
+  wire                          ch_wr_half;
   wire [       STRIPE_CH_W-1:0] ch_wr_data;
   wire                          fill_done;
+  wire                          sc_done;
   wire [        `MGW_SET_W-1:0] fill_rec_set;
   wire [        `MGW_SEQ_W-1:0] fill_rec_seq;
   wire [      `MGW_STAMP_W-1:0] fill_rec_stamp;
   wire [        `MGW_CFG_W-1:0] fill_rec_cfg;
+  wire [   `MGW_SC_BLOCK_W-1:0] fill_rec_block;
+  wire                          chain_break;
+  wire                          flush_end;
 
   // Scheduler to frame store
   wire [         `MGW_SETS-1:0] st_busy;
@@ -108,6 +114,8 @@ module mgw_top #(
   wire [             LANES-1:0] eng_out_vetoed;
   wire [  LANES*`MGW_CNT_W-1:0] eng_out_ones;
   wire [  LANES*`MGW_CNT_W-1:0] eng_out_zeros;
+  wire [           LANES*8-1:0] eng_out_ones_lo;
+  wire [           LANES*8-1:0] eng_out_zeros_lo;
 
   // Scheduler to egress
   wire                          done_valid;
@@ -120,11 +128,24 @@ module mgw_top #(
   wire [                   3:0] status_halves;
   wire                          status_early;
   wire [        `MGW_CNT_W-1:0] status_fails;
+  wire                          copy_valid;
+  wire [   `MGW_SC_BLOCK_W-1:0] copy_block;
+  wire [        `MGW_SEQ_W-1:0] copy_seq;
+  wire [      `MGW_STAMP_W-1:0] copy_stamp;
+  wire [                   3:0] copy_decodes;
+  wire                          copy_chain_start;
+  wire                          copy_chain_end;
+  wire                          copy_status_valid;
+  wire [        `MGW_CNT_W-1:0] copy_fails;
+  wire                          copy_forced;
 
   // Egress to frame store
   wire                          eg_rd_valid;
   wire [        `MGW_SET_W-1:0] eg_rd_set;
   wire [                   3:0] eg_rd_stripe;
+  wire                          eg_rd_stair;
+  wire                          eg_rd_half;
+  wire                          eg_drop;
   wire                          eg_rd_data_valid;
   wire [        STRIPE_H_W-1:0] eg_rd_h;
   wire                          eg_launch;
@@ -148,9 +169,15 @@ module mgw_top #(
   wire                          ev_uncorrectable;
   wire                          ev_enc_frame;
   wire [                   1:0] ev_enc_framing_err;
+  wire                          ev_chain_break;
+  wire                          ev_drop_egress;
   wire                          snapshot;
   wire [COUNTERS*COUNTER_W-1:0] snap_counters;
   wire                          sat_event;
+  wire                          enc_stair;
+
+  assign eng_out_ones_lo  = {LANES * 8{1'b0}};
+  assign eng_out_zeros_lo = {LANES * 8{1'b0}};
 
   mgw_ingress #(
       .HARD(HARD)
@@ -169,20 +196,28 @@ module mgw_top #(
       .fill_free        (fill_free),
       .dec_drop         (dec_drop),
       .frame_out        (ev_frame_out),
+      .eg_drop          (eg_drop),
+      .flush_end        (flush_end),
       .fill_start       (fill_start),
       .fill_abort       (fill_abort),
       .ch_wr_valid      (ch_wr_valid),
       .ch_wr_set        (ch_wr_set),
       .ch_wr_stripe     (ch_wr_stripe),
+      .ch_wr_stair      (ch_wr_stair),
+      .ch_wr_half       (ch_wr_half),
       .ch_wr_data       (ch_wr_data),
       .fill_done        (fill_done),
+      .sc_done          (sc_done),
       .fill_rec_set     (fill_rec_set),
       .fill_rec_seq     (fill_rec_seq),
       .fill_rec_stamp   (fill_rec_stamp),
       .fill_rec_cfg     (fill_rec_cfg),
+      .fill_rec_block   (fill_rec_block),
+      .chain_break      (chain_break),
       .ev_frame_in      (ev_frame_in),
       .ev_drop_sof      (ev_drop_sof),
-      .ev_framing_err   (ev_framing_err)
+      .ev_framing_err   (ev_framing_err),
+      .ev_chain_break   (ev_chain_break)
   );
 
   mgw_fbuf #(
@@ -237,6 +272,10 @@ module mgw_top #(
       .fill_rec_seq     (fill_rec_seq),
       .fill_rec_stamp   (fill_rec_stamp),
       .fill_rec_cfg     (fill_rec_cfg),
+      .sc_done          (sc_done),
+      .fill_rec_block   (fill_rec_block),
+      .chain_break      (chain_break),
+      .flush_end        (flush_end),
       .st_busy          (st_busy),
       .dec_start        (dec_start),
       .dec_start_set    (dec_start_set),
@@ -255,6 +294,8 @@ module mgw_top #(
       .res_vetoed       (eng_out_vetoed),
       .res_ones         (eng_out_ones),
       .res_zeros        (eng_out_zeros),
+      .res_ones_lo      (eng_out_ones_lo),
+      .res_zeros_lo     (eng_out_zeros_lo),
       .done_valid       (done_valid),
       .done_set         (done_set),
       .done_seq         (done_seq),
@@ -265,6 +306,16 @@ module mgw_top #(
       .status_halves    (status_halves),
       .status_early     (status_early),
       .status_fails     (status_fails),
+      .copy_valid       (copy_valid),
+      .copy_block       (copy_block),
+      .copy_seq         (copy_seq),
+      .copy_stamp       (copy_stamp),
+      .copy_decodes     (copy_decodes),
+      .copy_chain_start (copy_chain_start),
+      .copy_chain_end   (copy_chain_end),
+      .copy_status_valid(copy_status_valid),
+      .copy_fails       (copy_fails),
+      .copy_forced      (copy_forced),
       .ev_drop_decode   (ev_drop_decode),
       .ev_half_valid    (ev_half_valid),
       .ev_half_iter     (ev_half_iter),
@@ -316,9 +367,21 @@ module mgw_top #(
       .status_halves     (status_halves),
       .status_early      (status_early),
       .status_fails      (status_fails),
+      .copy_valid        (copy_valid),
+      .copy_block        (copy_block),
+      .copy_seq          (copy_seq),
+      .copy_stamp        (copy_stamp),
+      .copy_decodes      (copy_decodes),
+      .copy_chain_start  (copy_chain_start),
+      .copy_chain_end    (copy_chain_end),
+      .copy_status_valid (copy_status_valid),
+      .copy_fails        (copy_fails),
+      .copy_forced       (copy_forced),
       .eg_rd_valid       (eg_rd_valid),
       .eg_rd_set         (eg_rd_set),
       .eg_rd_stripe      (eg_rd_stripe),
+      .eg_rd_stair       (eg_rd_stair),
+      .eg_rd_half        (eg_rd_half),
       .eg_rd_data_valid  (eg_rd_data_valid),
       .eg_rd_h           (eg_rd_h),
       .eg_launch         (eg_launch),
@@ -330,13 +393,16 @@ module mgw_top #(
       .m_axis_info_tdata (m_axis_info_tdata),
       .m_axis_info_tuser (m_axis_info_tuser),
       .m_axis_info_tlast (m_axis_info_tlast),
+      .eg_drop           (eg_drop),
       .ev_frame_out      (ev_frame_out),
-      .ev_uncorrectable  (ev_uncorrectable)
+      .ev_uncorrectable  (ev_uncorrectable),
+      .ev_drop_egress    (ev_drop_egress)
   );
 
   mgw_enc u_enc (
       .clk               (clk),
       .rst_n             (rst_n),
+      .enc_stair         (enc_stair),
       .s_axis_enc_tvalid (s_axis_enc_tvalid),
       .s_axis_enc_tready (s_axis_enc_tready),
       .s_axis_enc_tdata  (s_axis_enc_tdata),
@@ -369,6 +435,8 @@ module mgw_top #(
       .ev_corr_zeros     (ev_corr_zeros),
       .ev_enc_frame      (ev_enc_frame),
       .ev_enc_framing_err(ev_enc_framing_err),
+      .ev_chain_break    (ev_chain_break),
+      .ev_drop_egress    (ev_drop_egress),
       .snapshot          (snapshot),
       .snap_counters     (snap_counters),
       .sat_event         (sat_event)
@@ -394,11 +462,13 @@ module mgw_top #(
       .commit_in     (cfg_commit),
       .snapshot      (snapshot),
       .snap_counters (snap_counters),
-      .ev_drop       (ev_drop_sof | ev_drop_decode),
+      .ev_drop       (ev_drop_sof | ev_drop_decode | ev_drop_egress),
       .ev_framing    (|ev_framing_err),
       .ev_uncorr     (ev_uncorrectable),
       .ev_sat        (sat_event),
       .ev_enc_framing(|ev_enc_framing_err),
+      .ev_chain_break(ev_chain_break),
+      .enc_stair     (enc_stair),
       .irq           (irq)
   );
 

@@ -13,6 +13,8 @@ module mgw_mon_chk #(
     input [                 `MGW_ITER_W-1:0] ev_half_iter,
     input [                  `MGW_CNT_W-1:0] ev_half_fails,
     input [                  `MGW_CNT_W-1:0] ev_half_vetoes,
+    input                                    ev_chain_break,
+    input                                    ev_drop_egress,
     input [      `MGW_COUNTERS*AMOUNT_W-1:0] amount_next
 );
 
@@ -23,6 +25,19 @@ module mgw_mon_chk #(
   // Counters of failed and vetoed codewords, by iteration index 0 to 5
   localparam int FAIL_COUNTER[ITERATIONS] = '{8, 9, 10, 11, 18, 19};
   localparam int VETO_COUNTER[ITERATIONS] = '{12, 13, 14, 15, 20, 21};
+  localparam int CHAIN_BREAKS = 22;
+  localparam int DROP_EGRESS = 23;
+
+  // Staircase events reach counters 22 and 23 as single counts
+  a_chain_break_routed :
+  assert property (@(posedge clk) disable iff (!presetn)
+      amount_next[CHAIN_BREAKS*AMOUNT_W+:AMOUNT_W] == AMOUNT_W'(ev_chain_break))
+  else $error("chain break does not reach counter %0d", CHAIN_BREAKS);
+
+  a_drop_egress_routed :
+  assert property (@(posedge clk) disable iff (!presetn)
+      amount_next[DROP_EGRESS*AMOUNT_W+:AMOUNT_W] == AMOUNT_W'(ev_drop_egress))
+  else $error("egress drop does not reach counter %0d", DROP_EGRESS);
 
   // Snapshot registers move only for a snapshot or a reset
   a_snap_on_request :
@@ -93,5 +108,7 @@ bind mgw_mon mgw_mon_chk #(
     .ev_half_iter  (ev_half_iter),
     .ev_half_fails (ev_half_fails),
     .ev_half_vetoes(ev_half_vetoes),
+    .ev_chain_break(ev_chain_break),
+    .ev_drop_egress(ev_drop_egress),
     .amount_next   (amount_next)
 );

@@ -23,6 +23,8 @@ module mgw_regs_chk (
     input                  ev_uncorr,
     input                  ev_sat,
     input                  ev_enc_framing,
+    input                  ev_chain_break,
+    input                  enc_stair,
     input [`MGW_IRQ_W-1:0] irq_status_reg,
     input [`MGW_CFG_W-1:0] shadow_reg,
     input [`MGW_CFG_W-1:0] active_reg,
@@ -36,8 +38,9 @@ module mgw_regs_chk (
   localparam [11:0] ADDR_SNAPSHOT = 12'h038;
   localparam [11:0] ADDR_ACT_ITER56 = 12'h03C;
   localparam [11:0] ADDR_COUNTER_FIRST = 12'h040;
-  localparam [11:0] ADDR_COUNTER_LAST = 12'h0EC;
-  localparam [11:0] ADDR_UNMAPPED_FROM = 12'h0F0;
+  localparam [11:0] ADDR_COUNTER_LAST = 12'h0FC;
+  localparam [11:0] ADDR_ENC_CTRL = 12'h100;
+  localparam [11:0] ADDR_UNMAPPED_FROM = 12'h104;
   localparam ITER56_W = 2 * `MGW_WEIGHT_W + 2 * `MGW_THRESH_W;
 
   wire access = psel && penable && pready;
@@ -45,6 +48,8 @@ module mgw_regs_chk (
   wire read_access = access && !pwrite;
   wire ctrl_low_write = write_access && paddr == ADDR_CTRL && pstrb[0];
   wire iter56_write = write_access && paddr == ADDR_ITER56;
+  wire enc_write = write_access && paddr == ADDR_ENC_CTRL && pstrb[0];
+  wire six_limit = pwdata[7] && !pwdata[3];
   wire commit_write = (write_access && paddr == ADDR_COMMIT && pstrb[0] && pwdata[0]) || commit_in;
 
   // ITER56 fields of the shadow set, and their value after a write of this cycle
@@ -75,9 +80,11 @@ module mgw_regs_chk (
   endfunction
 
   // A configuration whose iterations and window fit its own mode
+  // The staircase mode never carries the six-iteration bit and keeps the limit of 4.
   function automatic bit in_range(input logic [`MGW_CFG_W-1:0] cfg);
-    return cfg[`MGW_CFG_ITERS] >= 3'd1 && int'(cfg[`MGW_CFG_ITERS]) <= mode_limit(
-        cfg[`MGW_CFG_MODE]) && int'(cfg[`MGW_CFG_WINDOW]) <= mode_limit(cfg[`MGW_CFG_MODE]) &&
+    return cfg[`MGW_CFG_ITERS] >= 3'd1 &&
+        int'(cfg[`MGW_CFG_ITERS]) <= mode_limit(cfg[`MGW_CFG_MODE]) && int'(cfg[`MGW_CFG_WINDOW]) <=
+        mode_limit(cfg[`MGW_CFG_MODE]) && !(cfg[`MGW_CFG_MODE] && cfg[`MGW_CFG_STAIR]) &&
         $countones(cfg[`MGW_CFG_W5]) <= 3 && $countones(cfg[`MGW_CFG_W6]) <= 3;
   endfunction
 
@@ -118,11 +125,11 @@ module mgw_regs_chk (
   // Events set their status bits
   a_event_sets_status :
   assert property (@(posedge clk) disable iff (!presetn)
-      presetn && {ev_enc_framing, ev_sat, ev_uncorr, ev_framing, ev_drop} != 5'd0 |=>
-      (irq_status_reg & $past(
-      {ev_enc_framing, ev_sat, ev_uncorr, ev_framing, ev_drop}
+      presetn && {ev_chain_break, ev_enc_framing, ev_sat, ev_uncorr, ev_framing, ev_drop} != 6'd0
+      |=> (irq_status_reg & $past(
+      {ev_chain_break, ev_enc_framing, ev_sat, ev_uncorr, ev_framing, ev_drop}
   )) == $past(
-      {ev_enc_framing, ev_sat, ev_uncorr, ev_framing, ev_drop}
+      {ev_chain_break, ev_enc_framing, ev_sat, ev_uncorr, ev_framing, ev_drop}
   ))
   else $error("an event did not set its status bit");
 
@@ -153,24 +160,50 @@ module mgw_regs_chk (
   a_ctrl_mode_written :
   assert property (@(posedge clk) disable iff (!presetn) presetn && ctrl_low_write |=>
       shadow_reg[`MGW_CFG_MODE] == $past(
-      pwdata[7]
+      six_limit
+  ) && shadow_reg[`MGW_CFG_STAIR] == $past(
+      pwdata[3]
   ))
-  else $error("CTRL byte 0 write did not take the mode bit");
+  else $error("CTRL byte 0 write did not take the mode bits, bit 7 cleared by bit 3");
 
   a_ctrl_clamp :
   assert property (@(posedge clk) disable iff (!presetn) presetn && ctrl_low_write |=>
       shadow_reg[`MGW_CFG_ITERS] == clamped_iters(
-      $past(pwdata[2:0]), $past(pwdata[7])
+      $past(pwdata[2:0]), $past(six_limit)
   ) && shadow_reg[`MGW_CFG_WINDOW] == clamped_window(
-      $past(pwdata[6:4]), $past(pwdata[7])
+      $past(pwdata[6:4]), $past(six_limit)
   ))
-  else $error("CTRL write not clamped against its own mode bit");
+  else $error("CTRL write not clamped against its own mode bits");
 
   a_mode_only_by_ctrl :
   assert property (@(posedge clk) disable iff (!presetn) presetn && !ctrl_low_write |=> $stable(
       shadow_reg[`MGW_CFG_MODE]
+  ) && $stable(
+      shadow_reg[`MGW_CFG_STAIR]
   ))
   else $error("shadow mode changed without a CTRL byte 0 write");
+
+  // Encoder control
+  a_enc_written :
+  assert property (@(posedge clk) disable iff (!presetn) presetn && enc_write |=> enc_stair == $past(
+      pwdata[0]
+  ))
+  else $error("ENC_CTRL write did not land");
+
+  a_enc_only_by_write :
+  assert property (@(posedge clk) disable iff (!presetn) presetn && !enc_write |=> $stable(
+      enc_stair
+  ))
+  else $error("enc_stair changed without an ENC_CTRL write");
+
+  a_enc_reset :
+  assert property (@(posedge clk) !presetn |=> !enc_stair)
+  else $error("enc_stair set after a presetn cycle");
+
+  a_read_enc :
+  assert property (@(posedge clk) read_access && paddr == ADDR_ENC_CTRL |->
+      prdata == {31'd0, enc_stair} && !pslverr)
+  else $error("ENC_CTRL read does not return enc_stair");
 
   a_shadow_in_range :
   assert property (@(posedge clk) disable iff (!presetn) presetn |-> in_range(shadow_reg))
@@ -202,8 +235,13 @@ module mgw_regs_chk (
 
   a_read_act_ctrl_mode :
   assert property (@(posedge clk) read_access && paddr == ADDR_ACT_CTRL |->
-      prdata[7] == active_reg[`MGW_CFG_MODE])
+      prdata[7] == active_reg[`MGW_CFG_MODE] && prdata[3] == active_reg[`MGW_CFG_STAIR])
   else $error("ACT_CTRL read does not return the active mode");
+
+  a_read_ctrl_stair :
+  assert property (@(posedge clk) read_access && paddr == ADDR_CTRL |->
+      prdata[3] == shadow_reg[`MGW_CFG_STAIR])
+  else $error("CTRL read does not return the shadow staircase bit");
 
   a_read_iter56 :
   assert property (@(posedge clk) read_access && paddr == ADDR_ITER56 |-> prdata == {
@@ -276,6 +314,8 @@ bind mgw_regs mgw_regs_chk u_regs_chk (
     .ev_uncorr     (ev_uncorr),
     .ev_sat        (ev_sat),
     .ev_enc_framing(ev_enc_framing),
+    .ev_chain_break(ev_chain_break),
+    .enc_stair     (enc_stair),
     .irq_status_reg(irq_status_reg),
     .shadow_reg    (shadow_reg),
     .active_reg    (active_reg),

@@ -116,6 +116,14 @@ module tb_ingress;
   wire ev_frame_in;
   wire ev_drop_sof;
   wire [1:0] ev_framing_err;
+  wire ch_wr_stair;
+  wire ch_wr_half;
+  wire sc_done;
+  wire [3:0] fill_rec_block;
+  wire chain_break;
+  wire ev_chain_break;
+  reg eg_drop = 1'b0;
+  reg flush_end = 1'b0;
 
   mgw_ingress #(
       .HARD(HARD)
@@ -134,20 +142,28 @@ module tb_ingress;
       .fill_free        (fill_free_reg),
       .dec_drop         (dec_drop),
       .frame_out        (frame_out),
+      .eg_drop          (eg_drop),
+      .flush_end        (flush_end),
       .fill_start       (fill_start),
       .fill_abort       (fill_abort),
       .ch_wr_valid      (ch_wr_valid),
       .ch_wr_set        (ch_wr_set),
       .ch_wr_stripe     (ch_wr_stripe),
+      .ch_wr_stair      (ch_wr_stair),
+      .ch_wr_half       (ch_wr_half),
       .ch_wr_data       (ch_wr_data),
       .fill_done        (fill_done),
+      .sc_done          (sc_done),
       .fill_rec_set     (fill_rec_set),
       .fill_rec_seq     (fill_rec_seq),
       .fill_rec_stamp   (fill_rec_stamp),
       .fill_rec_cfg     (fill_rec_cfg),
+      .fill_rec_block   (fill_rec_block),
+      .chain_break      (chain_break),
       .ev_frame_in      (ev_frame_in),
       .ev_drop_sof      (ev_drop_sof),
-      .ev_framing_err   (ev_framing_err)
+      .ev_framing_err   (ev_framing_err),
+      .ev_chain_break   (ev_chain_break)
   );
 
   // Keep the sent frames by sequence number
@@ -165,6 +181,7 @@ module tb_ingress;
   // Count the complete frames that have not left, and the mode of the next commit
   integer held_tb = 0;
   reg cfg_mode = `MGW_MODE_4;
+  reg cfg_stair = 1'b0;
 
   // Count events
   integer n_done = 0;
@@ -484,6 +501,7 @@ module tb_ingress;
       cfg = {$urandom, $urandom, $urandom};
       cfg[`MGW_CFG_SCALE] = scale;
       cfg[`MGW_CFG_MODE] = cfg_mode;
+      cfg[`MGW_CFG_STAIR] = cfg_stair;
       shadow_write <= cfg;
       shadow_write_en <= 1'b1;
       commit_req <= 1'b1;
@@ -517,16 +535,16 @@ module tb_ingress;
   reg [7:0] scales[0:15];
 
   initial begin
-    scales[0] = 8'h10;
-    scales[1] = 8'h13;
-    scales[2] = 8'h1C;
-    scales[3] = 8'hE0;
-    scales[4] = 8'h07;
-    scales[5] = 8'h01;
-    scales[6] = 8'h00;
-    scales[7] = 8'hFF;
-    scales[8] = 8'h2A;
-    scales[9] = 8'h38;
+    scales[0]  = 8'h10;
+    scales[1]  = 8'h13;
+    scales[2]  = 8'h1C;
+    scales[3]  = 8'hE0;
+    scales[4]  = 8'h07;
+    scales[5]  = 8'h01;
+    scales[6]  = 8'h00;
+    scales[7]  = 8'hFF;
+    scales[8]  = 8'h2A;
+    scales[9]  = 8'h38;
 
     // Scales whose product reaches the saturation limit exactly
     scales[10] = 8'h08;
@@ -693,10 +711,10 @@ module tb_ingress;
     // it land in the aborted frame's own set, and the next frame in that set is checked whole.
     for (k = 1; k <= 4; k = k + 1) begin
       $display("[%0d] abort in cycle %0d after a stripe", cycle, k);
-      d0 = n_done;
-      e0 = n_err;
-      w0 = n_writes;
-      s0 = n_stray;
+      d0   = n_done;
+      e0   = n_err;
+      w0   = n_writes;
+      s0   = n_stray;
       set0 = fill_ptr;
       for (t0 = 0; t0 < 16; t0 = t0 + 1) put_beat(random_beat(), t0 == 0, 1'b0);
       gap(k - 1);

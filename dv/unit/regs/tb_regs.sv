@@ -29,12 +29,13 @@ module tb_regs;
   localparam [11:0] ADDR_SNAPSHOT = 12'h038;
   localparam [11:0] ADDR_ACT_ITER56 = 12'h03C;
   localparam [11:0] ADDR_COUNTER_BASE = 12'h040;
-  localparam [11:0] ADDR_COUNTER_LAST = 12'h0EC;
+  localparam [11:0] ADDR_COUNTER_LAST = 12'h0FC;
+  localparam [11:0] ADDR_ENC_CTRL = 12'h100;
 
   // Values from the register table
   localparam [31:0] ID_VALUE = 32'h4D475746;
-  localparam [31:0] BUILD_SOFT = 32'h0002_1000;
-  localparam [31:0] BUILD_HARD = 32'h0002_1001;
+  localparam [31:0] BUILD_SOFT = 32'h0003_1000;
+  localparam [31:0] BUILD_HARD = 32'h0003_1001;
   localparam [31:0] RESET_CTRL = 32'h0000_0144;
   localparam [31:0] RESET_ITER56 = 32'h0D0C_0808;
   localparam [31:0] RESET_SCALE = 32'h0000_0007;
@@ -52,13 +53,17 @@ module tb_regs;
   localparam EV_CORR = 7;
   localparam EV_ENC_FRAME = 8;
   localparam EV_ENC_FRAMING = 9;
-  localparam EVENT_KINDS = 10;
+  localparam EV_CHAIN_BREAK = 10;
+  localparam EV_DROP_EGRESS = 11;
+  localparam EVENT_KINDS = 12;
 
   // Counters of iterations 5 and 6
   localparam CNT_FAIL_ITER5 = 18;
   localparam CNT_FAIL_ITER6 = 19;
   localparam CNT_VETO_ITER5 = 20;
   localparam CNT_VETO_ITER6 = 21;
+  localparam CNT_CHAIN_BREAKS = 22;
+  localparam CNT_DROP_EGRESS = 23;
   localparam ITERATIONS = 6;
 
   // Clock and resets
@@ -83,6 +88,7 @@ module tb_regs;
   wire [`MGW_CFG_W-1:0] cfg_next;
   logic cfg_take = 1'b0;
   wire irq;
+  wire enc_stair;
 
   // Events
   logic ev_frame_in = 1'b0;
@@ -100,6 +106,8 @@ module tb_regs;
   logic [`MGW_CORR_W-1:0] ev_corr_zeros = '0;
   logic ev_enc_frame = 1'b0;
   logic [1:0] ev_enc_framing_err = 2'd0;
+  logic ev_chain_break = 1'b0;
+  logic ev_drop_egress = 1'b0;
 
   wire snapshot;
   wire [COUNTERS*COUNT_W-1:0] snap_counters;
@@ -123,6 +131,8 @@ module tb_regs;
       .ev_corr_zeros     (ev_corr_zeros),
       .ev_enc_frame      (ev_enc_frame),
       .ev_enc_framing_err(ev_enc_framing_err),
+      .ev_chain_break    (ev_chain_break),
+      .ev_drop_egress    (ev_drop_egress),
       .snapshot          (snapshot),
       .snap_counters     (snap_counters),
       .sat_event         (sat_event)
@@ -148,11 +158,13 @@ module tb_regs;
       .commit_in     (1'b0),
       .snapshot      (snapshot),
       .snap_counters (snap_counters),
-      .ev_drop       (ev_drop_sof | ev_drop_decode),
+      .ev_drop       (ev_drop_sof | ev_drop_decode | ev_drop_egress),
       .ev_framing    (|ev_framing_err),
       .ev_uncorr     (ev_uncorrectable),
       .ev_sat        (sat_event),
       .ev_enc_framing(|ev_enc_framing_err),
+      .ev_chain_break(ev_chain_break),
+      .enc_stair     (enc_stair),
       .irq           (irq)
   );
 
@@ -163,6 +175,7 @@ module tb_regs;
   wire [`MGW_CFG_W-1:0] cfg_next_hard;
   wire                  snapshot_hard;
   wire                  irq_hard;
+  wire                  enc_stair_hard;
 
   mgw_regs #(
       .HARD(1)
@@ -184,16 +197,19 @@ module tb_regs;
       .commit_in     (1'b0),
       .snapshot      (snapshot_hard),
       .snap_counters (snap_counters),
-      .ev_drop       (ev_drop_sof | ev_drop_decode),
+      .ev_drop       (ev_drop_sof | ev_drop_decode | ev_drop_egress),
       .ev_framing    (|ev_framing_err),
       .ev_uncorr     (ev_uncorrectable),
       .ev_sat        (sat_event),
       .ev_enc_framing(|ev_enc_framing_err),
+      .ev_chain_break(ev_chain_break),
+      .enc_stair     (enc_stair_hard),
       .irq           (irq_hard)
   );
 
   // Reference state
   typedef struct packed {
+    logic stair;
     logic mode;
     logic [2:0] iters;
     logic [2:0] window;
@@ -216,6 +232,7 @@ module tb_regs;
   config_t ref_shadow;
   config_t ref_active;
   logic ref_pending;
+  logic ref_enc;
   logic [`MGW_IRQ_W-1:0] ref_status;
   logic [`MGW_IRQ_W-1:0] ref_enable;
   logic [COUNT_W-1:0] ref_count[COUNTERS];
@@ -264,6 +281,7 @@ module tb_regs;
   // Reset configuration from the register table
   function automatic config_t reset_config();
     config_t c;
+    c.stair = 1'b0;
     c.mode = 1'b0;
     c.iters = 3'd4;
     c.window = 3'd4;
@@ -305,12 +323,13 @@ module tb_regs;
     v[`MGW_CFG_W6] = c.w6;
     v[`MGW_CFG_T5] = c.t5;
     v[`MGW_CFG_T6] = c.t6;
+    v[`MGW_CFG_STAIR] = c.stair;
     return v;
   endfunction
 
   // Register words of a configuration
   function automatic logic [31:0] ctrl_word(input config_t c);
-    return {23'd0, c.es, c.mode, c.window, 1'b0, c.iters};
+    return {23'd0, c.es, c.mode, c.window, c.stair, c.iters};
   endfunction
 
   function automatic logic [31:0] weights_word(input config_t c);
@@ -341,8 +360,9 @@ module tb_regs;
       ADDR_ACT_SCALE: return {1'b0, 24'd0, ref_active.scale};
       ADDR_ACT_WEIGHTS: return {1'b0, weights_word(ref_active)};
       ADDR_ACT_THRESH: return {1'b0, thresh_word(ref_active)};
-      ADDR_IRQ_STATUS: return {1'b0, 27'd0, ref_status};
-      ADDR_IRQ_ENABLE: return {1'b0, 27'd0, ref_enable};
+      ADDR_IRQ_STATUS: return {1'b0, 26'd0, ref_status};
+      ADDR_IRQ_ENABLE: return {1'b0, 26'd0, ref_enable};
+      ADDR_ENC_CTRL: return {1'b0, 31'd0, ref_enc};
       ADDR_SNAPSHOT: return 33'd0;
       ADDR_ACT_ITER56: return {1'b0, iter56_word(ref_active)};
       default: begin
@@ -359,13 +379,14 @@ module tb_regs;
   // Apply a write to the reference shadow state
   function automatic void ref_write(input logic [11:0] addr, input logic [31:0] data,
                                     input logic [3:0] strb, inout config_t c,
-                                    inout logic [`MGW_IRQ_W-1:0] enable);
+                                    inout logic [`MGW_IRQ_W-1:0] enable, inout logic enc);
     case (addr)
       ADDR_CTRL: begin
         if (strb[0]) begin
-          c.mode   = data[7];
-          c.iters  = ref_iters(data[2:0], data[7]);
-          c.window = ref_window(data[6:4], data[7]);
+          c.stair  = data[3];
+          c.mode   = data[7] && !data[3];
+          c.iters  = ref_iters(data[2:0], data[7] && !data[3]);
+          c.window = ref_window(data[6:4], data[7] && !data[3]);
         end
         if (strb[1]) c.es = data[8];
       end
@@ -389,6 +410,7 @@ module tb_regs;
         if (strb[3]) c.t6 = data[29:24];
       end
       ADDR_IRQ_ENABLE: if (strb[0]) enable = data[`MGW_IRQ_W-1:0];
+      ADDR_ENC_CTRL: if (strb[0]) enc = data[0];
       default: ;
     endcase
   endfunction
@@ -410,6 +432,8 @@ module tb_regs;
       CNT_FAIL_ITER6: return (ev_half_valid && ev_half_iter == 3'd5) ? ev_half_fails : 0;
       CNT_VETO_ITER5: return (ev_half_valid && ev_half_iter == 3'd4) ? ev_half_vetoes : 0;
       CNT_VETO_ITER6: return (ev_half_valid && ev_half_iter == 3'd5) ? ev_half_vetoes : 0;
+      CNT_CHAIN_BREAKS: return ev_chain_break;
+      CNT_DROP_EGRESS: return ev_drop_egress;
       default: begin
         if (!ev_half_valid) return 0;
         if (index < 12 && ev_half_iter == index - 8) return ev_half_fails;
@@ -424,6 +448,7 @@ module tb_regs;
     config_t next_shadow;
     config_t next_active;
     logic next_pending;
+    logic next_enc;
     logic [`MGW_IRQ_W-1:0] next_enable;
     logic [`MGW_IRQ_W-1:0] next_status;
     logic [`MGW_IRQ_W-1:0] irq_events;
@@ -451,6 +476,8 @@ module tb_regs;
             ref_pending,
             cycle
         );
+      if (enc_stair !== ref_enc || enc_stair_hard !== ref_enc)
+        $fatal(1, "enc_stair %b, expected %b in cycle %0d", enc_stair, ref_enc, cycle);
       if (irq !== |(ref_status & ref_enable))
         $fatal(
             1,
@@ -466,6 +493,7 @@ module tb_regs;
       ref_shadow <= reset_config();
       ref_active <= reset_config();
       ref_pending <= 1'b0;
+      ref_enc <= 1'b0;
       ref_status <= '0;
       ref_enable <= '0;
       ref_saturated <= '0;
@@ -480,9 +508,10 @@ module tb_regs;
       next_active  = ref_active;
       next_pending = ref_pending;
       next_enable  = ref_enable;
+      next_enc     = ref_enc;
 
       // Configuration writes and commit
-      if (write_access) ref_write(paddr, pwdata, pstrb, next_shadow, next_enable);
+      if (write_access) ref_write(paddr, pwdata, pstrb, next_shadow, next_enable, next_enc);
       if (cfg_take && ref_pending) begin
         next_active  = ref_shadow;
         next_pending = 1'b0;
@@ -507,11 +536,12 @@ module tb_regs;
 
       // Interrupt status, where an event beats a clear
       irq_events = {
+        ev_chain_break,
         |ev_enc_framing_err,
         ref_sat_delay[SAT_IRQ_DELAY-1],
         ev_uncorrectable,
         |ev_framing_err,
-        ev_drop_sof | ev_drop_decode
+        ev_drop_sof | ev_drop_decode | ev_drop_egress
       };
       next_status = ref_status;
       if (write_access && paddr == ADDR_IRQ_STATUS && pstrb[0])
@@ -521,6 +551,7 @@ module tb_regs;
       ref_shadow  <= next_shadow;
       ref_active  <= next_active;
       ref_pending <= next_pending;
+      ref_enc     <= next_enc;
       ref_enable  <= next_enable;
       ref_status  <= next_status;
     end
@@ -545,6 +576,8 @@ module tb_regs;
       ev_corr_zeros = ($urandom_range(3) == 0) ? $urandom : $urandom_range(65536);
       ev_enc_frame = ($urandom_range(99) < traffic_percent);
       ev_enc_framing_err = ($urandom_range(99) < traffic_percent) ? 2'($urandom_range(2, 1)) : 2'd0;
+      ev_chain_break = ($urandom_range(99) < traffic_percent);
+      ev_drop_egress = ($urandom_range(99) < traffic_percent);
     end else begin
       set_events('0);
     end
@@ -568,6 +601,8 @@ module tb_regs;
     ev_corr_zeros = kinds[EV_CORR] ? $urandom_range(65536) : 0;
     ev_enc_frame = kinds[EV_ENC_FRAME];
     ev_enc_framing_err = kinds[EV_ENC_FRAMING];
+    ev_chain_break = kinds[EV_CHAIN_BREAK];
+    ev_drop_egress = kinds[EV_DROP_EGRESS];
   endtask
 
   // Run one APB transfer, leaving the bus driven when chained
@@ -658,6 +693,7 @@ module tb_regs;
       check_reg(ADDR_COUNTER_BASE + 12'(8 * i));
       check_reg(ADDR_COUNTER_BASE + 12'(8 * i + 4));
     end
+    check_reg(ADDR_ENC_CTRL);
   endtask
 
   task automatic idle(input int cycles);
@@ -731,7 +767,9 @@ module tb_regs;
       12'h03C,
       12'h0D0,
       12'h0E8,
-      12'h0EC
+      12'h0EC,
+      12'h0F8,
+      12'h0FC
   };
 
   // Arm a take and events for the access cycle of the next transfer
@@ -907,6 +945,86 @@ module tb_regs;
       check_reg(ADDR_CTRL);
     end
 
+    // Staircase bit: bit 7 cleared and the limit of 4 kept
+    $display("tb_regs: staircase bit and its clamp");
+    write_reg(ADDR_CTRL, 32'h0000_01FF);
+    read_reg(ADDR_CTRL, rdata);
+    if (rdata !== 32'h0000_014C) $fatal(1, "CTRL 0x1FF reads 0x%08h", rdata);
+    write_reg(ADDR_CTRL, 32'h0000_00EE, 4'h1);
+    read_reg(ADDR_CTRL, rdata);
+    if (rdata !== 32'h0000_014C) $fatal(1, "CTRL byte 0 write of 0xEE reads 0x%08h", rdata);
+    write_reg(ADDR_CTRL, 32'h0000_0008, 4'h1);
+    read_reg(ADDR_CTRL, rdata);
+    if (rdata !== 32'h0000_0109) $fatal(1, "CTRL byte 0 write of 0x08 reads 0x%08h", rdata);
+    write_reg(ADDR_CTRL, 32'h0000_002B, 4'h1);
+    read_reg(ADDR_CTRL, rdata);
+    if (rdata !== 32'h0000_012B) $fatal(1, "CTRL byte 0 write of 0x2B reads 0x%08h", rdata);
+    write_reg(ADDR_CTRL, 32'h0000_0000, 4'h2);
+    read_reg(ADDR_CTRL, rdata);
+    if (rdata !== 32'h0000_002B) $fatal(1, "CTRL byte 1 write keeps 0x%08h", rdata);
+    write_reg(ADDR_CTRL, 32'h0000_00E6, 4'h1);
+    read_reg(ADDR_CTRL, rdata);
+    if (rdata !== 32'h0000_00E6) $fatal(1, "CTRL leaving the staircase bit reads 0x%08h", rdata);
+    write_reg(ADDR_CTRL, 32'h0000_0066, 4'h1);
+    read_reg(ADDR_CTRL, rdata);
+    if (rdata !== 32'h0000_0044) $fatal(1, "CTRL byte 0 write of 0x66 reads 0x%08h", rdata);
+    for (int v = 0; v < 512; v++) begin
+      write_reg(ADDR_CTRL, 32'(v), 4'(1 + (v >> 8)));
+      check_reg(ADDR_CTRL);
+    end
+    write_reg(ADDR_CTRL, 32'h0000_00BB, 4'h1);
+    read_reg(ADDR_ACT_CTRL, rdata);
+    if (rdata[3] !== 1'b0) $fatal(1, "ACT_CTRL took the staircase bit without a commit");
+    write_reg(ADDR_COMMIT, 32'h1, 4'h1);
+    take_once();
+    read_reg(ADDR_ACT_CTRL, rdata);
+    if (rdata !== 32'h0000_013B)
+      $fatal(1, "ACT_CTRL after the staircase commit reads 0x%08h", rdata);
+    if (cfg_next[`MGW_CFG_STAIR] !== 1'b1 || cfg_next[`MGW_CFG_MODE] !== 1'b0)
+      $fatal(1, "cfg_next does not carry the staircase mode alone");
+    write_reg(ADDR_CTRL, 32'h0000_0144);
+    write_reg(ADDR_COMMIT, 32'h1, 4'h1);
+    take_once();
+
+    // Encoder control: one bit, no commit
+    $display("tb_regs: ENC_CTRL");
+    read_reg(ADDR_ENC_CTRL, rdata);
+    if (rdata !== 32'h0) $fatal(1, "ENC_CTRL resets to 0x%08h", rdata);
+    write_reg(ADDR_ENC_CTRL, 32'hFFFF_FFFF);
+    read_reg(ADDR_ENC_CTRL, rdata);
+    if (rdata !== 32'h1 || enc_stair !== 1'b1)
+      $fatal(1, "ENC_CTRL write of ones reads 0x%08h", rdata);
+    write_reg(ADDR_ENC_CTRL, 32'h0, 4'hE);
+    read_reg(ADDR_ENC_CTRL, rdata);
+    if (rdata !== 32'h1) $fatal(1, "ENC_CTRL took a write without pstrb[0]");
+    write_reg(ADDR_ENC_CTRL, 32'hFFFF_FFFE, 4'h1);
+    read_reg(ADDR_ENC_CTRL, rdata);
+    if (rdata !== 32'h0 || enc_stair !== 1'b0) $fatal(1, "ENC_CTRL write of 0 reads 0x%08h", rdata);
+    write_reg(ADDR_ENC_CTRL, 32'h1, 4'h1);
+    apply_reset(2);
+    idle(1);
+    read_reg(ADDR_ENC_CTRL, rdata);
+    if (rdata !== 32'h0 || enc_stair !== 1'b0)
+      $fatal(1, "presetn leaves ENC_CTRL at 0x%08h", rdata);
+
+    // Chain breaks and egress drops reach counters 22 and 23
+    $display("tb_regs: counters 22 and 23");
+    for (int n = 0; n < 5; n++) begin
+      hook_at_access(1'b0, EVENT_KINDS'(1 << EV_CHAIN_BREAK));
+      write_reg(ADDR_THRESH, $urandom);
+    end
+    for (int n = 0; n < 3; n++) begin
+      hook_at_access(1'b0, EVENT_KINDS'((1 << EV_DROP_EGRESS) | (1 << EV_FRAME_OUT)));
+      write_reg(ADDR_THRESH, $urandom);
+    end
+    idle(2);
+    snapshot_now();
+    expect_count(CNT_CHAIN_BREAKS, 5);
+    expect_count(CNT_DROP_EGRESS, 3);
+    expect_count(1, 0);
+    expect_count(4, 3);
+    check_all();
+
     // Weights and thresholds of iterations 5 and 6
     $display("tb_regs: ITER56 fields and strobes");
     write_reg(ADDR_ITER56, 32'hFFFF_FFFF);
@@ -954,10 +1072,13 @@ module tb_regs;
     // Unmapped addresses and read-only registers
     $display("tb_regs: unmapped addresses and read-only writes");
     unmapped = '{
-        12'h0F0,
-        12'h0F4,
-        12'h0F8,
-        12'h0FC,
+        12'h104,
+        12'h108,
+        12'h0FD,
+        12'h0FE,
+        12'h101,
+        12'h102,
+        12'h103,
         12'h01D,
         12'h01E,
         12'h03D,
@@ -965,7 +1086,7 @@ module tb_regs;
         12'h0E9,
         12'h0EE,
         12'h0EF,
-        12'h100,
+        12'h1FC,
         12'hFFC,
         12'h001,
         12'h002,
@@ -981,7 +1102,7 @@ module tb_regs;
         12'h808
     };
     for (int n = 0; n < 40; n++) begin
-      addr = $urandom_range(12'h0F0, 12'hFFF);
+      addr = $urandom_range(12'h104, 12'hFFF);
       unmapped.push_back(addr);
     end
     foreach (unmapped[k]) begin
@@ -1142,7 +1263,7 @@ module tb_regs;
 
     // Interrupt set, clear and mask
     $display("tb_regs: interrupt set, clear and mask");
-    write_reg(ADDR_IRQ_STATUS, 32'h1F);
+    write_reg(ADDR_IRQ_STATUS, 32'h3F);
     for (int bit_index = 0; bit_index < `MGW_IRQ_W; bit_index++) begin
       if (bit_index == 3) continue;
       write_reg(ADDR_IRQ_ENABLE, 32'h1 << bit_index);
@@ -1150,19 +1271,28 @@ module tb_regs;
         0: hook_at_access(1'b0, EVENT_KINDS'(1 << EV_DROP_SOF));
         1: hook_at_access(1'b0, EVENT_KINDS'(1 << EV_FRAMING));
         2: hook_at_access(1'b0, EVENT_KINDS'(1 << EV_UNCORR));
-        default: hook_at_access(1'b0, EVENT_KINDS'(1 << EV_ENC_FRAMING));
+        4: hook_at_access(1'b0, EVENT_KINDS'(1 << EV_ENC_FRAMING));
+        default: hook_at_access(1'b0, EVENT_KINDS'(1 << EV_CHAIN_BREAK));
       endcase
       write_reg(ADDR_THRESH, $urandom);
       idle(2);
       if (irq !== 1'b1) $fatal(1, "irq not raised by status bit %0d", bit_index);
       write_reg(ADDR_IRQ_ENABLE, 32'h0);
       if (irq !== 1'b0) $fatal(1, "irq not masked for status bit %0d", bit_index);
-      write_reg(ADDR_IRQ_ENABLE, 32'h1F);
+      write_reg(ADDR_IRQ_ENABLE, 32'h3F);
       write_reg(ADDR_IRQ_STATUS, 32'h1 << bit_index);
       check_reg(ADDR_IRQ_STATUS);
     end
+    hook_at_access(1'b0, EVENT_KINDS'(1 << EV_DROP_EGRESS));
+    write_reg(ADDR_IRQ_STATUS, 32'h3F);
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    if (rdata !== 32'h1) $fatal(1, "egress drop beside a clear: IRQ_STATUS reads 0x%08h", rdata);
+    hook_at_access(1'b0, EVENT_KINDS'(1 << EV_CHAIN_BREAK));
+    write_reg(ADDR_IRQ_STATUS, 32'h3F);
+    read_reg(ADDR_IRQ_STATUS, rdata);
+    if (rdata !== 32'h20) $fatal(1, "chain break beside a clear: IRQ_STATUS reads 0x%08h", rdata);
     hook_at_access(1'b0, EVENT_KINDS'(1 << EV_DROP_DECODE));
-    write_reg(ADDR_IRQ_STATUS, 32'h1F);
+    write_reg(ADDR_IRQ_STATUS, 32'h3F);
     read_reg(ADDR_IRQ_STATUS, rdata);
     if (rdata !== 32'h1) $fatal(1, "event beside a clear: IRQ_STATUS reads 0x%08h", rdata);
     hook_at_access(1'b0, EVENT_KINDS'(1 << EV_FRAMING));
@@ -1189,7 +1319,7 @@ module tb_regs;
     traffic_on = 1'b0;
     traffic_percent = 25;
     idle(3);
-    write_reg(ADDR_IRQ_STATUS, 32'h1F);
+    write_reg(ADDR_IRQ_STATUS, 32'h3F);
 
     // Saturation from deposited counts
     $display("tb_regs: carries and saturation from deposited counts");
@@ -1246,7 +1376,8 @@ module tb_regs;
 
     // Reset in mid-traffic, then an access in the first cycle after it
     $display("tb_regs: presetn in mid-traffic");
-    write_reg(ADDR_IRQ_ENABLE, 32'h1F);
+    write_reg(ADDR_IRQ_ENABLE, 32'h3F);
+    write_reg(ADDR_ENC_CTRL, 32'h1, 4'h1);
     write_reg(ADDR_SCALE, 32'h0B);
     write_reg(ADDR_COMMIT, 32'h1, 4'h1);
     traffic_on   = 1'b1;
