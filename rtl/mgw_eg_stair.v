@@ -120,6 +120,9 @@ module mgw_eg_stair (
   reg sending_reg;
   reg fetching_reg;
   reg [SLOT_W-1:0] send_slot_reg;
+  reg next_reg;
+  reg [SLOT_W-1:0] next_slot_reg;
+  reg [SLOT_W-1:0] fetch_slot_reg;
   reg [ROW_W-1:0] fetch_row_reg;
   reg fetched_reg;
   reg fetched_buffer_reg;
@@ -149,15 +152,15 @@ module mgw_eg_stair (
   wire [`MGW_STAMP_W-1:0] time_next = time_now + 1'b1;
   wire [`MGW_STAMP_W-1:0] age_next = time_next - stamp_reg;
 
-  // Launch the oldest block from its due time, once the block before it has left
+  // Launch the oldest block from its due time, once the block before it has fetched its rows
   wire [SLOT_W-1:0] head_slot = order_reg[head_reg];
-  wire launch = (waiting_reg != {SLOTS{1'b0}}) && due_reg[head_slot] && !busy_reg;
+  wire launch = (waiting_reg != {SLOTS{1'b0}}) && due_reg[head_slot] && !fetching_reg && !next_reg;
 
   // Share the store port, giving the copy writes their fixed cycles
   wire store_write = tile_valid && keep_reg;
   wire store_read = fetching_reg && !buffer_busy_reg[fetch_row_reg[0]] && !store_write;
   wire [ROW_W+SLOT_W-1:0] store_addr = store_write ? {slot, tile_row} :
-      {send_slot_reg, fetch_row_reg};
+      {fetch_slot_reg, fetch_row_reg};
   wire [STORE_W-1:0] store_rdata;
   wire check_valid;
   wire check_bad;
@@ -177,8 +180,12 @@ module mgw_eg_stair (
     record_seq_reg[send_slot_reg]
   };
 
-  assign load = sending_reg && (wait_reg == {WAIT_W{1'b0}}) && buffer_full_reg[beat_buffer] &&
-      out_free;
+  // Hold only a first beat to its launch time, because a block launched behind another starts
+  // its wait while the other is still sending.
+  assign load = sending_reg && (beat_reg != {BEAT_W{1'b0}} || wait_reg == {WAIT_W{1'b0}}) &&
+      buffer_full_reg[beat_buffer] && out_free;
+  wire handover = load && last_beat;
+  wire behind = sending_reg && !handover;
 
   // Follow the copy
   always @(posedge clk) begin
@@ -331,6 +338,7 @@ module mgw_eg_stair (
     if (!rst_n) begin
       busy_reg <= 1'b0;
       sending_reg <= 1'b0;
+      next_reg <= 1'b0;
       fetching_reg <= 1'b0;
       fetch_row_reg <= {ROW_W{1'b0}};
       fetched_reg <= 1'b0;
@@ -341,16 +349,18 @@ module mgw_eg_stair (
       release_reg <= 1'b0;
     end else begin
 
-      // Start the block at its launch
+      // Start fetching the block at its launch, and send it behind the block in progress
       if (launch) begin
         busy_reg <= 1'b1;
-        sending_reg <= 1'b1;
         fetching_reg <= 1'b1;
         fetch_row_reg <= {ROW_W{1'b0}};
         wait_reg <= WAIT_START;
-        beat_reg <= {BEAT_W{1'b0}};
       end else if (wait_reg != {WAIT_W{1'b0}}) begin
         wait_reg <= wait_reg - 1'b1;
+      end
+      if (launch && !behind) begin
+        sending_reg <= 1'b1;
+        beat_reg <= {BEAT_W{1'b0}};
       end
 
       // Fetch each tile row into a free buffer
@@ -375,12 +385,18 @@ module mgw_eg_stair (
           buffer_full_reg[beat_buffer] <= 1'b0;
         end
         if (last_beat) begin
-          sending_reg <= 1'b0;
+          sending_reg <= next_reg || launch;
         end
       end
 
-      // End the block when its last beat is taken
-      if (out_done && busy_reg && !sending_reg) begin
+      if (launch && behind) begin
+        next_reg <= 1'b1;
+      end else if (handover) begin
+        next_reg <= 1'b0;
+      end
+
+      // End the last block when its last beat is taken
+      if (out_done && busy_reg && !sending_reg && !launch) begin
         busy_reg <= 1'b0;
       end
 
@@ -389,7 +405,16 @@ module mgw_eg_stair (
 
   always @(posedge clk) begin
     if (launch) begin
+      fetch_slot_reg <= head_slot;
+    end
+    if (launch && !behind) begin
       send_slot_reg <= head_slot;
+    end
+    if (launch && behind) begin
+      next_slot_reg <= head_slot;
+    end
+    if (handover && next_reg) begin
+      send_slot_reg <= next_slot_reg;
     end
   end
 

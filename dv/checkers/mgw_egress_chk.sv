@@ -341,15 +341,20 @@ module mgw_eg_stair_chk (
         waiting.pop_front();
       end
       if (load && beat == LAST_BEAT) leaving.pop_front();
-      if (out_done && busy && !sending) last_done <= cycle;
+      if (out_done && busy) last_done <= cycle;
     end
   end
 
+  // Give the cycle in which the next first beat is due on the output
   always_comb begin
     due = 0;
-    if (waiting.size() != 0) begin
-      due = waiting[0].launch;
-      if (last_done + 1 > due) due = last_done + 1;
+    if (leaving.size() != 0) begin
+      due = leaving[0].launch + OUT_LAT;
+      if (out_done && busy) begin
+        if (cycle + 1 > due) due = cycle + 1;
+      end else if (last_done + 1 > due) begin
+        due = last_done + 1;
+      end
     end
   end
 
@@ -394,26 +399,27 @@ module mgw_eg_stair_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && store_read |-> pending[store_addr])
   else $error("store word %0d read without a write", store_addr);
 
-  // Launch the oldest block at L, or in the cycle after the previous last beat
+  // Launch the oldest block, and send its first beat at L + 6 or right after the previous
+  // block's last beat
   a_launch_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       rst_n && launch |-> waiting.size() != 0 && head_slot == waiting[0].slot)
   else $error("launch of a block other than the oldest kept");
 
-  a_launch_time :
+  a_launch_due :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && waiting.size() != 0 |-> launch == (cycle >= due && !busy))
-  else $error("launch %b in cycle %0d, due in %0d", launch, cycle, due);
+      rst_n && launch |-> cycle >= waiting[0].launch)
+  else $error("launch ahead of the block's launch time");
 
   a_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && launch |-> ##(OUT_LAT - 1) load && beat == 0)
-  else $error("first beat not valid MGW_EG_OUT_LAT cycles after the launch");
+      rst_n && load && beat == 0 |-> leaving.size() != 0 && cycle + 1 == due)
+  else $error("first beat valid in cycle %0d, due in %0d", cycle + 1, due);
 
   // Never miss a beat with the output free
   a_beat_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && sending && wait_count == 0 && out_free |-> load)
+      rst_n && sending && (beat != 0 || wait_count == 0) && out_free |-> load)
   else $error("beat %0d not ready with the output free", beat);
 
   a_sent_order :

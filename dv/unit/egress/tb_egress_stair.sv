@@ -46,6 +46,7 @@ module tb_egress_stair (
   reg b_forced[0:BLOCKS-1];
   reg b_row_bad[0:BLOCKS-1];
   integer b_free[0:BLOCKS-1];
+  integer b_first[0:BLOCKS-1];
   integer blocks = 0;
   integer next_event = 0;
 
@@ -462,9 +463,9 @@ module tb_egress_stair (
       end else if (tvalid) begin
         id = out_q[0];
         if (!beat_held && beat == 0) begin
-          first_due = b_t0[id] + LAUNCH;
+          b_first[id] = cycle;
+          first_due   = b_t0[id] + LAUNCH + `MGW_EG_OUT_LAT;
           if (last_end + 1 > first_due) first_due = last_end + 1;
-          first_due = first_due + `MGW_EG_OUT_LAT;
           if (cycle != first_due) begin
             $error("[%0d] block %0d first beat valid, expected in cycle %0d", cycle, id, first_due);
             errors = errors + 1;
@@ -593,11 +594,18 @@ module tb_egress_stair (
 
     // Run one chain of blocks back to back, every pair a codeword
     begin_part("back-to-back chain");
-    chain(24, 20, 0, 0, 0, 0);
+    chain(64, 20, 0, 0, 0, 0);
     for (k = 1; k < blocks; k = k + 1) begin
       if (b_row_bad[k]) $fatal(1, "encoder left a bad row in block %0d", k);
     end
     wait_idle();
+    for (k = planned_before; k < blocks; k = k + 1) begin
+      if (b_first[k] != b_t0[k] + LATENCY) begin
+        $error("block %0d: first beat %0d cycles after its start of frame with the output ready",
+               k, b_first[k] - b_t0[k]);
+        errors = errors + 1;
+      end
+    end
     end_part("back-to-back chain", 0);
 
     // Run gapped chains with bad rows, a chain of one block and a bad chain start
