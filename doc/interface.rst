@@ -938,13 +938,15 @@ is ready, so the latency ``LAT_S`` from the start-of-frame handshake to the
 first output beat is 348 cycles for every block. It does not depend on gaps
 within ``G_S``, on ``N``, on the block's place in its chain or on a flush.
 Blocks leave in the order they started, each once. Behind a block still being
-sent, a block is launched in the cycle after that block's last beat is
-accepted, and its first beat is valid 6 cycles after the launch.
+sent, the first beat follows that block's last beat without a gap: it is
+valid in cycle ``max(t0 + 348, a + 1)``, where ``a`` is the cycle in which
+the previous kept block's last beat is accepted. Blocks sent back to back
+therefore leave back to back.
 
 A block's store slot must be free when its copy begins. Block ``j`` is
-dropped at its copy when the slot still holds block ``j - 8``, that is, when
-block ``j - 8`` was kept and its beat 28 was not valid on ``m_axis_info`` in
-any cycle up to ``C_j - 1``. A dropped block is counted in DROP_EGRESS, sets
+dropped at its copy when slot ``j mod 8`` still holds a block, that is, when
+the last block kept in that slot (normally block ``j - 8``) had not
+presented its beat 28 on ``m_axis_info`` in any cycle up to ``C_j - 1``. A dropped block is counted in DROP_EGRESS, sets
 the frame-dropped interrupt, leaves the decoder in cycle ``C_j`` and is never
 sent. The blocks after it are sent in order.
 
