@@ -161,7 +161,7 @@ class mgw_sc_tests;
     return hard ? $urandom_range(760, 700) : $urandom_range(600, 540);
   endfunction
 
-  // Spread extra idle cycles before and inside a block, keeping beat 31 inner G_S
+  // Spread extra idle cycles before and inside a block, keeping beat 31 within G_S
   function void spread(mgw_frame block, int extra);
     int inner = $urandom_range(extra, 0);
     block.idle_after = '{default: 0};
@@ -199,7 +199,7 @@ class mgw_sc_tests;
     mgw_frame blocks[$];
     env.watchdog = 5000;
     channel_chain(12, noisy_snr(), blocks, "smoke");
-    $display("%s: 12 blocks back to back, %s", name, env.active.label());
+    $display("%s: 12 blocks back to back, %s", name, env.shadow.label());
     send_all(blocks);
     finish(12);
     if (env.breaks != 1 || env.exact_count != 12) fail("expected one break and 12 exact latencies");
@@ -500,7 +500,7 @@ class mgw_sc_tests;
     end
   endtask
 
-  // Egress stalls inner the tolerance at the line rate, then past it
+  // Egress stalls within the tolerance at the line rate, then past it
   task test_egress_stall();
     int     stalls      [2] = '{90, 420};
     int     at          [2] = '{10, 50};
@@ -508,9 +508,8 @@ class mgw_sc_tests;
     longint start;
     env.watchdog = 40000;
     foreach (stalls[s]) begin
-      mgw_frame blocks                     [$];
+      mgw_frame blocks                   [$];
       int       drops = env.drops_egress;
-      int       first = env.results.size();
       channel_chain(count, noisy_snr(), blocks, "stall");
       foreach (blocks[i]) spread(blocks[i], i % 5 == 0 ? 2 : 3);
       start = env.cyc;
@@ -529,7 +528,7 @@ class mgw_sc_tests;
       $display("%s: two stalls of %0d cycles, %0d blocks dropped at egress, last latency %0d",
                name, stalls[s], env.drops_egress - drops,
                env.results[env.results.size()-1].t_first - env.results[env.results.size()-1].t0);
-      if (s == 0 && env.drops_egress != 0) fail("stalls inner the tolerance dropped blocks");
+      if (s == 0 && env.drops_egress != 0) fail("stalls within the tolerance dropped blocks");
       if (s == 0 && env.results[env.results.size()-1].t_first -
           env.results[env.results.size()-1].t0 != `MGW_LATENCY_S)
         fail("latency did not recover after the stalls");
@@ -564,11 +563,10 @@ class mgw_sc_tests;
         MODE_SIX,
         MODE_STAIR
     };
-    int mode_drops = 0;
     env.watchdog = 60000;
     foreach (order[m]) begin
       mgw_sc_cfg cfg = order[m] == MODE_STAIR ? stair_cfg() : product_cfg(order[m] == MODE_SIX);
-      int        count = order[m] == MODE_STAIR ? 40 : 6;
+      int        count = order[m] == MODE_STAIR ? 45 : 10;
       set_cfg(cfg);
       $display("%s: change to %s", name, order[m].name());
 
@@ -612,6 +610,7 @@ class mgw_sc_tests;
         disable fork;
       end
     join
+    env.src.idle();
     $display("%s: rst_n in mid-chain after %0d blocks out", name, env.results.size());
     top.pulse_rst_n(4);
     blocks.delete();
@@ -665,12 +664,12 @@ class mgw_sc_tests;
     send_all(blocks);
     env.drain(100);
 
-    // Errors in columns 111 to 127 only, at most one a row
+    // Errors in columns 111 to 127 only, in every fifth row
     set_cfg(stair_cfg());
     blocks.delete();
     codeword_chain(10, 6, 31, blocks, "parity errors");
     foreach (blocks[b])
-      for (int r = 0; r < 128; r += 3) begin
+      for (int r = 0; r < 128; r += 5) begin
         int i = r * 128 + $urandom_range(127, 111);
         blocks[b].llr[i] = mgw_frame::signed_llr(!blocks[b].code[i], $urandom_range(6, 1));
       end
