@@ -6,6 +6,7 @@ class mgw_enc_sc_tests;
   bit               hard;
   mgw_env           env;
   mgw_enc_env       enc;
+  mgw_sc_env        dec;
   string            name;
 
   function new(mgw_tests top);
@@ -20,7 +21,7 @@ class mgw_enc_sc_tests;
     taken = 1;
     case (test_name)
       "enc_sc_throughput", "enc_sc_gaps", "enc_sc_backpressure", "enc_sc_random", "enc_sc_cut",
-          "enc_sc_reset", "enc_sc_mode":
+          "enc_sc_reset", "enc_sc_mode", "enc_sc_decode", "enc_sc_loopback":
       ;
       default: begin
         taken = 0;
@@ -33,6 +34,13 @@ class mgw_enc_sc_tests;
   task run(string test_name);
     name        = test_name;
     enc.verbose = env.verbose;
+
+    // Hand the decoder's streams to the staircase scoreboard before the encoder's processes start
+    if (name == "enc_sc_decode" || name == "enc_sc_loopback") begin
+      dec = new(vif, hard);
+      dec.verbose = env.verbose;
+      mgw_sc_tests::take_over(dec);
+    end
     fork
       enc.monitor();
       enc.sink.run();
@@ -46,6 +54,8 @@ class mgw_enc_sc_tests;
       "enc_sc_random": test_random(48);
       "enc_sc_cut": test_cut();
       "enc_sc_reset": test_reset();
+      "enc_sc_decode": test_decode();
+      "enc_sc_loopback": test_loopback();
       default: test_mode();
     endcase
     enc.report();
@@ -445,5 +455,122 @@ class mgw_enc_sc_tests;
     expect_all_out("enc_sc mode", started_before, starts);
     $display("enc_sc mode: %0d blocks and %0d product frames out, %0d chain starts",
              enc.blocks_out, enc.frames_out - enc.blocks_out, enc.chain_starts_seen);
+  endtask
+
+  // Set the decoder to the staircase mode with four decodes
+  task set_decoder();
+    mgw_sc_cfg cfg = new();
+    cfg.stair  = 1;
+    cfg.iters  = 4;
+    cfg.window = 2;
+    cfg.early  = 0;
+    dec.apb.write(12'h008, cfg.ctrl_image());
+    dec.apb.write(12'h00C, cfg.scale_word());
+    dec.apb.write(12'h010, cfg.weights_word());
+    dec.apb.write(12'h014, cfg.thresh_word());
+    dec.apb.write(12'h018, 32'd1);
+    repeat (4) @(posedge vif.clk);
+    dec.baseline();
+  endtask
+
+  // Send the blocks seen on m_axis_enc to the decoder, noise-free or through the channel
+  task decode_seen(int first, int count, int snr_cdb, int gap_max);
+    for (int i = first; i < first + count; i++) begin
+      byte code[ENC_SC_BITS];
+      byte llr[ENC_SC_BITS];
+      byte block[];
+      for (int b = 0; b < ENC_SC_BITS; b++) code[b] = enc.seen[i].code[b];
+      if (snr_cdb == 0) foreach (llr[b]) llr[b] = code[b] ? -12 : 12;
+      else mgw_enc_sc_awgn(code, snr_cdb, $urandom, llr);
+      block = new[ENC_SC_BITS];
+      foreach (block[b]) block[b] = hard ? byte'(llr[b] < 0) : llr[b];
+      dec.send_block(block, $urandom_range(gap_max, 0), "from the encoder");
+    end
+  endtask
+
+  // Compare every decoded block with the encoder's input
+  function int compare_decoded(string what, int first, bit require_clean);
+    int differ = 0;
+    if (dec.results.size() != enc.seen.size() - first)
+      $fatal(1, "%s: %0d blocks decoded, %0d encoded", what, dec.results.size(),
+             enc.seen.size() - first);
+    foreach (dec.results[i]) begin
+      mgw_enc_expect source = enc.seen[first+i].expected;
+      int            wrong = 0;
+      for (int b = 0; b < ENC_SC_INFO_BITS; b++) wrong += dec.results[i].info[b] != source.info[b];
+      if (wrong != 0 || dec.results[i].status[30]) begin
+        differ++;
+        $display("%s: block %0d (seq %0d, status 0x%08h) has %0d information bits unlike the encoder input",
+                 what, i, dec.results[i].seq, dec.results[i].status, wrong);
+      end
+      if (require_clean && (wrong != 0 || dec.results[i].status[30] || dec.results[i].status[29:21] != 0))
+        $fatal(1, "%s: block %0d, encoded from %0d input beats, left the decoder with status 0x%08h and %0d wrong bits",
+               what, i, source.beats_in, dec.results[i].status, wrong);
+    end
+    return differ;
+  endfunction
+
+  // Encode a chain with cut blocks and decode it noise-free: every block must come back exact
+  task test_decode();
+    mgw_enc_frame frames[$];
+    mgw_enc_frame frame;
+    int           first;
+    env.watchdog  = 80000;
+    dec.watchdog  = 80000;
+    enc.sink.mode = SINK_READY;
+    set_decoder();
+    first = enc.seen.size();
+
+    // Blocks 0 to 13: tlast on beat 10 of block 5, block 8 cut at beat 16, no tlast on block 11
+    for (int i = 0; i < 14; i++) begin
+      case (i)
+        5: frame = early_tlast(10, ENC_SC_BEATS);
+        8: frame = cut_by_sof(16);
+        11: begin
+          frame = block("no tlast");
+          frame.tlast_beat = -1;
+        end
+        default: frame = block("chain");
+      endcase
+      frames.push_back(frame);
+      if (i == 11) frames.push_back(stray_beats(3, 1));
+    end
+    foreach (frames[i]) enc.src.send(frames[i]);
+    expect_all_out("enc_sc decode", 0);
+    if (enc.framing_errors != 3 || enc.blocks_out != 14 || enc.chain_starts_seen != 1)
+      $fatal(1, "enc_sc decode: %0d framing errors, %0d blocks, %0d chain starts", enc.framing_errors,
+             enc.blocks_out, enc.chain_starts_seen);
+
+    // Decode the chain back to back, which the decoder ends by its timeout
+    decode_seen(first, 14, 0, 0);
+    dec.drain();
+    dec.check_accounting();
+    void'(compare_decoded("enc_sc decode", first, 1));
+    $display("enc_sc decode: 14 blocks with 3 cut blocks decoded to the encoder input, none uncorrectable");
+  endtask
+
+  // Encode under gaps and backpressure, pass through the channel and decode
+  task test_loopback();
+    int blocks = 24;
+    int snr = hard ? 950 : 900;
+    int first;
+    int differ;
+    env.watchdog = 120000;
+    dec.watchdog = 120000;
+    set_decoder();
+    set_sink(int'(SINK_RANDOM));
+    first = enc.seen.size();
+    for (int i = 0; i < blocks; i++) enc.src.send(gapped_block("loopback", 20, 10));
+    enc.sink.mode = SINK_READY;
+    expect_all_out("enc_sc loopback", 0, 1);
+
+    // Keep the decoder's blocks within the period, so that they form one chain
+    decode_seen(first, blocks, snr, 6);
+    dec.drain();
+    dec.check_accounting();
+    differ = compare_decoded("enc_sc loopback", first, 0);
+    $display("enc_sc loopback: %0d blocks at %0d.%02d dB, %0d decoded to the encoder input", blocks,
+             snr / 100, snr % 100, blocks - differ);
+    if (differ != 0) $fatal(1, "enc_sc loopback: %0d blocks differ from the encoder input", differ);
   endtask
 endclass
