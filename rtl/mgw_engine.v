@@ -27,13 +27,16 @@ module mgw_engine #(
     output wire [                       LANES-1:0] out_changed,
     output wire [                       LANES-1:0] out_vetoed,
     output wire [            LANES*`MGW_CNT_W-1:0] out_ones,
-    output wire [            LANES*`MGW_CNT_W-1:0] out_zeros
+    output wire [            LANES*`MGW_CNT_W-1:0] out_zeros,
+    output wire [        LANES*(`MGW_CNT_W-1)-1:0] res_ones_lo,
+    output wire [        LANES*(`MGW_CNT_W-1)-1:0] res_zeros_lo
 );
 
   localparam integer N = `MGW_N;
   localparam integer CH_W = `MGW_CH_W(HARD);
   localparam integer ST_W = `MGW_ST_W(HARD);
   localparam integer CNT_W = `MGW_CNT_W;
+  localparam integer HALF_CNT_W = `MGW_CNT_W - 1;
   localparam integer TAG_W = `MGW_TAG_W;
   localparam integer LAT = `MGW_LANE_LAT;
 
@@ -60,10 +63,7 @@ module mgw_engine #(
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-      // The staircase controls reach the lanes with their per-half inputs.
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [`MGW_LANE_W-1:0] controls = in_lane[lane*`MGW_LANE_W+:`MGW_LANE_W];
-      /* verilator lint_on UNUSEDSIGNAL */
 
       mgw_lane #(
           .HARD(HARD)
@@ -71,7 +71,9 @@ module mgw_engine #(
           .clk              (clk),
           .rst_n            (rst_n),
           .in_valid         (in_valid),
-          .in_first         (controls[`MGW_LANE_FIRST_HI]),
+          .in_first_lo      (controls[`MGW_LANE_FIRST_LO]),
+          .in_first_hi      (controls[`MGW_LANE_FIRST_HI]),
+          .in_force         (controls[`MGW_LANE_FORCE]),
           .in_weight        (controls[`MGW_LANE_WEIGHT]),
           .in_thresh        (controls[`MGW_LANE_THRESH]),
           .in_veto_en       (controls[`MGW_LANE_VETO]),
@@ -86,7 +88,9 @@ module mgw_engine #(
           .out_changed      (out_changed[lane]),
           .out_vetoed       (out_vetoed[lane]),
           .out_ones         (out_ones[lane*CNT_W+:CNT_W]),
-          .out_zeros        (out_zeros[lane*CNT_W+:CNT_W])
+          .out_zeros        (out_zeros[lane*CNT_W+:CNT_W]),
+          .out_ones_lo      (res_ones_lo[lane*HALF_CNT_W+:HALF_CNT_W]),
+          .out_zeros_lo     (res_zeros_lo[lane*HALF_CNT_W+:HALF_CNT_W])
       );
     end
   endgenerate

@@ -10,6 +10,8 @@ module mgw_fbuf #(
     input                                            ch_wr_valid,
     input  [                         `MGW_SET_W-1:0] ch_wr_set,
     input  [               $clog2(`MGW_STRIPES)-1:0] ch_wr_stripe,
+    input                                            ch_wr_stair,
+    input                                            ch_wr_half,
     input  [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_wr_data,
     input                                            rd_req_valid,
     input  [                         `MGW_TAG_W-1:0] rd_req_tag,
@@ -19,8 +21,8 @@ module mgw_fbuf #(
     output [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] eng_in_ch,
     output [`MGW_STRIPES*`MGW_N*`MGW_ST_W(HARD)-1:0] eng_in_st,
     input                                            eng_out_valid,
-    // Only the set, column and stripe fields steer a write-back, and only the stripe of the
-    // early tag.
+    // Only the fields that place a stripe steer a write-back, and only the stripe, mode and
+    // pair parity of the early tag.
     // verilator lint_off UNUSEDSIGNAL
     input  [                         `MGW_TAG_W-1:0] eng_out_tag,
     input  [                         `MGW_TAG_W-1:0] eng_out_tag_early,
@@ -29,6 +31,8 @@ module mgw_fbuf #(
     input                                            eg_rd_valid,
     input  [                         `MGW_SET_W-1:0] eg_rd_set,
     input  [               $clog2(`MGW_STRIPES)-1:0] eg_rd_stripe,
+    input                                            eg_rd_stair,
+    input                                            eg_rd_half,
     output                                           eg_rd_data_valid,
     output [                `MGW_STRIPES*`MGW_N-1:0] eg_rd_h,
     input                                            fill_start,
@@ -158,29 +162,41 @@ module mgw_fbuf #(
           .HARD(HARD),
           .BANK(b)
       ) u_column (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .rd_req_valid (rd_req_valid),
-          .rd_req_set   (rd_req_tag[`MGW_TAG_SET]),
-          .rd_req_column(rd_req_tag[`MGW_TAG_COL]),
-          .rd_req_stripe(rd_req_tag[`MGW_TAG_STRIPE]),
-          .wb_valid     (eng_out_valid),
-          .wb_set       (eng_out_tag[`MGW_TAG_SET]),
-          .wb_column    (eng_out_tag[`MGW_TAG_COL]),
-          .wb_stripe    (eng_out_tag[`MGW_TAG_STRIPE]),
-          .wb_rows      (column_wb[b*CELLS*ST_W+:CELLS*ST_W]),
-          .ch_wr_valid  (ch_wr_valid),
-          .ch_wr_set    (ch_wr_set),
-          .ch_wr_stripe (ch_wr_stripe),
-          .ch_wr_word   (column_ingress[b*CELLS*CH_W+:CELLS*CH_W]),
-          .eg_rd_valid  (eg_rd_valid),
-          .eg_rd_set    (eg_rd_set),
-          .eg_rd_stripe (eg_rd_stripe),
-          .rd_ch_rows   (column_ch[b*CELLS*CH_W+:CELLS*CH_W]),
-          .rd_st_rows   (column_st[b*CELLS*ST_W+:CELLS*ST_W]),
-          .eg_rd_h      (column_h[b*CELLS+:CELLS]),
-          .ch_ram_en    (column_ch_en),
-          .st_ram_en    (column_st_en)
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .rd_req_valid   (rd_req_valid),
+          .rd_req_set     (rd_req_tag[`MGW_TAG_SET]),
+          .rd_req_column  (rd_req_tag[`MGW_TAG_COL]),
+          .rd_req_stripe  (rd_req_tag[`MGW_TAG_STRIPE]),
+          .rd_req_stair   (rd_req_tag[`MGW_TAG_STAIR]),
+          .rd_req_pair    (rd_req_tag[`MGW_TAG_PAIR]),
+          .rd_req_first_lo(rd_req_tag[`MGW_TAG_FIRST_LO]),
+          .rd_req_first_hi(rd_req_tag[`MGW_TAG_FIRST_HI]),
+          .wb_valid       (eng_out_valid),
+          .wb_set         (eng_out_tag[`MGW_TAG_SET]),
+          .wb_column      (eng_out_tag[`MGW_TAG_COL]),
+          .wb_stripe      (eng_out_tag[`MGW_TAG_STRIPE]),
+          .wb_stair       (eng_out_tag[`MGW_TAG_STAIR]),
+          .wb_pair        (eng_out_tag[`MGW_TAG_PAIR]),
+          .wb_we_lo       (eng_out_tag[`MGW_TAG_WE_LO]),
+          .wb_we_hi       (eng_out_tag[`MGW_TAG_WE_HI]),
+          .wb_rows        (column_wb[b*CELLS*ST_W+:CELLS*ST_W]),
+          .ch_wr_valid    (ch_wr_valid),
+          .ch_wr_set      (ch_wr_set),
+          .ch_wr_stripe   (ch_wr_stripe),
+          .ch_wr_stair    (ch_wr_stair),
+          .ch_wr_half     (ch_wr_half),
+          .ch_wr_word     (column_ingress[b*CELLS*CH_W+:CELLS*CH_W]),
+          .eg_rd_valid    (eg_rd_valid),
+          .eg_rd_set      (eg_rd_set),
+          .eg_rd_stripe   (eg_rd_stripe),
+          .eg_rd_stair    (eg_rd_stair),
+          .eg_rd_half     (eg_rd_half),
+          .rd_ch_rows     (column_ch[b*CELLS*CH_W+:CELLS*CH_W]),
+          .rd_st_rows     (column_st[b*CELLS*ST_W+:CELLS*ST_W]),
+          .eg_rd_h        (column_h[b*CELLS+:CELLS]),
+          .ch_ram_en      (column_ch_en),
+          .st_ram_en      (column_st_en)
       );
 
       for (s = 0; s < `MGW_SETS; s = s + 1) begin : g_set
@@ -190,6 +206,12 @@ module mgw_fbuf #(
     end
 
     // Lane ends
+    // Only the pair parity reaches them.
+    // verilator lint_off UNUSEDSIGNAL
+    wire [`MGW_SC_BLOCK_W-1:0] read_pair = tag_reg[LANE_STAGE][`MGW_TAG_PAIR];
+    wire [`MGW_SC_BLOCK_W-1:0] early_pair = eng_out_tag_early[`MGW_TAG_PAIR];
+    // verilator lint_on UNUSEDSIGNAL
+
     for (a = 0; a < LANES; a = a + 1) begin : g_lane
       mgw_fbuf_lane #(
           .HARD(HARD)
@@ -198,10 +220,14 @@ module mgw_fbuf #(
           .rst_n      (rst_n),
           .rd_valid   (tag_valid_reg[LANE_STAGE]),
           .rd_stripe  (tag_reg[LANE_STAGE][`MGW_TAG_STRIPE]),
+          .rd_stair   (tag_reg[LANE_STAGE][`MGW_TAG_STAIR]),
+          .rd_odd     (read_pair[0]),
           .rd_lane    (tag_reg[LANE_STAGE][`MGW_TAG_LANE]),
           .rd_ch_words(lane_ch[a*CH_LANE_W+:CH_LANE_W]),
           .rd_st_words(lane_st[a*ST_LANE_W+:ST_LANE_W]),
           .wb_stripe  (eng_out_tag_early[`MGW_TAG_STRIPE]),
+          .wb_stair   (eng_out_tag_early[`MGW_TAG_STAIR]),
+          .wb_odd     (early_pair[0]),
           .wb_st      (eng_out_st[a*ST_LANE_W+:ST_LANE_W]),
           .eng_in_ch  (eng_in_ch[a*CH_LANE_W+:CH_LANE_W]),
           .eng_in_st  (eng_in_st[a*ST_LANE_W+:ST_LANE_W]),

@@ -12,18 +12,30 @@ module mgw_fbuf_col #(
     input  [                         `MGW_SET_W-1:0] rd_req_set,
     input                                            rd_req_column,
     input  [               $clog2(`MGW_STRIPES)-1:0] rd_req_stripe,
+    input                                            rd_req_stair,
+    input  [                    `MGW_SC_BLOCK_W-1:0] rd_req_pair,
+    input                                            rd_req_first_lo,
+    input                                            rd_req_first_hi,
     input                                            wb_valid,
     input  [                         `MGW_SET_W-1:0] wb_set,
     input                                            wb_column,
     input  [               $clog2(`MGW_STRIPES)-1:0] wb_stripe,
+    input                                            wb_stair,
+    input  [                    `MGW_SC_BLOCK_W-1:0] wb_pair,
+    input                                            wb_we_lo,
+    input                                            wb_we_hi,
     input  [`MGW_TILE*`MGW_TILE*`MGW_ST_W(HARD)-1:0] wb_rows,
     input                                            ch_wr_valid,
     input  [                         `MGW_SET_W-1:0] ch_wr_set,
     input  [               $clog2(`MGW_STRIPES)-1:0] ch_wr_stripe,
+    input                                            ch_wr_stair,
+    input                                            ch_wr_half,
     input  [`MGW_TILE*`MGW_TILE*`MGW_CH_W(HARD)-1:0] ch_wr_word,
     input                                            eg_rd_valid,
     input  [                         `MGW_SET_W-1:0] eg_rd_set,
     input  [               $clog2(`MGW_STRIPES)-1:0] eg_rd_stripe,
+    input                                            eg_rd_stair,
+    input                                            eg_rd_half,
     output [`MGW_TILE*`MGW_TILE*`MGW_CH_W(HARD)-1:0] rd_ch_rows,
     output [`MGW_TILE*`MGW_TILE*`MGW_ST_W(HARD)-1:0] rd_st_rows,
     output [                `MGW_TILE*`MGW_TILE-1:0] eg_rd_h,
@@ -38,6 +50,8 @@ module mgw_fbuf_col #(
   localparam ST_W = `MGW_ST_W(HARD);
   localparam CH_WORD_W = CELLS * CH_W;
   localparam ST_WORD_W = CELLS * ST_W;
+  localparam [STRIPE_W-1:0] BANK_INDEX = BANK;
+  localparam BANK_HALF = BANK_INDEX[STRIPE_W-1];
 
   // Register the reset in the column
   // The column leaves reset a cycle after rst_n rises, so it takes no request in that cycle. It
@@ -56,16 +70,28 @@ module mgw_fbuf_col #(
   (* keep *) reg [`MGW_SET_W-1:0] rd_set_reg;
   (* keep *) reg rd_column_reg;
   (* keep *) reg [STRIPE_W-1:0] rd_stripe_reg;
+  (* keep *) reg rd_stair_reg;
+  (* keep *) reg [`MGW_SC_BLOCK_W-1:0] rd_pair_reg;
+  (* keep *) reg rd_first_lo_reg;
+  (* keep *) reg rd_first_hi_reg;
   (* keep *) reg wb_valid_reg;
   (* keep *) reg [`MGW_SET_W-1:0] wb_set_reg;
   (* keep *) reg wb_column_reg;
   (* keep *) reg [STRIPE_W-1:0] wb_stripe_reg;
+  (* keep *) reg wb_stair_reg;
+  (* keep *) reg [`MGW_SC_BLOCK_W-1:0] wb_pair_reg;
+  (* keep *) reg wb_we_lo_reg;
+  (* keep *) reg wb_we_hi_reg;
   (* keep *) reg ch_valid_reg;
   (* keep *) reg [`MGW_SET_W-1:0] ch_set_reg;
   (* keep *) reg [STRIPE_W-1:0] ch_stripe_reg;
+  (* keep *) reg ch_stair_reg;
+  (* keep *) reg ch_half_reg;
   (* keep *) reg eg_valid_reg;
   (* keep *) reg [`MGW_SET_W-1:0] eg_set_reg;
   (* keep *) reg [STRIPE_W-1:0] eg_stripe_reg;
+  (* keep *) reg eg_stair_reg;
+  (* keep *) reg eg_half_reg;
 
   always @(posedge clk) begin
     if (!rst_n_reg) begin
@@ -85,34 +111,72 @@ module mgw_fbuf_col #(
     rd_set_reg    <= rd_req_set;
     rd_column_reg <= rd_req_column;
     rd_stripe_reg <= rd_req_stripe;
+    rd_stair_reg <= rd_req_stair;
+    rd_pair_reg <= rd_req_pair;
+    rd_first_lo_reg <= rd_req_first_lo;
+    rd_first_hi_reg <= rd_req_first_hi;
     wb_set_reg    <= wb_set;
     wb_column_reg <= wb_column;
     wb_stripe_reg <= wb_stripe;
+    wb_stair_reg <= wb_stair;
+    wb_pair_reg <= wb_pair;
+    wb_we_lo_reg <= wb_we_lo;
+    wb_we_hi_reg <= wb_we_hi;
     ch_set_reg    <= ch_wr_set;
     ch_stripe_reg <= ch_wr_stripe;
+    ch_stair_reg <= ch_wr_stair;
+    ch_half_reg <= ch_wr_half;
     eg_set_reg    <= eg_rd_set;
     eg_stripe_reg <= eg_rd_stripe;
+    eg_stair_reg <= eg_rd_stair;
+    eg_half_reg <= eg_rd_half;
   end
 
-  // Skew the engine addresses
+  // Skew the engine addresses and pick each one's set
   wire [STRIPE_W-1:0] rd_addr;
+  wire [`MGW_SET_W-1:0] rd_bank_set;
+  wire rd_transpose;
+  wire rd_high;
   wire [STRIPE_W-1:0] wb_addr;
+  wire [`MGW_SET_W-1:0] wb_bank_set;
+  wire wb_transpose;
+  wire wb_high;
 
   mgw_fbuf_addr #(
       .BANK(BANK)
   ) u_rd_addr (
-      .stripe(rd_stripe_reg),
-      .column(rd_column_reg),
-      .addr  (rd_addr)
+      .stair    (rd_stair_reg),
+      .set      (rd_set_reg),
+      .column   (rd_column_reg),
+      .stripe   (rd_stripe_reg),
+      .pair     (rd_pair_reg),
+      .addr     (rd_addr),
+      .bank_set (rd_bank_set),
+      .transpose(rd_transpose),
+      .high     (rd_high)
   );
 
   mgw_fbuf_addr #(
       .BANK(BANK)
   ) u_wb_addr (
-      .stripe(wb_stripe_reg),
-      .column(wb_column_reg),
-      .addr  (wb_addr)
+      .stair    (wb_stair_reg),
+      .set      (wb_set_reg),
+      .column   (wb_column_reg),
+      .stripe   (wb_stripe_reg),
+      .pair     (wb_pair_reg),
+      .addr     (wb_addr),
+      .bank_set (wb_bank_set),
+      .transpose(wb_transpose),
+      .high     (wb_high)
   );
+
+  // Gate the staircase users by bank half
+  // A first decode leaves the state store of its half alone, because the egress copy of the
+  // block sharing that group may hold it in the same cycle.
+  wire rd_state = !rd_stair_reg || !(rd_high ? rd_first_hi_reg : rd_first_lo_reg);
+  wire wb_write = !wb_stair_reg || (wb_high ? wb_we_hi_reg : wb_we_lo_reg);
+  wire ch_here = !ch_stair_reg || (ch_half_reg == BANK_HALF);
+  wire eg_here = !eg_stair_reg || (eg_half_reg == BANK_HALF);
 
   // Orient the write-back tile
   // Row a of the crossing is row a of a row stripe's tile and column a of a column stripe's.
@@ -123,7 +187,7 @@ module mgw_fbuf_col #(
   generate
     for (a = 0; a < TILE; a = a + 1) begin : g_wb_row
       for (j = 0; j < TILE; j = j + 1) begin : g_wb_cell
-        assign wb_tile[(a*TILE+j)*ST_W+:ST_W] = wb_column_reg ?
+        assign wb_tile[(a*TILE+j)*ST_W+:ST_W] = wb_transpose ?
             wb_rows[(j*TILE+a)*ST_W+:ST_W] : wb_rows[(a*TILE+j)*ST_W+:ST_W];
       end
     end
@@ -151,10 +215,10 @@ module mgw_fbuf_col #(
     for (s = 0; s < `MGW_SETS; s = s + 1) begin : g_set
       localparam [`MGW_SET_W-1:0] SET = s;
 
-      wire ch_write_hit = ch_valid_reg && (ch_set_reg == SET);
-      wire st_write_hit = wb_valid_reg && (wb_set_reg == SET);
-      wire engine_hit = rd_valid_reg && (rd_set_reg == SET);
-      wire egress_hit = eg_valid_reg && (eg_set_reg == SET);
+      wire ch_write_hit = ch_valid_reg && ch_here && (ch_set_reg == SET);
+      wire st_write_hit = wb_valid_reg && wb_write && (wb_bank_set == SET);
+      wire engine_hit = rd_valid_reg && (rd_bank_set == SET);
+      wire egress_hit = eg_valid_reg && eg_here && (eg_set_reg == SET);
 
       (* keep *) reg ch_en_reg;
       (* keep *) reg ch_we_reg;
@@ -172,7 +236,7 @@ module mgw_fbuf_col #(
         end else begin
           ch_en_reg <= ch_write_hit || engine_hit;
           ch_we_reg <= ch_write_hit;
-          st_en_reg <= st_write_hit || engine_hit || egress_hit;
+          st_en_reg <= st_write_hit || (engine_hit && rd_state) || egress_hit;
           st_we_reg <= st_write_hit;
         end
       end
@@ -215,10 +279,10 @@ module mgw_fbuf_col #(
   // Follow the reads to their data
   (* keep *) reg access_valid_reg;
   (* keep *) reg [`MGW_SET_W-1:0] access_set_reg;
-  (* keep *) reg access_column_reg;
+  (* keep *) reg access_transpose_reg;
   (* keep *) reg data_valid_reg;
   (* keep *) reg [`MGW_SET_W-1:0] data_set_reg;
-  (* keep *) reg data_column_reg;
+  (* keep *) reg data_transpose_reg;
   (* keep *) reg eg_access_valid_reg;
   (* keep *) reg [`MGW_SET_W-1:0] eg_access_set_reg;
   (* keep *) reg eg_data_valid_reg;
@@ -239,12 +303,12 @@ module mgw_fbuf_col #(
   end
 
   always @(posedge clk) begin
-    access_set_reg    <= rd_set_reg;
-    access_column_reg <= rd_column_reg;
-    data_set_reg      <= access_set_reg;
-    data_column_reg   <= access_column_reg;
-    eg_access_set_reg <= eg_set_reg;
-    eg_data_set_reg   <= eg_access_set_reg;
+    access_set_reg       <= rd_bank_set;
+    access_transpose_reg <= rd_transpose;
+    data_set_reg         <= access_set_reg;
+    data_transpose_reg   <= access_transpose_reg;
+    eg_access_set_reg    <= eg_set_reg;
+    eg_data_set_reg      <= eg_access_set_reg;
   end
 
   // Select the set and orient the tile
@@ -262,9 +326,9 @@ module mgw_fbuf_col #(
         localparam ROW_CELL = a * TILE + j;
         localparam COLUMN_CELL = j * TILE + a;
 
-        assign ch_rows[ROW_CELL*CH_W+:CH_W] = data_column_reg ?
+        assign ch_rows[ROW_CELL*CH_W+:CH_W] = data_transpose_reg ?
             ch_tile[COLUMN_CELL*CH_W+:CH_W] : ch_tile[ROW_CELL*CH_W+:CH_W];
-        assign st_rows[ROW_CELL*ST_W+:ST_W] = data_column_reg ?
+        assign st_rows[ROW_CELL*ST_W+:ST_W] = data_transpose_reg ?
             st_tile[COLUMN_CELL*ST_W+:ST_W] : st_tile[ROW_CELL*ST_W+:ST_W];
         assign eg_h[ROW_CELL] = eg_tile[ROW_CELL*ST_W+`MGW_ST_H];
       end

@@ -9,10 +9,14 @@ module mgw_fbuf_lane #(
     input                                             rst_n,
     input                                             rd_valid,
     input  [                $clog2(`MGW_STRIPES)-1:0] rd_stripe,
+    input                                             rd_stair,
+    input                                             rd_odd,
     input  [                         `MGW_LANE_W-1:0] rd_lane,
     input  [`MGW_BANKS*`MGW_TILE*`MGW_CH_W(HARD)-1:0] rd_ch_words,
     input  [`MGW_BANKS*`MGW_TILE*`MGW_ST_W(HARD)-1:0] rd_st_words,
     input  [                $clog2(`MGW_STRIPES)-1:0] wb_stripe,
+    input                                             wb_stair,
+    input                                             wb_odd,
     input  [              `MGW_N*`MGW_ST_W(HARD)-1:0] wb_st,
     output [              `MGW_N*`MGW_CH_W(HARD)-1:0] eng_in_ch,
     output [              `MGW_N*`MGW_ST_W(HARD)-1:0] eng_in_st,
@@ -27,12 +31,15 @@ module mgw_fbuf_lane #(
   localparam ST_LANE_W = `MGW_N * ST_W;
   localparam CH_WORD_W = `MGW_TILE * CH_W;
   localparam ST_WORD_W = `MGW_TILE * ST_W;
+  localparam WORDS = `MGW_BANKS;
 
   // Copy the read controls into the lane end
   // Synthesis must keep the copies of the 16 lane ends apart, because a merged copy puts one
   // select net back across all of them.
   (* keep *) reg in_valid_reg;
   (* keep *) reg [STRIPE_W-1:0] in_stripe_reg;
+  (* keep *) reg in_stair_reg;
+  (* keep *) reg in_odd_reg;
   (* keep *) reg [`MGW_LANE_W-1:0] in_lane_reg;
   (* keep *) reg rotate_valid_reg;
   (* keep *) reg [STRIPE_W-2:0] rotate_amount_reg;
@@ -49,14 +56,36 @@ module mgw_fbuf_lane #(
     end
   end
 
+  // Find the half swaps of the read and the write-back
+  wire [WORDS-1:0] read_level8;
+  wire [WORDS-1:0] write_level8;
+
+  mgw_fbuf_level8 #(
+      .INVERSE(0)
+  ) u_read_level8 (
+      .stair (in_stair_reg),
+      .odd   (in_odd_reg),
+      .stripe(in_stripe_reg),
+      .level8(read_level8)
+  );
+
+  mgw_fbuf_level8 #(
+      .INVERSE(1)
+  ) u_write_level8 (
+      .stair (wb_stair),
+      .odd   (wb_odd),
+      .stripe(wb_stripe),
+      .level8(write_level8)
+  );
+
   // Pass the stripe and lane controls down
-  // The product modes rotate every word by the stripe number, so level 8 takes its top bit in
-  // each word's select.
   always @(posedge clk) begin
     in_stripe_reg     <= rd_stripe;
+    in_stair_reg      <= rd_stair;
+    in_odd_reg        <= rd_odd;
     in_lane_reg       <= rd_lane;
     rotate_amount_reg <= in_stripe_reg[STRIPE_W-2:0];
-    rotate_level8_reg <= {`MGW_BANKS{in_stripe_reg[STRIPE_W-1]}};
+    rotate_level8_reg <= read_level8;
     rotate_lane_reg   <= in_lane_reg;
   end
 
@@ -123,7 +152,7 @@ module mgw_fbuf_lane #(
 
   always @(posedge clk) begin
     wb_amount_reg <= wb_stripe[STRIPE_W-2:0];
-    wb_level8_reg <= {`MGW_BANKS{wb_stripe[STRIPE_W-1]}};
+    wb_level8_reg <= write_level8;
   end
 
   // Rotate the write-back into bank order

@@ -9,7 +9,9 @@ module mgw_lane #(
     input wire rst_n,
 
     input wire                              in_valid,
-    input wire                              in_first,
+    input wire                              in_first_lo,
+    input wire                              in_first_hi,
+    input wire                              in_force,
     input wire [         `MGW_WEIGHT_W-1:0] in_weight,
     input wire [         `MGW_THRESH_W-1:0] in_thresh,
     input wire                              in_veto_en,
@@ -26,7 +28,9 @@ module mgw_lane #(
     output wire                              out_changed,
     output wire                              out_vetoed,
     output wire [            `MGW_CNT_W-1:0] out_ones,
-    output wire [            `MGW_CNT_W-1:0] out_zeros
+    output wire [            `MGW_CNT_W-1:0] out_zeros,
+    output wire [            `MGW_CNT_W-2:0] out_ones_lo,
+    output wire [            `MGW_CNT_W-2:0] out_zeros_lo
 );
 
   wire                  y_valid;
@@ -50,7 +54,9 @@ module mgw_lane #(
       .clk              (clk),
       .rst_n            (rst_n),
       .in_valid         (in_valid),
-      .in_first         (in_first),
+      .in_first_lo      (in_first_lo),
+      .in_first_hi      (in_first_hi),
+      .in_force         (in_force),
       .in_weight        (in_weight),
       .in_thresh        (in_thresh),
       .in_veto_en       (in_veto_en),
@@ -79,7 +85,9 @@ module mgw_lane #(
       .out_changed      (out_changed),
       .out_vetoed       (out_vetoed),
       .out_ones         (out_ones),
-      .out_zeros        (out_zeros)
+      .out_zeros        (out_zeros),
+      .out_ones_lo      (out_ones_lo),
+      .out_zeros_lo     (out_zeros_lo)
   );
 
   mgw_bdd #(

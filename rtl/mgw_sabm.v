@@ -9,7 +9,9 @@ module mgw_sabm #(
     input wire rst_n,
 
     input wire                              in_valid,
-    input wire                              in_first,
+    input wire                              in_first_lo,
+    input wire                              in_first_hi,
+    input wire                              in_force,
     input wire [         `MGW_WEIGHT_W-1:0] in_weight,
     input wire [         `MGW_THRESH_W-1:0] in_thresh,
     input wire                              in_veto_en,
@@ -42,7 +44,9 @@ module mgw_sabm #(
     output wire                              out_changed,
     output wire                              out_vetoed,
     output wire [            `MGW_CNT_W-1:0] out_ones,
-    output wire [            `MGW_CNT_W-1:0] out_zeros
+    output wire [            `MGW_CNT_W-1:0] out_zeros,
+    output wire [            `MGW_CNT_W-2:0] out_ones_lo,
+    output wire [            `MGW_CNT_W-2:0] out_zeros_lo
 );
 
   localparam integer N = `MGW_N;
@@ -50,17 +54,20 @@ module mgw_sabm #(
   localparam integer ST_W = `MGW_ST_W(HARD);
   localparam integer POS_W = `MGW_POS_W;
   localparam integer CNT_W = `MGW_CNT_W;
+  localparam integer HALF_N = N / 2;
+  localparam integer HALF_CNT_W = CNT_W - 1;
   localparam integer MAG_W = 6;
   localparam integer LR_STAGE = 3;
   localparam integer LAST_PASS_STAGE = 8;
 
-  // Bundle carried from stage 1 to the choice: channel signs, hard inputs,
+  // Bundle carried from stage 1 to the choice: channel signs, hard inputs, forced failure,
   // then (soft) input-change flag and veto enable
   localparam integer BUNDLE_SIGN = 0;
   localparam integer BUNDLE_Y = N;
-  localparam integer BUNDLE_CHANGED = 2 * N;
-  localparam integer BUNDLE_VETO = 2 * N + 1;
-  localparam integer BUNDLE_W = (HARD != 0) ? 2 * N : 2 * N + 2;
+  localparam integer BUNDLE_FORCE = 2 * N;
+  localparam integer BUNDLE_CHANGED = 2 * N + 1;
+  localparam integer BUNDLE_VETO = 2 * N + 2;
+  localparam integer BUNDLE_W = (HARD != 0) ? 2 * N + 1 : 2 * N + 3;
   localparam integer MARK_STAGE = 2;
   localparam integer CHANGE_GROUPS = 16;
   localparam integer CHANGE_GROUP_W = N / CHANGE_GROUPS;
@@ -92,16 +99,20 @@ module mgw_sabm #(
       .gclk   (first_clk)
   );
 
-  wire [       N-1:0] y_next;
-  wire [       N-1:0] sign_next;
-  reg  [       N-1:0] y_reg;
-  reg  [       N-1:0] sign_reg;
-  wire [BUNDLE_W-1:0] bundle_pipe[         1:LAST_PASS_STAGE];
-  wire [   POS_W-1:0] lr_pipe    [  LR_STAGE:LAST_PASS_STAGE];
+  wire [N-1:0] y_next;
+  wire [N-1:0] sign_next;
+  reg [N-1:0] y_reg;
+  reg [N-1:0] sign_reg;
+  reg force_reg;
+
+  // Spread the first-decode flag over the two halves of the codeword
+  wire [N-1:0] first = {{HALF_N{in_first_hi}}, {HALF_N{in_first_lo}}};
+  wire [BUNDLE_W-1:0] bundle_pipe[1:LAST_PASS_STAGE];
+  wire [POS_W-1:0] lr_pipe[LR_STAGE:LAST_PASS_STAGE];
   // The hard build carries no marks, so these stay unused there.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [       N-1:0] hr_pipe    [MARK_STAGE:LAST_PASS_STAGE];
-  wire [       N-1:0] hr_next;
+  wire [N-1:0] hr_pipe[MARK_STAGE:LAST_PASS_STAGE];
+  wire [N-1:0] hr_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
   generate
@@ -124,11 +135,11 @@ module mgw_sabm #(
         wire [MAG_W-1:0] weight = {{(MAG_W - `MGW_WEIGHT_W) {1'b0}}, in_weight};
         wire             stored_h = st_word[`MGW_ST_H];
 
-        // In half 0 the state store is stale, so the channel sign stands in for h
-        wire             reference_h = in_first ? sign : stored_h;
+        // In a first decode the state store is stale, so the channel sign stands in for h
+        wire             reference_h = first[pos] ? sign : stored_h;
 
         // Form |SR| for each sign case in parallel, not by signed adds, to keep stage 1 short
-        wire             no_weight = in_first || !st_word[`MGW_ST_F];
+        wire             no_weight = first[pos] || !st_word[`MGW_ST_F];
         wire             agree = stored_h == sign;
         wire             weight_wins = weight >= ch_mag;
         wire [MAG_W-1:0] sum = weight + ch_mag;
@@ -159,7 +170,7 @@ module mgw_sabm #(
         veto_reg          <= in_veto_en;
       end
 
-      assign bundle_pipe[1] = {veto_reg, |changed_group_reg, y_reg, sign_reg};
+      assign bundle_pipe[1] = {veto_reg, |changed_group_reg, force_reg, y_reg, sign_reg};
 
       // Mark the highly reliable positions
       genvar mark;
@@ -192,17 +203,18 @@ module mgw_sabm #(
       };
       /* verilator lint_on UNUSEDSIGNAL */
 
-      // Take the stored decision, or the channel bit in half 0
-      assign y_next = in_first ? in_ch : in_st;
+      // Take the stored decision, or the channel bit in a first decode
+      assign y_next = (first & in_ch) | (~first & in_st);
       assign sign_next = in_ch;
-      assign bundle_pipe[1] = {y_reg, sign_reg};
+      assign bundle_pipe[1] = {force_reg, y_reg, sign_reg};
       assign lr_pipe[LR_STAGE] = {POS_W{1'b0}};
     end
   endgenerate
 
   always @(posedge first_clk) begin
-    y_reg    <= y_next;
-    sign_reg <= sign_next;
+    y_reg     <= y_next;
+    sign_reg  <= sign_next;
+    force_reg <= in_force;
   end
 
   assign y_valid = stage_valid_reg[1];
@@ -269,6 +281,7 @@ module mgw_sabm #(
   wire [BUNDLE_W-1:0] last_bundle = bundle_pipe[LAST_PASS_STAGE];
   wire [N-1:0] last_y = last_bundle[BUNDLE_Y+:N];
   wire [N-1:0] last_sign = last_bundle[BUNDLE_SIGN+:N];
+  wire last_force = last_bundle[BUNDLE_FORCE];
   wire [N-1:0] net_a = flip_mask(a_flip0_en, a_flip0_pos) ^ flip_mask(a_flip1_en, a_flip1_pos);
 
   // Tell from the positions whether an attempt flips any bit, because the flips themselves
@@ -293,21 +306,24 @@ module mgw_sabm #(
       wire veto_b = veto_en && |(net_b & last_hr);
 
       // Choose between the attempts
-      wire use_a = a_ok && !veto_a;
-      wire use_b = !a_ok && b_ok && !veto_b;
+      // A forced failure takes neither and reports no veto.
+      wire use_a = !last_force && a_ok && !veto_a;
+      wire use_b = !last_force && !a_ok && b_ok && !veto_b;
 
       assign flips = (use_a ? net_a : {N{1'b0}}) | (use_b ? net_b : {N{1'b0}});
       assign ok_next = use_a || use_b;
-      assign vetoed_next = a_ok ? veto_a : (b_ok && veto_b);
+      assign vetoed_next = !last_force && (a_ok ? veto_a : (b_ok && veto_b));
 
       // A retry that is taken always moves a bit. If its flips undid the least reliable bit
       // alone, the input would be a codeword, and attempt A would have succeeded.
       assign changed_next = last_bundle[BUNDLE_CHANGED] || (use_a && a_moves) || use_b;
     end else begin : g_hard_choice
-      assign flips = a_ok ? net_a : {N{1'b0}};
-      assign ok_next = a_ok;
+      wire use_a = !last_force && a_ok;
+
+      assign flips = use_a ? net_a : {N{1'b0}};
+      assign ok_next = use_a;
       assign vetoed_next = 1'b0;
-      assign changed_next = a_ok && a_moves;
+      assign changed_next = use_a && a_moves;
     end
   endgenerate
 
@@ -335,34 +351,60 @@ module mgw_sabm #(
     changed_reg     <= changed_next;
   end
 
-  // Count corrected ones and zeros
-  wire [CNT_W-1:0] ones_next;
-  wire [CNT_W-1:0] zeros_next;
+  // Count corrected ones and zeros in each half
+  wire [         N-1:0] corrected_ones = choice_sign_reg & ~h_reg;
+  wire [         N-1:0] corrected_zeros = ~choice_sign_reg & h_reg;
+  wire [HALF_CNT_W-1:0] ones_lo_next;
+  wire [HALF_CNT_W-1:0] ones_hi_next;
+  wire [HALF_CNT_W-1:0] zeros_lo_next;
+  wire [HALF_CNT_W-1:0] zeros_hi_next;
 
   mgw_popcount #(
-      .WIDTH(N),
-      .OUT_W(CNT_W)
-  ) u_ones (
-      .in_bits  (choice_sign_reg & ~h_reg),
-      .out_count(ones_next)
+      .WIDTH(HALF_N),
+      .OUT_W(HALF_CNT_W)
+  ) u_ones_lo (
+      .in_bits  (corrected_ones[0+:HALF_N]),
+      .out_count(ones_lo_next)
   );
 
   mgw_popcount #(
-      .WIDTH(N),
-      .OUT_W(CNT_W)
-  ) u_zeros (
-      .in_bits  (~choice_sign_reg & h_reg),
-      .out_count(zeros_next)
+      .WIDTH(HALF_N),
+      .OUT_W(HALF_CNT_W)
+  ) u_ones_hi (
+      .in_bits  (corrected_ones[HALF_N+:HALF_N]),
+      .out_count(ones_hi_next)
   );
+
+  mgw_popcount #(
+      .WIDTH(HALF_N),
+      .OUT_W(HALF_CNT_W)
+  ) u_zeros_lo (
+      .in_bits  (corrected_zeros[0+:HALF_N]),
+      .out_count(zeros_lo_next)
+  );
+
+  mgw_popcount #(
+      .WIDTH(HALF_N),
+      .OUT_W(HALF_CNT_W)
+  ) u_zeros_hi (
+      .in_bits  (corrected_zeros[HALF_N+:HALF_N]),
+      .out_count(zeros_hi_next)
+  );
+
+  // Add the halves for the totals
+  wire [     CNT_W-1:0] ones_next = {1'b0, ones_lo_next} + {1'b0, ones_hi_next};
+  wire [     CNT_W-1:0] zeros_next = {1'b0, zeros_lo_next} + {1'b0, zeros_hi_next};
 
   // Register the results
-  wire             out_clk;
-  reg  [    N-1:0] out_h_reg;
-  reg              out_ok_reg;
-  reg              out_vetoed_reg;
-  reg              out_changed_reg;
-  reg  [CNT_W-1:0] out_ones_reg;
-  reg  [CNT_W-1:0] out_zeros_reg;
+  wire                  out_clk;
+  reg  [         N-1:0] out_h_reg;
+  reg                   out_ok_reg;
+  reg                   out_vetoed_reg;
+  reg                   out_changed_reg;
+  reg  [     CNT_W-1:0] out_ones_reg;
+  reg  [     CNT_W-1:0] out_zeros_reg;
+  reg  [HALF_CNT_W-1:0] out_ones_lo_reg;
+  reg  [HALF_CNT_W-1:0] out_zeros_lo_reg;
 
   mgw_clock_gate u_out_gate (
       .clk    (clk),
@@ -372,12 +414,14 @@ module mgw_sabm #(
   );
 
   always @(posedge out_clk) begin
-    out_h_reg       <= h_reg;
-    out_ok_reg      <= ok_reg;
-    out_vetoed_reg  <= vetoed_reg;
-    out_changed_reg <= changed_reg;
-    out_ones_reg    <= ones_next;
-    out_zeros_reg   <= zeros_next;
+    out_h_reg        <= h_reg;
+    out_ok_reg       <= ok_reg;
+    out_vetoed_reg   <= vetoed_reg;
+    out_changed_reg  <= changed_reg;
+    out_ones_reg     <= ones_next;
+    out_zeros_reg    <= zeros_next;
+    out_ones_lo_reg  <= ones_lo_next;
+    out_zeros_lo_reg <= zeros_lo_next;
   end
 
   // Pack the state, with every success flag equal to ok
@@ -404,5 +448,7 @@ module mgw_sabm #(
   assign out_vetoed = out_vetoed_reg;
   assign out_ones = out_ones_reg;
   assign out_zeros = out_zeros_reg;
+  assign out_ones_lo = out_ones_lo_reg;
+  assign out_zeros_lo = out_zeros_lo_reg;
 
 endmodule

@@ -19,6 +19,7 @@ rtl/mgw_fbuf.v
 rtl/mgw_fbuf_addr.v
 rtl/mgw_fbuf_col.v
 rtl/mgw_fbuf_lane.v
+rtl/mgw_fbuf_level8.v
 rtl/mgw_fbuf_rot.v
 rtl/mgw_in_scale.v
 rtl/mgw_ingress.v

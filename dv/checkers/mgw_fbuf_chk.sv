@@ -10,6 +10,8 @@ module mgw_fbuf_chk #(
     input logic                                           ch_wr_valid,
     input logic [                         `MGW_SET_W-1:0] ch_wr_set,
     input logic [                                    3:0] ch_wr_stripe,
+    input logic                                           ch_wr_stair,
+    input logic                                           ch_wr_half,
     input logic [`MGW_STRIPES*`MGW_N*`MGW_CH_W(HARD)-1:0] ch_wr_data,
     input logic                                           rd_req_valid,
     input logic [                         `MGW_TAG_W-1:0] rd_req_tag,
@@ -25,6 +27,8 @@ module mgw_fbuf_chk #(
     input logic                                           eg_rd_valid,
     input logic [                         `MGW_SET_W-1:0] eg_rd_set,
     input logic [                                    3:0] eg_rd_stripe,
+    input logic                                           eg_rd_stair,
+    input logic                                           eg_rd_half,
     input logic                                           eg_rd_data_valid,
     input logic [                `MGW_STRIPES*`MGW_N-1:0] eg_rd_h,
     input logic [               `MGW_SETS*`MGW_BANKS-1:0] ch_ram_en,
@@ -56,6 +60,9 @@ module mgw_fbuf_chk #(
   localparam int LEAD = `MGW_FB_REQ_LEAD;
   localparam int RD_STAGES = `MGW_FB_REQ_LEAD + `MGW_FB_RD_LAT;
   localparam int EG_STAGES = `MGW_EG_RD_LAT;
+  localparam int GROUPS = 2 * SETS;
+  localparam int HALF_BANKS = BANKS / 2;
+  localparam int BLOCK_TILES = `MGW_SC_TILES;
 
   typedef logic [STRIPE_CELLS*CH_W-1:0] ch_stripe_t;
   typedef logic [STRIPE_CELLS*ST_W-1:0] st_stripe_t;
@@ -93,6 +100,8 @@ module mgw_fbuf_chk #(
   logic [LEAD:1] eg_ram;
   logic [`MGW_SET_W-1:0] ch_set[1:LEAD];
   logic [3:0] ch_stripe[1:LEAD];
+  logic [1:0] ch_mode[1:LEAD];
+  logic [1:0] eg_mode[1:LEAD];
   logic [`MGW_TAG_W-1:0] rd_tag[1:LEAD];
   logic [`MGW_TAG_W-1:0] wb_tag[1:LEAD];
   logic [`MGW_SET_W-1:0] eg_set[1:LEAD];
@@ -107,6 +116,8 @@ module mgw_fbuf_chk #(
     eg_ram       <= {eg_ram[LEAD-1:1], eg_taken};
     ch_set[1]    <= ch_wr_set;
     ch_stripe[1] <= ch_wr_stripe;
+    ch_mode[1]   <= {ch_wr_stair, ch_wr_half};
+    eg_mode[1]   <= {eg_rd_stair, eg_rd_half};
     rd_tag[1]    <= rd_req_tag;
     wb_tag[1]    <= eng_out_tag;
     wb_data[1]   <= eng_out_st;
@@ -115,6 +126,8 @@ module mgw_fbuf_chk #(
     for (int stage = 2; stage <= LEAD; stage++) begin
       ch_set[stage]    <= ch_set[stage-1];
       ch_stripe[stage] <= ch_stripe[stage-1];
+      ch_mode[stage]   <= ch_mode[stage-1];
+      eg_mode[stage]   <= eg_mode[stage-1];
       rd_tag[stage]    <= rd_tag[stage-1];
       wb_tag[stage]    <= wb_tag[stage-1];
       wb_data[stage]   <= wb_data[stage-1];
@@ -129,53 +142,159 @@ module mgw_fbuf_chk #(
   wire engine_write = wb_ram[LEAD];
   wire egress_read = eg_ram[LEAD];
   wire [`MGW_SET_W-1:0] ch_write_set = ch_set[LEAD];
-  wire [`MGW_SET_W-1:0] engine_read_set = rd_tag[LEAD][`MGW_TAG_SET];
-  wire [`MGW_SET_W-1:0] engine_write_set = wb_tag[LEAD][`MGW_TAG_SET];
   wire [`MGW_SET_W-1:0] egress_read_set = eg_set[LEAD];
+  wire [`MGW_TAG_W-1:0] read_tag = rd_tag[LEAD];
+  wire [`MGW_TAG_W-1:0] write_tag = wb_tag[LEAD];
 
-  // Check the users and enables of each store
-  for (genvar s = 0; s < SETS; s++) begin : g_set
-    wire ingress_user = ch_write && (ch_write_set == s);
-    wire read_user = engine_read && (engine_read_set == s);
-    wire write_user = engine_write && (engine_write_set == s);
-    wire egress_user = egress_read && (egress_read_set == s);
+  // Give the set and side of bank b for an engine stripe
+  // A pair stripe p takes B_p from the bank half p[0] and B_{p-1} from the other half. The high
+  // side holds codeword positions 128 to 255.
+  function automatic int engine_set(input logic [`MGW_TAG_W-1:0] tag, input int bank);
+    logic [3:0] pair;
+    logic [3:0] block;
+    if (!tag[`MGW_TAG_STAIR]) return int'(tag[`MGW_TAG_SET]);
+    pair  = tag[`MGW_TAG_PAIR];
+    block = ((bank / HALF_BANKS) == int'(pair[0])) ? pair : pair - 4'd1;
+    return int'(block[2:1]);
+  endfunction
+
+  function automatic bit engine_high(input logic [`MGW_TAG_W-1:0] tag, input int bank);
+    return (bank / HALF_BANKS) == int'(tag[`MGW_TAG_PAIR] & 4'd1);
+  endfunction
+
+  // Tell whether bank b takes part in each access
+  function automatic bit engine_state_read(input logic [`MGW_TAG_W-1:0] tag, input int bank);
+    if (!tag[`MGW_TAG_STAIR]) return 1'b1;
+    return engine_high(tag, bank) ? !tag[`MGW_TAG_FIRST_HI] : !tag[`MGW_TAG_FIRST_LO];
+  endfunction
+
+  function automatic bit engine_state_write(input logic [`MGW_TAG_W-1:0] tag, input int bank);
+    if (!tag[`MGW_TAG_STAIR]) return 1'b1;
+    return engine_high(tag, bank) ? tag[`MGW_TAG_WE_HI] : tag[`MGW_TAG_WE_LO];
+  endfunction
+
+  function automatic bit half_user(input logic [1:0] mode, input int bank);
+    return !mode[1] || (bank / HALF_BANKS) == int'(mode[0]);
+  endfunction
+
+  // Expect the RAM enables of every bank from the users
+  logic [SETS*BANKS-1:0] ch_expect_en;
+  logic [SETS*BANKS-1:0] st_expect_en;
+  logic [SETS*BANKS-1:0] ingress_en;
+  logic [SETS*BANKS-1:0] read_ch_en;
+  logic [SETS*BANKS-1:0] read_st_en;
+  logic [SETS*BANKS-1:0] write_en;
+  logic [SETS*BANKS-1:0] egress_en;
+
+  always_comb begin
+    ingress_en = '0;
+    read_ch_en = '0;
+    read_st_en = '0;
+    write_en   = '0;
+    egress_en  = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (ch_write && half_user(ch_mode[LEAD], bank)) ingress_en[ch_write_set*BANKS+bank] = 1'b1;
+      if (egress_read && half_user(eg_mode[LEAD], bank)) begin
+        egress_en[egress_read_set*BANKS+bank] = 1'b1;
+      end
+      if (engine_read) begin
+        read_ch_en[engine_set(read_tag, bank)*BANKS+bank] = 1'b1;
+        if (engine_state_read(read_tag, bank)) begin
+          read_st_en[engine_set(read_tag, bank)*BANKS+bank] = 1'b1;
+        end
+      end
+      if (engine_write && engine_state_write(write_tag, bank)) begin
+        write_en[engine_set(write_tag, bank)*BANKS+bank] = 1'b1;
+      end
+    end
+    ch_expect_en = ingress_en | read_ch_en;
+    st_expect_en = read_st_en | write_en | egress_en;
+  end
+
+  // Allow one user per store of every group, eight banks of one set
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    localparam int LOW = (group / 2) * BANKS + (group % 2) * HALF_BANKS;
+
+    wire ingress_user = |ingress_en[LOW+:HALF_BANKS];
+    wire read_ch_user = |read_ch_en[LOW+:HALF_BANKS];
+    wire read_st_user = |read_st_en[LOW+:HALF_BANKS];
+    wire write_user = |write_en[LOW+:HALF_BANKS];
+    wire egress_user = |egress_en[LOW+:HALF_BANKS];
 
     a_ch_one_user :
-    assert property (@(posedge clk) disable iff (!primed) !(ingress_user && read_user))
-    else $error("channel store of set %0d has two users", s);
+    assert property (@(posedge clk) disable iff (!primed) !(ingress_user && read_ch_user))
+    else $error("channel store of set %0d half %0d has two users", group / 2, group % 2);
 
     a_st_one_user :
     assert property (@(posedge clk) disable iff (!primed) $countones(
-        {read_user, write_user, egress_user}
+        {read_st_user, write_user, egress_user}
     ) <= 1)
-    else $error("state store of set %0d has two users", s);
+    else $error("state store of set %0d half %0d has two users", group / 2, group % 2);
 
-    a_ch_enables :
+    // A group is used whole, never in part
+    a_whole_group :
     assert property (@(posedge clk) disable iff (!primed)
-        ch_ram_en[s*BANKS+:BANKS] == {BANKS{ingress_user || read_user}})
-    else
-      $error(
-          "channel RAM enables of set %0d are %h, not those of the requests %0d cycles earlier",
-          s,
-          $sampled(
-              ch_ram_en[s*BANKS+:BANKS]
-          ),
-          LEAD
-      );
-
-    a_st_enables :
-    assert property (@(posedge clk) disable iff (!primed)
-        st_ram_en[s*BANKS+:BANKS] == {BANKS{read_user || write_user || egress_user}})
-    else
-      $error(
-          "state RAM enables of set %0d are %h, not those of the requests %0d cycles earlier",
-          s,
-          $sampled(
-              st_ram_en[s*BANKS+:BANKS]
-          ),
-          LEAD
-      );
+        (ch_ram_en[LOW+:HALF_BANKS] == '0 || ch_ram_en[LOW+:HALF_BANKS] == '1) &&
+        (st_ram_en[LOW+:HALF_BANKS] == '0 || st_ram_en[LOW+:HALF_BANKS] == '1))
+    else $error("set %0d half %0d used by only some of its banks", group / 2, group % 2);
   end
+
+  a_ch_enables :
+  assert property (@(posedge clk) disable iff (!primed) ch_ram_en == ch_expect_en)
+  else
+    $error(
+        "channel RAM enables are %h, not %h from the requests %0d cycles earlier",
+        $sampled(
+            ch_ram_en
+        ),
+        $sampled(
+            ch_expect_en
+        ),
+        LEAD
+    );
+
+  a_st_enables :
+  assert property (@(posedge clk) disable iff (!primed) st_ram_en == st_expect_en)
+  else
+    $error(
+        "state RAM enables are %h, not %h from the requests %0d cycles earlier",
+        $sampled(
+            st_ram_en
+        ),
+        $sampled(
+            st_expect_en
+        ),
+        LEAD
+    );
+
+  // Leave the state store of a first-decode half to its other users
+  logic [SETS*BANKS-1:0] first_half_banks;
+  logic [SETS*BANKS-1:0] unforced_banks;
+
+  always_comb begin
+    first_half_banks = '0;
+    unforced_banks   = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (engine_read && read_tag[`MGW_TAG_STAIR] && !engine_state_read(read_tag, bank)) begin
+        first_half_banks[engine_set(read_tag, bank)*BANKS+bank] = 1'b1;
+      end
+      if (engine_write && write_tag[`MGW_TAG_STAIR] && write_tag[`MGW_TAG_FORCE] &&
+          !engine_state_write(write_tag, bank)) begin
+        unforced_banks[engine_set(write_tag, bank)*BANKS+bank] = 1'b1;
+      end
+    end
+  end
+
+  a_first_no_state :
+  assert property (@(posedge clk) disable iff (!primed)
+      (st_ram_en & first_half_banks & ~write_en & ~egress_en) == '0)
+  else $error("state RAM of a first-decode half enabled by the engine read");
+
+  // A forced failure writes only its enabled half
+  a_force_half :
+  assert property (@(posedge clk) disable iff (!primed)
+      (st_ram_en & unforced_banks & ~read_st_en & ~egress_en) == '0)
+  else $error("forced-failure write-back enabled the state RAM of its other half");
 
   // Hold the store idle in the first cycle after reset
   a_idle_after_reset :
@@ -185,18 +304,24 @@ module mgw_fbuf_chk #(
 
   // Check the early stripe of each write-back
   // The lane ends rotate the write-back by the stripe of the early tag.
+  // They also take the mode and the pair parity from it.
   logic [3:0] early_stripe;
+  logic [1:0] early_mode;
+  wire [3:0] early_pair = eng_out_tag_early[`MGW_TAG_PAIR];
+  wire [3:0] write_pair = eng_out_tag[`MGW_TAG_PAIR];
 
   always_ff @(posedge clk) begin
     early_stripe <= eng_out_tag_early[`MGW_TAG_STRIPE];
+    early_mode   <= {eng_out_tag_early[`MGW_TAG_STAIR], early_pair[0]};
   end
 
   a_early_stripe :
   assert property (@(posedge clk) disable iff (!rst_n || !primed)
-      eng_out_valid |-> eng_out_tag[`MGW_TAG_STRIPE] == early_stripe)
+      eng_out_valid |-> eng_out_tag[`MGW_TAG_STRIPE] == early_stripe &&
+      {eng_out_tag[`MGW_TAG_STAIR], write_pair[0]} == early_mode)
   else
     $error(
-        "write-back of stripe %0d, early tag gave stripe %0d",
+        "write-back of stripe %0d, early tag gave stripe %0d (or another mode or pair parity)",
         $sampled(
             eng_out_tag[`MGW_TAG_STRIPE]
         ),
@@ -237,29 +362,53 @@ module mgw_fbuf_chk #(
     else $error("lane %0d controls differ from the tag", lane);
   end
 
-  // Map lane order and bank order onto the array
-  // Lane a of row stripe R is row 16R + a and of column stripe C column 16C + a, with codeword
-  // position p along it. Word b of row a of a bank-order row stripe R holds columns 16(b - R)
-  // to 16(b - R) + 15 of row 16R + a.
-  function automatic int lane_cell(input logic column, input logic [3:0] stripe, input int lane,
-                                   input int position);
-    int row;
-    int col;
-    if (column) begin
-      row = position;
-      col = int'(stripe) * TILE + lane;
-    end else begin
-      row = int'(stripe) * TILE + lane;
-      col = position;
-    end
-    return row * N + col;
+  // Map lane order and bank order onto the banks
+  // A store cell is numbered by bank, address and place in the tile. Product tile (R, C) sits in
+  // bank (R + C) mod 16 at address R. Block j keeps tile (r, c) in bank 8 j[0] + (r + c) mod 8
+  // at address 8 j[3] + r, in set j[2:1].
+  function automatic int store_cell(input int bank, input int address, input int place);
+    return (bank * TILE + address) * TILE * TILE + place;
   endfunction
 
+  function automatic int product_cell(input int row, input int col);
+    return store_cell((row / TILE + col / TILE) % BANKS, row / TILE,
+                      (row % TILE) * TILE + col % TILE);
+  endfunction
+
+  function automatic int block_cell(input int block, input int row, input int col);
+    int tile_row = row / TILE;
+    int tile_col = col / TILE;
+    return store_cell((block % 2) * HALF_BANKS + (tile_row + tile_col) % BLOCK_TILES,
+                      ((block / 8) % 2) * BLOCK_TILES + tile_row, (row % TILE) * TILE + col % TILE);
+  endfunction
+
+  // Lane a of row stripe R is row 16R + a and of column stripe C column 16C + a, with codeword
+  // position p along it. Lane a of pair stripe t is codeword 16t + a of pair p: positions below
+  // 128 run down column 16t + a of B_{p-1} and the rest along row 16t + a of B_p.
+  function automatic void lane_cell(input logic [`MGW_TAG_W-1:0] tag, input int lane,
+                                    input int position, output int set, output int place,
+                                    output bit high);
+    int stripe = int'(tag[`MGW_TAG_STRIPE]);
+    int pair = int'(tag[`MGW_TAG_PAIR]);
+    int block;
+    high = position >= N / 2;
+    if (tag[`MGW_TAG_STAIR]) begin
+      block = high ? pair : (pair + 15) % 16;
+      set = (block / 2) % SETS;
+      if (high) place = block_cell(block, (stripe % 8) * TILE + lane, position - N / 2);
+      else place = block_cell(block, position, (stripe % 8) * TILE + lane);
+    end else begin
+      set = int'(tag[`MGW_TAG_SET]);
+      if (tag[`MGW_TAG_COL]) place = product_cell(position, stripe * TILE + lane);
+      else place = product_cell(stripe * TILE + lane, position);
+    end
+  endfunction
+
+  // Word b of row a of a bank-order stripe is row a of the tile at the stripe's address in
+  // bank b, in either mode.
   function automatic int bank_cell(input logic [3:0] stripe, input int row, input int bank,
                                    input int offset);
-    logic [3:0] tile_column;
-    tile_column = 4'(bank) - stripe;
-    return (int'(stripe) * TILE + row) * N + int'(tile_column) * TILE + offset;
+    return store_cell(bank, int'(stripe), row * TILE + offset);
   endfunction
 
   // Keep a model of every store
@@ -289,20 +438,24 @@ module mgw_fbuf_chk #(
     logic [`MGW_TAG_W-1:0] tag;
     int array_cell;
     int set_index;
+    bit high;
 
     // Snapshot the engine read
+    // The state of a first-decode half is not read, so its lanes are not checked.
     tag = rd_tag[LEAD];
-    set_index = int'(tag[`MGW_TAG_SET]);
     ch_mask = '0;
     st_mask = '0;
     if (engine_read) begin
       for (int lane = 0; lane < TILE; lane++) begin
         for (int position = 0; position < N; position++) begin
-          array_cell = lane_cell(tag[`MGW_TAG_COL], tag[`MGW_TAG_STRIPE], lane, position);
+          bit state_read;
+          lane_cell(tag, lane, position, set_index, array_cell, high);
+          state_read = !tag[`MGW_TAG_STAIR] ||
+              !(high ? tag[`MGW_TAG_FIRST_HI] : tag[`MGW_TAG_FIRST_LO]);
           ch_expect[(lane*N+position)*CH_W+:CH_W] = ch_model[set_index][array_cell];
           st_expect[(lane*N+position)*ST_W+:ST_W] = st_model[set_index][array_cell];
           ch_mask[lane*N+position] = ch_known[set_index][array_cell];
-          st_mask[lane*N+position] = st_known[set_index][array_cell];
+          st_mask[lane*N+position] = st_known[set_index][array_cell] && state_read;
         end
       end
     end
@@ -320,7 +473,8 @@ module mgw_fbuf_chk #(
           for (int j = 0; j < TILE; j++) begin
             array_cell = bank_cell(eg_stripe[LEAD], row, bank, j);
             h_expect[(row*BANKS+bank)*TILE+j] = st_model[egress_read_set][array_cell][`MGW_ST_H];
-            h_mask[(row*BANKS+bank)*TILE+j] = st_known[egress_read_set][array_cell];
+            h_mask[(row*BANKS+bank)*TILE+j] = st_known[egress_read_set][array_cell] &&
+                half_user(eg_mode[LEAD], bank);
           end
         end
       end
@@ -354,6 +508,7 @@ module mgw_fbuf_chk #(
     if (ch_write) begin
       for (int row = 0; row < TILE; row++) begin
         for (int bank = 0; bank < BANKS; bank++) begin
+          if (!half_user(ch_mode[LEAD], bank)) continue;
           for (int j = 0; j < TILE; j++) begin
             array_cell = bank_cell(ch_stripe[LEAD], row, bank, j);
             ch_model[ch_write_set][array_cell] <= ch_data[((row*BANKS+bank)*TILE+j)*CH_W+:CH_W];
@@ -368,9 +523,10 @@ module mgw_fbuf_chk #(
     if (engine_write) begin
       for (int lane = 0; lane < TILE; lane++) begin
         for (int position = 0; position < N; position++) begin
-          array_cell = lane_cell(tag[`MGW_TAG_COL], tag[`MGW_TAG_STRIPE], lane, position);
-          st_model[engine_write_set][array_cell] <= wb_data[LEAD][(lane*N+position)*ST_W+:ST_W];
-          st_known[engine_write_set][array_cell] <= 1'b1;
+          lane_cell(tag, lane, position, set_index, array_cell, high);
+          if (tag[`MGW_TAG_STAIR] && !(high ? tag[`MGW_TAG_WE_HI] : tag[`MGW_TAG_WE_LO])) continue;
+          st_model[set_index][array_cell] <= wb_data[LEAD][(lane*N+position)*ST_W+:ST_W];
+          st_known[set_index][array_cell] <= 1'b1;
         end
       end
     end
@@ -421,15 +577,9 @@ module mgw_fbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !primed) ch_wrong < 0)
   else
     $error(
-        "engine read of set %0d, %s stripe %0d: lane %0d position %0d has the wrong channel value",
+        "engine read of tag %h: lane %0d position %0d has the wrong channel value",
         $sampled(
-            eng_in_tag[`MGW_TAG_SET]
-        ),
-        $sampled(
-            eng_in_tag[`MGW_TAG_COL]
-        ) ? "column" : "row",
-        $sampled(
-            eng_in_tag[`MGW_TAG_STRIPE]
+            eng_in_tag
         ),
         $sampled(
             ch_wrong
@@ -443,15 +593,9 @@ module mgw_fbuf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !primed) st_wrong < 0)
   else
     $error(
-        "engine read of set %0d, %s stripe %0d: lane %0d position %0d has the wrong state",
+        "engine read of tag %h: lane %0d position %0d has the wrong state",
         $sampled(
-            eng_in_tag[`MGW_TAG_SET]
-        ),
-        $sampled(
-            eng_in_tag[`MGW_TAG_COL]
-        ) ? "column" : "row",
-        $sampled(
-            eng_in_tag[`MGW_TAG_STRIPE]
+            eng_in_tag
         ),
         $sampled(
             st_wrong
@@ -541,6 +685,8 @@ bind mgw_fbuf mgw_fbuf_chk #(
     .ch_wr_valid      (ch_wr_valid),
     .ch_wr_set        (ch_wr_set),
     .ch_wr_stripe     (ch_wr_stripe),
+    .ch_wr_stair      (ch_wr_stair),
+    .ch_wr_half       (ch_wr_half),
     .ch_wr_data       (ch_wr_data),
     .rd_req_valid     (rd_req_valid),
     .rd_req_tag       (rd_req_tag),
@@ -556,6 +702,8 @@ bind mgw_fbuf mgw_fbuf_chk #(
     .eg_rd_valid      (eg_rd_valid),
     .eg_rd_set        (eg_rd_set),
     .eg_rd_stripe     (eg_rd_stripe),
+    .eg_rd_stair      (eg_rd_stair),
+    .eg_rd_half       (eg_rd_half),
     .eg_rd_data_valid (eg_rd_data_valid),
     .eg_rd_h          (eg_rd_h),
     .ch_ram_en        (ch_ram_en),

@@ -8,7 +8,9 @@ module mgw_lane_chk #(
     input logic                              clk,
     input logic                              rst_n,
     input logic                              in_valid,
-    input logic                              in_first,
+    input logic                              in_first_lo,
+    input logic                              in_first_hi,
+    input logic                              in_force,
     input logic [         `MGW_WEIGHT_W-1:0] in_weight,
     input logic [         `MGW_THRESH_W-1:0] in_thresh,
     input logic                              in_veto_en,
@@ -20,7 +22,12 @@ module mgw_lane_chk #(
     input logic                              out_valid,
     input logic [`MGW_N*`MGW_ST_W(HARD)-1:0] out_st,
     input logic                              out_ok,
-    input logic                              out_changed
+    input logic                              out_changed,
+    input logic                              out_vetoed,
+    input logic [            `MGW_CNT_W-1:0] out_ones,
+    input logic [            `MGW_CNT_W-1:0] out_zeros,
+    input logic [            `MGW_CNT_W-2:0] out_ones_lo,
+    input logic [            `MGW_CNT_W-2:0] out_zeros_lo
 );
 
   localparam int N = `MGW_N;
@@ -56,9 +63,13 @@ module mgw_lane_chk #(
   logic [N-1:0] y_now;
   logic [N-1:0] hr_now;
   logic [N-1:0] moved_now;
+  logic [N-1:0] sign_now;
 
   always_comb begin
     for (int pos = 0; pos < N; pos++) begin
+      logic in_first;
+      in_first = pos < N / 2 ? in_first_lo : in_first_hi;
+      sign_now[pos] = in_ch[pos*CH_W+CH_W-1];
       if (HARD != 0) begin
         y_now[pos] = in_first ? in_ch[pos*CH_W] : in_st[pos*ST_W];
         hr_now[pos] = 1'b0;
@@ -86,17 +97,23 @@ module mgw_lane_chk #(
   logic [N-1:0] hr_pipe   [1:LAT];
   logic         veto_pipe [1:LAT];
   logic         moved_pipe[1:LAT];
+  logic [N-1:0] sign_pipe [1:LAT];
+  logic         force_pipe[1:LAT];
 
   always_ff @(posedge clk) begin
     y_pipe[1] <= y_now;
     hr_pipe[1] <= hr_now;
     veto_pipe[1] <= in_veto_en && HARD == 0;
     moved_pipe[1] <= |moved_now;
+    sign_pipe[1] <= sign_now;
+    force_pipe[1] <= in_force;
     for (int stage = 2; stage <= LAT; stage++) begin
       y_pipe[stage] <= y_pipe[stage-1];
       hr_pipe[stage] <= hr_pipe[stage-1];
       veto_pipe[stage] <= veto_pipe[stage-1];
       moved_pipe[stage] <= moved_pipe[stage-1];
+      sign_pipe[stage] <= sign_pipe[stage-1];
+      force_pipe[stage] <= force_pipe[stage-1];
     end
   end
 
@@ -111,6 +128,8 @@ module mgw_lane_chk #(
   end
 
   wire [N-1:0] net_flips = out_h ^ y_pipe[LAT];
+  wire [N-1:0] corrected_ones = sign_pipe[LAT] & ~out_h;
+  wire [N-1:0] corrected_zeros = ~sign_pipe[LAT] & out_h;
 
   // Latency
   a_latency_in :
@@ -156,6 +175,18 @@ module mgw_lane_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    rst_n && out_valid |-> out_changed == (moved_pipe[LAT] || net_flips != '0));
 
+  // A forced failure neither succeeds nor reports a veto
+  a_force :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rst_n && out_valid && force_pipe[LAT] |-> !out_ok && !out_vetoed);
+
+  // The counts follow the written decisions, in total and over positions 0 to 127
+  a_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_valid |->
+      out_ones == $countones(corrected_ones) && out_zeros == $countones(corrected_zeros) &&
+      out_ones_lo == $countones(corrected_ones[N/2-1:0]) &&
+      out_zeros_lo == $countones(corrected_zeros[N/2-1:0]));
+
   // No marked bit flips inside the window
   a_window :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -169,7 +200,9 @@ bind mgw_lane mgw_lane_chk #(
     .clk              (clk),
     .rst_n            (rst_n),
     .in_valid         (in_valid),
-    .in_first         (in_first),
+    .in_first_lo      (in_first_lo),
+    .in_first_hi      (in_first_hi),
+    .in_force         (in_force),
     .in_weight        (in_weight),
     .in_thresh        (in_thresh),
     .in_veto_en       (in_veto_en),
@@ -181,5 +214,10 @@ bind mgw_lane mgw_lane_chk #(
     .out_valid        (out_valid),
     .out_st           (out_st),
     .out_ok           (out_ok),
-    .out_changed      (out_changed)
+    .out_changed      (out_changed),
+    .out_vetoed       (out_vetoed),
+    .out_ones         (out_ones),
+    .out_zeros        (out_zeros),
+    .out_ones_lo      (out_ones_lo),
+    .out_zeros_lo     (out_zeros_lo)
 );

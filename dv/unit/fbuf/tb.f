@@ -4,6 +4,7 @@ rtl/mgw_alloc.v
 rtl/mgw_fbuf_addr.v
 rtl/mgw_fbuf_rot.v
 rtl/mgw_fbuf_col.v
+rtl/mgw_fbuf_level8.v
 rtl/mgw_fbuf_lane.v
 rtl/mgw_fbuf.v
 dv/checkers/mgw_fbuf_chk.sv

@@ -26,12 +26,18 @@ module tb_fbuf_env #(
   localparam int FRAMES = 8;
   localparam int HALVES = 8;
   localparam string BUILD = HARD ? "hard" : "soft";
+  localparam int GROUPS = 2 * SETS;
+  localparam int HALF_BANKS = BANKS / 2;
+  localparam int BLOCKS = 16;
+  localparam int PAIR_STRIPES = `MGW_SC_TILES;
+  localparam int BLOCK_TILES = `MGW_SC_TILES;
 
   typedef logic [CH_STRIPE_W-1:0] ch_stripe_t;
   typedef logic [ST_STRIPE_W-1:0] st_stripe_t;
   typedef logic [H_STRIPE_W-1:0] h_stripe_t;
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [SETS*BANKS-1:0] enable_t;
+  typedef bit [GROUPS-1:0] groups_t;
 
   typedef enum int {
     INGRESS,
@@ -46,6 +52,8 @@ module tb_fbuf_env #(
     int         set;
     bit         column;
     int         stripe;
+    bit         stair;
+    int         half;
     tag_t       tag;
     ch_stripe_t ch;
     st_stripe_t st;
@@ -64,6 +72,8 @@ module tb_fbuf_env #(
     int        due;
     int        set;
     int        stripe;
+    bit        stair;
+    int        half;
     h_stripe_t h;
     h_stripe_t mask;
   } egress_expect_t;
@@ -74,6 +84,8 @@ module tb_fbuf_env #(
   logic ch_wr_valid;
   logic [`MGW_SET_W-1:0] ch_wr_set;
   logic [3:0] ch_wr_stripe;
+  logic ch_wr_stair;
+  logic ch_wr_half;
   ch_stripe_t ch_wr_data;
   logic rd_req_valid;
   tag_t rd_req_tag;
@@ -89,6 +101,8 @@ module tb_fbuf_env #(
   logic eg_rd_valid;
   logic [`MGW_SET_W-1:0] eg_rd_set;
   logic [3:0] eg_rd_stripe;
+  logic eg_rd_stair;
+  logic eg_rd_half;
   logic eg_rd_data_valid;
   h_stripe_t eg_rd_h;
   logic fill_start;
@@ -121,8 +135,8 @@ module tb_fbuf_env #(
   egress_expect_t egress_queue[$];
   enable_t ch_enable[int];
   enable_t st_enable[int];
-  bit [SETS-1:0] ch_claim[int];
-  bit [SETS-1:0] st_claim[int];
+  groups_t ch_claim[int];
+  groups_t st_claim[int];
 
   int cycle = 0;
   int check_from = 1 << 30;
@@ -132,6 +146,10 @@ module tb_fbuf_env #(
   int enable_checks = 0;
   int alloc_checks = 0;
   int resets = 0;
+  int stair_reads = 0;
+  int stair_writes = 0;
+  int stair_ingress_count = 0;
+  int stair_egress_count = 0;
 
   always #5 clk = ~clk;
 
@@ -145,6 +163,8 @@ module tb_fbuf_env #(
       .ch_wr_valid      (ch_wr_valid),
       .ch_wr_set        (ch_wr_set),
       .ch_wr_stripe     (ch_wr_stripe),
+      .ch_wr_stair      (ch_wr_stair),
+      .ch_wr_half       (ch_wr_half),
       .ch_wr_data       (ch_wr_data),
       .rd_req_valid     (rd_req_valid),
       .rd_req_tag       (rd_req_tag),
@@ -160,6 +180,8 @@ module tb_fbuf_env #(
       .eg_rd_valid      (eg_rd_valid),
       .eg_rd_set        (eg_rd_set),
       .eg_rd_stripe     (eg_rd_stripe),
+      .eg_rd_stair      (eg_rd_stair),
+      .eg_rd_half       (eg_rd_half),
       .eg_rd_data_valid (eg_rd_data_valid),
       .eg_rd_h          (eg_rd_h),
       .fill_start       (fill_start),
@@ -183,6 +205,49 @@ module tb_fbuf_env #(
     bank = (row / TILE + col / TILE) % BANKS;
     address = row / TILE;
     place = (row % TILE) * TILE + col % TILE;
+  endfunction
+
+  // Find the bank, address and tile position of cell (x, y) of block j
+  // Block j keeps tile (r, c) in set j[2:1], bank 8 j[0] + (r + c) mod 8, address 8 j[3] + r.
+  function automatic void block_locate(input int block, input int x, input int y, output int set,
+                                       output int bank, output int address, output int place);
+    int r = x / TILE;
+    int c = y / TILE;
+    set = (block / 2) % SETS;
+    bank = (block % 2) * HALF_BANKS + (r + c) % BLOCK_TILES;
+    address = ((block / 8) % 2) * BLOCK_TILES + r;
+    place = (x % TILE) * TILE + y % TILE;
+  endfunction
+
+  function automatic int block_group(input int block);
+    return ((block / 2) % SETS) * 2 + block % 2;
+  endfunction
+
+  // Place lane a, position p of a pair stripe
+  // Codeword 16t + a of pair p reads column 16t + a of B_{p-1} for positions 0 to 127 and row
+  // 16t + a of B_p for the rest.
+  function automatic void pair_locate(input int pair, input int stripe, input int lane,
+                                      input int position, output int set, output int bank,
+                                      output int address, output int place, output bit high);
+    high = position >= N / 2;
+    if (high) begin
+      block_locate(pair, stripe * TILE + lane, position - N / 2, set, bank, address, place);
+    end else begin
+      block_locate((pair + BLOCKS - 1) % BLOCKS, position, stripe * TILE + lane, set, bank, address,
+                   place);
+    end
+  endfunction
+
+  // Place row a, word b, bit j of a block's tile row
+  // Word b is tile column (b - r) mod 8 of tile row r, for the banks of the block's half.
+  function automatic void tile_row_locate(input int set, input int half, input int stripe,
+                                          input int a, input int b, input int j, output int s,
+                                          output int bank, output int address,
+                                          output int place);
+    int block = (stripe / BLOCK_TILES) * 8 + set * 2 + half;
+    int r = stripe % BLOCK_TILES;
+    int c = (b % HALF_BANKS - r + BLOCK_TILES) % BLOCK_TILES;
+    block_locate(block, r * TILE + a, c * TILE + j, s, bank, address, place);
   endfunction
 
   // Cell at lane a, position p of an engine stripe
@@ -265,6 +330,24 @@ module tb_fbuf_env #(
     tag[`MGW_TAG_SET] = set[`MGW_SET_W-1:0];
     tag[`MGW_TAG_COL] = column;
     tag[`MGW_TAG_STRIPE] = stripe[3:0];
+    tag[`MGW_TAG_STAIR] = 1'b0;
+    return tag;
+  endfunction
+
+  // Staircase tag with random lane controls and random product fields
+  function automatic tag_t pair_tag(input int pair, input int stripe, input bit first_lo,
+                                    input bit first_hi, input bit we_lo, input bit we_hi,
+                                    input bit force_fail);
+    tag_t tag;
+    tag = {$urandom(), $urandom()};
+    tag[`MGW_TAG_STAIR] = 1'b1;
+    tag[`MGW_TAG_PAIR] = pair[3:0];
+    tag[`MGW_TAG_STRIPE] = {1'b0, stripe[2:0]};
+    tag[`MGW_TAG_FIRST_LO] = first_lo;
+    tag[`MGW_TAG_FIRST_HI] = first_hi;
+    tag[`MGW_TAG_WE_LO] = we_lo;
+    tag[`MGW_TAG_WE_HI] = we_hi;
+    tag[`MGW_TAG_FORCE] = force_fail;
     return tag;
   endfunction
 
@@ -273,6 +356,8 @@ module tb_fbuf_env #(
     ch_wr_valid = 1'b0;
     ch_wr_set = $urandom();
     ch_wr_stripe = $urandom();
+    ch_wr_stair = $urandom();
+    ch_wr_half = $urandom();
     ch_wr_data = random_ch();
     rd_req_valid = 1'b0;
     rd_req_tag = $urandom();
@@ -283,6 +368,8 @@ module tb_fbuf_env #(
     eg_rd_valid = 1'b0;
     eg_rd_set = $urandom();
     eg_rd_stripe = $urandom();
+    eg_rd_stair = $urandom();
+    eg_rd_half = $urandom();
     fill_start = 1'b0;
     fill_abort = 1'b0;
     dec_start = 1'b0;
@@ -326,9 +413,22 @@ module tb_fbuf_env #(
         logic [ST_W-1:0] st;
         bit ch_ok, st_ok;
         int index = lane * N + position;
-        lane_cell(access.column, access.stripe, lane, position, row, col);
-        ch_read_cell(access.set, row, col, ch, ch_ok);
-        st_read_cell(access.set, row, col, st, st_ok);
+        if (access.stair) begin
+          int set, bank, address, place;
+          bit high;
+          tag_t tag = access.tag;
+          pair_locate(int'(tag[`MGW_TAG_PAIR]), access.stripe, lane, position, set, bank, address,
+                      place, high);
+          ch = ch_ram[set][bank][address][place];
+          ch_ok = ch_known[set][bank][address][place];
+          st = st_ram[set][bank][address][place];
+          st_ok = st_known[set][bank][address][place] &&
+              !(high ? tag[`MGW_TAG_FIRST_HI] : tag[`MGW_TAG_FIRST_LO]);
+        end else begin
+          lane_cell(access.column, access.stripe, lane, position, row, col);
+          ch_read_cell(access.set, row, col, ch, ch_ok);
+          st_read_cell(access.set, row, col, st, st_ok);
+        end
         expect_read.ch[index*CH_W+:CH_W] = ch;
         expect_read.ch_mask[index*CH_W+:CH_W] = {CH_W{ch_ok}};
         expect_read.st[index*ST_W+:ST_W] = st;
@@ -343,14 +443,24 @@ module tb_fbuf_env #(
     expect_read.due = access.ram_cycle + `MGW_EG_RD_LAT - LEAD;
     expect_read.set = access.set;
     expect_read.stripe = access.stripe;
+    expect_read.stair = access.stair;
+    expect_read.half = access.half;
     for (int a = 0; a < TILE; a++) begin
       for (int b = 0; b < BANKS; b++) begin
         for (int j = 0; j < TILE; j++) begin
           int row, col;
           logic [ST_W-1:0] st;
           bit known;
-          bank_order_cell(access.stripe, a, b, j, row, col);
-          st_read_cell(access.set, row, col, st, known);
+          if (access.stair) begin
+            int set, bank, address, place;
+            tile_row_locate(access.set, access.half, access.stripe, a, b, j, set, bank, address,
+                            place);
+            st = st_ram[set][bank][address][place];
+            known = st_known[set][bank][address][place] && b / HALF_BANKS == access.half;
+          end else begin
+            bank_order_cell(access.stripe, a, b, j, row, col);
+            st_read_cell(access.set, row, col, st, known);
+          end
           expect_read.h[bank_order_index(a, b, j)] = st[`MGW_ST_H];
           expect_read.mask[bank_order_index(a, b, j)] = known;
         end
@@ -364,8 +474,18 @@ module tb_fbuf_env #(
       for (int b = 0; b < BANKS; b++) begin
         for (int j = 0; j < TILE; j++) begin
           int row, col;
-          bank_order_cell(access.stripe, a, b, j, row, col);
-          ch_write_cell(access.set, row, col, access.ch[bank_order_index(a, b, j)*CH_W+:CH_W]);
+          logic [CH_W-1:0] value = access.ch[bank_order_index(a, b, j)*CH_W+:CH_W];
+          if (access.stair) begin
+            int set, bank, address, place;
+            if (b / HALF_BANKS != access.half) continue;
+            tile_row_locate(access.set, access.half, access.stripe, a, b, j, set, bank, address,
+                            place);
+            ch_ram[set][bank][address][place]   = value;
+            ch_known[set][bank][address][place] = 1'b1;
+          end else begin
+            bank_order_cell(access.stripe, a, b, j, row, col);
+            ch_write_cell(access.set, row, col, value);
+          end
         end
       end
     end
@@ -375,8 +495,20 @@ module tb_fbuf_env #(
     for (int lane = 0; lane < LANES; lane++) begin
       for (int position = 0; position < N; position++) begin
         int row, col;
-        lane_cell(access.column, access.stripe, lane, position, row, col);
-        st_write_cell(access.set, row, col, access.st[(lane*N+position)*ST_W+:ST_W]);
+        logic [ST_W-1:0] value = access.st[(lane*N+position)*ST_W+:ST_W];
+        if (access.stair) begin
+          int set, bank, address, place;
+          bit high;
+          tag_t tag = access.tag;
+          pair_locate(int'(tag[`MGW_TAG_PAIR]), access.stripe, lane, position, set, bank, address,
+                      place, high);
+          if (!(high ? tag[`MGW_TAG_WE_HI] : tag[`MGW_TAG_WE_LO])) continue;
+          st_ram[set][bank][address][place]   = value;
+          st_known[set][bank][address][place] = 1'b1;
+        end else begin
+          lane_cell(access.column, access.stripe, lane, position, row, col);
+          st_write_cell(access.set, row, col, value);
+        end
       end
     end
   endtask
@@ -401,31 +533,47 @@ module tb_fbuf_env #(
     finish_ram_cycle(cycle - 1);
   endtask
 
-  // Claim a store for the RAM cycle of a request, refusing a second user
-  function automatic bit store_free(input bit channel, input bit state, input int set,
-                                    input int ram_cycle);
-    if (channel && ch_claim.exists(ram_cycle) && ch_claim[ram_cycle][set]) return 1'b0;
-    if (state && st_claim.exists(ram_cycle) && st_claim[ram_cycle][set]) return 1'b0;
+  // Claim stores of whole groups for the RAM cycle of a request, refusing a second user
+  // A group is the eight banks of one set's half. Product requests take both groups of a set.
+  function automatic groups_t set_groups(input int set);
+    groups_t groups = '0;
+    groups[2*set] = 1'b1;
+    groups[2*set+1] = 1'b1;
+    return groups;
+  endfunction
+
+  function automatic bit groups_free(input groups_t channel, input groups_t state,
+                                     input int ram_cycle);
+    if (ch_claim.exists(ram_cycle) && (ch_claim[ram_cycle] & channel) != '0) return 1'b0;
+    if (st_claim.exists(ram_cycle) && (st_claim[ram_cycle] & state) != '0) return 1'b0;
     return 1'b1;
   endfunction
 
-  task automatic claim(input bit channel, input bit state, input int set, input int ram_cycle);
+  function automatic bit store_free(input bit channel, input bit state, input int set,
+                                    input int ram_cycle);
+    return groups_free(channel ? set_groups(set) : '0, state ? set_groups(set) : '0, ram_cycle);
+  endfunction
+
+  task automatic claim_groups(input groups_t channel, input groups_t state, input int ram_cycle);
     if (!ch_claim.exists(ram_cycle)) ch_claim[ram_cycle] = '0;
     if (!st_claim.exists(ram_cycle)) st_claim[ram_cycle] = '0;
     if (!ch_enable.exists(ram_cycle)) ch_enable[ram_cycle] = '0;
     if (!st_enable.exists(ram_cycle)) st_enable[ram_cycle] = '0;
-    if (!store_free(channel, state, set, ram_cycle)) begin
-      $fatal(1, "%s cycle %0d: stimulus gives set %0d a second user in RAM cycle %0d", BUILD,
-             cycle, set, ram_cycle);
+    if (!groups_free(channel, state, ram_cycle)) begin
+      $fatal(1, "%s cycle %0d: stimulus gives groups %b / %b a second user in RAM cycle %0d",
+             BUILD, cycle, channel, state, ram_cycle);
     end
-    if (channel) begin
-      ch_claim[ram_cycle][set] = 1'b1;
-      ch_enable[ram_cycle][set*BANKS+:BANKS] = '1;
+    ch_claim[ram_cycle] |= channel;
+    st_claim[ram_cycle] |= state;
+    for (int group = 0; group < GROUPS; group++) begin
+      int low = (group / 2) * BANKS + (group % 2) * HALF_BANKS;
+      if (channel[group]) ch_enable[ram_cycle][low+:HALF_BANKS] = '1;
+      if (state[group]) st_enable[ram_cycle][low+:HALF_BANKS] = '1;
     end
-    if (state) begin
-      st_claim[ram_cycle][set] = 1'b1;
-      st_enable[ram_cycle][set*BANKS+:BANKS] = '1;
-    end
+  endtask
+
+  task automatic claim(input bit channel, input bit state, input int set, input int ram_cycle);
+    claim_groups(channel ? set_groups(set) : '0, state ? set_groups(set) : '0, ram_cycle);
   endtask
 
   // Draw a set whose stores are free in a RAM cycle, or -1
@@ -447,11 +595,13 @@ module tb_fbuf_env #(
     access.set = set;
     access.column = 1'b0;
     access.stripe = stripe;
+    access.stair = 1'b0;
     access.ch = random_ch();
     claim(1'b1, 1'b0, set, access.ram_cycle);
     ch_wr_valid = 1'b1;
     ch_wr_set = set[`MGW_SET_W-1:0];
     ch_wr_stripe = stripe[3:0];
+    ch_wr_stair = 1'b0;
     pending.push_back(access);
   endtask
 
@@ -463,6 +613,7 @@ module tb_fbuf_env #(
     access.set = set;
     access.column = column;
     access.stripe = stripe;
+    access.stair = 1'b0;
     access.tag = random_tag(set, column, stripe);
     claim(1'b1, 1'b1, set, access.ram_cycle);
     rd_req_valid = 1'b1;
@@ -478,6 +629,7 @@ module tb_fbuf_env #(
     access.set = set;
     access.column = column;
     access.stripe = stripe;
+    access.stair = 1'b0;
     access.tag = random_tag(set, column, stripe);
     access.st = random_st();
     claim(1'b0, 1'b1, set, access.ram_cycle);
@@ -493,10 +645,98 @@ module tb_fbuf_env #(
     access.set = set;
     access.column = 1'b0;
     access.stripe = stripe;
+    access.stair = 1'b0;
     claim(1'b0, 1'b1, set, access.ram_cycle);
     eg_rd_valid = 1'b1;
     eg_rd_set = set[`MGW_SET_W-1:0];
     eg_rd_stripe = stripe[3:0];
+    eg_rd_stair = 1'b0;
+    pending.push_back(access);
+  endtask
+
+  // Request a staircase ingress write of one tile row of block j
+  task automatic stair_ingress(input int block, input int tile_row);
+    access_t access;
+    groups_t groups = '0;
+    access.user = INGRESS;
+    access.ram_cycle = cycle + LEAD;
+    access.set = (block / 2) % SETS;
+    access.half = block % 2;
+    access.column = 1'b0;
+    access.stripe = ((block / 8) % 2) * BLOCK_TILES + tile_row;
+    access.stair = 1'b1;
+    access.ch = random_ch();
+    groups[block_group(block)] = 1'b1;
+    claim_groups(groups, '0, access.ram_cycle);
+    ch_wr_valid = 1'b1;
+    ch_wr_set = access.set[`MGW_SET_W-1:0];
+    ch_wr_stripe = access.stripe[3:0];
+    ch_wr_stair = 1'b1;
+    ch_wr_half = access.half[0];
+    stair_ingress_count++;
+    pending.push_back(access);
+  endtask
+
+  // Groups of the two blocks of pair p
+  function automatic groups_t pair_groups(input int pair, input bit low, input bit high);
+    groups_t groups = '0;
+    if (high) groups[block_group(pair)] = 1'b1;
+    if (low) groups[block_group((pair + BLOCKS - 1) % BLOCKS)] = 1'b1;
+    return groups;
+  endfunction
+
+  // Request an engine read of pair stripe t
+  task automatic stair_read(input int pair, input int stripe, input bit first_lo,
+                            input bit first_hi, input bit force_fail);
+    access_t access;
+    access.user = ENGINE_READ;
+    access.ram_cycle = cycle + LEAD;
+    access.stripe = stripe;
+    access.stair = 1'b1;
+    access.tag = pair_tag(pair, stripe, first_lo, first_hi, $urandom(), $urandom(), force_fail);
+    claim_groups(pair_groups(pair, 1'b1, 1'b1), pair_groups(pair, !first_lo, !first_hi),
+                 access.ram_cycle);
+    rd_req_valid = 1'b1;
+    rd_req_tag   = access.tag;
+    stair_reads++;
+    pending.push_back(access);
+  endtask
+
+  // Give the early tag of a pair stripe's write-back
+  task automatic stair_write(input int pair, input int stripe, input bit we_lo, input bit we_hi,
+                             input bit force_fail);
+    access_t access;
+    access.user = WRITE_BACK;
+    access.ram_cycle = cycle + 1 + LEAD;
+    access.stripe = stripe;
+    access.stair = 1'b1;
+    access.tag = pair_tag(pair, stripe, $urandom(), $urandom(), we_lo, we_hi, force_fail);
+    access.st = random_st();
+    claim_groups('0, pair_groups(pair, we_lo, we_hi), access.ram_cycle);
+    eng_out_tag_early = access.tag;
+    stair_writes++;
+    pending.push_back(access);
+  endtask
+
+  // Request an egress read of one tile row of block j
+  task automatic stair_egress(input int block, input int tile_row);
+    access_t access;
+    groups_t groups = '0;
+    access.user = EGRESS_READ;
+    access.ram_cycle = cycle + LEAD;
+    access.set = (block / 2) % SETS;
+    access.half = block % 2;
+    access.column = 1'b0;
+    access.stripe = ((block / 8) % 2) * BLOCK_TILES + tile_row;
+    access.stair = 1'b1;
+    groups[block_group(block)] = 1'b1;
+    claim_groups('0, groups, access.ram_cycle);
+    eg_rd_valid = 1'b1;
+    eg_rd_set = access.set[`MGW_SET_W-1:0];
+    eg_rd_stripe = access.stripe[3:0];
+    eg_rd_stair = 1'b1;
+    eg_rd_half = access.half[0];
+    stair_egress_count++;
     pending.push_back(access);
   endtask
 
@@ -543,6 +783,17 @@ module tb_fbuf_env #(
   endfunction
 
   function automatic string read_name(input tag_t tag);
+    if (tag[`MGW_TAG_STAIR]) begin
+      return $sformatf(
+          "%s cycle %0d: pair %0d stripe %0d first %b%b",
+          BUILD,
+          cycle,
+          tag[`MGW_TAG_PAIR],
+          tag[`MGW_TAG_STRIPE],
+          tag[`MGW_TAG_FIRST_HI],
+          tag[`MGW_TAG_FIRST_LO]
+      );
+    end
     return $sformatf(
         "%s cycle %0d: set %0d %s stripe %0d",
         BUILD,
@@ -587,8 +838,9 @@ module tb_fbuf_env #(
                  e.set, e.stripe);
         end
         if ((eg_rd_h & e.mask) !== (e.h & e.mask)) begin
-          $fatal(1, "%s cycle %0d: eg_rd_h of set %0d stripe %0d differs at %s", BUILD, cycle,
-                 e.set, e.stripe, first_bank_miss(eg_rd_h, e.h, e.mask, e.stripe));
+          $fatal(1, "%s cycle %0d: eg_rd_h of set %0d stripe %0d (staircase %b half %0d) differs at %s",
+                 BUILD, cycle, e.set, e.stripe, e.stair, e.half, first_bank_miss(eg_rd_h, e.h,
+                                                                                 e.mask, e.stripe));
         end
         egress_checks++;
       end else if (eg_rd_data_valid !== 1'b0) begin
@@ -1081,6 +1333,158 @@ module tb_fbuf_env #(
     end
   endtask
 
+  // Write every tile row of all 16 blocks through the staircase ingress
+  // Blocks 0 to 15 cover both halves and both slots of every set.
+  task automatic test_stair_ingress();
+    int order[BLOCKS*BLOCK_TILES];
+    $display("[%0d] %s staircase ingress: tile rows 0 to 7 of blocks 0 to 15, random order", cycle,
+             BUILD);
+    foreach (order[i]) order[i] = i;
+    order.shuffle();
+    foreach (order[i]) begin
+      stair_ingress(order[i] / BLOCK_TILES, order[i] % BLOCK_TILES);
+      tick();
+      repeat ($urandom_range(0, 1)) tick();
+    end
+    drain_reads();
+  endtask
+
+  // Read every stripe of every pair under each pattern of first flags
+  task automatic read_all_pairs(input int pattern_offset);
+    for (int pair = 0; pair < BLOCKS; pair++) begin
+      for (int stripe = 0; stripe < PAIR_STRIPES; stripe++) begin
+        int pattern = (pair + stripe + pattern_offset) % 4;
+        stair_read(pair, stripe, pattern[0], pattern[1], $urandom_range(0, 1));
+        tick();
+      end
+    end
+  endtask
+
+  // Write back every pair, then under every write-enable pattern, and read it all back
+  task automatic test_stair_write_back();
+    $display("[%0d] %s staircase write-back: all pairs, every write-enable pattern, read back",
+             cycle, BUILD);
+    for (int pair = 0; pair < BLOCKS; pair++) begin
+      for (int stripe = 0; stripe < PAIR_STRIPES; stripe++) begin
+        stair_write(pair, stripe, 1'b1, 1'b1, 1'b0);
+        tick();
+      end
+    end
+    drain_reads();
+    read_all_pairs(0);
+    drain_reads();
+    for (int round = 0; round < 4 * BLOCKS; round++) begin
+      stair_write($urandom_range(0, BLOCKS - 1), $urandom_range(0, PAIR_STRIPES - 1), round[0],
+                  round[1], round[2]);
+      tick();
+    end
+    drain_reads();
+    for (int offset = 1; offset < 4; offset++) read_all_pairs(offset);
+    for (int block = 0; block < BLOCKS; block++) begin
+      for (int tile_row = 0; tile_row < BLOCK_TILES; tile_row++) begin
+        stair_egress(block, tile_row);
+        tick();
+      end
+    end
+    drain_reads();
+    $display("[%0d] %s staircase: %0d pair reads, %0d write-backs, %0d egress tile rows so far",
+             cycle, BUILD, stair_reads, stair_writes, stair_egress_count);
+  endtask
+
+  // Pin the staircase write-back to its RAM cycle
+  // A read one RAM cycle before a write-back of the same pair sees the old words and one cycle
+  // after it the new ones, in both halves.
+  task automatic test_stair_latency();
+    $display("[%0d] %s staircase latency: reads either side of each write", cycle, BUILD);
+    for (int round = 0; round < 8; round++) begin
+      int pair = $urandom_range(0, BLOCKS - 1);
+      int stripe = $urandom_range(0, PAIR_STRIPES - 1);
+      int tile_row = $urandom_range(0, BLOCK_TILES - 1);
+
+      stair_read(pair, stripe, 1'b0, 1'b0, 1'b0);
+      stair_write(pair, stripe, round[0], round[1], 1'b0);
+      tick();
+      tick();
+      stair_read(pair, stripe, 1'b0, 1'b0, 1'b0);
+      tick();
+      drain_reads();
+
+      stair_read(pair, stripe, 1'b0, 1'b0, 1'b0);
+      tick();
+      stair_ingress(pair, tile_row);
+      tick();
+      stair_read(pair, stripe, 1'b0, 1'b0, 1'b0);
+      tick();
+      drain_reads();
+
+      stair_egress(pair, tile_row);
+      stair_write(pair, stripe, 1'b1, 1'b1, 1'b0);
+      tick();
+      tick();
+      stair_egress(pair, tile_row);
+      tick();
+      drain_reads();
+    end
+  endtask
+
+  // Draw staircase users, and product users when mixed, under the group rule
+  task automatic random_stair_users(input int percent, input bit mixed);
+    int ram_cycle = cycle + LEAD;
+    if ($urandom_range(99, 0) < percent) begin
+      int pair = $urandom_range(BLOCKS - 1, 0);
+      bit first_lo = $urandom_range(3, 0) == 0;
+      bit first_hi = $urandom_range(3, 0) == 0;
+      if (groups_free(pair_groups(pair, 1'b1, 1'b1), pair_groups(pair, !first_lo, !first_hi),
+                      ram_cycle)) begin
+        stair_read(pair, $urandom_range(PAIR_STRIPES - 1, 0), first_lo, first_hi,
+                   $urandom_range(7, 0) == 0);
+      end
+    end
+    if ($urandom_range(99, 0) < percent) begin
+      int block = $urandom_range(BLOCKS - 1, 0);
+      groups_t groups = '0;
+      groups[block_group(block)] = 1'b1;
+      if (groups_free('0, groups, ram_cycle)) stair_egress(block, $urandom_range(BLOCK_TILES - 1, 0));
+    end
+    if ($urandom_range(99, 0) < percent) begin
+      int block = $urandom_range(BLOCKS - 1, 0);
+      groups_t groups = '0;
+      groups[block_group(block)] = 1'b1;
+      if (groups_free(groups, '0, ram_cycle)) begin
+        stair_ingress(block, $urandom_range(BLOCK_TILES - 1, 0));
+      end
+    end
+    if ($urandom_range(99, 0) < percent) begin
+      int pair = $urandom_range(BLOCKS - 1, 0);
+      bit we_lo = $urandom_range(3, 0) != 0;
+      bit we_hi = $urandom_range(3, 0) != 0;
+      if (groups_free('0, pair_groups(pair, we_lo, we_hi), ram_cycle + 1)) begin
+        stair_write(pair, $urandom_range(PAIR_STRIPES - 1, 0), we_lo, we_hi,
+                    $urandom_range(7, 0) == 0);
+      end
+    end
+    if (mixed && $urandom_range(99, 0) < percent / 2) begin
+      int set = free_set(1'b1, 1'b1, ram_cycle);
+      if (set >= 0 && !rd_req_valid) begin
+        engine_read(set, $urandom_range(1, 0), $urandom_range(STRIPES - 1, 0));
+      end
+    end
+  endtask
+
+  task automatic test_stair_traffic(input int cycles, input int percent, input bit mixed);
+    int engine_start = engine_checks;
+    int egress_start = egress_checks;
+    $display("[%0d] %s staircase traffic%s: %0d cycles, each user in %0d%% of them", cycle, BUILD,
+             mixed ? " with product reads" : "", cycles, percent);
+    for (int i = 0; i < cycles; i++) begin
+      random_stair_users(percent, mixed);
+      tick();
+    end
+    drain_reads();
+    $display("[%0d] %s staircase traffic: %0d engine and %0d egress reads checked", cycle, BUILD,
+             engine_checks - engine_start, egress_checks - egress_start);
+  endtask
+
   initial begin
     $display("[%0d] %s build", cycle, BUILD);
     idle_inputs();
@@ -1100,12 +1504,22 @@ module tb_fbuf_env #(
     test_interleave();
 
     reset_dut();
+    test_stair_ingress();
+    test_stair_write_back();
+    test_stair_latency();
+    test_stair_traffic(1500, 50, 1'b0);
+    test_stair_traffic(1000, 60, 1'b1);
+    test_traffic(300, 60);
+
+    reset_dut();
     test_alloc_directed();
     test_alloc_random(4000);
 
     $display(
         "[%0d] %s build: %0d engine and %0d egress stripes, %0d enable and %0d allocator cycles checked, %0d resets",
         cycle, BUILD, engine_checks, egress_checks, enable_checks, alloc_checks, resets);
+    $display("[%0d] %s build: staircase %0d pair reads, %0d write-backs, %0d ingress and %0d egress tile rows",
+             cycle, BUILD, stair_reads, stair_writes, stair_ingress_count, stair_egress_count);
     done = 1'b1;
   end
 

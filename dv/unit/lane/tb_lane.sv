@@ -39,6 +39,8 @@ module tb_lane;
     logic         vetoed;
     int           ones;
     int           zeros;
+    int           ones_lo;
+    int           zeros_lo;
     int           lr;
     int           scenario;
   } expect_t;
@@ -62,7 +64,9 @@ module tb_lane;
 
   // Soft lane
   logic                      soft_valid;
-  logic                      soft_first;
+  logic                      soft_first_lo;
+  logic                      soft_first_hi;
+  logic                      soft_force;
   logic [ `MGW_WEIGHT_W-1:0] soft_weight;
   logic [ `MGW_THRESH_W-1:0] soft_thresh;
   logic                      soft_veto;
@@ -75,6 +79,8 @@ module tb_lane;
   wire                       soft_out_vetoed;
   wire  [    `MGW_CNT_W-1:0] soft_out_ones;
   wire  [    `MGW_CNT_W-1:0] soft_out_zeros;
+  wire  [    `MGW_CNT_W-2:0] soft_out_ones_lo;
+  wire  [    `MGW_CNT_W-2:0] soft_out_zeros_lo;
 
   mgw_lane #(
       .HARD(0)
@@ -82,7 +88,9 @@ module tb_lane;
       .clk              (clk),
       .rst_n            (rst_n),
       .in_valid         (soft_valid),
-      .in_first         (soft_first),
+      .in_first_lo      (soft_first_lo),
+      .in_first_hi      (soft_first_hi),
+      .in_force         (soft_force),
       .in_weight        (soft_weight),
       .in_thresh        (soft_thresh),
       .in_veto_en       (soft_veto),
@@ -97,12 +105,16 @@ module tb_lane;
       .out_changed      (soft_out_changed),
       .out_vetoed       (soft_out_vetoed),
       .out_ones         (soft_out_ones),
-      .out_zeros        (soft_out_zeros)
+      .out_zeros        (soft_out_zeros),
+      .out_ones_lo      (soft_out_ones_lo),
+      .out_zeros_lo     (soft_out_zeros_lo)
   );
 
   // Hard lane
   logic                     hard_valid;
-  logic                     hard_first;
+  logic                     hard_first_lo;
+  logic                     hard_first_hi;
+  logic                     hard_force;
   logic [`MGW_WEIGHT_W-1:0] hard_weight;
   logic [`MGW_THRESH_W-1:0] hard_thresh;
   logic                     hard_veto;
@@ -115,6 +127,8 @@ module tb_lane;
   wire                      hard_out_vetoed;
   wire  [   `MGW_CNT_W-1:0] hard_out_ones;
   wire  [   `MGW_CNT_W-1:0] hard_out_zeros;
+  wire  [   `MGW_CNT_W-2:0] hard_out_ones_lo;
+  wire  [   `MGW_CNT_W-2:0] hard_out_zeros_lo;
 
   mgw_lane #(
       .HARD(1)
@@ -122,7 +136,9 @@ module tb_lane;
       .clk              (clk),
       .rst_n            (rst_n),
       .in_valid         (hard_valid),
-      .in_first         (hard_first),
+      .in_first_lo      (hard_first_lo),
+      .in_first_hi      (hard_first_hi),
+      .in_force         (hard_force),
       .in_weight        (hard_weight),
       .in_thresh        (hard_thresh),
       .in_veto_en       (hard_veto),
@@ -137,7 +153,9 @@ module tb_lane;
       .out_changed      (hard_out_changed),
       .out_vetoed       (hard_out_vetoed),
       .out_ones         (hard_out_ones),
-      .out_zeros        (hard_out_zeros)
+      .out_zeros        (hard_out_zeros),
+      .out_ones_lo      (hard_out_ones_lo),
+      .out_zeros_lo     (hard_out_zeros_lo)
   );
 
   // Keep the early flags of the last cycle, to compare with the outputs that follow them
@@ -161,6 +179,7 @@ module tb_lane;
   int soft_sent, hard_sent, soft_checked, hard_checked, lr_checked;
   int count_ok, count_fail, count_vetoed, count_changed, count_ones, count_lr_high;
   int count_hard_ok, count_hard_fail, count_hard_changed;
+  int count_split[2], count_force[2], count_lo_counts[2];
   int scenario_count[10];
 
   // Keep the three most significant one bits
@@ -196,6 +215,30 @@ module tb_lane;
       2: return 63;
       default: return $urandom_range(1, 14);
     endcase
+  endfunction
+
+  // Draw the first-decode flags of the two halves and the forced failure
+  // Half the codewords take equal flags, as the product modes give them.
+  function automatic void pick_controls(inout int lcfg[8], input int first_odds);
+    bit first = $urandom_range(0, first_odds) == 0;
+    lcfg[1] = 0;
+    case ($urandom_range(
+        0, 3
+    ))
+      0: begin
+        lcfg[5] = 1;
+        lcfg[6] = 0;
+      end
+      1: begin
+        lcfg[5] = 0;
+        lcfg[6] = 1;
+      end
+      default: begin
+        lcfg[5] = first;
+        lcfg[6] = first;
+      end
+    endcase
+    lcfg[7] = $urandom_range(0, 7) == 0;
   endfunction
 
   function automatic int pick_scale();
@@ -284,6 +327,7 @@ module tb_lane;
         0,
         0
     };
+    pick_controls(lcfg, 3);
     pool_codeword(scale, ch, st, code, llr);
     case (scenario)
       // Tie every magnitude, with a few lower ones repeated
@@ -314,7 +358,8 @@ module tb_lane;
       end
       // Weights that cancel the channel value
       9: begin
-        lcfg[1] = 0;
+        lcfg[5] = 0;
+        lcfg[6] = 0;
         lcfg[2] = $urandom_range(0, 7);
         for (int pos = 0; pos < N; pos++) begin
           if ($urandom_range(0, 2) == 0) begin
@@ -344,6 +389,7 @@ module tb_lane;
         0,
         0
     };
+    pick_controls(lcfg, 2);
     pool_codeword('h10, soft_ch, st, code, llr);
     for (int pos = 0; pos < N; pos++) begin
       ch[pos] = byte'(llr[pos] < 0);
@@ -371,6 +417,8 @@ module tb_lane;
     item.vetoed = flags[2][0];
     item.ones = flags[3];
     item.zeros = flags[4];
+    item.ones_lo = flags[6];
+    item.zeros_lo = flags[7];
     item.lr = hard ? 0 : flags[5];
     item.scenario = scenario;
     return item;
@@ -384,17 +432,21 @@ module tb_lane;
     int scenario;
     expect_t item;
     make_soft(lcfg, ch, st, scenario);
-    soft_valid  = valid;
-    soft_first  = lcfg[1][0];
+    soft_valid = valid;
+    soft_first_lo = lcfg[5][0];
+    soft_first_hi = lcfg[6][0];
+    soft_force = lcfg[7][0];
     soft_weight = lcfg[2][`MGW_WEIGHT_W-1:0];
     soft_thresh = lcfg[3][`MGW_THRESH_W-1:0];
-    soft_veto   = lcfg[4][0];
+    soft_veto = lcfg[4][0];
     for (int pos = 0; pos < N; pos++) begin
       soft_ch[pos*4+:4] = ch[pos][3:0];
       soft_st[pos*2+:2] = st[pos][1:0];
     end
     if (!valid) return;
     item = expected_item(lcfg, ch, st, scenario, 1'b0);
+    count_split[0] += lcfg[5] != lcfg[6];
+    count_force[0] += lcfg[7];
     soft_queue.push_back(item);
     soft_lr_queue.push_back(item);
     soft_sent++;
@@ -409,17 +461,21 @@ module tb_lane;
     int scenario;
     expect_t item;
     make_hard(lcfg, ch, st, scenario);
-    hard_valid  = valid;
-    hard_first  = lcfg[1][0];
+    hard_valid = valid;
+    hard_first_lo = lcfg[5][0];
+    hard_first_hi = lcfg[6][0];
+    hard_force = lcfg[7][0];
     hard_weight = lcfg[2][`MGW_WEIGHT_W-1:0];
     hard_thresh = lcfg[3][`MGW_THRESH_W-1:0];
-    hard_veto   = lcfg[4][0];
+    hard_veto = lcfg[4][0];
     for (int pos = 0; pos < N; pos++) begin
       hard_ch[pos] = ch[pos][0];
       hard_st[pos] = st[pos][0];
     end
     if (!valid) return;
     item = expected_item(lcfg, ch, st, scenario, 1'b1);
+    count_split[1] += lcfg[5] != lcfg[6];
+    count_force[1] += lcfg[7];
     hard_queue.push_back(item);
     hard_sent++;
   endtask
@@ -487,6 +543,19 @@ module tb_lane;
           item.ones,
           item.zeros
       );
+    if (soft_out_ones_lo !== item.ones_lo[`MGW_CNT_W-2:0] ||
+        soft_out_zeros_lo !== item.zeros_lo[`MGW_CNT_W-2:0])
+      $fatal(
+          1,
+          "tb_lane: soft codeword %0d low-half ones/zeros %0d/%0d, model %0d/%0d",
+          soft_checked,
+          soft_out_ones_lo,
+          soft_out_zeros_lo,
+          item.ones_lo,
+          item.zeros_lo
+      );
+    count_lo_counts[0] += (item.ones_lo + item.zeros_lo) > 0 &&
+        (item.ones_lo + item.zeros_lo) < (item.ones + item.zeros);
     soft_checked++;
     count_ok += item.ok;
     count_fail += !item.ok;
@@ -563,6 +632,19 @@ module tb_lane;
           item.ones,
           item.zeros
       );
+    if (hard_out_ones_lo !== item.ones_lo[`MGW_CNT_W-2:0] ||
+        hard_out_zeros_lo !== item.zeros_lo[`MGW_CNT_W-2:0])
+      $fatal(
+          1,
+          "tb_lane: hard codeword %0d low-half ones/zeros %0d/%0d, model %0d/%0d",
+          hard_checked,
+          hard_out_ones_lo,
+          hard_out_zeros_lo,
+          item.ones_lo,
+          item.zeros_lo
+      );
+    count_lo_counts[1] += (item.ones_lo + item.zeros_lo) > 0 &&
+        (item.ones_lo + item.zeros_lo) < (item.ones + item.zeros);
     hard_checked++;
     count_hard_ok += item.ok;
     count_hard_fail += !item.ok;
@@ -649,12 +731,20 @@ module tb_lane;
     $display("tb_lane: hard %0d checked: %0d ok, %0d failed, %0d changed", hard_checked,
              count_hard_ok, count_hard_fail, count_hard_changed);
 
+    $display("tb_lane: split first flags %0d soft, %0d hard; forced failures %0d soft, %0d hard",
+             count_split[0], count_split[1], count_force[0], count_force[1]);
+    $display("tb_lane: corrections in both halves %0d soft, %0d hard", count_lo_counts[0],
+             count_lo_counts[1]);
+
     // Require every outcome to have been seen
     if (count_ok == 0 || count_fail == 0 || count_vetoed == 0 || count_changed == 0
         || count_ones == 0 || count_lr_high == 0)
       $fatal(1, "tb_lane: soft outcomes not all covered");
     if (count_hard_ok == 0 || count_hard_fail == 0 || count_hard_changed == 0)
       $fatal(1, "tb_lane: hard outcomes not all covered");
+    if (count_split[0] == 0 || count_split[1] == 0 || count_force[0] == 0 || count_force[1] == 0
+        || count_lo_counts[0] == 0 || count_lo_counts[1] == 0)
+      $fatal(1, "tb_lane: per-half controls or counts not all covered");
 
     $display("PASS tb_lane");
     $finish;
