@@ -279,7 +279,9 @@ module mgw_fbuf_chk #(
         first_half_banks[engine_set(read_tag, bank)*BANKS+bank] = 1'b1;
       end
       if (engine_write && write_tag[`MGW_TAG_STAIR] && write_tag[`MGW_TAG_FORCE] &&
-          !engine_state_write(write_tag, bank)) begin
+          !engine_state_write(
+              write_tag, bank
+          )) begin
         unforced_banks[engine_set(write_tag, bank)*BANKS+bank] = 1'b1;
       end
     end
@@ -307,8 +309,8 @@ module mgw_fbuf_chk #(
   // They also take the mode and the pair parity from it.
   logic [3:0] early_stripe;
   logic [1:0] early_mode;
-  wire [3:0] early_pair = eng_out_tag_early[`MGW_TAG_PAIR];
-  wire [3:0] write_pair = eng_out_tag[`MGW_TAG_PAIR];
+  wire  [3:0] early_pair = eng_out_tag_early[`MGW_TAG_PAIR];
+  wire  [3:0] write_pair = eng_out_tag[`MGW_TAG_PAIR];
 
   always_ff @(posedge clk) begin
     early_stripe <= eng_out_tag_early[`MGW_TAG_STRIPE];
@@ -371,15 +373,18 @@ module mgw_fbuf_chk #(
   endfunction
 
   function automatic int product_cell(input int row, input int col);
-    return store_cell((row / TILE + col / TILE) % BANKS, row / TILE,
-                      (row % TILE) * TILE + col % TILE);
+    return
+        store_cell((row / TILE + col / TILE) % BANKS, row / TILE, (row % TILE) * TILE + col % TILE);
   endfunction
 
   function automatic int block_cell(input int block, input int row, input int col);
     int tile_row = row / TILE;
     int tile_col = col / TILE;
-    return store_cell((block % 2) * HALF_BANKS + (tile_row + tile_col) % BLOCK_TILES,
-                      ((block / 8) % 2) * BLOCK_TILES + tile_row, (row % TILE) * TILE + col % TILE);
+    return store_cell(
+        (block % 2) * HALF_BANKS + (tile_row + tile_col) % BLOCK_TILES,
+        ((block / 8) % 2) * BLOCK_TILES + tile_row,
+        (row % TILE) * TILE + col % TILE
+    );
   endfunction
 
   // Lane a of row stripe R is row 16R + a and of column stripe C column 16C + a, with codeword
@@ -394,7 +399,7 @@ module mgw_fbuf_chk #(
     high = position >= N / 2;
     if (tag[`MGW_TAG_STAIR]) begin
       block = high ? pair : (pair + 15) % 16;
-      set = (block / 2) % SETS;
+      set   = (block / 2) % SETS;
       if (high) place = block_cell(block, (stripe % 8) * TILE + lane, position - N / 2);
       else place = block_cell(block, position, (stripe % 8) * TILE + lane);
     end else begin

@@ -183,9 +183,15 @@ module mgw_lane_chk #(
   // The counts follow the written decisions, in total and over positions 0 to 127
   a_counts :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_valid |->
-      out_ones == $countones(corrected_ones) && out_zeros == $countones(corrected_zeros) &&
-      out_ones_lo == $countones(corrected_ones[N/2-1:0]) &&
-      out_zeros_lo == $countones(corrected_zeros[N/2-1:0]));
+      out_ones == $countones(
+      corrected_ones
+  ) && out_zeros == $countones(
+      corrected_zeros
+  ) && out_ones_lo == $countones(
+      corrected_ones[N/2-1:0]
+  ) && out_zeros_lo == $countones(
+      corrected_zeros[N/2-1:0]
+  ));
 
   // No marked bit flips inside the window
   a_window :

@@ -28,6 +28,7 @@ module mgw_set_use_chk #(
     input logic                            eg_rd_valid,
     input logic [          `MGW_SET_W-1:0] eg_rd_set,
     input logic [                     3:0] eg_rd_stripe,
+    input logic                            eg_rd_stair,
     input logic                            eg_launch,
     input logic [          `MGW_SET_W-1:0] eg_launch_set,
     input logic                            eg_drain,
@@ -39,6 +40,13 @@ module mgw_set_use_chk #(
   localparam int WRITE_LAT = `MGW_FB_WR_LAT;
   localparam int REQ_LEAD = `MGW_FB_REQ_LEAD;
 
+  // Follow product frames only
+  // Staircase blocks use the frame store group by group with no allocator, and the frame store
+  // checker holds them to the one-user rule.
+  wire product_read = eg_rd_valid && !eg_rd_stair;
+  wire product_write = eng_out_valid && !eng_out_tag[`MGW_TAG_STAIR];
+  wire product_fill = fill_done && !fill_rec_cfg[`MGW_CFG_STAIR];
+
   // Take each egress read of stripe 0 to its RAM access
   logic [REQ_LEAD:1] first_read_reg;
   logic [SET_W-1:0] first_set_reg[1:REQ_LEAD];
@@ -49,7 +57,7 @@ module mgw_set_use_chk #(
     if (!rst_n) begin
       first_read_reg <= '0;
     end else begin
-      first_read_reg[1] <= eg_rd_valid && eg_rd_stripe == 4'd0;
+      first_read_reg[1] <= product_read && eg_rd_stripe == 4'd0;
       for (int stage = 2; stage <= REQ_LEAD; stage++)
       first_read_reg[stage] <= first_read_reg[stage-1];
     end
@@ -121,7 +129,7 @@ module mgw_set_use_chk #(
   logic write_late;
 
   always_comb begin
-    write_valid_reg[0] = eng_out_valid;
+    write_valid_reg[0] = product_write;
     write_set_reg[0] = eng_out_tag[`MGW_TAG_SET];
     write_clash = 1'b0;
     write_late = 1'b0;
@@ -170,7 +178,7 @@ module mgw_set_use_chk #(
       .clk           (clk),
       .rst_n         (rst_n),
       .time_now      (time_now),
-      .fill_done     (fill_done),
+      .fill_done     (product_fill),
       .fill_rec_set  (fill_rec_set),
       .fill_rec_stamp(fill_rec_stamp),
       .fill_rec_mode (fill_rec_cfg[`MGW_CFG_MODE]),
@@ -199,8 +207,8 @@ module mgw_set_use_chk #(
   logic [CFG_W-1:0] next_cfg_reg;
 
   always_ff @(posedge clk) begin
-    if (fill_done && pend && !dec_start && !dec_drop) next_cfg_reg <= fill_rec_cfg;
-    else if (fill_done) pend_cfg_reg <= fill_rec_cfg;
+    if (product_fill && pend && !dec_start && !dec_drop) next_cfg_reg <= fill_rec_cfg;
+    else if (product_fill) pend_cfg_reg <= fill_rec_cfg;
     else if ((dec_start || dec_drop) && pend_next) pend_cfg_reg <= next_cfg_reg;
   end
 
@@ -241,7 +249,7 @@ module mgw_set_use_chk #(
       run_halves[0] <= 0;
       run_halves[1] <= 0;
     end else begin
-      if (eng_out_valid) begin
+      if (product_write) begin
         logic chan;
         int half;
         int iters;
@@ -335,7 +343,7 @@ module mgw_set_use_chk #(
 
   a_launch_after_decode :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && eg_launch |-> !(eng_out_valid && eng_out_tag[`MGW_TAG_SET] == eg_launch_set))
+      rst_n && eg_launch |-> !(product_write && eng_out_tag[`MGW_TAG_SET] == eg_launch_set))
   else $error("launch of a set that decode still writes");
 
 endmodule
@@ -366,6 +374,7 @@ bind mgw_top mgw_set_use_chk #(
     .eg_rd_valid    (eg_rd_valid),
     .eg_rd_set      (eg_rd_set),
     .eg_rd_stripe   (eg_rd_stripe),
+    .eg_rd_stair    (eg_rd_stair),
     .eg_launch      (eg_launch),
     .eg_launch_set  (eg_launch_set),
     .eg_drain       (eg_drain),
