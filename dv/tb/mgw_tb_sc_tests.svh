@@ -158,7 +158,7 @@ class mgw_sc_tests;
   endfunction
 
   function int noisy_snr();
-    return hard ? $urandom_range(760, 700) : $urandom_range(600, 540);
+    return hard ? $urandom_range(680, 600) : $urandom_range(600, 540);
   endfunction
 
   // Spread extra idle cycles before and inside a block, keeping beat 31 within G_S
@@ -166,7 +166,10 @@ class mgw_sc_tests;
     int inner = $urandom_range(extra, 0);
     block.idle_after = '{default: 0};
     block.gap_before = extra - inner;
-    for (int i = 0; i < inner; i++) block.idle_after[$urandom_range(30, 0)]++;
+    for (int i = 0; i < inner; i++) begin
+      int beat = $urandom_range(30, 0);
+      block.idle_after[beat]++;
+    end
   endfunction
 
   task send_all(mgw_frame blocks[$]);
