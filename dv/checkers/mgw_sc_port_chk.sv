@@ -145,6 +145,12 @@ module mgw_sc_port_chk (
       $error("sc port: block seq %0d left after %0d cycles", seq, latency);
     if (prev_leave < seq_t0[seq] + `MGW_LATENCY_S && latency != `MGW_LATENCY_S)
       $error("sc port: block seq %0d took %0d cycles with egress free", seq, latency);
+    if (prev_leave >= seq_t0[seq] + `MGW_LATENCY_S && out_first != prev_leave + 1)
+      $error(
+          "sc port: block seq %0d started %0d cycles after the last beat before it",
+          seq,
+          out_first - prev_leave
+      );
     blocks_checked++;
   endfunction
 

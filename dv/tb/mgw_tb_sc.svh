@@ -494,7 +494,13 @@ class mgw_sc_env;
           $sformatf(
           "latency: %s took %0d cycles with egress free, expected %0d", head.text(), latency, target
           ));
-    if (!free && cyc > prev_leave + `MGW_EG_OUT_LAT + (head.stair() ? 1 : 2))
+    if (!free && head.stair() && cyc != prev_leave + 1)
+      fail($sformatf(
+           "latency: %s first beat %0d cycles after the previous last beat, expected 1",
+           head.text(),
+           cyc - prev_leave
+           ));
+    if (!free && !head.stair() && cyc > prev_leave + `MGW_EG_OUT_LAT + 2)
       fail($sformatf(
            "latency: %s first beat %0d cycles after the previous last beat",
            head.text(),
