@@ -123,7 +123,7 @@ module tb_ingress;
   wire chain_break;
   wire ev_chain_break;
   reg eg_drop = 1'b0;
-  reg flush_end = 1'b0;
+  wire flush_end;
 
   mgw_ingress #(
       .HARD(HARD)
@@ -229,9 +229,16 @@ module tb_ingress;
   reg [1:0] abort_set;
   integer n_writes = 0;
   integer n_stray = 0;
+  integer n_blocks_checked = 0;
+  integer block_check_pending = 0;
+  integer block_check_seq = 0;
+  integer block_check_number = 0;
+  integer sc_done_cycle = -1000;
   reg wr_pending = 1'b0;
   reg [1:0] wr_set;
   reg [3:0] wr_stripe;
+  reg wr_stair;
+  reg wr_half;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -244,19 +251,22 @@ module tb_ingress;
       if (wr_pending) begin
         for (wr_bank = 0; wr_bank < `MGW_BANKS; wr_bank = wr_bank + 1) begin
           for (wr_row = 0; wr_row < `MGW_TILE; wr_row = wr_row + 1) begin
-            store[wr_set][wr_bank][wr_stripe][wr_row*ROW_W+:ROW_W] =
-                ch_wr_data[(wr_row*`MGW_BANKS+wr_bank)*ROW_W+:ROW_W];
+            if (!wr_stair || wr_bank / 8 == wr_half)
+              store[wr_set][wr_bank][wr_stripe][wr_row*ROW_W+:ROW_W] =
+                  ch_wr_data[(wr_row*`MGW_BANKS+wr_bank)*ROW_W+:ROW_W];
           end
         end
-        if (wr_stripe == 15) stripe15_cycle = cycle + 1;
+        if (!wr_stair && wr_stripe == 15) stripe15_cycle = cycle + 1;
         if (abort_cycle >= cycle - 1 && abort_set == wr_set) n_stray = n_stray + 1;
       end
       wr_pending = ch_wr_valid;
       if (ch_wr_valid) begin
         wr_set = ch_wr_set;
         wr_stripe = ch_wr_stripe;
+        wr_stair = ch_wr_stair;
+        wr_half = ch_wr_half;
         n_writes = n_writes + 1;
-        if (!occupied[ch_wr_set]) begin
+        if (!ch_wr_stair && !occupied[ch_wr_set]) begin
           $error("stripe %0d written to set %0d, which is not occupied", ch_wr_stripe, ch_wr_set);
           errors = errors + 1;
         end
@@ -269,10 +279,215 @@ module tb_ingress;
       if (cfg_take) n_take = n_take + 1;
       if (fill_done) begin
         held_tb = held_tb + 1;
+        if (fill_rec_cfg[`MGW_CFG_STAIR]) begin
+          $error("fill_done for staircase block %0d", fill_rec_seq);
+          errors = errors + 1;
+        end
         check_frame();
+      end
+      if (sc_done) held_tb = held_tb + 1;
+      if (ev_frame_in && block_check_pending) begin
+        block_check_pending = 0;
+        check_block();
       end
     end
   end
+
+  // Follow the staircase chain as the specification defines it
+  // The model sees the same handshakes as the design and predicts, for every cycle, the dropped
+  // starts of frame, the framing errors, the break cycle X and the end of the flush F, which it
+  // also drives as the scheduler would.
+  reg sc_on = 1'b0;
+  integer m_chain = 0;
+  integer m_flush = 0;
+  integer m_open = 0;
+  integer m_beat = 0;
+  integer m_t0 = 0;
+  integer m_last_start = -1000;
+  integer m_block = 0;
+  integer m_x = -1000;
+  integer m_f = -1000;
+  integer m_te = 0;
+  integer m_tlast = -1000;
+  integer m_tlast_seq = 0;
+  integer m_breaks = 0;
+  integer m_starts = 0;
+  integer m_blocks = 0;
+  integer m_block_of[0:SLOTS-1];
+  integer m_sofs = 0;
+  integer m_open_seq = 0;
+
+  assign flush_end = sc_on && (cycle == m_f - 1);
+
+  always @(posedge clk) begin : sc_model
+    integer hs, sof, drop_now, err_now, cut_break, brk, start_now, seq;
+    if (!rst_n) begin
+      m_chain = 0;
+      m_flush = 0;
+      m_open = 0;
+      m_block = 0;
+      m_x = -1000;
+      m_f = -1000;
+      m_last_start = -1000;
+      m_tlast = -1000;
+      m_sofs = 0;
+    end else if (sc_on) begin
+      hs = s_tvalid && s_tready;
+      sof = hs && s_tuser;
+      drop_now = 0;
+      err_now = 0;
+      brk = 0;
+      cut_break = 0;
+      start_now = 0;
+      seq = m_sofs % SLOTS;
+      if (sof) m_sofs = m_sofs + 1;
+      if (m_flush && cycle >= m_f) m_flush = 0;
+
+      // Check the break pulse of the last cycle X and the completion of the last block
+      if (chain_break !== (cycle == m_x + 1) || ev_chain_break !== chain_break) begin
+        $error("chain_break %b in cycle %0d, last break at %0d", chain_break, cycle, m_x);
+        errors = errors + 1;
+      end
+      if (sc_done !== (cycle == m_tlast + 1)) begin
+        $error("sc_done %b in cycle %0d, last block complete in %0d", sc_done, cycle, m_tlast);
+        errors = errors + 1;
+      end
+      if (sc_done) begin
+        if (fill_rec_seq % SLOTS != m_tlast_seq || fill_rec_block != m_block_of[m_tlast_seq]) begin
+          $error("sc_done for sequence %0d block %0d, expected %0d block %0d", fill_rec_seq,
+                 fill_rec_block, m_tlast_seq, m_block_of[m_tlast_seq]);
+          errors = errors + 1;
+        end
+        block_check_pending = 1;
+        block_check_seq = fill_rec_seq % SLOTS;
+        block_check_number = fill_rec_block;
+        sc_done_cycle = cycle;
+      end
+
+      // Follow the block in progress
+      if (m_open) begin
+        if (sof) begin
+          err_now = err_now + 1;
+          m_open = 0;
+          cut_break = m_chain;
+        end else if (hs) begin
+          if (s_tlast != (m_beat == 31) || (m_beat != 31 && cycle == m_t0 + 39)) begin
+            err_now = err_now + 1;
+            m_open = 0;
+            brk = m_chain;
+          end else if (m_beat == 31) begin
+            m_open = 0;
+            m_tlast = cycle;
+            m_tlast_seq = m_open_seq;
+            m_te = cycle + 5;
+            m_blocks = m_blocks + 1;
+            m_chain = 1;
+          end else begin
+            m_beat = m_beat + 1;
+          end
+        end else if (cycle == m_t0 + 39) begin
+          err_now = err_now + 1;
+          m_open = 0;
+          brk = m_chain;
+        end
+      end
+
+      // Take or drop the start of frame
+      if (sof) begin
+        if (m_flush || cut_break) begin
+          drop_now = 1;
+        end else begin
+          start_now = 1;
+          m_starts = m_starts + 1;
+          m_block_of[seq] = m_block;
+          m_block = (m_block + 1) % 16;
+          m_last_start = cycle;
+          if (s_tlast) begin
+            err_now = err_now + 1;
+            brk = m_chain;
+          end else begin
+            m_open = 1;
+            m_beat = 1;
+            m_t0 = cycle;
+            m_open_seq = seq;
+          end
+        end
+      end
+
+      // Time out the chain
+      if (m_chain && !start_now && cycle == m_last_start + 40) brk = 1;
+
+      // Break and schedule the flush
+      if (brk || cut_break) begin
+        m_breaks = m_breaks + 1;
+        m_chain = 0;
+        m_flush = 1;
+        m_x = cycle;
+        m_f = ((m_te + 32 > cycle + 5) ? m_te + 32 : cycle + 5) + 160;
+        $display("[%0d] chain breaks, flush ends in cycle %0d", cycle, m_f);
+      end
+
+      // Compare the events of the cycle
+      if (ev_drop_sof !== (drop_now != 0) || ev_framing_err !== 2'(err_now)) begin
+        $error("cycle %0d: drop %b framing %0d, expected %0d %0d", cycle, ev_drop_sof,
+               ev_framing_err, drop_now, err_now);
+        errors = errors + 1;
+      end
+      if (fill_start || fill_abort) begin
+        $error("allocator handshake in cycle %0d of the staircase mode", cycle);
+        errors = errors + 1;
+      end
+    end
+  end
+
+  // Compare a stored block with what was sent, tile (r, c) in bank 8h + (r + c) mod 8 at 8s + r
+  task automatic check_block;
+    integer seq, row, col, bank, address, k, i, bad, set, half, slot;
+    reg [7:0] scale;
+    reg [IN_W-1:0] x;
+    reg [CH_W-1:0] got, exp;
+    begin
+      seq   = block_check_seq;
+      set   = (block_check_number / 2) % 4;
+      half  = block_check_number % 2;
+      slot  = (block_check_number / 8) % 2;
+      scale = sof_cfg[seq][`MGW_CFG_SCALE];
+      bad   = 0;
+      if (cycle != sc_done_cycle + 3) begin
+        $error("block %0d counted %0d cycles after sc_done", block_check_number,
+               cycle - sc_done_cycle);
+        bad = bad + 1;
+      end
+      for (row = 0; row < 128; row = row + 1) begin
+        for (col = 0; col < 128; col = col + 1) begin
+          k = row / 4;
+          i = (row % 4) * 128 + col;
+          x = sent[seq][k][i*IN_W+:IN_W];
+          exp = expected_ch(x, scale);
+          bank = 8 * half + (row / 16 + col / 16) % 8;
+          address = 8 * slot + row / 16;
+          got = store[set][bank][address][((row%16)*16+col%16)*CH_W+:CH_W];
+          if (got !== exp && bad < 8) begin
+            $error("block %0d (sequence %0d) row %0d col %0d: got %h expected %h",
+                   block_check_number, seq, row, col, got, exp);
+            bad = bad + 1;
+          end
+        end
+      end
+      errors = errors + bad;
+      n_blocks_checked = n_blocks_checked + 1;
+      if (bad == 0)
+        $display(
+            "[%0d] block %0d (sequence %0d) stored in set %0d half %0d slot %0d",
+            cycle,
+            block_check_number,
+            seq,
+            set,
+            half,
+            slot
+        );
+    end
+  endtask
 
   // Keep the three most significant one bits
   function automatic [7:0] kept_scale(input [7:0] s);
@@ -531,7 +746,104 @@ module tb_ingress;
     end
   endtask
 
-  integer d0, e0, t0, k, set0, seq0, p0, w0, s0;
+  // Wait for a negedge in the given cycle
+  task automatic wait_cycle(input integer c);
+    begin
+      while (cycle < c) @(negedge clk);
+    end
+  endtask
+
+  // Present a start-of-frame beat in the given cycle, with the queue empty before it
+  task automatic sof_in_cycle(input integer c, input last);
+    begin
+      flush();
+      wait_cycle(c - 2);
+      put_beat(random_beat(), 1'b1, last);
+    end
+  endtask
+
+  // Wait for the chain to break and its flush to end, then a few cycles
+  task automatic wait_flush;
+    begin
+      flush();
+      while (m_chain || m_open) @(negedge clk);
+      wait_cycle(m_f + 2);
+    end
+  endtask
+
+  // Let every held block leave, alternately by an egress drop and by its last beat
+  task automatic release_blocks;
+    begin
+      while (held_tb > 0) block_leaves(held_tb % 2);
+    end
+  endtask
+
+  // Commit a new scale while the queued beats go on
+  task automatic commit_now(input [7:0] scale);
+    reg [`MGW_CFG_W-1:0] cfg;
+    begin
+      @(negedge clk);
+      cfg = {$urandom, $urandom, $urandom};
+      cfg[`MGW_CFG_SCALE] = scale;
+      cfg[`MGW_CFG_MODE] = cfg_mode;
+      cfg[`MGW_CFG_STAIR] = cfg_stair;
+      shadow_write <= cfg;
+      shadow_write_en <= 1'b1;
+      commit_req <= 1'b1;
+      @(posedge clk);
+      shadow_write_en <= 1'b0;
+      commit_req <= 1'b0;
+    end
+  endtask
+
+  // Let one staircase block leave, by its last output beat or by an egress drop
+  task automatic block_leaves(input by_drop);
+    begin
+      flush();
+      @(negedge clk);
+      if (by_drop) begin
+        eg_drop = 1'b1;
+        @(negedge clk);
+        eg_drop = 1'b0;
+        held_tb = held_tb - 1;
+      end else begin
+        put_leave(1'b1, 1'b0);
+        flush();
+      end
+    end
+  endtask
+
+  // Pulse the datapath reset
+  task automatic reset_design;
+    begin
+      flush();
+      rst_n <= 1'b0;
+      @(posedge clk);
+      @(posedge clk);
+      held_tb = 0;
+      rst_n <= 1'b1;
+      @(posedge clk);
+    end
+  endtask
+
+  // Compare the staircase model's counts
+  task automatic expect_chain(input string name, input integer blocks, input integer breaks,
+                              input integer checked);
+    begin
+      flush();
+      idle(6);
+      if (m_blocks != blocks || m_breaks != breaks || n_blocks_checked != checked) begin
+        $error(
+            "%s: %0d blocks complete, %0d breaks, %0d stored blocks checked, expected %0d %0d %0d",
+            name, m_blocks, m_breaks, n_blocks_checked, blocks, breaks, checked);
+        errors = errors + 1;
+      end else begin
+        $display("[%0d] %s: %0d blocks, %0d breaks as expected", cycle, name, blocks, breaks);
+      end
+    end
+  endtask
+
+  integer d0, e0, t0, k, set0, seq0, p0, w0, s0, b0, r0, c0;
   reg [7:0] scales[0:15];
 
   initial begin
@@ -866,6 +1178,152 @@ module tb_ingress;
     expect_counts("six-iteration drop with every set busy", d0 + 13, p0 + 8, e0 + 3);
     release_all();
     expect_counts("six-iteration frames left", d0 + 13, p0 + 8, e0 + 3);
+
+    // Staircase mode from a datapath reset
+    $display("[%0d] staircase: back-to-back blocks", cycle);
+    release_all();
+    reset_design();
+    cfg_mode  = `MGW_MODE_4;
+    cfg_stair = 1'b1;
+    commit_cfg(8'h13);
+    m_sofs = sof_count;
+    sc_on = 1'b1;
+    b0 = m_blocks;
+    r0 = m_breaks;
+    c0 = n_blocks_checked;
+    for (k = 0; k < 20; k = k + 1) send_frame(32, 31, 0);
+    expect_chain("twenty blocks back to back", b0 + 20, r0, c0 + 20);
+    wait_flush();
+    expect_chain("timeout after the last block", b0 + 20, r0 + 1, c0 + 20);
+    release_blocks();
+
+    // Start blocks at the period and one cycle past it
+    $display("[%0d] staircase: block starts 40 and 41 cycles apart", cycle);
+    commit_cfg(8'h0C);
+    send_frame(32, 31, 0);
+    gap(8);
+    send_frame(32, 31, 8);
+    send_frame(32, 31, 3);
+    gap(5);
+    send_frame(32, 31, 0);
+    gap(9);
+    send_frame(32, 31, 0);
+    expect_chain("starts at the period", b0 + 24, r0 + 2, c0 + 24);
+    wait_flush();
+    release_blocks();
+
+    // Drop a start of frame in F - 1 and take the one in F
+    $display("[%0d] staircase: start of frame at the end of the flush", cycle);
+    send_frame(32, 31, 2);
+    send_frame(32, 31, 0);
+    expect_chain("two blocks before a flush", b0 + 26, r0 + 2, c0 + 26);
+    while (m_chain) @(negedge clk);
+    k = m_f;
+    sof_in_cycle(k - 1, 1'b0);
+    send_frame(32, 31, 0);
+    expect_chain("start of frame in F", b0 + 27, r0 + 3, c0 + 27);
+    wait_flush();
+    release_blocks();
+
+    // Break by an overrun, early and missing tlast, a cut and a one-beat block
+    $display("[%0d] staircase: overrun after a complete block", cycle);
+    send_frame(32, 31, 0);
+    send_frame(32, 31, 9);
+    expect_chain("overrun", b0 + 28, r0 + 5, c0 + 28);
+    wait_flush();
+    release_blocks();
+    $display("[%0d] staircase: early and missing tlast", cycle);
+    send_frame(32, 31, 4);
+    send_frame(20, 12, 0);
+    wait_flush();
+    send_frame(32, 31, 0);
+    send_frame(32, 31, 0);
+    send_frame(32, -1, 0);
+    expect_chain("early and missing tlast", b0 + 31, r0 + 7, c0 + 31);
+    wait_flush();
+    release_blocks();
+    $display("[%0d] staircase: cut of a block with and without a chain", cycle);
+    send_frame(17, -1, 0);
+    send_frame(32, 31, 0);
+    send_frame(9, -1, 0);
+    send_frame(32, 31, 0);
+    expect_chain("cuts", b0 + 32, r0 + 8, c0 + 32);
+    wait_flush();
+    release_blocks();
+    $display("[%0d] staircase: one-beat blocks with and without a chain", cycle);
+    put_beat(random_beat(), 1'b1, 1'b1);
+    send_frame(32, 31, 1);
+    put_beat(random_beat(), 1'b1, 1'b1);
+    send_frame(32, 31, 0);
+    expect_chain("one-beat blocks", b0 + 33, r0 + 9, c0 + 33);
+    wait_flush();
+    expect_chain("flush after a one-beat block", b0 + 33, r0 + 9, c0 + 33);
+    release_blocks();
+
+    // Random gaps within the allowance, with commits in the chain
+    $display("[%0d] staircase: random gaps", cycle);
+    for (k = 0; k < 12; k = k + 1) begin
+      while (beat_q.size() > 8) @(negedge clk);
+      if (k % 4 == 3) commit_now(scales[k]);
+      send_frame(32, 31, $urandom % 9);
+    end
+    wait_flush();
+    expect_chain("random gaps", b0 + 45, r0 + 10, c0 + 45);
+
+    // Hold the blocks and drop starts of frame of the other modes
+    $display("[%0d] staircase: mode rule with blocks held", cycle);
+    sc_on = 1'b0;
+    p0 = n_drop;
+    d0 = n_done;
+    if (dut.held != held_tb || held_tb == 0) begin
+      $error("%0d blocks held, expected %0d", dut.held, held_tb);
+      errors = errors + 1;
+    end
+    cfg_stair = 1'b0;
+    cfg_mode  = `MGW_MODE_6;
+    commit_cfg(8'h10);
+    send_frame(BEATS, BEATS - 1, 0);
+    cfg_mode = `MGW_MODE_4;
+    commit_cfg(8'h10);
+    send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("product frames dropped behind blocks", d0, p0 + 2, n_err);
+    while (held_tb > 1) block_leaves(held_tb % 2);
+    send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("dropped behind the last block", d0, p0 + 3, n_err);
+    block_leaves(1'b1);
+    release_sets();
+    send_frame(BEATS, BEATS - 1, 0);
+    expect_counts("product frame after the last block left", d0 + 1, p0 + 3, n_err);
+    cfg_stair = 1'b1;
+    commit_cfg(8'h10);
+    send_frame(32, 31, 0);
+    expect_counts("block dropped behind a product frame", d0 + 1, p0 + 4, n_err);
+    release_all();
+    m_sofs = sof_count;
+    sc_on  = 1'b1;
+    send_frame(32, 31, 0);
+    send_frame(32, 31, 0);
+    expect_chain("blocks after the product frame", b0 + 47, r0 + 10, c0 + 47);
+    wait_flush();
+    release_blocks();
+
+    // Reset in mid-chain, numbering from 0 again
+    $display("[%0d] staircase: reset in mid-chain", cycle);
+    send_frame(32, 31, 0);
+    send_frame(20, -1, 0);
+    flush();
+    reset_design();
+    commit_cfg(8'h28);
+    m_sofs = sof_count;
+    for (k = 0; k < 3; k = k + 1) send_frame(32, 31, 2);
+    expect_chain("blocks after reset", b0 + 51, r0 + 11, c0 + 51);
+    if (fill_rec_block != 2) begin
+      $error("third block after reset has number %0d", fill_rec_block);
+      errors = errors + 1;
+    end
+    wait_flush();
+    expect_chain("flush after reset", b0 + 51, r0 + 12, c0 + 51);
+    sc_on = 1'b0;
 
     if (errors != 0) $fatal(1, "tb_ingress: %0d errors", errors);
     $display("PASS tb_ingress");
