@@ -488,6 +488,7 @@ model-check:
 	  $(TEST_TIMEOUT) python3 dv/scripts/check_model.py
 	@$(CURDIR)/scripts/sim_check.sh model-check-dm $(BUILD_DIR)/model-check/check_dm.log \
 	  $(TEST_TIMEOUT) python3 dv/scripts/check_dm_model.py --build $(BUILD_DIR)/model
+	@$(CURDIR)/scripts/sim_check.sh model-check-sc $(BUILD_DIR)/model-check/check_sc.log $(TEST_TIMEOUT) env BUILD_DIR=$(BUILD_DIR) python3 dv/scripts/check_sc_model.py
 	@$(CURDIR)/scripts/sim_check.sh model-check-enc-sc $(BUILD_DIR)/model-check/check_enc_sc.log \
 	  $(TEST_TIMEOUT) python3 dv/scripts/check_enc_sc.py --build $(BUILD_DIR)/model
 
