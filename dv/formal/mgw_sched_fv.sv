@@ -1,4 +1,4 @@
-// Scheduler start, channel and set-use proof harness
+// Scheduler start, channel, set-use and staircase step proof harness
 
 `include "mgw_defs.vh"
 
@@ -22,7 +22,12 @@ module mgw_sched_fv (
     input logic                    eg_launch,
     input logic [  `MGW_SET_W-1:0] eg_launch_set,
     input logic                    eg_drain,
-    input logic [  `MGW_SET_W-1:0] eg_drain_set
+    input logic [  `MGW_SET_W-1:0] eg_drain_set,
+
+    input logic                       sc_done,
+    input logic [`MGW_SC_BLOCK_W-1:0] sc_block,
+    input logic [     `MGW_CFG_W-1:0] sc_cfg,
+    input logic                       sc_break
 );
 
   localparam int LANES = 4;
@@ -74,6 +79,10 @@ module mgw_sched_fv (
       .fill_rec_seq     (fill_rec_seq),
       .fill_rec_stamp   (fill_rec_stamp),
       .fill_rec_cfg     (fill_rec_cfg),
+      .sc_done          (1'b0),
+      .fill_rec_block   ('0),
+      .chain_break      (1'b0),
+      .flush_end        (),
       .st_busy          (st_busy),
       .dec_start        (dec_start),
       .dec_start_set    (dec_start_set),
@@ -92,6 +101,8 @@ module mgw_sched_fv (
       .res_vetoed       (res_vetoed),
       .res_ones         (res_ones),
       .res_zeros        (res_zeros),
+      .res_ones_lo      ('0),
+      .res_zeros_lo     ('0),
       .done_valid       (done_valid),
       .done_set         (done_set),
       .done_stamp       (done_stamp),
@@ -246,6 +257,7 @@ module mgw_sched_fv (
               ((u_sched.launch_reg || u_sched.drop_reg) && !pend_next));
       assume (!fill_done || !pend_next);
       assume (!fill_done || !held_reg[fill_rec_set]);
+      assume (!fill_done || !fill_rec_cfg[`MGW_CFG_STAIR]);
       assume (!fill_done || (fill_rec_cfg[`MGW_CFG_ITERS] >= 3'd1 &&
                              fill_rec_cfg[`MGW_CFG_ITERS] <= (fill_mode ? 3'd6 : 3'd4)));
       assume (!fill_done || fill_rec_cfg[`MGW_CFG_WINDOW] <= (fill_mode ? 3'd6 : 3'd4));
@@ -389,6 +401,10 @@ module mgw_sched_fv (
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
 
+      // Leave the staircase steps of this instance at rest
+      assert (!u_sched.u_stair.run_reg && !u_sched.u_stair.start_reg &&
+              !u_sched.u_stair.flush_pend_reg);
+
       // Count time in slots from reset
       assert (run_reg || (time_now == '0 && !u_sched.old_reg));
       assert (u_sched.slot_edge_reg == (phase == 4'he));
@@ -509,6 +525,323 @@ module mgw_sched_fv (
         assert (!decoded_reg[set] || (held_reg[set] && st_busy[set]));
         assert (!reading_reg[set] || (st_busy[set] && !decoded_reg[set]));
       end
+    end
+  end
+
+  // Staircase steps, proved on the sequencer alone with inputs of their own
+  mgw_sched_stair_fv u_stair_fv (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .sc_done    (sc_done),
+      .sc_block   (sc_block),
+      .sc_cfg     (sc_cfg),
+      .chain_break(sc_break)
+  );
+
+endmodule
+
+module mgw_sched_stair_fv (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       sc_done,
+    input logic [`MGW_SC_BLOCK_W-1:0] sc_block,
+    input logic [     `MGW_CFG_W-1:0] sc_cfg,
+    input logic                       chain_break
+);
+
+  localparam int TAG_W = `MGW_TAG_W;
+  localparam int BLOCK_W = `MGW_SC_BLOCK_W;
+
+  // Requests land their write-back 18 cycles later, and the first copy read follows the copy
+  // command by 3 cycles, so a write requested 16 cycles before the command lands in time.
+  localparam int WRITE_AFTER = `MGW_FB_REQ_LEAD + `MGW_FB_RD_LAT + `MGW_LANE_LAT + `MGW_FB_WR_LAT;
+  localparam logic [5:0] COPY_CLEAR = 6'(WRITE_AFTER - 3 + 1);
+  localparam logic [5:0] STEP_MIN = 6'(`MGW_SC_STEP);
+
+  logic started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+
+  logic read_valid;
+  logic [TAG_W-1:0] read_tag;
+  logic flush_end;
+  logic copy_valid;
+  logic [BLOCK_W-1:0] copy_block;
+
+  mgw_sched_stair u_stair (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .sc_done          (sc_done),
+      .fill_rec_block   (sc_block),
+      .fill_rec_seq     ('0),
+      .fill_rec_stamp   ('0),
+      .fill_rec_cfg     (sc_cfg),
+      .chain_break      (chain_break),
+      .flush_end        (flush_end),
+      .read_valid       (read_valid),
+      .read_tag         (read_tag),
+      .count_valid      (1'b0),
+      .count_tag        ('0),
+      .count_fails      ('0),
+      .count_vetoes     ('0),
+      .count_ones       ('0),
+      .count_zeros      ('0),
+      .count_ones_lo    ('0),
+      .count_zeros_lo   ('0),
+      .copy_valid       (copy_valid),
+      .copy_block       (copy_block),
+      .copy_seq         (),
+      .copy_stamp       (),
+      .copy_decodes     (),
+      .copy_chain_start (),
+      .copy_chain_end   (),
+      .copy_status_valid(),
+      .copy_fails       (),
+      .copy_forced      (),
+      .half_valid       (),
+      .half_iter        (),
+      .half_fails       (),
+      .half_vetoes      (),
+      .corr_valid       (),
+      .corr_ones        (),
+      .corr_zeros       ()
+  );
+
+  // Slot offsets of the pair order k-4, k-2, k, k-5
+  function automatic logic [BLOCK_W-1:0] back(logic [1:0] slot);
+    case (slot)
+      2'd0: return 4'd4;
+      2'd1: return 4'd2;
+      2'd2: return 4'd0;
+      default: return 4'd5;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] decode_less_one(logic [1:0] slot);
+    case (slot)
+      2'd0: return 2'd2;
+      2'd1: return 2'd1;
+      2'd2: return 2'd0;
+      default: return 2'd3;
+    endcase
+  endfunction
+
+  function automatic logic apart(logic [BLOCK_W-1:0] a, logic [BLOCK_W-1:0] b);
+    return a != b && a != b + 4'd1 && b != a + 4'd1;
+  endfunction
+
+  // Follow ingress: chain, last block and the gap since the last block
+  logic h_live;
+  logic h_first;
+  logic [BLOCK_W-1:0] h_last;
+  logic [5:0] h_since;
+  logic h_flush;
+  logic [5:0] h_after;
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+    if (started && rst_n) begin
+      assume (!sc_done || !h_flush);
+      assume (!sc_done || h_live || h_after >= STEP_MIN);
+      assume (!sc_done || !h_live || (sc_block == h_last + 4'd1 && h_since >= STEP_MIN - 6'd1));
+      assume (!sc_done || (sc_cfg[`MGW_CFG_ITERS] >= 3'd1 && sc_cfg[`MGW_CFG_ITERS] <= 3'd4));
+      assume (!chain_break || (h_live && !sc_done));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      h_live  <= 1'b0;
+      h_first <= 1'b0;
+      h_last  <= '0;
+      h_since <= 6'd63;
+      h_flush <= 1'b0;
+      h_after <= 6'd63;
+    end else begin
+      if (h_since != 6'd63) h_since <= h_since + 1'b1;
+      if (h_after != 6'd63) h_after <= h_after + 1'b1;
+      if (sc_done) begin
+        h_live  <= 1'b1;
+        h_first <= !h_live;
+        h_last  <= sc_block;
+        h_since <= '0;
+      end
+      if (chain_break) begin
+        h_live  <= 1'b0;
+        h_flush <= 1'b1;
+      end
+      if (flush_end) begin
+        h_flush <= 1'b0;
+        h_after <= '0;
+      end
+    end
+  end
+
+  // Follow the steps: the gap since the last two starts, the previous step and the slot before
+  // the current one
+  logic go;
+  logic load_slot;
+  logic run;
+  logic [4:0] phase;
+  logic [1:0] slot;
+  logic [BLOCK_W-1:0] step;
+  logic [5:0] since_go;
+  logic [5:0] since_prev;
+  logic [BLOCK_W-1:0] prev_step;
+  logic before_run;
+  logic [BLOCK_W-1:0] before_pair;
+
+  assign go = u_stair.go;
+  assign load_slot = u_stair.load_slot;
+  assign run = u_stair.run_reg;
+  assign phase = u_stair.phase_reg;
+  assign slot = phase[4:3];
+  assign step = u_stair.step_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_go   <= 6'd63;
+      since_prev <= 6'd63;
+      prev_step  <= '0;
+      before_run <= 1'b0;
+    end else begin
+      if (since_go != 6'd63) since_go <= since_go + 1'b1;
+      if (since_prev != 6'd63) since_prev <= since_prev + 1'b1;
+      if (go) begin
+        since_go   <= '0;
+        since_prev <= (since_go == 6'd63) ? 6'd63 : since_go + 1'b1;
+        prev_step  <= step;
+      end
+      if (load_slot) begin
+        before_run  <= u_stair.slot_run_reg;
+        before_pair <= u_stair.slot_pair_reg;
+      end
+    end
+  end
+
+  // Note the requests that write each block
+  logic [BLOCK_W-1:0] read_pair;
+  logic write_lo;
+  logic write_hi;
+  logic [3:0] read_half;
+  logic [3:0] read_stripe;
+  assign read_pair = read_tag[`MGW_TAG_PAIR];
+  assign read_half = read_tag[`MGW_TAG_HALF];
+  assign read_stripe = read_tag[`MGW_TAG_STRIPE];
+  assign write_lo = read_valid && read_tag[`MGW_TAG_WE_LO];
+  assign write_hi = read_valid && read_tag[`MGW_TAG_WE_HI];
+
+  // Name the copy waits
+  logic last_turn;
+  logic last_valid;
+  logic other_valid;
+  logic [BLOCK_W-1:0] last_block;
+  logic [BLOCK_W-1:0] other_block;
+  logic [5:0] last_count;
+  logic [5:0] other_count;
+
+  always_comb begin
+    last_turn   = !u_stair.copy_turn_reg;
+    last_valid  = u_stair.wait_valid_reg[last_turn];
+    other_valid = u_stair.wait_valid_reg[!last_turn];
+    last_block  = u_stair.wait_block_reg[last_turn];
+    other_block = u_stair.wait_block_reg[!last_turn];
+    last_count  = u_stair.wait_count_reg[last_turn];
+    other_count = u_stair.wait_count_reg[!last_turn];
+  end
+
+  function automatic logic hits(logic [BLOCK_W-1:0] block);
+    return (write_lo && block == read_pair - 4'd1) || (write_hi && block == read_pair);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (started && rst_n) begin
+
+      // Pair order: slot i of step k reads pair k - back[i] with decode number d[i]
+      a_pair_order :
+      assert (!read_valid || (read_pair == step - back(
+          slot
+      ) && read_half[1:0] == decode_less_one(
+          slot
+      ) && read_stripe == {1'b0, phase[2:0]} && read_tag[`MGW_TAG_STAIR]));
+
+      // Three-slot rule: a slot that runs shares no block with either of the two slots before it
+      a_three_slot :
+      assert (!(load_slot && (u_stair.plan_run || u_stair.plan_force)) ||
+              ((!u_stair.slot_run_reg || apart(
+          u_stair.plan_pair, u_stair.slot_pair_reg
+      )) && (!before_run || apart(
+          u_stair.plan_pair, before_pair
+      ))));
+
+      // A copy is commanded only when no write to its block can still be on its way
+      a_copy_final :
+      assert (!((last_valid && last_count < COPY_CLEAR && hits(
+          last_block
+      )) || (other_valid && other_count < COPY_CLEAR && hits(
+          other_block
+      ))));
+    end
+  end
+
+  // Lemmas that make the properties inductive
+  always_ff @(posedge clk) begin
+    if (started && rst_n) begin
+      // Steps
+      assert (!run || since_go == 6'(phase));
+      assert (run || since_go >= STEP_MIN);
+      assert (since_prev == 6'd63 || since_prev >= since_go + STEP_MIN);
+      assert (u_stair.start_reg == (h_since == 6'd0));
+      assert (!u_stair.start_reg || (u_stair.start_block_reg == h_last &&
+                                      u_stair.start_first_reg == h_first));
+      assert (!u_stair.start_reg || u_stair.start_first_reg || h_last == step + 4'd1);
+      assert (!u_stair.start_reg || !run || phase == 5'd31);
+      assert (!(u_stair.start_reg && u_stair.start_first_reg) ||
+              (!run && !u_stair.slot_run_reg && !before_run));
+      assert (!h_live || u_stair.start_reg || step == h_last);
+      assert (!h_live || u_stair.start_reg ||
+              h_since == ((since_go >= 6'd62) ? 6'd63 : since_go + 6'd1));
+
+      // Chain, flush and neither
+      assert (!(h_live && h_flush));
+      assert (!u_stair.start_reg || h_live);
+      assert (!(!h_live && !h_flush) ||
+              (u_stair.chain_new_reg && !u_stair.chain_live_reg && !u_stair.flush_pend_reg &&
+               !u_stair.slot_run_reg && (!before_run || (run && slot == 2'd0)) &&
+               (!run || (u_stair.flush_reg == 3'd6 && phase >= 5'd2 &&
+                         h_after + 6'd2 == 6'(phase)))));
+      assert (!h_live || (!u_stair.chain_new_reg && u_stair.chain_live_reg &&
+                          !u_stair.flush_pend_reg &&
+                          (u_stair.start_reg || u_stair.flush_reg == 3'd0)));
+      assert (!(h_live && !u_stair.start_reg) || ((u_stair.dist_reg == 3'd0) == h_first));
+      assert (!h_flush || (!u_stair.chain_new_reg && !u_stair.chain_live_reg &&
+                           u_stair.flush_pend_reg == (u_stair.flush_reg != 3'd6) &&
+                           (u_stair.flush_reg != 3'd6 || (run && phase <= 5'd1)) &&
+                           step == h_last + 4'(u_stair.flush_reg) &&
+                           (h_since == 6'd63 || h_since >= since_go + 6'd1)));
+      assert (u_stair.flush_reg <= 3'd6);
+      assert (flush_end == (run && phase == 5'd1 && u_stair.flush_reg == 3'd6));
+      assert (!flush_end || h_flush);
+
+      // Slots
+      assert (!run || (u_stair.slot_pair_reg == step - back(
+          slot
+      ) && u_stair.slot_decode_reg == decode_less_one(
+          slot
+      )));
+      assert (!run || slot == 2'd0 || before_pair == step - back(slot - 2'd1));
+      assert (!(run && slot == 2'd0 && before_run) || (prev_step + 4'd1 == step &&
+                                                       before_pair == prev_step - 4'd5));
+      assert (!(!run && before_run) || before_pair == step);
+      assert (!(!run && u_stair.slot_run_reg) || u_stair.slot_pair_reg == step - 4'd5);
+      assert (!(run && u_stair.dist_reg == 3'd0) || !u_stair.slot_run_reg);
+      assert (!(run && u_stair.flush_reg == 3'd6) || !u_stair.slot_run_reg);
+
+      // Copy waits
+      assert (!last_valid || (last_block == step - 4'd6 && last_count == 6'd47 - since_go &&
+                              since_go <= 6'd46 && u_stair.dist_reg >= 3'd6));
+      assert (!other_valid || (other_block == prev_step - 4'd6 &&
+                               other_count == 6'd47 - since_prev && since_prev <= 6'd46));
+      assert (!other_valid || prev_step + 4'd1 == step || u_stair.dist_reg == 3'd0);
     end
   end
 
