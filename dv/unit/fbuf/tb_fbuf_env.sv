@@ -242,8 +242,7 @@ module tb_fbuf_env #(
   // Word b is tile column (b - r) mod 8 of tile row r, for the banks of the block's half.
   function automatic void tile_row_locate(input int set, input int half, input int stripe,
                                           input int a, input int b, input int j, output int s,
-                                          output int bank, output int address,
-                                          output int place);
+                                          output int bank, output int address, output int place);
     int block = (stripe / BLOCK_TILES) * 8 + set * 2 + half;
     int r = stripe % BLOCK_TILES;
     int c = (b % HALF_BANKS - r + BLOCK_TILES) % BLOCK_TILES;
@@ -415,7 +414,7 @@ module tb_fbuf_env #(
         int index = lane * N + position;
         if (access.stair) begin
           int set, bank, address, place;
-          bit high;
+          bit   high;
           tag_t tag = access.tag;
           pair_locate(int'(tag[`MGW_TAG_PAIR]), access.stripe, lane, position, set, bank, address,
                       place, high);
@@ -498,7 +497,7 @@ module tb_fbuf_env #(
         logic [ST_W-1:0] value = access.st[(lane*N+position)*ST_W+:ST_W];
         if (access.stair) begin
           int set, bank, address, place;
-          bit high;
+          bit   high;
           tag_t tag = access.tag;
           pair_locate(int'(tag[`MGW_TAG_PAIR]), access.stripe, lane, position, set, bank, address,
                       place, high);
@@ -537,7 +536,7 @@ module tb_fbuf_env #(
   // A group is the eight banks of one set's half. Product requests take both groups of a set.
   function automatic groups_t set_groups(input int set);
     groups_t groups = '0;
-    groups[2*set] = 1'b1;
+    groups[2*set]   = 1'b1;
     groups[2*set+1] = 1'b1;
     return groups;
   endfunction
@@ -681,7 +680,7 @@ module tb_fbuf_env #(
   function automatic groups_t pair_groups(input int pair, input bit low, input bit high);
     groups_t groups = '0;
     if (high) groups[block_group(pair)] = 1'b1;
-    if (low) groups[block_group((pair + BLOCKS - 1) % BLOCKS)] = 1'b1;
+    if (low) groups[block_group((pair+BLOCKS-1)%BLOCKS)] = 1'b1;
     return groups;
   endfunction
 
@@ -838,9 +837,11 @@ module tb_fbuf_env #(
                  e.set, e.stripe);
         end
         if ((eg_rd_h & e.mask) !== (e.h & e.mask)) begin
-          $fatal(1, "%s cycle %0d: eg_rd_h of set %0d stripe %0d (staircase %b half %0d) differs at %s",
-                 BUILD, cycle, e.set, e.stripe, e.stair, e.half, first_bank_miss(eg_rd_h, e.h,
-                                                                                 e.mask, e.stripe));
+          $fatal(
+              1,
+              "%s cycle %0d: eg_rd_h of set %0d stripe %0d (staircase %b half %0d) differs at %s",
+              BUILD, cycle, e.set, e.stripe, e.stair, e.half, first_bank_miss(eg_rd_h, e.h, e.mask,
+                                                                              e.stripe));
         end
         egress_checks++;
       end else if (eg_rd_data_valid !== 1'b0) begin
@@ -1434,17 +1435,19 @@ module tb_fbuf_env #(
       int pair = $urandom_range(BLOCKS - 1, 0);
       bit first_lo = $urandom_range(3, 0) == 0;
       bit first_hi = $urandom_range(3, 0) == 0;
-      if (groups_free(pair_groups(pair, 1'b1, 1'b1), pair_groups(pair, !first_lo, !first_hi),
-                      ram_cycle)) begin
-        stair_read(pair, $urandom_range(PAIR_STRIPES - 1, 0), first_lo, first_hi,
-                   $urandom_range(7, 0) == 0);
+      if (groups_free(
+              pair_groups(pair, 1'b1, 1'b1), pair_groups(pair, !first_lo, !first_hi), ram_cycle
+          )) begin
+        stair_read(pair, $urandom_range(PAIR_STRIPES - 1, 0), first_lo, first_hi, $urandom_range(
+                   7, 0) == 0);
       end
     end
     if ($urandom_range(99, 0) < percent) begin
       int block = $urandom_range(BLOCKS - 1, 0);
       groups_t groups = '0;
       groups[block_group(block)] = 1'b1;
-      if (groups_free('0, groups, ram_cycle)) stair_egress(block, $urandom_range(BLOCK_TILES - 1, 0));
+      if (groups_free('0, groups, ram_cycle))
+        stair_egress(block, $urandom_range(BLOCK_TILES - 1, 0));
     end
     if ($urandom_range(99, 0) < percent) begin
       int block = $urandom_range(BLOCKS - 1, 0);
@@ -1459,8 +1462,8 @@ module tb_fbuf_env #(
       bit we_lo = $urandom_range(3, 0) != 0;
       bit we_hi = $urandom_range(3, 0) != 0;
       if (groups_free('0, pair_groups(pair, we_lo, we_hi), ram_cycle + 1)) begin
-        stair_write(pair, $urandom_range(PAIR_STRIPES - 1, 0), we_lo, we_hi,
-                    $urandom_range(7, 0) == 0);
+        stair_write(pair, $urandom_range(PAIR_STRIPES - 1, 0), we_lo, we_hi, $urandom_range(7, 0
+                    ) == 0);
       end
     end
     if (mixed && $urandom_range(99, 0) < percent / 2) begin
@@ -1485,6 +1488,153 @@ module tb_fbuf_env #(
              engine_checks - engine_start, egress_checks - egress_start);
   endtask
 
+  // Run chains of blocks through the staircase schedule
+  // Block n starts at t0, ends at t_last and has tile row r written in t_last + 4 - 4 (7 - r).
+  // Step k starts at T_k = t_last + 5 and reads pairs k - 4, k - 2, k and k - 5, stripe t of
+  // slot i in T_k + 8i + t, and writes each stripe back 16 cycles later. A chain ends by a
+  // timeout, and its flush runs steps e + 1 to e + 6 from max(T_e + 32, t0_e + 45), 32 apart.
+  // Block j is copied to egress in T_{j+6} + 48 + 2s. The second chain has one block, whose
+  // next pair's slot runs as a forced failure. Every access goes through the group claims, so a
+  // schedule that gives a group two users stops the bench.
+  typedef struct {
+    int issue;
+    int kind;
+    int block;
+    int stripe;
+    bit flag_lo;
+    bit flag_hi;
+    bit force_fail;
+  } sched_event_t;
+
+  sched_event_t schedule[$];
+
+  task automatic schedule_event(input int ram_cycle, input int kind, input int block,
+                                input int stripe, input bit flag_lo, input bit flag_hi,
+                                input bit force_fail);
+    sched_event_t event_item;
+    event_item.issue = ram_cycle - LEAD - (kind == 2 ? 1 : 0);
+    event_item.kind = kind;
+    event_item.block = block % BLOCKS;
+    event_item.stripe = stripe;
+    event_item.flag_lo = flag_lo;
+    event_item.flag_hi = flag_hi;
+    event_item.force_fail = force_fail;
+    schedule.push_back(event_item);
+  endtask
+
+  task automatic schedule_chain(input int first, input int last, input int t0[$],
+                                input int t_last[$], output int flush_end);
+    int step_start [int];
+    int slot_pair  [4] = '{-4, -2, 0, -5};
+    int slot_decode[4] = '{3, 2, 1, 4};
+    for (int n = first; n <= last; n++) begin
+      step_start[n] = t_last[n] + `MGW_SC_STEP_LEAD;
+      for (int r = 0; r < BLOCK_TILES; r++) begin
+        schedule_event(t_last[n] + 4 - 4 * (BLOCK_TILES - 1 - r), 0, n, r, 0, 0, 0);
+      end
+    end
+    step_start[last+1] = step_start[last] + `MGW_SC_STEP;
+    if (step_start[last+1] < t0[last] + `MGW_SC_PERIOD + `MGW_SC_FLUSH_LEAD) begin
+      step_start[last+1] = t0[last] + `MGW_SC_PERIOD + `MGW_SC_FLUSH_LEAD;
+    end
+    for (int m = 2; m <= `MGW_SC_FLUSH_STEPS; m++) begin
+      step_start[last+m] = step_start[last+1] + `MGW_SC_STEP * (m - 1);
+    end
+    flush_end = step_start[last+`MGW_SC_FLUSH_STEPS];
+
+    for (int k = first; k <= last + `MGW_SC_FLUSH_STEPS; k++) begin
+      for (int i = 0; i < `MGW_SC_SLOTS; i++) begin
+        int pair = k + slot_pair[i];
+        bit runs = pair - 1 >= first && pair <= last;
+        bit forced = first == last && k == first + 1 && pair == first + 1;
+        bit first_hi = slot_decode[i] == 1;
+        bit first_lo = slot_decode[i] == 1 && pair - 1 == first;
+        if (!runs && !forced) continue;
+        for (int t = 0; t < PAIR_STRIPES; t++) begin
+          int read_cycle = step_start[k] + `MGW_SC_SLOT * i + t;
+          if (forced) begin
+            schedule_event(read_cycle, 1, pair, t, 1, 1, 1);
+            schedule_event(read_cycle + READ_TO_WRITE, 2, pair, t, 1, 0, 1);
+          end else begin
+            schedule_event(read_cycle, 1, pair, t, first_lo, first_hi, 0);
+            schedule_event(read_cycle + READ_TO_WRITE, 2, pair, t, 1, 1, 0);
+          end
+        end
+      end
+    end
+
+    for (int j = first; j <= last; j++) begin
+      int copy = step_start[j+`MGW_SC_COPY_STEP] + `MGW_SC_COPY_OFS;
+      for (int r = 0; r < BLOCK_TILES; r++) begin
+        schedule_event(copy + `MGW_SC_COPY_SPACE * r, 3, j, r, 0, 0, 0);
+      end
+    end
+  endtask
+
+  task automatic test_stair_schedule(input int blocks);
+    int t0[$];
+    int t_last[$];
+    int flush_end;
+    int last_issue = 0;
+    int reads = 0;
+    int engine_start = engine_checks;
+    int egress_start = egress_checks;
+    int time_now = LEAD + 2;
+    $display("[%0d] %s staircase schedule: a chain of %0d blocks, its flush, then a chain of one",
+             cycle, BUILD, blocks);
+    schedule.delete();
+
+    // Draw the block times of the long chain, within G_S and P
+    for (int n = 0; n < blocks; n++) begin
+      int extra = $urandom_range(0, `MGW_SC_GAP);
+      t0.push_back(time_now);
+      t_last.push_back(time_now + `MGW_SC_BEATS - 1 + extra);
+      time_now = t_last[n] + 1 + $urandom_range(0, `MGW_SC_GAP - extra);
+    end
+    schedule_chain(0, blocks - 1, t0, t_last, flush_end);
+
+    // Start the one-block chain once the flush has ended
+    time_now = flush_end + $urandom_range(0, 8);
+    t0.push_back(time_now);
+    t_last.push_back(time_now + `MGW_SC_BEATS - 1);
+    schedule_chain(blocks, blocks, t0, t_last, flush_end);
+
+    foreach (schedule[i]) begin
+      if (schedule[i].issue > last_issue) last_issue = schedule[i].issue;
+      reads += schedule[i].kind == 1 || schedule[i].kind == 3;
+    end
+
+    // Issue the events in their cycles
+    for (int r = 0; r <= last_issue; r++) begin
+      foreach (schedule[i]) begin
+        sched_event_t event_item = schedule[i];
+        if (event_item.issue != r) continue;
+        case (event_item.kind)
+          0: stair_ingress(event_item.block, event_item.stripe);
+          1:
+          stair_read(event_item.block, event_item.stripe, event_item.flag_lo, event_item.flag_hi,
+                     event_item.force_fail);
+          2:
+          stair_write(event_item.block, event_item.stripe, event_item.flag_lo, event_item.flag_hi,
+                      event_item.force_fail);
+          default: stair_egress(event_item.block, event_item.stripe);
+        endcase
+      end
+      tick();
+      if ((r + 1) % 1024 == 0) begin
+        $display("[%0d] %s staircase schedule: %0d cycles, %0d engine and %0d egress reads checked",
+                 cycle, BUILD, r + 1, engine_checks - engine_start, egress_checks - egress_start);
+      end
+    end
+    drain_reads();
+    if (engine_checks + egress_checks - engine_start - egress_start != reads) begin
+      $fatal(1, "%s staircase schedule checked %0d reads, expected %0d", BUILD,
+             engine_checks + egress_checks - engine_start - egress_start, reads);
+    end
+    $display("[%0d] %s staircase schedule: %0d engine and %0d egress reads checked", cycle, BUILD,
+             engine_checks - engine_start, egress_checks - egress_start);
+  endtask
+
   initial begin
     $display("[%0d] %s build", cycle, BUILD);
     idle_inputs();
@@ -1504,6 +1654,9 @@ module tb_fbuf_env #(
     test_interleave();
 
     reset_dut();
+    test_stair_schedule(24);
+
+    reset_dut();
     test_stair_ingress();
     test_stair_write_back();
     test_stair_latency();
@@ -1518,8 +1671,9 @@ module tb_fbuf_env #(
     $display(
         "[%0d] %s build: %0d engine and %0d egress stripes, %0d enable and %0d allocator cycles checked, %0d resets",
         cycle, BUILD, engine_checks, egress_checks, enable_checks, alloc_checks, resets);
-    $display("[%0d] %s build: staircase %0d pair reads, %0d write-backs, %0d ingress and %0d egress tile rows",
-             cycle, BUILD, stair_reads, stair_writes, stair_ingress_count, stair_egress_count);
+    $display(
+        "[%0d] %s build: staircase %0d pair reads, %0d write-backs, %0d ingress and %0d egress tile rows",
+        cycle, BUILD, stair_reads, stair_writes, stair_ingress_count, stair_egress_count);
     done = 1'b1;
   end
 
