@@ -36,11 +36,10 @@ class mgw_enc_sc_tests;
     enc.verbose = env.verbose;
 
     // Hand the decoder's streams to the staircase scoreboard before the encoder's processes start
-    if (name == "enc_sc_decode" || name == "enc_sc_loopback") begin
-      dec = new(vif, hard);
-      dec.verbose = env.verbose;
-      mgw_sc_tests::take_over(dec);
-    end
+    // The product scoreboard does not know ENC_CTRL, and the staircase one also keeps the watchdog.
+    dec = new(vif, hard);
+    dec.verbose = env.verbose;
+    mgw_sc_tests::take_over(dec);
     fork
       enc.monitor();
       enc.sink.run();
@@ -59,6 +58,10 @@ class mgw_enc_sc_tests;
       default: test_mode();
     endcase
     enc.report();
+  endtask
+
+  task set_watchdog(longint cycles);
+    dec.watchdog = dec.cyc + cycles;
   endtask
 
   // Write ENC_CTRL while the encoder input is idle
@@ -119,15 +122,16 @@ class mgw_enc_sc_tests;
 
   function void expect_ready_high(string what);
     if (enc.ready_low_cycles.size() != 0)
-      $fatal(1, "%s: s_axis_enc_tready low in %0d cycles, first %0d", what,
-             enc.ready_low_cycles.size(), enc.ready_low_cycles[0]);
+      $fatal(1, "%s: s_axis_enc_tready low in %0d cycles, first %0d, last %0d (first block started in cycle %0d)",
+             what, enc.ready_low_cycles.size(), enc.ready_low_cycles[0], enc.ready_low_cycles[$],
+             enc.seen.size() > 0 ? enc.seen[0].expected.t_in[0] : -1);
   endfunction
 
   // Back-to-back blocks at one beat a cycle into a ready output
   task test_throughput();
     longint span;
     int     blocks = 64;
-    env.watchdog  = 20000;
+    set_watchdog(20000);
     enc.sink.mode = SINK_READY;
     repeat (4) @(posedge vif.clk);
     enc.baseline();
@@ -157,7 +161,7 @@ class mgw_enc_sc_tests;
   // Gaps inside and between blocks with the output ready
   task test_gaps();
     int blocks = 40;
-    env.watchdog  = 40000;
+    set_watchdog(40000);
     enc.sink.mode = SINK_READY;
     for (int i = 0; i < blocks; i++) enc.src.send(gapped_block("gaps", i % 4 == 0 ? 60 : 8, 8));
     expect_all_out("enc_sc gaps", 0, 1);
@@ -172,7 +176,8 @@ class mgw_enc_sc_tests;
   // Back-to-back blocks into random and bursty backpressure, then a ready output again
   task test_backpressure();
     int blocks = 0;
-    env.watchdog = 80000;
+    int started_before;
+    set_watchdog(80000);
     for (int round = 0; round < 4; round++) begin
       set_sink(round % 2 == 0 ? int'(SINK_RANDOM) : int'(SINK_BURSTS));
       for (int i = 0; i < 12; i++) enc.src.send(block("backpressure"));
@@ -186,8 +191,9 @@ class mgw_enc_sc_tests;
     enc.sink.mode = SINK_READY;
     repeat (4) @(posedge vif.clk);
     enc.baseline();
+    started_before = enc.started;
     for (int i = 0; i < 8; i++) enc.src.send(block("after backpressure"));
-    expect_all_out("enc_sc backpressure recovery", 0, 0);
+    expect_all_out("enc_sc backpressure recovery", started_before, 0);
     expect_ready_high("enc_sc backpressure recovery");
     if (enc.exact_beats != 8 * ENC_SC_BEATS)
       $fatal(1, "enc_sc backpressure: %0d beats on exact latency after the stalls",
@@ -214,7 +220,7 @@ class mgw_enc_sc_tests;
   endfunction
 
   task test_random(int blocks);
-    env.watchdog = 400 * blocks + 20000;
+    set_watchdog(400 * blocks + 20000);
     for (int i = 0; i < blocks; i++) begin
       if (i % 8 == 0) set_sink(i == 0 ? int'(SINK_RANDOM) : $urandom_range(2, 0));
       enc.src.send(random_block());
@@ -265,7 +271,7 @@ class mgw_enc_sc_tests;
     int           early_beats[4] = '{0, 1, 15, 30};
     int           cut_beats[3] = '{1, 16, 31};
     mgw_enc_frame frames[$];
-    env.watchdog  = 120000;
+    set_watchdog(120000);
     enc.sink.mode = SINK_READY;
 
     // Open the chain
@@ -329,7 +335,8 @@ class mgw_enc_sc_tests;
       env.apb.write(12'h034, 32'h10);
     join_none
     repeat (cycles) @(posedge vif.clk);
-    enc.src.stop = 0;
+    enc.src.stop  = 0;
+    enc.sink.hold = 0;
     vif.rst_n <= 1'b1;
     started_before = enc.started;
     fork
@@ -345,9 +352,14 @@ class mgw_enc_sc_tests;
     if (data !== 32'h1) $fatal(1, "%s: ENC_CTRL read 0x%08h after rst_n", what, data);
   endtask
 
+  function bit in_block(int index);
+    return enc.in_frame && enc.current.index == index;
+  endfunction
+
   task test_reset();
     mgw_enc_frame frame;
-    env.watchdog = 60000;
+    int           index;
+    set_watchdog(60000);
 
     for (int round = 0; round < 3; round++) begin
       string what = round == 0 ? "enc_sc reset: rst_n at input beat 14" :
@@ -358,21 +370,23 @@ class mgw_enc_sc_tests;
       enc.baseline();
       for (int i = 0; i < 3; i++) enc.src.send(block("before"));
       frame = block("cut by reset");
+      index = enc.started;
       fork
         enc.src.send(frame);
       join_none
+
+      // Look at the monitor between edges, after it has taken the beats of the edge
       case (round)
-        0: while (!(enc.in_frame && enc.current.beats_in >= 14)) @(posedge vif.clk);
-        1: while (!(enc.expect_q.size() > 0 && enc.expect_q[0].index == enc.started - 1 &&
-                    enc.out_beat >= 20)) @(posedge vif.clk);
+        0: do @(negedge vif.clk); while (!(in_block(index) && enc.current.beats_in >= 14));
+        1: do @(negedge vif.clk);
+          while (!(enc.expect_q.size() > 0 && enc.expect_q[0].index == index && enc.out_beat >= 20));
         default: begin
-          while (!(enc.in_frame && enc.current.beats_in >= 6)) @(posedge vif.clk);
+          do @(negedge vif.clk); while (!(in_block(index) && enc.current.beats_in >= 6));
           enc.sink.hold = 1;
-          repeat ($urandom_range(8, 2)) @(posedge vif.clk);
+          repeat ($urandom_range(8, 2)) @(negedge vif.clk);
         end
       endcase
       reset_encoder(what, $urandom_range(5, 1));
-      enc.sink.hold = 0;
       for (int i = 0; i < 3; i++) enc.src.send(block("after"));
       enc.drain();
       if (enc.frames_flushed + enc.frames_cut == 0)
@@ -388,10 +402,11 @@ class mgw_enc_sc_tests;
 
   // Change the mode each way between blocks, inside a block and back to back
   task test_mode();
+    int           index;
     int           started_before = enc.started;
     int           starts = 0;
     mgw_enc_frame frame;
-    env.watchdog  = 120000;
+    set_watchdog(120000);
     enc.sink.mode = SINK_READY;
 
     $display("enc_sc mode: staircase chain, product frame, staircase chain");
@@ -405,6 +420,8 @@ class mgw_enc_sc_tests;
     starts += 2;
 
     $display("enc_sc mode: ENC_CTRL written inside a block");
+    enc.drain();
+    index = enc.started;
     fork
       begin
         frame = block("written inside");
@@ -413,26 +430,30 @@ class mgw_enc_sc_tests;
         enc.src.send(product_frame("product after"));
       end
       begin
-        while (!(enc.in_frame && enc.current.beats_in >= 10)) @(posedge vif.clk);
+        do @(negedge vif.clk); while (!(in_block(index) && enc.current.beats_in >= 10));
         env.apb.write(12'h100, 32'h0);
         enc.stair_next = 0;
         if (!enc.in_frame || !enc.current.stair)
           $fatal(1, "enc_sc mode: ENC_CTRL written after the block ended");
       end
     join
+    enc.drain();
+    index = enc.started;
     fork
       begin
         enc.src.send(product_frame("written inside a product frame"));
         for (int i = 0; i < 2; i++) enc.src.send(block("third chain"));
       end
       begin
-        while (!(enc.in_frame && enc.current.beats_in >= 40)) @(posedge vif.clk);
+        do @(negedge vif.clk); while (!(in_block(index) && enc.current.beats_in >= 40));
         set_mode(1);
       end
     join
     starts += 1;
 
     $display("enc_sc mode: back to back under backpressure");
+    enc.drain();
+    index = enc.started;
     set_sink(int'(SINK_RANDOM));
     fork
       begin
@@ -441,12 +462,9 @@ class mgw_enc_sc_tests;
         for (int i = 0; i < 3; i++) enc.src.send(block("fourth chain"));
       end
       begin
-        int last_index = enc.chain_blocks + 2;
-        while (!(enc.in_frame && enc.current.stair && enc.current.chain_index == last_index))
-          @(posedge vif.clk);
+        do @(negedge vif.clk); while (!in_block(index + 2));
         set_mode(0);
-        while (!(enc.in_frame && !enc.current.stair && enc.current.beats_in >= 60))
-          @(posedge vif.clk);
+        do @(negedge vif.clk); while (!(in_block(index + 3) && enc.current.beats_in >= 60));
         set_mode(1);
       end
     join
@@ -515,8 +533,7 @@ class mgw_enc_sc_tests;
     mgw_enc_frame frames[$];
     mgw_enc_frame frame;
     int           first;
-    env.watchdog  = 80000;
-    dec.watchdog  = 80000;
+    set_watchdog(80000);
     enc.sink.mode = SINK_READY;
     set_decoder();
     first = enc.seen.size();
@@ -555,8 +572,7 @@ class mgw_enc_sc_tests;
     int snr = hard ? 950 : 900;
     int first;
     int differ;
-    env.watchdog = 120000;
-    dec.watchdog = 120000;
+    set_watchdog(120000);
     set_decoder();
     set_sink(int'(SINK_RANDOM));
     first = enc.seen.size();
