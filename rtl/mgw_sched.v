@@ -396,7 +396,7 @@ module mgw_sched #(
     count_zeros_reg  <= result_zeros;
   end
 
-  // The low-half counts and the whole tag serve only the staircase steps
+  // Register the low-half counts and the tag for the staircase steps
   always @(posedge clk) begin
     count_ones_lo_reg  <= result_ones_lo;
     count_zeros_lo_reg <= result_zeros_lo;

@@ -77,7 +77,7 @@ module mgw_sched_stair #(
   localparam [2:0] FLUSH_STEPS = FLUSH_STEPS_N[2:0];
   localparam integer COPY_BACK_N = `MGW_SC_COPY_STEP;
   localparam [2:0] COPY_BACK = COPY_BACK_N[2:0];
-  localparam [2:0] DIST_MAX = 3'd7;
+  localparam [2:0] POSITION_MAX = 3'd7;
 
   // The copy command leaves 3 cycles before the first copy read, C = T + COPY_OFS, and the step
   // starts REQ_LEAD + 1 cycles after its go.
@@ -117,7 +117,7 @@ module mgw_sched_stair #(
   reg [PHASE_W-1:0] phase_reg;
   reg [BLOCK_W-1:0] step_reg;
   reg [2:0] flush_reg;
-  reg [2:0] dist_reg;
+  reg [2:0] position_reg;
 
   wire break_now = chain_break && chain_live_reg;
 
@@ -130,22 +130,22 @@ module mgw_sched_stair #(
 
   wire [BLOCK_W-1:0] step_next = start_reg ? start_block_reg : step_reg + 1'b1;
   wire [2:0] flush_next = start_reg ? 3'd0 : flush_reg + 1'b1;
-  wire [2:0] dist_step = (dist_reg == DIST_MAX) ? DIST_MAX : dist_reg + 1'b1;
-  wire [2:0] dist_next = (start_reg && start_first_reg) ? 3'd0 : dist_step;
+  wire [2:0] position_step = (position_reg == POSITION_MAX) ? POSITION_MAX : position_reg + 1'b1;
+  wire [2:0] position_next = (start_reg && start_first_reg) ? 3'd0 : position_step;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      run_reg   <= 1'b0;
+      run_reg <= 1'b0;
       phase_reg <= {PHASE_W{1'b0}};
-      step_reg  <= {BLOCK_W{1'b0}};
+      step_reg <= {BLOCK_W{1'b0}};
       flush_reg <= 3'd0;
-      dist_reg  <= 3'd0;
+      position_reg <= 3'd0;
     end else if (go) begin
-      run_reg   <= 1'b1;
+      run_reg <= 1'b1;
       phase_reg <= {PHASE_W{1'b0}};
-      step_reg  <= step_next;
+      step_reg <= step_next;
       flush_reg <= flush_next;
-      dist_reg  <= dist_next;
+      position_reg <= position_next;
     end else if (run_reg) begin
       run_reg   <= (phase_reg != LAST_PHASE);
       phase_reg <= phase_reg + 1'b1;
@@ -185,7 +185,6 @@ module mgw_sched_stair #(
   end
 
   // Signal the flush end in F - 1
-
   always @(posedge clk) begin
     if (!rst_n) begin
       flush_end_reg <= 1'b0;
@@ -202,7 +201,7 @@ module mgw_sched_stair #(
   wire [1:0] plan_slot = go ? 2'd0 : phase_reg[4:3] + 1'b1;
   wire [BLOCK_W-1:0] plan_step = go ? step_next : step_reg;
   wire [2:0] plan_flush = go ? flush_next : flush_reg;
-  wire [2:0] plan_dist = go ? dist_next : dist_reg;
+  wire [2:0] plan_position = go ? position_next : position_reg;
 
   // Look up the pair and decode of the slot
   reg [2:0] plan_back;
@@ -239,14 +238,15 @@ module mgw_sched_stair #(
 
   // Decide whether the slot decodes
   // Both blocks must be in the chain, the pair must not be the chain's first block, and the
-  // decode must be within the pair's N. Block k - m is in the chain for flush <= m <= dist.
-  wire blocks_in = (plan_flush <= plan_back) && ({1'b0, plan_back} + 4'd1 <= {1'b0, plan_dist});
+  // decode must be within the pair's N. The position counts the steps since the chain's first
+  // block and stops at 7, so block k - m is in the chain for flush <= m <= position.
+  wire blocks_in = (plan_flush <= plan_back) && ({1'b0, plan_back} + 4'd1 <= {1'b0, plan_position});
   wire plan_run = blocks_in && (plan_decode <= pair_iters);
-  wire plan_first_lo = (plan_decode == 3'd1) && ({1'b0, plan_back} + 4'd1 == {1'b0, plan_dist});
+  wire plan_first_lo = (plan_decode == 3'd1) && ({1'b0, plan_back} + 4'd1 == {1'b0, plan_position});
 
   // Force the slot of pair c + 1's first decode in a chain of one block, so that B_c is
   // written before its copy.
-  wire plan_force = (plan_slot == 2'd2) && (plan_flush == 3'd1) && (plan_dist == 3'd1);
+  wire plan_force = (plan_slot == 2'd2) && (plan_flush == 3'd1) && (plan_position == 3'd1);
 
   wire [1:0] decode_index = plan_decode[1:0] - 1'b1;
   wire [WEIGHT_W-1:0] plan_weight = pair_weights[decode_index*WEIGHT_W+:WEIGHT_W];
@@ -497,7 +497,7 @@ module mgw_sched_stair #(
       end
       for (turn = 0; turn < 2; turn = turn + 1) begin
         if (go && turn_hit[turn]) begin
-          wait_valid_reg[turn] <= (dist_next >= COPY_BACK);
+          wait_valid_reg[turn] <= (position_next >= COPY_BACK);
         end else if (wait_fire[turn]) begin
           wait_valid_reg[turn] <= 1'b0;
         end

@@ -734,8 +734,8 @@ module mgw_sched_stair_chk (
   else $error("staircase block completed during a flush");
 
   a_break_chain :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && chain_break |-> chain_live)
-  else $error("chain break without a chain");
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && chain_break |-> chain_live && !sc_done)
+  else $error("chain break without a chain or in the cycle of a block's sc_done");
 
   a_flush_end :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -812,7 +812,7 @@ module mgw_sched_stair_fv (
       assert (!h_live || (!u_stair.chain_new_reg && u_stair.chain_live_reg &&
                           !u_stair.flush_pend_reg &&
                           (u_stair.start_reg || u_stair.flush_reg == 3'd0)));
-      assert (!(h_live && !u_stair.start_reg) || ((u_stair.dist_reg == 3'd0) == h_first));
+      assert (!(h_live && !u_stair.start_reg) || ((u_stair.position_reg == 3'd0) == h_first));
       assert (!h_flush || (!u_stair.chain_new_reg && !u_stair.chain_live_reg &&
                            u_stair.flush_pend_reg == (u_stair.flush_reg != 3'd6) &&
                            (u_stair.flush_reg != 3'd6 || (run && phase <= 5'd1)) &&
@@ -833,15 +833,15 @@ module mgw_sched_stair_fv (
                                                        before_pair == prev_step - 4'd5));
       assert (!(!run && before_run) || before_pair == step);
       assert (!(!run && u_stair.slot_run_reg) || u_stair.slot_pair_reg == step - 4'd5);
-      assert (!(run && u_stair.dist_reg == 3'd0) || !u_stair.slot_run_reg);
+      assert (!(run && u_stair.position_reg == 3'd0) || !u_stair.slot_run_reg);
       assert (!(run && u_stair.flush_reg == 3'd6) || !u_stair.slot_run_reg);
 
       // Copy waits
       assert (!last_valid || (last_block == step - 4'd6 && last_count == 6'd47 - since_go &&
-                              since_go <= 6'd46 && u_stair.dist_reg >= 3'd6));
+                              since_go <= 6'd46 && u_stair.position_reg >= 3'd6));
       assert (!other_valid || (other_block == prev_step - 4'd6 &&
                                other_count == 6'd47 - since_prev && since_prev <= 6'd46));
-      assert (!other_valid || prev_step + 4'd1 == step || u_stair.dist_reg == 3'd0);
+      assert (!other_valid || prev_step + 4'd1 == step || u_stair.position_reg == 3'd0);
     end
   end
 
