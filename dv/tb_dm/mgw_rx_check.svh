@@ -858,16 +858,17 @@ class mgw_rx_checker;
       $fatal(1, "checker: seq %0d left before the model finished it", seq);
     frames_expected++;
 
-    // Time the first beat, exactly when the output ran free
+    // Time the first beat at LAT_S, or in the cycle after the last beat of the block before
     due = frame.sof_first + frame.cfg.latency();
+    if (last_frame_out_at + 1 > due) due = last_frame_out_at + 1;
     if (first_beat_at < due)
-      $fatal(1, "checker: seq %0d first beat %0d cycles after its start of frame, LAT_S is %0d", seq,
-             first_beat_at - frame.sof_first, frame.cfg.latency());
-    if (!first_beat_stalled && last_frame_out_at < due - `MGW_EG_OUT_LAT - 1) begin
+      $fatal(1, "checker: seq %0d first beat %0d cycles after its start of frame, due after %0d", seq,
+             first_beat_at - frame.sof_first, due - frame.sof_first);
+    if (!first_beat_stalled) begin
       if (first_beat_at != due || (frame_stalls == 0 && cyc != first_beat_at + RX_SC_BEATS - 1))
-        $fatal(1, "checker: seq %0d beats from %0d to %0d cycles after its start of frame, LAT_S is %0d",
-               seq, first_beat_at - frame.sof_first, cyc - frame.sof_first, frame.cfg.latency());
-      block_latency_exact++;
+        $fatal(1, "checker: seq %0d beats from %0d to %0d cycles after its start of frame, due at %0d",
+               seq, first_beat_at - frame.sof_first, cyc - frame.sof_first, due - frame.sof_first);
+      if (due == frame.sof_first + frame.cfg.latency()) block_latency_exact++;
     end
     last_frame_out_at  = cyc;
     first_beat_stalled = 0;
