@@ -683,6 +683,17 @@ module tb_sched;
       u_stair_soft.run_cases();
       u_stair_hard.run_cases();
     join
+
+    // Reset in mid-chain
+    fork
+      u_stair_soft.run_open(9);
+      u_stair_hard.run_open(9);
+    join
+    reset(3);
+    fork
+      u_stair_soft.run_after_reset();
+      u_stair_hard.run_after_reset();
+    join
     $display("tb_sched: %0d reads and %0d half reports checked in each build", u_soft.reads,
              u_soft.halves_seen);
     $display("PASS tb_sched");

@@ -687,6 +687,30 @@ module tb_sched_stair_env #(
         exp_half.size() == 0 && exp_flush_end.size() == 0;
   endfunction
 
+  // Leave a chain open after some blocks, for a datapath reset in mid-chain
+  task automatic run_open(int blocks);
+    longint t0;
+    for (int count = 0; count < blocks; count++) begin
+      t0 = now;
+      while (now < t0 + `MGW_SC_BEATS) @(negedge clk);
+      complete_block(random_cfg(0), int'(t0 % 4096));
+    end
+    repeat ($urandom_range(1, 3 * STEP)) @(negedge clk);
+  endtask
+
+  // Start again from block 0 after a datapath reset, which discards every block in flight
+  task automatic run_after_reset();
+    init();
+    while (!rst_n) @(negedge clk);
+    repeat (3) @(negedge clk);
+    run_chain(10, 0);
+    run_chain(1, 1);
+    repeat (4 * STEP) @(negedge clk);
+    if (!idle()) fail("expectations left over after the reset");
+    $display("tb_sched staircase %s: chains from block 0 after a reset in mid-chain",
+             HARD ? "hard" : "soft");
+  endtask
+
   // Run every staircase case on this build
   task automatic run_cases();
     init();
