@@ -290,8 +290,6 @@ module mgw_eg_stair (
   end
 
   // Mark waiting blocks due from the cycle of their launch
-  // A block kept after its launch time is due at once, so that a late copy cannot stall the
-  // blocks behind it.
   wire [SLOTS-1:0] due_next;
 
   genvar i;
@@ -318,6 +316,8 @@ module mgw_eg_stair (
         waiting_reg[head_slot] <= 1'b0;
         head_reg <= head_reg + 1'b1;
       end
+      // A block kept after its launch time is due at once, so that a late copy cannot stall the
+      // blocks behind it.
       if (kept) begin
         held_reg[slot] <= 1'b1;
         waiting_reg[slot] <= 1'b1;
