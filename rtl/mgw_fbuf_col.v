@@ -108,28 +108,28 @@ module mgw_fbuf_col #(
   end
 
   always @(posedge clk) begin
-    rd_set_reg    <= rd_req_set;
-    rd_column_reg <= rd_req_column;
-    rd_stripe_reg <= rd_req_stripe;
-    rd_stair_reg <= rd_req_stair;
-    rd_pair_reg <= rd_req_pair;
+    rd_set_reg      <= rd_req_set;
+    rd_column_reg   <= rd_req_column;
+    rd_stripe_reg   <= rd_req_stripe;
+    rd_stair_reg    <= rd_req_stair;
+    rd_pair_reg     <= rd_req_pair;
     rd_first_lo_reg <= rd_req_first_lo;
     rd_first_hi_reg <= rd_req_first_hi;
-    wb_set_reg    <= wb_set;
-    wb_column_reg <= wb_column;
-    wb_stripe_reg <= wb_stripe;
-    wb_stair_reg <= wb_stair;
-    wb_pair_reg <= wb_pair;
-    wb_we_lo_reg <= wb_we_lo;
-    wb_we_hi_reg <= wb_we_hi;
-    ch_set_reg    <= ch_wr_set;
-    ch_stripe_reg <= ch_wr_stripe;
-    ch_stair_reg <= ch_wr_stair;
-    ch_half_reg <= ch_wr_half;
-    eg_set_reg    <= eg_rd_set;
-    eg_stripe_reg <= eg_rd_stripe;
-    eg_stair_reg <= eg_rd_stair;
-    eg_half_reg <= eg_rd_half;
+    wb_set_reg      <= wb_set;
+    wb_column_reg   <= wb_column;
+    wb_stripe_reg   <= wb_stripe;
+    wb_stair_reg    <= wb_stair;
+    wb_pair_reg     <= wb_pair;
+    wb_we_lo_reg    <= wb_we_lo;
+    wb_we_hi_reg    <= wb_we_hi;
+    ch_set_reg      <= ch_wr_set;
+    ch_stripe_reg   <= ch_wr_stripe;
+    ch_stair_reg    <= ch_wr_stair;
+    ch_half_reg     <= ch_wr_half;
+    eg_set_reg      <= eg_rd_set;
+    eg_stripe_reg   <= eg_rd_stripe;
+    eg_stair_reg    <= eg_rd_stair;
+    eg_half_reg     <= eg_rd_half;
   end
 
   // Skew the engine addresses and pick each one's set
