@@ -281,6 +281,10 @@ module tb_egress_stair (
   reg ready_random = 1'b0;
   reg stall = 1'b0;
   reg tready = 1'b1;
+  reg hold_enable = 1'b0;
+  integer hold_block = -1;
+  wire hold_now;
+  wire info_ready = tready && !hold_now;
 
   always @(posedge clk) begin
     tready <= !stall && (!ready_random || ($urandom % 3 != 0));
@@ -344,7 +348,7 @@ module tb_egress_stair (
       .eg_drain          (),
       .eg_drain_set      (),
       .m_axis_info_tvalid(tvalid),
-      .m_axis_info_tready(tready),
+      .m_axis_info_tready(info_ready),
       .m_axis_info_tdata (tdata),
       .m_axis_info_tuser (tuser),
       .m_axis_info_tlast (tlast),
@@ -433,6 +437,13 @@ module tb_egress_stair (
     end
   end
 
+  // Hold beat 27 of one block on the output, so that the next copies into its slot are dropped
+  // The head and beat count are copied at the clock edge, so that tready does not race them.
+  integer head_id = -1;
+  integer head_beat = 0;
+
+  assign hold_now = hold_enable && tvalid && head_id == hold_block && head_beat == FREE_BEAT - 1;
+
   // Compare every beat, its timing and the events
   reg [`MGW_INFO_W-1:0] exp_data;
   reg [`MGW_INFO_TUSER_W-1:0] exp_user;
@@ -501,7 +512,7 @@ module tb_egress_stair (
           errors = errors + 1;
         end
       end
-      if (tvalid && tready) begin
+      if (tvalid && info_ready) begin
         if (ev_frame_out != (beat == BEATS - 1) ||
             ev_uncorrectable != (beat == BEATS - 1 && status[30])) begin
           $error("[%0d] block %0d beat %0d: events %b%b", cycle, id, beat, ev_frame_out,
@@ -524,7 +535,9 @@ module tb_egress_stair (
         $error("[%0d] event pulse without a last-beat handshake", cycle);
         errors = errors + 1;
       end
-      beat_held <= tvalid && !tready;
+      beat_held <= tvalid && !info_ready;
+      head_id   <= (out_q.size() != 0) ? out_q[0] : -1;
+      head_beat <= beat;
     end
   end
 
@@ -647,14 +660,14 @@ module tb_egress_stair (
     begin_part("stall past the tolerance");
     chain(40, 10, 0, 0, 0, 0);
     chain(10, 10, 4, 0, 0, 0);
-    t = b_t0[blocks-50] + LATENCY + 2 * BEATS;
-    while (cycle < t) @(posedge clk);
-    stall = 1'b1;
+    hold_block  = blocks - 48;
+    hold_enable <= 1'b1;
+    while (!hold_now) @(posedge clk);
     repeat (700) @(posedge clk);
-    stall = 1'b0;
+    hold_enable <= 1'b0;
     wait_idle();
     if (drops == drops_before) begin
-      $error("no block dropped after a stall of 700 cycles");
+      $error("no block dropped with beat 27 held for 700 cycles");
       errors = errors + 1;
     end
     for (k = blocks - 10; k < blocks; k = k + 1) begin
