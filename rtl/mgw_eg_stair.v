@@ -132,6 +132,7 @@ module mgw_eg_stair (
   reg [WAIT_W-1:0] wait_reg;
   reg [BEAT_W-1:0] beat_reg;
   reg release_reg;
+  reg [`MGW_STATUS_W-1:0] status_reg;
 
   // Decode the copy phase
   wire [SLOT_W-1:0] slot = block_reg[2:0];
@@ -170,10 +171,9 @@ module mgw_eg_stair (
   wire last_beat = (beat_reg == LAST_BEAT);
   wire [BUFFER_W-1:0] beat_rows = buffer_reg[beat_buffer];
   wire [BEAT_INFO_W-1:0] beat_info = beat_rows[beat_reg[1:0]*BEAT_INFO_W+:BEAT_INFO_W];
-  wire uncorrectable = record_uncorrectable_reg[send_slot_reg];
-  wire [`MGW_STATUS_W-1:0] status = {
+  wire [`MGW_STATUS_W-1:0] record_status = {
     record_end_reg[send_slot_reg],
-    uncorrectable,
+    record_uncorrectable_reg[send_slot_reg],
     record_fails_reg[send_slot_reg],
     record_start_reg[send_slot_reg],
     record_decodes_reg[send_slot_reg],
@@ -418,6 +418,15 @@ module mgw_eg_stair (
     end
   end
 
+  // Take the status before the slot is freed
+  // A block kept into the slot from the cycle after beat 28 is valid overwrites the record,
+  // while beats 29 to 31 of this block can still wait on the output.
+  always @(posedge clk) begin
+    if (load && (beat_reg == FREE_BEAT)) begin
+      status_reg <= record_status;
+    end
+  end
+
   // Keep the information columns of a fetched tile row
   wire [BUFFER_W-1:0] fetched_rows;
 
@@ -446,9 +455,11 @@ module mgw_eg_stair (
   assign rd_returns = copy_return;
   assign active = busy_reg;
   assign load_data = {{(`MGW_INFO_W - BEAT_INFO_W) {1'b0}}, beat_info};
-  assign load_user = {last_beat ? status : {`MGW_STATUS_W{1'b0}}, 1'b1, beat_reg == {BEAT_W{1'b0}}};
+  assign load_user = {
+    last_beat ? status_reg : {`MGW_STATUS_W{1'b0}}, 1'b1, beat_reg == {BEAT_W{1'b0}}
+  };
   assign load_last = last_beat;
-  assign load_uncorrectable = last_beat && uncorrectable;
+  assign load_uncorrectable = last_beat && status_reg[`MGW_STS_UNCORR];
   assign drop = decide && held_reg[slot];
 
 endmodule

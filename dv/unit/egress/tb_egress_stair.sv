@@ -283,6 +283,7 @@ module tb_egress_stair (
   reg tready = 1'b1;
   reg hold_enable = 1'b0;
   integer hold_block = -1;
+  integer hold_beat = 0;
   wire hold_now;
   wire info_ready = tready && !hold_now;
 
@@ -442,7 +443,7 @@ module tb_egress_stair (
   integer head_id = -1;
   integer head_beat = 0;
 
-  assign hold_now = hold_enable && tvalid && head_id == hold_block && head_beat == FREE_BEAT - 1;
+  assign hold_now = hold_enable && tvalid && head_id == hold_block && head_beat == hold_beat;
 
   // Compare every beat, its timing and the events
   reg [`MGW_INFO_W-1:0] exp_data;
@@ -660,7 +661,8 @@ module tb_egress_stair (
     begin_part("stall past the tolerance");
     chain(40, 10, 0, 0, 0, 0);
     chain(10, 10, 4, 0, 0, 0);
-    hold_block  = blocks - 48;
+    hold_block = blocks - 48;
+    hold_beat  = FREE_BEAT - 1;
     hold_enable <= 1'b1;
     while (!hold_now) @(posedge clk);
     repeat (700) @(posedge clk);
@@ -677,6 +679,24 @@ module tb_egress_stair (
       end
     end
     end_part("stall past the tolerance", 40);
+
+    // Hold beat 29 of a block while the next block of its slot is kept
+    begin_part("hold after beat 28");
+    chain(20, 10, 0, 0, 0, 0);
+    hold_block = blocks - 17;
+    hold_beat  = FREE_BEAT + 1;
+    hold_enable <= 1'b1;
+    while (!hold_now) @(posedge clk);
+    t = cycle;
+    while (cycle < b_copy[hold_block+8] + 5) @(posedge clk);
+    hold_enable <= 1'b0;
+    if (owner[b_number[hold_block]%8] != hold_block + 8 || b_copy[hold_block+8] <= t) begin
+      $error("block %0d was not kept while beat 29 of block %0d waited", hold_block + 8,
+             hold_block);
+      errors = errors + 1;
+    end
+    wait_idle();
+    end_part("hold after beat 28", 20);
 
     // Apply random backpressure to gapped chains
     begin_part("random backpressure");
