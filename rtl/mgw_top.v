@@ -176,9 +176,6 @@ module mgw_top #(
   wire                          sat_event;
   wire                          enc_stair;
 
-  assign eng_out_ones_lo  = {LANES * 8{1'b0}};
-  assign eng_out_zeros_lo = {LANES * 8{1'b0}};
-
   mgw_ingress #(
       .HARD(HARD)
   ) u_ingress (
@@ -228,6 +225,8 @@ module mgw_top #(
       .ch_wr_valid      (ch_wr_valid),
       .ch_wr_set        (ch_wr_set),
       .ch_wr_stripe     (ch_wr_stripe),
+      .ch_wr_stair      (ch_wr_stair),
+      .ch_wr_half       (ch_wr_half),
       .ch_wr_data       (ch_wr_data),
       .rd_req_valid     (rd_req_valid),
       .rd_req_tag       (rd_req_tag),
@@ -243,6 +242,8 @@ module mgw_top #(
       .eg_rd_valid      (eg_rd_valid),
       .eg_rd_set        (eg_rd_set),
       .eg_rd_stripe     (eg_rd_stripe),
+      .eg_rd_stair      (eg_rd_stair),
+      .eg_rd_half       (eg_rd_half),
       .eg_rd_data_valid (eg_rd_data_valid),
       .eg_rd_h          (eg_rd_h),
       .fill_start       (fill_start),
@@ -348,7 +349,9 @@ module mgw_top #(
       .out_changed      (eng_out_changed),
       .out_vetoed       (eng_out_vetoed),
       .out_ones         (eng_out_ones),
-      .out_zeros        (eng_out_zeros)
+      .out_zeros        (eng_out_zeros),
+      .res_ones_lo      (eng_out_ones_lo),
+      .res_zeros_lo     (eng_out_zeros_lo)
   );
 
   mgw_egress #(
