@@ -64,12 +64,15 @@ module mgw_lane_chk #(
   logic [N-1:0] hr_now;
   logic [N-1:0] moved_now;
   logic [N-1:0] sign_now;
+  logic [N-1:0] known_now;
 
   always_comb begin
     for (int pos = 0; pos < N; pos++) begin
       logic in_first;
       in_first = pos < N / 2 ? in_first_lo : in_first_hi;
       sign_now[pos] = in_ch[pos*CH_W+CH_W-1];
+      known_now[pos] = !$isunknown(in_ch[pos*CH_W+:CH_W]) &&
+          (in_first || !$isunknown(in_st[pos*ST_W+:ST_W]));
       if (HARD != 0) begin
         y_now[pos] = in_first ? in_ch[pos*CH_W] : in_st[pos*ST_W];
         hr_now[pos] = 1'b0;
@@ -99,6 +102,7 @@ module mgw_lane_chk #(
   logic         moved_pipe[1:LAT];
   logic [N-1:0] sign_pipe [1:LAT];
   logic         force_pipe[1:LAT];
+  logic [N-1:0] known_pipe[1:LAT];
 
   always_ff @(posedge clk) begin
     y_pipe[1] <= y_now;
@@ -107,6 +111,7 @@ module mgw_lane_chk #(
     moved_pipe[1] <= |moved_now;
     sign_pipe[1] <= sign_now;
     force_pipe[1] <= in_force;
+    known_pipe[1] <= known_now;
     for (int stage = 2; stage <= LAT; stage++) begin
       y_pipe[stage] <= y_pipe[stage-1];
       hr_pipe[stage] <= hr_pipe[stage-1];
@@ -114,6 +119,7 @@ module mgw_lane_chk #(
       moved_pipe[stage] <= moved_pipe[stage-1];
       sign_pipe[stage] <= sign_pipe[stage-1];
       force_pipe[stage] <= force_pipe[stage-1];
+      known_pipe[stage] <= known_pipe[stage-1];
     end
   end
 
@@ -130,6 +136,7 @@ module mgw_lane_chk #(
   wire [N-1:0] net_flips = out_h ^ y_pipe[LAT];
   wire [N-1:0] corrected_ones = sign_pipe[LAT] & ~out_h;
   wire [N-1:0] corrected_zeros = ~sign_pipe[LAT] & out_h;
+  wire [N-1:0] known = known_pipe[LAT];
 
   // Latency
   a_latency_in :
@@ -145,13 +152,15 @@ module mgw_lane_chk #(
   a_early_in :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && in_valid |-> ##FLAG_LAT
                    out_early_valid);
+  // A forced slot's changed flag may come from a half without a block, which is unknown in
+  // simulation, so only its success flag is compared.
   a_early_flags :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_early_valid |-> ##(LAT -
       FLAG_LAT) out_valid && out_ok == $past(
       out_early_ok, LAT - FLAG_LAT
-  ) && out_changed == $past(
+  ) && (force_pipe[LAT] || out_changed == $past(
       out_early_changed, LAT - FLAG_LAT
-  ));
+  )));
 
   // A success is a codeword
   a_ok_codeword :
@@ -168,21 +177,34 @@ module mgw_lane_chk #(
   // A failure keeps the hard input and clears every f
   a_fail_keeps :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rst_n && out_valid && !out_ok |-> net_flips == '0 && out_f == '0);
+                   rst_n && out_valid && !out_ok && !force_pipe[LAT] |-> net_flips == '0 && out_f == '0);
 
   // The change flag is an input change or any flip, so a retry that is taken moves a bit
   a_changed :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rst_n && out_valid |-> out_changed == (moved_pipe[LAT] || net_flips != '0));
+                   rst_n && out_valid && !force_pipe[LAT] |->
+                   out_changed == (moved_pipe[LAT] || net_flips != '0));
 
-  // A forced failure neither succeeds nor reports a veto
+  // A forced failure neither succeeds nor reports a veto and keeps the hard input
+  // The forced slot reads a half that holds no block, so positions with an unknown input are
+  // left out, and the low-half counts are checked only when that half is known.
   a_force :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rst_n && out_valid && force_pipe[LAT] |-> !out_ok && !out_vetoed);
+                   rst_n && out_valid && force_pipe[LAT] |-> !out_ok && !out_vetoed &&
+                   out_f == '0 && (net_flips & known) == '0);
+
+  a_force_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rst_n && out_valid && force_pipe[LAT] && known[N/2-1:0] == '1 |->
+                   out_ones_lo == $countones(
+      corrected_ones[N/2-1:0]
+  ) && out_zeros_lo == $countones(
+      corrected_zeros[N/2-1:0]
+  ));
 
   // The counts follow the written decisions, in total and over positions 0 to 127
   a_counts :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && out_valid && !force_pipe[LAT] |->
       out_ones == $countones(
       corrected_ones
   ) && out_zeros == $countones(
