@@ -10,6 +10,9 @@ rtl/mgw_eg_check.v
 rtl/mgw_enc.v
 rtl/mgw_enc_col.v
 rtl/mgw_enc_row.v
+rtl/mgw_enc_prod.v
+rtl/mgw_enc_stair.v
+rtl/mgw_enc_store.v
 rtl/mgw_eg_queue.v
 rtl/mgw_eg_stair.v
 rtl/mgw_eg_stair_check.v

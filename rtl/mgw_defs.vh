@@ -177,6 +177,7 @@
 `define MGW_LAUNCH_6       643
 `define MGW_LATENCY_6      649
 `define MGW_ENC_LAT        3
+`define MGW_ENC_LAT_S      3
 
 // Monitor counters
 `define MGW_COUNTERS       24

@@ -10,6 +10,7 @@ module mgw_enc_chk (
     input [ `MGW_ENC_IN_W-1:0] s_tdata,
     input                      s_tuser,
     input                      s_tlast,
+    input                      leave,
     input                      m_tvalid,
     input                      m_tready,
     input [`MGW_ENC_OUT_W-1:0] m_tdata,
@@ -60,6 +61,7 @@ module mgw_enc_chk (
       .s_axis_enc_tready(s_tready),
       .s_axis_enc_tuser (s_tuser),
       .s_axis_enc_tlast (s_tlast),
+      .leave            (leave),
       .m_axis_enc_tvalid(m_tvalid),
       .m_axis_enc_tready(m_tready),
       .accept           (),
@@ -195,7 +197,7 @@ module mgw_enc_chk (
 
 endmodule
 
-bind mgw_enc mgw_enc_chk u_enc_chk (
+bind mgw_enc_prod mgw_enc_chk u_enc_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .s_tvalid          (s_axis_enc_tvalid),
@@ -203,6 +205,7 @@ bind mgw_enc mgw_enc_chk u_enc_chk (
     .s_tdata           (s_axis_enc_tdata),
     .s_tuser           (s_axis_enc_tuser[0]),
     .s_tlast           (s_axis_enc_tlast),
+    .leave             (leave),
     .m_tvalid          (m_axis_enc_tvalid),
     .m_tready          (m_axis_enc_tready),
     .m_tdata           (m_axis_enc_tdata),
@@ -221,4 +224,213 @@ bind mgw_enc mgw_enc_chk u_enc_chk (
     .hold_end          (hold_end_reg),
     .inject_hold       (inject_hold),
     .fill_valid        (fill_valid_reg)
+);
+
+// Staircase encoder path checker
+
+module mgw_enc_stair_chk (
+    input       clk,
+    input       rst_n,
+    input       s_valid,
+    input       s_ready,
+    input       s_sof,
+    input       m_valid,
+    input       m_ready,
+    input       m_sof,
+    input       m_last,
+    input [1:0] ev_framing_err,
+    input       advance,
+    input       accept,
+    input       keep,
+    input       cut_beat,
+    input       info_end,
+    input       at_last,
+    input       hold_valid,
+    input       fill_valid,
+    input       read,
+    input       write,
+    input       write_pending,
+    input       load_valid,
+    input       fresh,
+    input [4:0] in_beat,
+    input       in_valid,
+    input       in_first,
+    input       in_slot,
+    input       read_slot,
+    input [2:0] read_column
+);
+
+  localparam integer LAT_S = `MGW_ENC_LAT_S;
+
+  wire stall = m_valid && !m_ready;
+
+  // Give the store one access in a cycle, so no bank sees a read and a write together
+  a_store_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(read && write))
+  else $error("encoder store read and written in one cycle");
+
+  // Write a finished tile row before the output register or the stage can take the next beat
+  a_store_write_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_pending && advance && load_valid |-> write)
+  else $error("encoder tile row not written before its coded rows could change");
+
+  a_store_write_soon :
+  assert property (@(posedge clk) disable iff (!rst_n) write_pending && !write |=> write)
+  else $error("encoder tile row waited more than one cycle for the store");
+
+  // Use tiles of the right column and block: note the last read and compare at each use
+  reg [2:0] tiles_column_reg;
+  reg tiles_slot_reg;
+
+  always @(posedge clk) begin
+    if (read) begin
+      tiles_column_reg <= read_column;
+      tiles_slot_reg   <= read_slot;
+    end
+  end
+
+  a_tiles_column :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_first && (advance || fresh) |->
+      tiles_column_reg == in_beat[4:2] && tiles_slot_reg == !in_slot)
+  else $error("encoder beat took columns of another tile column or block");
+
+  a_read_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) fresh |-> in_valid && in_beat[1:0] == 2'd0)
+  else $error("encoder store read for a beat other than the first of its tile column");
+
+  // Keep tready high for whole blocks back to back with the output ready
+  a_ready_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && advance && !cut_beat && !(info_end && !at_last) |=> s_ready)
+  else $error("encoder tready fell after a beat that neither cut nor ended its block early");
+
+  a_ready_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && $past(rst_n) && !s_ready |-> hold_valid || fill_valid)
+  else $error("encoder tready low without a held beat or zero rows to fill");
+
+  a_ready_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) (hold_valid || fill_valid) |-> !s_ready)
+  else $error("encoder tready high while a beat is held or rows are filled");
+
+  // Send each kept beat LAT_S cycles after it was accepted with the output ready
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      keep && !cut_beat && m_ready ##1 m_ready [* LAT_S-1] |=> m_valid && m_sof == $past(
+      s_sof, LAT_S
+  ))
+  else $error("encoder block beat not on the output MGW_ENC_LAT_S cycles after it was accepted");
+
+  // Keep the output beat while it waits
+  a_out_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) stall |=> m_valid)
+  else $error("encoder block beat dropped before it was taken");
+
+  a_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) stall |=> $stable(m_sof) && $stable(m_last))
+  else $error("encoder block beat flags changed while stalled");
+
+  a_error_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_framing_err != 2'd3)
+  else $error("three encoder framing errors in one cycle");
+
+  a_error_on_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_framing_err != 2'd0 |-> accept)
+  else $error("encoder framing error without an accepted beat");
+
+endmodule
+
+bind mgw_enc_stair mgw_enc_stair_chk u_enc_stair_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_valid       (s_valid),
+    .s_ready       (s_ready),
+    .s_sof         (s_sof),
+    .m_valid       (m_valid),
+    .m_ready       (m_ready),
+    .m_sof         (m_sof),
+    .m_last        (m_last),
+    .ev_framing_err(ev_framing_err),
+    .advance       (advance),
+    .accept        (accept),
+    .keep          (keep),
+    .cut_beat      (cut_beat),
+    .info_end      (info_end),
+    .at_last       (at_last),
+    .hold_valid    (hold_valid_reg),
+    .fill_valid    (fill_valid_reg),
+    .read          (read),
+    .write         (write),
+    .write_pending (write_pending_reg),
+    .load_valid    (load_valid_reg),
+    .fresh         (fresh_reg),
+    .in_beat       (in_beat_reg),
+    .in_valid      (in_valid_reg),
+    .in_first      (in_first_reg),
+    .in_slot       (in_slot_reg),
+    .read_slot     (!inject_slot),
+    .read_column   (inject_beat[4:2])
+);
+
+// Encoder mode checker
+
+module mgw_enc_mode_chk (
+    input clk,
+    input rst_n,
+    input enc_stair,
+    input take,
+    input sof,
+    input mode,
+    input out_mode,
+    input product_ready,
+    input product_idle,
+    input product_valid,
+    input stair_ready,
+    input stair_idle,
+    input stair_valid,
+    input [1:0] ev_enc_framing_err
+);
+
+  // Change the mode only into an empty path that can take the beat
+  a_change_into_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && sof && enc_stair != mode |->
+      (enc_stair ? stair_idle && stair_ready : product_idle && product_ready))
+  else $error("encoder mode changed into a path that still held a frame");
+
+  // Keep the path that is off the output empty until its turn
+  a_waiting_path_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mode == out_mode |-> (out_mode ? product_idle : stair_idle))
+  else $error("encoder path off the output holds a frame outside a mode change");
+
+  // Send from one path at a time
+  a_one_path :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(out_mode ? product_valid : stair_valid) || mode != out_mode)
+  else $error("encoder path off the output has a beat outside a mode change");
+
+  a_error_range :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_enc_framing_err != 2'd3)
+  else $error("three encoder framing errors in one cycle");
+
+endmodule
+
+bind mgw_enc mgw_enc_mode_chk u_enc_mode_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .enc_stair         (enc_stair),
+    .take              (take),
+    .sof               (sof),
+    .mode              (mode_reg),
+    .out_mode          (out_mode_reg),
+    .product_ready     (product_ready),
+    .product_idle      (product_idle),
+    .product_valid     (product_valid),
+    .stair_ready       (stair_ready),
+    .stair_idle        (stair_idle),
+    .stair_valid       (stair_valid),
+    .ev_enc_framing_err(ev_enc_framing_err)
 );

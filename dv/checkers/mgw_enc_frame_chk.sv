@@ -10,6 +10,7 @@ module mgw_enc_frame_chk (
     input logic [ `MGW_ENC_IN_W-1:0] s_axis_enc_tdata,
     input logic                      s_axis_enc_tuser,
     input logic                      s_axis_enc_tlast,
+    input logic                      leave,
     input logic                      m_axis_enc_tvalid,
     input logic                      m_axis_enc_tready,
     input logic [`MGW_ENC_OUT_W-1:0] m_axis_enc_tdata,
@@ -48,6 +49,7 @@ module mgw_enc_frame_chk (
       .s_axis_enc_tready(s_axis_enc_tready),
       .s_axis_enc_tuser (s_axis_enc_tuser),
       .s_axis_enc_tlast (s_axis_enc_tlast),
+      .leave            (leave),
       .m_axis_enc_tvalid(m_axis_enc_tvalid),
       .m_axis_enc_tready(m_axis_enc_tready),
       .accept           (accept),
@@ -178,7 +180,7 @@ module mgw_enc_frame_chk (
 
 endmodule
 
-bind mgw_enc mgw_enc_frame_chk u_enc_frame_chk (
+bind mgw_enc_prod mgw_enc_frame_chk u_enc_frame_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .s_axis_enc_tvalid(s_axis_enc_tvalid),
@@ -186,9 +188,132 @@ bind mgw_enc mgw_enc_frame_chk u_enc_frame_chk (
     .s_axis_enc_tdata (s_axis_enc_tdata),
     .s_axis_enc_tuser (s_axis_enc_tuser[0]),
     .s_axis_enc_tlast (s_axis_enc_tlast),
+    .leave            (leave),
     .m_axis_enc_tvalid(m_axis_enc_tvalid),
     .m_axis_enc_tready(m_axis_enc_tready),
     .m_axis_enc_tdata (m_axis_enc_tdata),
     .m_axis_enc_tuser (m_axis_enc_tuser[0]),
     .m_axis_enc_tlast (m_axis_enc_tlast)
+);
+
+// Staircase block framing checker
+
+module mgw_enc_stair_frame_chk (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       s_valid,
+    input logic                       s_ready,
+    input logic [`MGW_SC_INFO_W-1:0]  s_data,
+    input logic                       s_sof,
+    input logic                       s_last,
+    input logic                       leave,
+    input logic                       m_valid,
+    input logic                       m_ready,
+    input logic [`MGW_ENC_OUT_W-1:0]  m_data,
+    input logic                       m_sof,
+    input logic                       m_last,
+    input logic [                1:0] ev_framing_err
+);
+
+  localparam int BEATS = `MGW_SC_BEATS;
+  localparam int ROWS = `MGW_SC_ROWS;
+  localparam int INFO = `MGW_SC_INFO;
+  localparam int PER_BEAT = `MGW_SC_ROWS_BEAT;
+
+  // Expect the information rows of every output beat, zero rows for a cut block
+  logic [`MGW_SC_INFO_W-1:0] rows_q[$];
+  logic in_block;
+  int in_beat;
+  int errors_expected;
+
+  function automatic void fill_to_end(int from);
+    for (int beat = from; beat < BEATS; beat++) rows_q.push_back('0);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rows_q.delete();
+      in_block <= 1'b0;
+      in_beat <= 0;
+    end else if (s_valid && s_ready) begin
+      errors_expected = 0;
+      if (s_sof) begin
+        if (in_block) begin
+          fill_to_end(in_beat);
+          errors_expected++;
+        end
+        if (leave) begin
+          in_block <= 1'b0;
+        end else begin
+          rows_q.push_back(s_data);
+          if (s_last) begin
+            fill_to_end(1);
+            errors_expected++;
+            in_block <= 1'b0;
+          end else begin
+            in_block <= 1'b1;
+            in_beat  <= 1;
+          end
+        end
+      end else if (in_block) begin
+        rows_q.push_back(s_data);
+        if (in_beat == BEATS - 1 || s_last) begin
+          fill_to_end(in_beat + 1);
+          if (in_beat != BEATS - 1 || !s_last) errors_expected++;
+          in_block <= 1'b0;
+        end else begin
+          in_beat <= in_beat + 1;
+        end
+      end
+      if (ev_framing_err != 2'(errors_expected)) begin
+        $error("encoder block framing errors %0d, expected %0d", ev_framing_err, errors_expected);
+      end
+    end
+  end
+
+  // Carry the rows once and in order, four to a beat, with the block's flags
+  int out_beat;
+  logic [`MGW_SC_INFO_W-1:0] expected_rows;
+  logic [`MGW_SC_INFO_W-1:0] sent_rows;
+
+  always_comb begin
+    for (int row = 0; row < PER_BEAT; row++) sent_rows[row*INFO+:INFO] = m_data[row*ROWS+:INFO];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_beat <= 0;
+    end else if (m_valid && m_ready) begin
+      if (rows_q.size() == 0) begin
+        $error("encoder block beat without an accepted beat or fill row");
+      end else begin
+        expected_rows = rows_q.pop_front();
+        if (sent_rows != expected_rows) begin
+          $error("encoder block beat %0d carries the wrong information rows", out_beat);
+        end
+      end
+      if (m_sof != (out_beat == 0) || m_last != (out_beat == BEATS - 1)) begin
+        $error("encoder block beat %0d has tuser %0b and tlast %0b", out_beat, m_sof, m_last);
+      end
+      out_beat <= (out_beat == BEATS - 1) ? 0 : out_beat + 1;
+    end
+  end
+
+endmodule
+
+bind mgw_enc_stair mgw_enc_stair_frame_chk u_enc_stair_frame_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_valid       (s_valid),
+    .s_ready       (s_ready),
+    .s_data        (s_data),
+    .s_sof         (s_sof),
+    .s_last        (s_last),
+    .leave         (leave),
+    .m_valid       (m_valid),
+    .m_ready       (m_ready),
+    .m_data        (m_data),
+    .m_sof         (m_sof),
+    .m_last        (m_last),
+    .ev_framing_err(ev_framing_err)
 );

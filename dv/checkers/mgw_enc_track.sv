@@ -13,6 +13,7 @@ module mgw_enc_track #(
     input  logic                         s_axis_enc_tready,
     input  logic                         s_axis_enc_tuser,
     input  logic                         s_axis_enc_tlast,
+    input  logic                         leave,
     input  logic                         m_axis_enc_tvalid,
     input  logic                         m_axis_enc_tready,
     output logic                         accept,
@@ -47,7 +48,7 @@ module mgw_enc_track #(
   always_comb begin
     accept = s_axis_enc_tvalid && s_axis_enc_tready;
     sof = s_axis_enc_tuser;
-    kept = sof || in_frame_reg;
+    kept = (sof && !leave) || (!sof && in_frame_reg);
     index = sof ? '0 : in_beat_reg;
     frame = (sof || !in_frame_reg) ? opened_reg : opened_reg - 1'b1;
     ends = kept && (s_axis_enc_tlast || index == LAST_INFO);
@@ -60,14 +61,14 @@ module mgw_enc_track #(
       in_beat_reg  <= '0;
       opened_reg   <= '0;
       closed_reg   <= '0;
-    end else if (accept && kept) begin
+    end else if (accept && (sof || in_frame_reg)) begin
       if (sof && in_frame_reg) begin
         kept_reg[FRAME_W'(opened_reg-1'b1)%RECORDS] <= {1'b0, in_beat_reg};
       end
-      if (sof) opened_reg <= opened_reg + 1'b1;
+      if (sof && !leave) opened_reg <= opened_reg + 1'b1;
       closed_reg <= closed_reg + FRAME_W'(sof && in_frame_reg) + FRAME_W'(ends);
       if (ends) kept_reg[frame%RECORDS] <= index + 1'b1;
-      in_frame_reg <= !ends;
+      in_frame_reg <= kept && !ends;
       in_beat_reg  <= index + 1'b1;
     end
   end

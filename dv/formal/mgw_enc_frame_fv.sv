@@ -52,6 +52,7 @@ module mgw_enc_frame_fv (
       .s_axis_enc_tready(s_axis_enc_tready),
       .s_axis_enc_tuser (s_axis_enc_tuser),
       .s_axis_enc_tlast (s_axis_enc_tlast),
+      .leave            (1'b0),
       .m_axis_enc_tvalid(m_axis_enc_tvalid),
       .m_axis_enc_tready(m_axis_enc_tready),
       .accept           (accept),
@@ -91,7 +92,7 @@ module mgw_enc_frame_fv (
   logic ev_enc_frame;
   logic [1:0] ev_enc_framing_err;
 
-  mgw_enc u_enc (
+  mgw_enc_prod u_enc (
       .clk               (clk),
       .rst_n             (rst_n),
       .s_axis_enc_tvalid (s_axis_enc_tvalid),
@@ -99,13 +100,15 @@ module mgw_enc_frame_fv (
       .s_axis_enc_tdata  (s_axis_enc_tdata),
       .s_axis_enc_tuser  (s_axis_enc_tuser),
       .s_axis_enc_tlast  (s_axis_enc_tlast),
+      .leave             (1'b0),
       .m_axis_enc_tvalid (m_axis_enc_tvalid),
       .m_axis_enc_tready (m_axis_enc_tready),
       .m_axis_enc_tdata  (m_axis_enc_tdata),
       .m_axis_enc_tuser  (m_axis_enc_tuser),
       .m_axis_enc_tlast  (m_axis_enc_tlast),
       .ev_enc_frame      (ev_enc_frame),
-      .ev_enc_framing_err(ev_enc_framing_err)
+      .ev_enc_framing_err(ev_enc_framing_err),
+      .idle              ()
   );
 
   always_ff @(posedge clk) started <= 1'b1;

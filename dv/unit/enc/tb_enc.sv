@@ -2,6 +2,12 @@
 
 `include "mgw_defs.vh"
 
+import "DPI-C" function void mgw_enc_sc_block_packed(
+  input  bit [127:0] previous[128],
+  input  bit [110:0] info    [128],
+  output bit [127:0] code    [128]
+);
+
 module tb_enc;
 
   localparam integer N = `MGW_N;
@@ -11,7 +17,11 @@ module tb_enc;
   localparam integer BEATS_IN = `MGW_ENC_BEATS_IN;
   localparam integer BEATS_OUT = `MGW_ENC_BEATS_OUT;
   localparam integer LAT = `MGW_ENC_LAT;
-  localparam integer PARITY_BEATS = BEATS_OUT - BEATS_IN;
+  localparam integer LAT_S = `MGW_ENC_LAT_S;
+  localparam integer ROWS = `MGW_SC_ROWS;
+  localparam integer INFO = `MGW_SC_INFO;
+  localparam integer BEATS_S = `MGW_SC_BEATS;
+  localparam integer PER_BEAT = `MGW_SC_ROWS_BEAT;
   localparam [8:0] POLY = 9'h11D;
   localparam integer TIMEOUT = 200000;
 
@@ -26,6 +36,7 @@ module tb_enc;
   always @(posedge clk) cycle <= cycle + 1;
 
   // Connect the design
+  reg enc_stair = 1'b0;
   reg s_tvalid = 1'b0;
   wire s_tready;
   reg [IN_W-1:0] s_tdata = '0;
@@ -42,6 +53,7 @@ module tb_enc;
   mgw_enc dut (
       .clk               (clk),
       .rst_n             (rst_n),
+      .enc_stair         (enc_stair),
       .s_axis_enc_tvalid (s_tvalid),
       .s_axis_enc_tready (s_tready),
       .s_axis_enc_tdata  (s_tdata),
@@ -86,11 +98,13 @@ module tb_enc;
     return s1 == 0 && s3 == 0 && !parity;
   endfunction
 
-  // Queue input beats
+  // Queue input beats with the mode each one is sent in
   bit [IN_W-1:0] beat_data[$];
   bit beat_sof[$];
   bit beat_last[$];
+  bit beat_mode[$];
   integer gap_percent = 0;
+  bit next_mode = 0;
 
   task automatic queue_beat(input bit sof, input bit last);
     bit [IN_W-1:0] data;
@@ -98,12 +112,21 @@ module tb_enc;
     beat_data.push_back(data);
     beat_sof.push_back(sof);
     beat_last.push_back(last);
+    beat_mode.push_back(next_mode);
   endtask
 
   // Queue a frame of a given number of beats, with tlast on its final beat if asked
   task automatic queue_frame(input int beats, input bit last);
     for (int b = 0; b < beats; b++) queue_beat(b == 0, last && b == beats - 1);
   endtask
+
+  function automatic integer info_beats(input bit stair);
+    return stair ? BEATS_S : BEATS_IN;
+  endfunction
+
+  function automatic integer out_beats(input bit stair);
+    return stair ? BEATS_S : BEATS_OUT;
+  endfunction
 
   // Drive the input stream
   wire accept = s_tvalid && s_tready;
@@ -113,14 +136,16 @@ module tb_enc;
       void'(beat_data.pop_front());
       void'(beat_sof.pop_front());
       void'(beat_last.pop_front());
+      void'(beat_mode.pop_front());
     end
     // Present the next beat, and take back a waiting beat during a reset
     if (!s_tvalid || accept || !rst_n) begin
       if (beat_data.size() > 0 && $urandom_range(99) >= gap_percent) begin
-        s_tvalid <= 1'b1;
-        s_tdata  <= beat_data[0];
-        s_tuser  <= beat_sof[0];
-        s_tlast  <= beat_last[0];
+        s_tvalid  <= 1'b1;
+        s_tdata   <= beat_data[0];
+        s_tuser   <= beat_sof[0];
+        s_tlast   <= beat_last[0];
+        enc_stair <= beat_mode[0];
       end else begin
         s_tvalid <= 1'b0;
       end
@@ -148,33 +173,71 @@ module tb_enc;
   end
 
   // Apply the framing rules to accepted beats
+  // A staircase block's rows come from the model, given the expected block before it, so a
+  // wrong block fails once and the chain carries on from the right one.
   bit [K-1:0] ref_rows[0:K-1];
+  bit [INFO-1:0] ref_info[128];
+  bit [ROWS-1:0] ref_previous[128];
+  bit ref_chained = 0;
+  bit ref_mode = 0;
   bit ref_in_frame = 0;
   integer ref_beat = 0;
+  bit expected_stair[$];
+  bit opened_stair[$];
   bit [K*K-1:0] expected[$];
+  bit [128*ROWS-1:0] expected_code[$];
+  bit expected_start[$];
   integer expected_errors = 0;
   integer expected_frames = 0;
+  integer expected_blocks = 0;
 
   task automatic ref_push();
     bit [K*K-1:0] info;
-    for (int r = 0; r < K; r++) info[r*K+:K] = ref_rows[r];
-    expected.push_back(info);
+    bit [ROWS-1:0] code[128];
+    bit [128*ROWS-1:0] packed_code;
+    expected_stair.push_back(ref_mode);
+    if (ref_mode) begin
+      if (!ref_chained) foreach (ref_previous[r]) ref_previous[r] = '0;
+      mgw_enc_sc_block_packed(ref_previous, ref_info, code);
+      foreach (code[r]) packed_code[r*ROWS+:ROWS] = code[r];
+      expected_code.push_back(packed_code);
+      expected_start.push_back(!ref_chained);
+      expected.push_back('0);
+      ref_previous = code;
+      ref_chained  = 1;
+      expected_blocks++;
+    end else begin
+      for (int r = 0; r < K; r++) info[r*K+:K] = ref_rows[r];
+      expected.push_back(info);
+      expected_code.push_back('0);
+      expected_start.push_back(0);
+    end
     expected_frames++;
     ref_in_frame = 0;
   endtask
 
   task automatic ref_store(input int beat, input bit [IN_W-1:0] data);
-    ref_rows[2*beat] = data[K-1:0];
-    if (beat < BEATS_IN - 1) ref_rows[2*beat+1] = data[2*K-1:K];
+    if (ref_mode) begin
+      for (int i = 0; i < PER_BEAT; i++) ref_info[PER_BEAT*beat+i] = data[i*INFO+:INFO];
+    end else begin
+      ref_rows[2*beat] = data[K-1:0];
+      if (beat < BEATS_IN - 1) ref_rows[2*beat+1] = data[2*K-1:K];
+    end
   endtask
 
-  task automatic ref_accept(input bit [IN_W-1:0] data, input bit sof, input bit last);
+  task automatic ref_accept(input bit [IN_W-1:0] data, input bit sof, input bit last,
+                            input bit stair);
     if (sof) begin
       if (ref_in_frame) begin
         expected_errors++;
         ref_push();
       end
+      // Restart the chain when the mode changes
+      if (stair != ref_mode) ref_chained = 0;
+      ref_mode = stair;
+      opened_stair.push_back(stair);
       for (int r = 0; r < K; r++) ref_rows[r] = '0;
+      foreach (ref_info[r]) ref_info[r] = '0;
       ref_store(0, data);
       if (last) begin
         expected_errors++;
@@ -185,7 +248,7 @@ module tb_enc;
       end
     end else if (ref_in_frame) begin
       ref_store(ref_beat, data);
-      if (ref_beat == BEATS_IN - 1) begin
+      if (ref_beat == info_beats(ref_mode) - 1) begin
         if (!last) expected_errors++;
         ref_push();
       end else if (last) begin
@@ -195,6 +258,13 @@ module tb_enc;
         ref_beat++;
       end
     end
+  endtask
+
+  // Forget the chain and the frames in flight at a reset
+  task automatic ref_reset();
+    ref_in_frame = 0;
+    ref_chained = 0;
+    ref_mode = 0;
   endtask
 
   // Count the events
@@ -227,11 +297,14 @@ module tb_enc;
     end
   end
 
-  // Expect the low time that follows a beat
-  function automatic integer low_cycles(input bit sof, input bit last);
-    if (sof && ref_in_frame) return 129 - ref_beat + (last ? 127 : 0);
-    if (sof && last) return 127;
-    if (!sof && ref_in_frame && (last || ref_beat == BEATS_IN - 1)) return 127 - ref_beat;
+  // Expect the low time that follows a beat, from the zero and parity rows it starts
+  function automatic integer low_cycles(input bit sof, input bit last, input bit stair);
+    integer frame_out;
+    frame_out = out_beats(stair);
+    if (sof && ref_in_frame) return frame_out + 1 - ref_beat + (last ? frame_out - 1 : 0);
+    if (sof && last) return frame_out - 1;
+    if (!sof && ref_in_frame && (last || ref_beat == info_beats(stair) - 1))
+      return frame_out - 1 - ref_beat;
     return 0;
   endfunction
 
@@ -242,17 +315,20 @@ module tb_enc;
   always @(posedge clk) begin
     if (rst_n && accept) begin
       if (check_timing && (s_tuser || ref_in_frame)) info_cycle.push_back(cycle);
-      if (check_ready && low_cycles(s_tuser, s_tlast) > 0) begin
-        ready_low_left <= low_cycles(s_tuser, s_tlast);
+      if (check_ready && low_cycles(s_tuser, s_tlast, enc_stair) > 0) begin
+        ready_low_left <= low_cycles(s_tuser, s_tlast, enc_stair);
       end
-      ref_accept(s_tdata, s_tuser, s_tlast);
+      ref_accept(s_tdata, s_tuser, s_tlast, enc_stair);
     end
   end
 
   // Collect and check output frames
   bit [N-1:0] out_rows[0:N-1];
+  bit [ROWS-1:0] out_block[128];
+  bit [ROWS-1:0] seen_previous[128];
   integer out_beat = 0;
   integer frames_checked = 0;
+  integer blocks_checked = 0;
   integer last_start = -1;
   bit check_rate = 0;
   integer rate_frames = 0;
@@ -261,11 +337,13 @@ module tb_enc;
     bit [K*K-1:0] info;
     bit [  N-1:0] column;
     integer bad_rows, bad_columns, bad_info;
-    if (expected.size() == 0) begin
-      $error("output frame without an input frame");
+    void'(opened_stair.pop_front());
+    if (expected_stair.pop_front()) begin
+      $error("product frame where a staircase block was expected");
       errors++;
-      return;
     end
+    void'(expected_code.pop_front());
+    void'(expected_start.pop_front());
     info = expected.pop_front();
     bad_rows = 0;
     bad_columns = 0;
@@ -286,27 +364,69 @@ module tb_enc;
     frames_checked++;
   endtask
 
+  // Compare a block with the model, and check every row of [B_{j-1}^T | B_j] as a codeword
+  // The row check takes the block before as it was sent, so it does not lean on the model.
+  task automatic check_block();
+    bit [128*ROWS-1:0] code;
+    bit start;
+    bit [N-1:0] word;
+    integer bad_rows, wrong_rows;
+    void'(opened_stair.pop_front());
+    if (!expected_stair.pop_front()) begin
+      $error("staircase block where a product frame was expected");
+      errors++;
+    end
+    void'(expected.pop_front());
+    code  = expected_code.pop_front();
+    start = expected_start.pop_front();
+    if (start) foreach (seen_previous[r]) seen_previous[r] = '0;
+    bad_rows   = 0;
+    wrong_rows = 0;
+    for (int r = 0; r < ROWS; r++) begin
+      for (int q = 0; q < ROWS; q++) word[q] = seen_previous[q][r];
+      word[N-1:ROWS] = out_block[r];
+      if (!is_codeword(word)) bad_rows++;
+      if (out_block[r] != code[r*ROWS+:ROWS]) wrong_rows++;
+    end
+    if (bad_rows + wrong_rows > 0) begin
+      $error(
+          "block %0d%s: %0d rows of [B_{j-1}^T | B_j] not codewords, %0d rows differ from the model",
+          blocks_checked, start ? " (chain start)" : "", bad_rows, wrong_rows);
+      errors++;
+    end
+    seen_previous = out_block;
+    blocks_checked++;
+    frames_checked++;
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       out_beat <= 0;
     end else if (m_tvalid && m_tready) begin
-      if (m_tuser[0] != (out_beat == 0) || m_tlast != (out_beat == BEATS_OUT - 1)) begin
+      if (opened_stair.size() == 0) begin
+        $error("output beat without an input frame");
+        errors++;
+        $fatal(1, "output ran ahead of the input");
+      end
+      if (m_tuser[0] != (out_beat == 0) || m_tlast != (out_beat == out_beats(
+              opened_stair[0]
+          ) - 1)) begin
         $error("output beat %0d has tuser %0b and tlast %0b", out_beat, m_tuser[0], m_tlast);
         errors++;
       end
       if (m_tuser[0]) begin
-        if (check_rate && last_start >= 0 && cycle - last_start != BEATS_OUT) begin
+        if (check_rate && last_start >= 0 && cycle - last_start != out_beats(opened_stair[0])) begin
           $error("frames started %0d cycles apart back to back", cycle - last_start);
           errors++;
         end
         if (check_rate && last_start >= 0) rate_frames++;
         last_start = cycle;
       end
-      if (check_timing && out_beat < BEATS_IN) begin
+      if (check_timing && out_beat < info_beats(opened_stair[0])) begin
         if (info_cycle.size() == 0) begin
           $error("information beat %0d on the output without an input beat", out_beat);
           errors++;
-        end else if (cycle - info_cycle[0] != LAT) begin
+        end else if (cycle - info_cycle[0] != (opened_stair[0] ? LAT_S : LAT)) begin
           $error("information beat %0d out %0d cycles after it was accepted", out_beat,
                  cycle - info_cycle[0]);
           errors++;
@@ -315,13 +435,23 @@ module tb_enc;
           void'(info_cycle.pop_front());
         end
       end
-      out_rows[2*out_beat]   = m_tdata[N-1:0];
-      out_rows[2*out_beat+1] = m_tdata[2*N-1:N];
-      if (out_beat == BEATS_OUT - 1) begin
-        check_frame();
-        out_beat <= 0;
+      if (opened_stair[0]) begin
+        for (int i = 0; i < PER_BEAT; i++) out_block[PER_BEAT*out_beat+i] = m_tdata[i*ROWS+:ROWS];
+        if (out_beat == BEATS_S - 1) begin
+          check_block();
+          out_beat <= 0;
+        end else begin
+          out_beat <= out_beat + 1;
+        end
       end else begin
-        out_beat <= out_beat + 1;
+        out_rows[2*out_beat]   = m_tdata[N-1:0];
+        out_rows[2*out_beat+1] = m_tdata[2*N-1:N];
+        if (out_beat == BEATS_OUT - 1) begin
+          check_frame();
+          out_beat <= 0;
+        end else begin
+          out_beat <= out_beat + 1;
+        end
       end
     end
   end
@@ -338,14 +468,47 @@ module tb_enc;
       end
     end
     repeat (4) @(posedge clk);
-    $display("%s done: %0d frames checked, %0d framing errors expected, %0d errors so far", phase,
-             frames_checked, expected_errors, errors);
+    $display(
+        "%s done: %0d frames checked (%0d staircase blocks), %0d framing errors expected, %0d errors so far",
+        phase, frames_checked, blocks_checked, expected_errors, errors);
+  endtask
+
+  // Reset in mid-frame, then a start of frame in the first cycle after release
+  integer discarded = 0;
+
+  task automatic reset_in_frame(input bit stair);
+    next_mode = stair;
+    queue_frame(info_beats(stair), 1);
+    queue_frame(info_beats(stair), 1);
+    while (expected.size() != 1 || out_beat <= out_beats(stair) / 6) @(posedge clk);
+    rst_n <= 1'b0;
+    beat_data.delete();
+    beat_sof.delete();
+    beat_last.delete();
+    beat_mode.delete();
+    repeat (3) @(posedge clk);
+    discarded += expected.size();
+    expected.delete();
+    expected_stair.delete();
+    opened_stair.delete();
+    expected_code.delete();
+    expected_start.delete();
+    ref_reset();
+    queue_frame(info_beats(stair), 1);
+    queue_frame(info_beats(stair), 1);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    if (!accept || !s_tuser) begin
+      $error("start of frame not accepted in the first cycle after reset");
+      errors++;
+    end
+    drain(stair ? "reset in mid-block" : "reset in mid-frame");
   endtask
 
   // Run the phases
   integer seed;
   integer cut_at;
-  integer discarded;
 
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -420,28 +583,99 @@ module tb_enc;
     drain("framing errors with the output ready");
     check_ready = 0;
 
-    // Reset in mid-frame, then a start of frame in the first cycle after release
-    ready_mode  = 1;
-    queue_frame(BEATS_IN, 1);
-    queue_frame(BEATS_IN, 1);
-    while (expected.size() != 1 || out_beat <= 20) @(posedge clk);
-    rst_n <= 1'b0;
-    beat_data.delete();
-    beat_sof.delete();
-    beat_last.delete();
-    repeat (3) @(posedge clk);
-    discarded = expected.size();
-    expected.delete();
-    ref_in_frame = 0;
-    queue_frame(BEATS_IN, 1);
-    rst_n <= 1'b1;
-    @(posedge clk);
-    @(posedge clk);
-    if (!accept || !s_tuser) begin
-      $error("start of frame not accepted in the first cycle after reset");
+    reset_in_frame(0);
+
+    // Staircase blocks with gaps, the output ready and a product frame before them
+    next_mode = 1;
+    check_timing = 1;
+    gap_percent = 30;
+    repeat (6) queue_frame(BEATS_S, 1);
+    drain("staircase blocks with input gaps");
+
+    // Back-to-back blocks at line rate, tready never low
+    gap_percent = 0;
+    check_ready = 1;
+    check_rate  = 1;
+    last_start  = -1;
+    rate_frames = 0;
+    repeat (12) queue_frame(BEATS_S, 1);
+    drain("back-to-back staircase blocks");
+    check_rate   = 0;
+    check_timing = 0;
+    check_ready  = 0;
+    if (rate_frames < 11) begin
+      $error("only %0d back-to-back block starts measured", rate_frames);
       errors++;
     end
-    drain("reset in mid-frame");
+
+    // Blocks under random and bursty backpressure, with and without input gaps
+    gap_percent = 20;
+    ready_mode  = 1;
+    repeat (6) queue_frame(BEATS_S, 1);
+    drain("staircase random backpressure");
+    ready_mode  = 2;
+    gap_percent = 0;
+    repeat (10) queue_frame(BEATS_S, 1);
+    drain("staircase bursty backpressure");
+
+    // Cut blocks inside a chain: they stay in it with zero rows
+    ready_mode  = 1;
+    gap_percent = 10;
+    queue_frame(BEATS_S, 1);
+    queue_frame($urandom_range(BEATS_S - 1, 1), 1);
+    queue_frame(BEATS_S, 1);
+    queue_frame(1, 1);
+    queue_frame(BEATS_S, 0);
+    repeat (3) queue_beat(0, $urandom_range(1));
+    queue_frame($urandom_range(BEATS_S - 1, 2), 0);
+    queue_frame(BEATS_S, 1);
+    queue_frame(BEATS_S - 1, 0);
+    queue_frame(1, 1);
+    queue_frame(BEATS_S, 1);
+    queue_frame(BEATS_S, 1);
+    drain("staircase framing errors");
+
+    // Framing errors with the output ready, to check the ready pattern
+    ready_mode  = 0;
+    gap_percent = 0;
+    repeat (8) @(posedge clk);
+    check_ready = 1;
+    queue_frame(1, 0);
+    queue_frame(BEATS_S - 1, 0);
+    queue_frame(BEATS_S, 1);
+    queue_frame($urandom_range(BEATS_S - 1, 2), 1);
+    queue_frame(1, 1);
+    queue_frame($urandom_range(BEATS_S - 1, 2), 0);
+    queue_frame(1, 1);
+    queue_frame(BEATS_S, 0);
+    repeat (2) queue_beat(0, 0);
+    queue_frame(BEATS_S, 1);
+    queue_frame(BEATS_S, 1);
+    drain("staircase framing errors with the output ready");
+    check_ready = 0;
+
+    // Mode changes each way, between whole frames and cutting frames, under backpressure
+    ready_mode  = 2;
+    gap_percent = 10;
+    for (int change = 0; change < 8; change++) begin
+      next_mode = !next_mode;
+      repeat ($urandom_range(3, 1)) queue_frame(info_beats(next_mode), 1);
+      if (change % 2 == 1) queue_frame($urandom_range(info_beats(next_mode) - 1, 1), 0);
+    end
+    next_mode = 1;
+    repeat (3) queue_frame(BEATS_S, 1);
+    drain("mode changes");
+
+    // Mode changes with the output ready and no gaps
+    ready_mode  = 0;
+    gap_percent = 0;
+    for (int change = 0; change < 6; change++) begin
+      next_mode = !next_mode;
+      repeat (2) queue_frame(info_beats(next_mode), 1);
+    end
+    drain("mode changes at line rate");
+
+    reset_in_frame(1);
 
     // Compare the event counts
     if (event_errors != expected_errors) begin
@@ -456,9 +690,14 @@ module tb_enc;
       $error("%0d frames checked, %0d expected", frames_checked, expected_frames - discarded);
       errors++;
     end
+    if (blocks_checked < 60) begin
+      $error("only %0d staircase blocks checked", blocks_checked);
+      errors++;
+    end
 
     if (errors == 0) begin
-      $display("PASS tb_enc: %0d frames, %0d framing errors", frames_checked, expected_errors);
+      $display("PASS tb_enc: %0d frames, %0d staircase blocks, %0d framing errors", frames_checked,
+               blocks_checked, expected_errors);
     end else begin
       $display("FAIL tb_enc: %0d errors", errors);
     end
