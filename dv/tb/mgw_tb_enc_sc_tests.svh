@@ -8,6 +8,7 @@ class mgw_enc_sc_tests;
   mgw_enc_env       enc;
   mgw_sc_env        dec;
   string            name;
+  int               channel_errors = 0;
 
   function new(mgw_tests top);
     this.top = top;
@@ -501,7 +502,10 @@ class mgw_enc_sc_tests;
       if (snr_cdb == 0) foreach (llr[b]) llr[b] = code[b] ? -12 : 12;
       else mgw_enc_sc_awgn(code, snr_cdb, $urandom, llr);
       block = new[ENC_SC_BITS];
-      foreach (block[b]) block[b] = hard ? byte'(llr[b] < 0) : llr[b];
+      foreach (block[b]) begin
+        block[b] = hard ? byte'(llr[b] < 0) : llr[b];
+        channel_errors += (llr[b] < 0) != (code[b] != 0);
+      end
       dec.send_block(block, $urandom_range(gap_max, 0), "from the encoder");
     end
   endtask
@@ -569,7 +573,7 @@ class mgw_enc_sc_tests;
   // Encode under gaps and backpressure, pass through the channel and decode
   task test_loopback();
     int blocks = 24;
-    int snr = hard ? 950 : 900;
+    int snr = hard ? 900 : 850;
     int first;
     int differ;
     set_watchdog(120000);
@@ -585,8 +589,9 @@ class mgw_enc_sc_tests;
     dec.drain();
     dec.check_accounting();
     differ = compare_decoded("enc_sc loopback", first, 0);
-    $display("enc_sc loopback: %0d blocks at %0d.%02d dB, %0d decoded to the encoder input", blocks,
-             snr / 100, snr % 100, blocks - differ);
+    $display("enc_sc loopback: %0d blocks at %0d.%02d dB with %0d channel sign errors, %0d decoded to the encoder input",
+             blocks, snr / 100, snr % 100, channel_errors, blocks - differ);
     if (differ != 0) $fatal(1, "enc_sc loopback: %0d blocks differ from the encoder input", differ);
+    if (channel_errors == 0) $fatal(1, "enc_sc loopback: the channel flipped no sign");
   endtask
 endclass
