@@ -63,6 +63,7 @@ module mgw_fbuf #(
   localparam TAG_STAGES = `MGW_FB_REQ_LEAD + `MGW_FB_RD_LAT;
   localparam LANE_STAGE = `MGW_FB_REQ_LEAD + 1;
   localparam EG_STAGES = `MGW_EG_RD_LAT;
+  localparam STRIPE_W = $clog2(`MGW_STRIPES);
 
   // Set allocator
   mgw_alloc u_alloc (
@@ -128,11 +129,13 @@ module mgw_fbuf #(
   wire [LANES*ST_LANE_W-1:0] lane_st;
   wire [LANES*ST_LANE_W-1:0] lane_wb;
 
-  // RAM enables, bit s*16 + b for set s in bank column b
+  // RAM enables, bit s*16 + b for set s in bank column b, and addresses likewise
   // Only the checkers read them.
   // verilator lint_off UNUSEDSIGNAL
   wire [`MGW_SETS*BANKS-1:0] ch_ram_en;
   wire [`MGW_SETS*BANKS-1:0] st_ram_en;
+  wire [`MGW_SETS*BANKS*STRIPE_W-1:0] ch_ram_addr;
+  wire [`MGW_SETS*BANKS*STRIPE_W-1:0] st_ram_addr;
   // verilator lint_on UNUSEDSIGNAL
 
   genvar a;
@@ -157,6 +160,8 @@ module mgw_fbuf #(
     for (b = 0; b < BANKS; b = b + 1) begin : g_column
       wire [`MGW_SETS-1:0] column_ch_en;
       wire [`MGW_SETS-1:0] column_st_en;
+      wire [`MGW_SETS*STRIPE_W-1:0] column_ch_addr;
+      wire [`MGW_SETS*STRIPE_W-1:0] column_st_addr;
 
       mgw_fbuf_col #(
           .HARD(HARD),
@@ -196,12 +201,16 @@ module mgw_fbuf #(
           .rd_st_rows     (column_st[b*CELLS*ST_W+:CELLS*ST_W]),
           .eg_rd_h        (column_h[b*CELLS+:CELLS]),
           .ch_ram_en      (column_ch_en),
-          .st_ram_en      (column_st_en)
+          .st_ram_en      (column_st_en),
+          .ch_ram_addr    (column_ch_addr),
+          .st_ram_addr    (column_st_addr)
       );
 
       for (s = 0; s < `MGW_SETS; s = s + 1) begin : g_set
         assign ch_ram_en[s*BANKS+b] = column_ch_en[s];
         assign st_ram_en[s*BANKS+b] = column_st_en[s];
+        assign ch_ram_addr[(s*BANKS+b)*STRIPE_W+:STRIPE_W] = column_ch_addr[s*STRIPE_W+:STRIPE_W];
+        assign st_ram_addr[(s*BANKS+b)*STRIPE_W+:STRIPE_W] = column_st_addr[s*STRIPE_W+:STRIPE_W];
       end
     end
 

@@ -40,7 +40,9 @@ module mgw_fbuf_col #(
     output [`MGW_TILE*`MGW_TILE*`MGW_ST_W(HARD)-1:0] rd_st_rows,
     output [                `MGW_TILE*`MGW_TILE-1:0] eg_rd_h,
     output [                          `MGW_SETS-1:0] ch_ram_en,
-    output [                          `MGW_SETS-1:0] st_ram_en
+    output [                          `MGW_SETS-1:0] st_ram_en,
+    output [     `MGW_SETS*$clog2(`MGW_STRIPES)-1:0] ch_ram_addr,
+    output [     `MGW_SETS*$clog2(`MGW_STRIPES)-1:0] st_ram_addr
 );
 
   localparam STRIPE_W = $clog2(`MGW_STRIPES);
@@ -248,6 +250,8 @@ module mgw_fbuf_col #(
 
       assign ch_ram_en[s] = ch_en_reg;
       assign st_ram_en[s] = st_en_reg;
+      assign ch_ram_addr[s*STRIPE_W+:STRIPE_W] = ch_addr_reg;
+      assign st_ram_addr[s*STRIPE_W+:STRIPE_W] = st_addr_reg;
 
       // Channel and state arrays
       mgw_ram_sp #(

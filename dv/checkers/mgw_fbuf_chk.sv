@@ -33,6 +33,8 @@ module mgw_fbuf_chk #(
     input logic [                `MGW_STRIPES*`MGW_N-1:0] eg_rd_h,
     input logic [               `MGW_SETS*`MGW_BANKS-1:0] ch_ram_en,
     input logic [               `MGW_SETS*`MGW_BANKS-1:0] st_ram_en,
+    input logic [             `MGW_SETS*`MGW_BANKS*4-1:0] ch_ram_addr,
+    input logic [             `MGW_SETS*`MGW_BANKS*4-1:0] st_ram_addr,
     input logic                                           fill_start,
     input logic                                           fill_abort,
     input logic [                         `MGW_SET_W-1:0] fill_set,
@@ -265,6 +267,70 @@ module mgw_fbuf_chk #(
             st_expect_en
         ),
         LEAD
+    );
+
+  // Give the address of bank b for an engine stripe
+  // Column stripe C finds tile row b - C. Pair stripe t takes tile row t of B_p at {p[3], t}, and
+  // tile column t of B_{p-1} at {q[3], (b - t) mod 8} with q = p - 1.
+  function automatic logic [3:0] engine_addr(input logic [`MGW_TAG_W-1:0] tag, input int bank);
+    logic [3:0] stripe = tag[`MGW_TAG_STRIPE];
+    logic [3:0] pair = tag[`MGW_TAG_PAIR];
+    logic [3:0] previous = pair - 4'd1;
+    if (!tag[`MGW_TAG_STAIR]) return tag[`MGW_TAG_COL] ? 4'(bank) - stripe : stripe;
+    if (engine_high(tag, bank)) return {pair[3], stripe[2:0]};
+    return {previous[3], 3'(bank % HALF_BANKS) - stripe[2:0]};
+  endfunction
+
+  // Check the address of every enabled RAM
+  // A write-back takes the state port before egress, and egress before the engine read.
+  int ch_addr_wrong;
+  int st_addr_wrong;
+
+  always_comb begin
+    ch_addr_wrong = -1;
+    st_addr_wrong = -1;
+    for (int set = 0; set < SETS; set++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        int index = set * BANKS + bank;
+        logic [3:0] ch_want;
+        logic [3:0] st_want;
+        ch_want = ingress_en[index] ? ch_stripe[LEAD] : engine_addr(read_tag, bank);
+        st_want = write_en[index] ? engine_addr(write_tag, bank) :
+            egress_en[index] ? eg_stripe[LEAD] : engine_addr(read_tag, bank);
+        if (ch_ram_en[index] && ch_expect_en[index] && ch_ram_addr[index*4+:4] !== ch_want) begin
+          ch_addr_wrong = index;
+        end
+        if (st_ram_en[index] && st_expect_en[index] && st_ram_addr[index*4+:4] !== st_want) begin
+          st_addr_wrong = index;
+        end
+      end
+    end
+  end
+
+  a_ch_address :
+  assert property (@(posedge clk) disable iff (!primed) ch_addr_wrong < 0)
+  else
+    $error(
+        "channel RAM of set %0d bank %0d at the wrong address",
+        $sampled(
+            ch_addr_wrong
+        ) / BANKS,
+        $sampled(
+            ch_addr_wrong
+        ) % BANKS
+    );
+
+  a_st_address :
+  assert property (@(posedge clk) disable iff (!primed) st_addr_wrong < 0)
+  else
+    $error(
+        "state RAM of set %0d bank %0d at the wrong address",
+        $sampled(
+            st_addr_wrong
+        ) / BANKS,
+        $sampled(
+            st_addr_wrong
+        ) % BANKS
     );
 
   // Leave the state store of a first-decode half to its other users
@@ -713,6 +779,8 @@ bind mgw_fbuf mgw_fbuf_chk #(
     .eg_rd_h          (eg_rd_h),
     .ch_ram_en        (ch_ram_en),
     .st_ram_en        (st_ram_en),
+    .ch_ram_addr      (ch_ram_addr),
+    .st_ram_addr      (st_ram_addr),
     .fill_start       (fill_start),
     .fill_abort       (fill_abort),
     .fill_set         (fill_set),
