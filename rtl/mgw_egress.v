@@ -274,7 +274,9 @@ module mgw_egress #(
   // Take the stripe from the read count, which wraps to stripe 0 after stripe 15
   // The next frame is chosen only after the last read of the frame before, so the set and the
   // stripe 0 buffer of the frame read ahead serve every read of that frame.
-  assign eg_rd_valid = start || launch || read_issue || stair_rd_valid;
+  wire frame_read = start || launch || read_issue;
+
+  assign eg_rd_valid = frame_read || stair_rd_valid;
   assign eg_rd_set = stair_rd_valid ? stair_rd_set : start ? start_set : next_set_reg;
   assign eg_rd_stripe = stair_rd_valid ? stair_rd_stripe : read_stripe_reg;
   assign eg_rd_stair = stair_rd_valid;
@@ -331,7 +333,7 @@ module mgw_egress #(
       end
 
       // Count the reads
-      if (eg_rd_valid) begin
+      if (frame_read) begin
         read_stripe_reg <= read_stripe_reg + 1'b1;
       end
       if (read_last) begin
