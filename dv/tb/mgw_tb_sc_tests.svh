@@ -161,15 +161,16 @@ class mgw_sc_tests;
     return hard ? $urandom_range(680, 600) : $urandom_range(600, 540);
   endfunction
 
-  // Spread extra idle cycles before and inside a block, keeping beat 31 within G_S
-  function void spread(mgw_frame block, int extra);
+  // Put extra idle cycles between the starts of blocks index and index + 1, some after beats of
+  // block index and the rest before block index + 1, so that starts stay within P of each other
+  function void spread(ref mgw_frame blocks[$], input int index, input int extra);
     int inner = $urandom_range(extra, 0);
-    block.idle_after = '{default: 0};
-    block.gap_before = extra - inner;
+    blocks[index].idle_after = '{default: 0};
     for (int i = 0; i < inner; i++) begin
       int beat = $urandom_range(30, 0);
-      block.idle_after[beat]++;
+      blocks[index].idle_after[beat]++;
     end
+    if (index + 1 < blocks.size()) blocks[index+1].gap_before = extra - inner;
   endfunction
 
   task send_all(mgw_frame blocks[$]);
@@ -215,7 +216,7 @@ class mgw_sc_tests;
     int       first = env.sof_count;
     env.watchdog = 40000;
     channel_chain(512, noisy_snr(), blocks, "targets");
-    for (int i = 256; i < 512; i++) spread(blocks[i], i % 5 == 0 ? 2 : 3);
+    for (int i = 256; i < 512; i++) spread(blocks, i, i % 5 == 0 ? 2 : 3);
 
     // Commit a new N, window, weights and thresholds every 16 blocks
     fork
@@ -252,7 +253,7 @@ class mgw_sc_tests;
     channel_chain(count, noisy_snr(), blocks, "config mix");
     fork
       for (int i = 0; i < count; i++) begin
-        spread(blocks[i], 8);
+        spread(blocks, i, 8);
         env.src.send(blocks[i]);
       end
       for (int i = 0; i < count; i++) begin
@@ -281,7 +282,7 @@ class mgw_sc_tests;
       set_cfg(stair_cfg());
       codeword_chain(10, ranges[r][0], ranges[r][1], blocks);
       $display("%s: 10 codeword blocks, magnitudes %0d to %0d", name, ranges[r][0], ranges[r][1]);
-      foreach (blocks[i]) spread(blocks[i], $urandom_range(8, 0));
+      foreach (blocks[i]) spread(blocks, i, $urandom_range(8, 0));
       send_all(blocks);
       out += 10;
       env.drain(100);
@@ -352,7 +353,7 @@ class mgw_sc_tests;
         mgw_frame blocks                    [$];
         int       b = $urandom_range(30, 1);
         channel_chain(lengths[l] + 1, noisy_snr(), blocks, kinds[k]);
-        foreach (blocks[i]) spread(blocks[i], $urandom_range(8, 0));
+        foreach (blocks[i]) spread(blocks, i, $urandom_range(8, 0));
         if (k == 0) void'(blocks.pop_back());
         else void'(cut_block(blocks[lengths[l]], k - 1, b));
         $display("%s: chain of %0d ended by %s (beat %0d)", name, lengths[l], kinds[k], b);
@@ -514,7 +515,7 @@ class mgw_sc_tests;
       mgw_frame blocks                   [$];
       int       drops = env.drops_egress;
       channel_chain(count, noisy_snr(), blocks, "stall");
-      foreach (blocks[i]) spread(blocks[i], i % 5 == 0 ? 2 : 3);
+      foreach (blocks[i]) spread(blocks, i, i % 5 == 0 ? 2 : 3);
       start = env.cyc;
       fork
         send_all(blocks);
@@ -545,7 +546,7 @@ class mgw_sc_tests;
     mgw_frame frames[$];
     if (mode == MODE_STAIR) begin
       channel_chain(count, noisy_snr(), frames, "mode change");
-      foreach (frames[i]) spread(frames[i], $urandom_range(8, 0));
+      foreach (frames[i]) spread(frames, i, $urandom_range(8, 0));
     end else begin
       for (int i = 0; i < count; i++) begin
         frames.push_back(top.channel_frame(0, hard ? 800 : 650, "mode change"));
