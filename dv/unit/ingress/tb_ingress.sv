@@ -123,6 +123,7 @@ module tb_ingress;
   wire chain_break;
   wire ev_chain_break;
   reg eg_drop = 1'b0;
+  reg sets_busy = 1'b0;
   wire flush_end;
 
   mgw_ingress #(
@@ -139,7 +140,7 @@ module tb_ingress;
       .cfg_next         (cfg_next),
       .cfg_take         (cfg_take),
       .fill_set         (fill_ptr),
-      .fill_free        (fill_free_reg),
+      .fill_free        (fill_free_reg && !sets_busy),
       .dec_drop         (dec_drop),
       .frame_out        (frame_out),
       .eg_drop          (eg_drop),
@@ -1188,6 +1189,7 @@ module tb_ingress;
     commit_cfg(8'h13);
     m_sofs = sof_count;
     sc_on = 1'b1;
+    sets_busy = 1'b1;
     b0 = m_blocks;
     r0 = m_breaks;
     c0 = n_blocks_checked;
@@ -1273,6 +1275,7 @@ module tb_ingress;
     // Hold the blocks and drop starts of frame of the other modes
     $display("[%0d] staircase: mode rule with blocks held", cycle);
     sc_on = 1'b0;
+    sets_busy = 1'b0;
     p0 = n_drop;
     d0 = n_done;
     if (dut.held != held_tb || held_tb == 0) begin
@@ -1300,7 +1303,8 @@ module tb_ingress;
     expect_counts("block dropped behind a product frame", d0 + 1, p0 + 4, n_err);
     release_all();
     m_sofs = sof_count;
-    sc_on  = 1'b1;
+    sc_on = 1'b1;
+    sets_busy = 1'b1;
     send_frame(32, 31, 0);
     send_frame(32, 31, 0);
     expect_chain("blocks after the product frame", b0 + 47, r0 + 10, c0 + 47);
@@ -1324,6 +1328,7 @@ module tb_ingress;
     wait_flush();
     expect_chain("flush after reset", b0 + 51, r0 + 12, c0 + 51);
     sc_on = 1'b0;
+    sets_busy = 1'b0;
 
     if (errors != 0) $fatal(1, "tb_ingress: %0d errors", errors);
     $display("PASS tb_ingress");
