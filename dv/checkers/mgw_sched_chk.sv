@@ -592,7 +592,15 @@ module mgw_sched_stair_chk (
   cycle_t flush_last;
   cycle_t step_time[BLOCKS];
   logic [BLOCKS-1:0] step_live;
-  logic [BLOCKS-1:0] step_copy;
+
+  // Copies still to come, with their cycle C_j - 3
+  // They are kept apart from the step times, because a short chain after a flush plans its own
+  // flush steps under the same step numbers before the last copies of the flush have left.
+  typedef struct packed {
+    cycle_t time_due;
+    logic [3:0] block;
+  } copy_due_t;
+  copy_due_t copy_due[$];
 
   // Block writes, with the slot that wrote each block last
   cycle_t write_time[BLOCKS];
@@ -613,13 +621,13 @@ module mgw_sched_stair_chk (
 
   always_comb begin
     copy_missing = 1'b0;
-    for (int step = 0; step < BLOCKS; step++) begin
-      if (step_live[step] && step_copy[step] && cycle == step_time[step] + `MGW_SC_COPY_OFS - COPY_NOTICE &&
-          !(copy_valid && copy_block == 4'(step - 6)))
-        copy_missing = 1'b1;
+    copy_wrong   = copy_valid;
+    foreach (copy_due[index]) begin
+      if (copy_due[index].time_due == cycle) begin
+        if (copy_valid && copy_block == copy_due[index].block) copy_wrong = 1'b0;
+        else copy_missing = 1'b1;
+      end
     end
-    copy_wrong = copy_valid && !(step_live[4'(copy_block + 6)] && step_copy[4'(copy_block + 6)] &&
-                                 cycle == step_time[4'(copy_block + 6)] + `MGW_SC_COPY_OFS - COPY_NOTICE);
     copy_early = copy_valid && written[copy_block] &&
         !(write_time[copy_block] < cycle + COPY_NOTICE);
   end
@@ -650,9 +658,11 @@ module mgw_sched_stair_chk (
     read_early = rd_valid &&
         ((written[rd_prev] && writer[rd_prev] != rd_slot_id && !(cycle > write_time[rd_prev])) ||
          (written[rd_pair] && writer[rd_pair] != rd_slot_id && !(cycle > write_time[rd_pair])));
+    // The forced slot's B_p is no block of the chain, so its store may hold an old block's
+    // decisions and must not be read.
     read_first = rd_valid && rd_stripe == 3'd0 &&
         (rd_tag[`MGW_TAG_FIRST_LO] != !written[rd_prev] ||
-         rd_tag[`MGW_TAG_FIRST_HI] != !written[rd_pair]);
+         rd_tag[`MGW_TAG_FIRST_HI] != (rd_tag[`MGW_TAG_FORCE] || !written[rd_pair]));
     read_force = rd_valid && rd_tag[`MGW_TAG_FORCE] &&
         (rd_tag[`MGW_TAG_WE_HI] || rd_decode != 2'd0 || !rd_tag[`MGW_TAG_FIRST_LO]);
   end
@@ -667,8 +677,12 @@ module mgw_sched_stair_chk (
       step_live  <= '0;
       written    <= '0;
       near_valid <= '0;
+      copy_due.delete();
     end else begin
       cycle <= cycle + 1;
+      for (int index = copy_due.size() - 1; index >= 0; index--) begin
+        if (copy_due[index].time_due <= cycle) copy_due.delete(index);
+      end
 
       // Record each read and its write-back
       near_valid[1]   <= rd_valid;
@@ -701,8 +715,9 @@ module mgw_sched_stair_chk (
         span                      <= span_new;
         step_time[fill_rec_block] <= cycle + 4;
         step_live[fill_rec_block] <= 1'b1;
-        step_copy[fill_rec_block] <= span_new >= 3'd6;
-        written[fill_rec_block]   <= 1'b0;
+        if (span_new >= 3'd6)
+          copy_due.push_back('{cycle + 4 + `MGW_SC_COPY_OFS - COPY_NOTICE, fill_rec_block - 4'd6});
+        written[fill_rec_block] <= 1'b0;
       end
 
       // A break runs steps e+1 .. e+6 from max(T_e + 32, X + 5), one every 32 cycles
@@ -712,7 +727,9 @@ module mgw_sched_stair_chk (
         for (int m = 1; m <= FLUSH_STEPS; m++) begin
           step_time[4'(last_block+m)] <= first + STEP * (m - 1);
           step_live[4'(last_block+m)] <= 1'b1;
-          step_copy[4'(last_block+m)] <= 32'(span) + m >= 6;
+          if (32'(span) + m >= 6)
+            copy_due.push_back('{first + STEP * (m - 1) + `MGW_SC_COPY_OFS - COPY_NOTICE,
+                               4'(last_block + m - 6)});
         end
         flush_last <= first + STEP * (FLUSH_STEPS - 1);
         flush_pend <= 1'b1;
