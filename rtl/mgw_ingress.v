@@ -359,14 +359,15 @@ module mgw_ingress #(
       .out_ch    (scaled)
   );
 
-  // Request a stripe write after its eighth beat
+  // Request a stripe write after its eighth beat, or a tile-row write after its fourth
   // The request leaves two cycles ahead of the RAM write, so an abort cancels it only while the
   // beat is in the scaler's first stage. A write whose frame aborts in the cycle of its request
   // or the next still lands in the aborted frame's set, with that frame's own data. This is
   // harmless. The engine reads a channel store only for a frame whose fill completed, and the
   // set's previous frame was launched after its last engine read. The next frame in the set
   // requests its first write at least 9 cycles after its start and writes all 16 stripes before
-  // it can be decoded.
+  // it can be decoded. An aborted block's late write lands in its own block slot, which no pair
+  // of the chain or its flush reads, because the block is never part of a pair.
   wire stripe_end = scale_valid_reg && (scale_stair_reg ? (scale_beat_reg[QUAD_W-1:0] == LAST_QUAD) :
       (scale_beat_reg[PAIR_W-1:0] == LAST_PAIR));
 
