@@ -772,6 +772,20 @@ module tb_ingress;
     end
   endtask
 
+  // Let one block leave by its last beat and another by an egress drop in the same cycle
+  task automatic two_blocks_leave;
+    begin
+      flush();
+      @(negedge clk);
+      beat_q.push_back({1'b1, 1'b0, 3'b000, {BEAT_W{1'b0}}});
+      @(negedge clk);
+      eg_drop = 1'b1;
+      @(negedge clk);
+      eg_drop = 1'b0;
+      held_tb = held_tb - 2;
+    end
+  endtask
+
   // Let every held block leave, alternately by an egress drop and by its last beat
   task automatic release_blocks;
     begin
@@ -1290,6 +1304,8 @@ module tb_ingress;
     commit_cfg(8'h10);
     send_frame(BEATS, BEATS - 1, 0);
     expect_counts("product frames dropped behind blocks", d0, p0 + 2, n_err);
+    two_blocks_leave();
+    expect_counts("two blocks leave in one cycle", d0, p0 + 2, n_err);
     while (held_tb > 1) block_leaves(held_tb % 2);
     send_frame(BEATS, BEATS - 1, 0);
     expect_counts("dropped behind the last block", d0, p0 + 3, n_err);
