@@ -563,11 +563,13 @@ stripe in the schedule above, and its write-back lands in ``T + 16``.
      - from the lanes in ``T - 2``
      - write in ``T``
    * - Ingress write
-     - ``T - 2`` (``ch_wr_valid``, ``ch_wr_set``, ``ch_wr_stripe``)
+     - ``T - 2`` (``ch_wr_valid``, ``ch_wr_set``, ``ch_wr_stripe``,
+       ``ch_wr_stair``, ``ch_wr_half``)
      - ``T - 1`` (``ch_wr_data``)
      - write in ``T``
    * - Egress read
-     - ``T - 2`` (``eg_rd_valid``, ``eg_rd_set``, ``eg_rd_stripe``)
+     - ``T - 2`` (``eg_rd_valid``, ``eg_rd_set``, ``eg_rd_stripe``,
+       ``eg_rd_stair``, ``eg_rd_half``)
      - to egress in ``T + 2``
      - read in ``T``
 
@@ -598,10 +600,25 @@ Each lane gives every stripe's success and changed flags
 output register, and the scheduler registers them. A skipped half makes no
 RAM access.
 
+In the staircase mode an ingress write or egress read with its stair bit
+set uses only the eight banks of half ``ch_wr_half`` (``eg_rd_half``) of
+the set, at address ``8s + r`` for tile row ``r`` of a block in slot ``s``.
+Words of the other half are ignored on a write and undefined on a read.
+An engine stripe ``t`` of pair ``p`` (tag field ``STAIR`` set) takes
+``B_p`` from bank half ``p mod 2`` at address ``8 floor(p/8) + t`` as it
+is, and ``B_{p-1}`` transposed from the other half, at address
+``8 floor(q/8) + ((b - t) mod 8)`` in bank ``b`` with ``q = p - 1``. Each
+lane end rotates its words by ``t`` and moves word ``w`` across the halves
+when ``(w mod 8) + t >= 8`` holds for an odd ``p`` or fails for an even
+``p``. The write-back mirrors this. The state store of a half whose first-decode flag is set is
+not enabled, and a write-back writes only the halves whose write enables
+are set.
+
 Each bank column leaves reset one cycle after ``rst_n`` is released, so
 the frame store takes no request in the first cycle after it, and a
 request in the first cycle of a reset never reaches a RAM. Every store of
-every frame set has at most one user in each cycle.
+every frame set has at most one user in each cycle, and in the staircase
+mode every store of every group (the eight banks of one half of a set).
 
 Decode start
 ~~~~~~~~~~~~
