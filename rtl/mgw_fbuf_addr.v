@@ -28,7 +28,7 @@ module mgw_fbuf_addr #(
   // Pick the block of a pair stripe in this bank
   // The bank half of block p holds tile row t of B_p, the other half tile column t of B_{p-1},
   // whose tile row is BANK - t within the half.
-  wire [`MGW_SC_BLOCK_W-1:1] previous = pair[`MGW_SC_BLOCK_W-1:1] - {{(`MGW_SC_BLOCK_W - 2) {1'b0}}, !pair[0]};
+  wire [3:1] previous = pair[3:1] - {2'b00, !pair[0]};
   wire [2:0] tile_row = BANK_INDEX[2:0] - stripe[2:0];
 
   assign high = BANK_HALF == pair[0];
