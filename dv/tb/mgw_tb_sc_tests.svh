@@ -191,10 +191,11 @@ class mgw_sc_tests;
     wait_cycle(env.flush_end);
   endtask
 
+  // Drain and check everything since the baseline; expected_out < 0 leaves the count to the model
   task finish(int expected_out);
     env.drain();
     env.check_accounting();
-    if (env.results.size() != expected_out)
+    if (expected_out >= 0 && env.results.size() != expected_out)
       fail($sformatf("%0d blocks and frames out, expected %0d", env.results.size(), expected_out));
   endtask
 
@@ -248,6 +249,7 @@ class mgw_sc_tests;
   task test_config_mix();
     mgw_frame blocks     [$];
     int       count = 40;
+    int       first = env.sof_count;
     bit       seen       [5] [5];
     env.watchdog = 15000;
     channel_chain(count, noisy_snr(), blocks, "config mix");
@@ -261,7 +263,7 @@ class mgw_sc_tests;
         int taken;
         set_cfg(stair_cfg(pair / 5 + 1, pair % 5));
         taken = env.sof_count;
-        while (env.sof_count == taken) @(posedge vif.clk);
+        while (env.sof_count == taken && env.sof_count < first + count) @(posedge vif.clk);
       end
     join
     finish(count);
@@ -584,7 +586,7 @@ class mgw_sc_tests;
         end
       join
     end
-    finish(env.results.size());
+    finish(-1);
     if (env.drops_mode == 0) fail("no start of frame was dropped for its mode");
     foreach (order[m]) begin
       bit seen = 0;
