@@ -65,6 +65,7 @@ module mgw_demap #(
   wire [`MGW_DM_PICKS_W-1:0] act_pick;
   wire [`MGW_DM_PART_ES_W-1:0] act_part_energy;
   wire [`MGW_DM_SHIFT_W-1:0] act_shift;
+  wire act_stair;
 
   wire advance;
   wire [`MGW_DM_WORD_W-1:0] word_data;
@@ -112,6 +113,7 @@ module mgw_demap #(
       .act_tab      (act_tab),
       .act_energy   (act_energy),
       .act_shift    (act_shift),
+      .act_stair    (act_stair),
       .dec_commit   (dec_commit)
   );
 
@@ -201,6 +203,7 @@ module mgw_demap #(
       .flow_start       (flow_start),
       .flow_flush       (flow_flush),
       .flow_advance_next(flow_advance_next),
+      .act_stair        (act_stair),
       .m_axis_llr_tvalid(m_axis_llr_tvalid),
       .m_axis_llr_tready(m_axis_llr_tready),
       .m_axis_llr_tdata (m_axis_llr_tdata),

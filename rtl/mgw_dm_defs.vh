@@ -67,12 +67,14 @@
 `define MGW_DM_STAGE_SHIFT(hard) ((hard) ? 1 : 7)
 `define MGW_DM_SYM_LAT(hard)     ((hard) ? 7 : 9)
 
-// Output stream
+// Output stream, with a block of the staircase framing every 32 beats
 `define MGW_DM_FRAME_BEATS    128
+`define MGW_DM_BLOCK_BEATS    32
 `define MGW_DM_GROUP_BEATS_OUT 384
 
 // Registers
 `define MGW_DM_ADDR_W         12
+`define MGW_DM_CTRL_STAIR     4
 `define MGW_DM_COUNTERS       4
 `define MGW_DM_COUNTER_W      48
 `define MGW_DM_IRQ_W          5

@@ -16,6 +16,7 @@ module mgw_dm_out #(
     input  wire                              flow_start,
     input  wire                              flow_flush,
     output wire                              flow_advance_next,
+    input  wire                              act_stair,
     output wire                              m_axis_llr_tvalid,
     input  wire                              m_axis_llr_tready,
     output wire [512*(HARD ? 1 : 6)-1:0]     m_axis_llr_tdata,
@@ -31,6 +32,9 @@ module mgw_dm_out #(
   localparam integer BEAT_IDX_W = 7;
   localparam integer LAST_BEAT_N = `MGW_DM_FRAME_BEATS - 1;
   localparam [BEAT_IDX_W-1:0] LAST_BEAT = LAST_BEAT_N[BEAT_IDX_W-1:0];
+  localparam integer BLOCK_IDX_W = 5;
+  localparam integer LAST_BLOCK_BEAT_N = `MGW_DM_BLOCK_BEATS - 1;
+  localparam [BLOCK_IDX_W-1:0] LAST_BLOCK_BEAT = LAST_BLOCK_BEAT_N[BLOCK_IDX_W-1:0];
 
   // Keep four beats, so that advance never falls at the line rate
   localparam integer SLOTS = 32;
@@ -49,6 +53,9 @@ module mgw_dm_out #(
   reg [LAT:1] young_next;
   reg [BEAT_IDX_W-1:0] beat_reg;
   reg cut_out_reg;
+  reg started_reg;
+  reg next_stair_reg;
+  reg stair_reg;
   reg tuser_reg;
   reg tlast_reg;
 
@@ -154,13 +161,37 @@ module mgw_dm_out #(
     end
   end
 
+  // Take each group's framing as its table is applied, and use it from the group's first beat
+  // The applied field changes at the edge that ends the group start, so it is read one cycle
+  // later. Frames of either framing start at multiples of 128 beats, and a group's frames 1 and 2
+  // start long after the group's first beat, so the group's own framing is still waiting there.
+  wire frame_start = (beat_reg == {BEAT_IDX_W{1'b0}});
+  wire beat_stair = frame_start ? next_stair_reg : stair_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      started_reg <= 1'b0;
+      next_stair_reg <= 1'b0;
+      stair_reg <= 1'b0;
+    end else begin
+      started_reg <= flow_start;
+      if (started_reg) begin
+        next_stair_reg <= act_stair;
+      end
+      if (emit) begin
+        stair_reg <= beat_stair;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       tuser_reg <= 1'b0;
       tlast_reg <= 1'b0;
     end else if (emit) begin
-      tuser_reg <= (beat_reg == {BEAT_IDX_W{1'b0}});
-      tlast_reg <= (beat_reg == LAST_BEAT);
+      tuser_reg <= beat_stair ? (beat_reg[BLOCK_IDX_W-1:0] == {BLOCK_IDX_W{1'b0}}) : frame_start;
+      tlast_reg <= beat_stair ? (beat_reg[BLOCK_IDX_W-1:0] == LAST_BLOCK_BEAT) :
+          (beat_reg == LAST_BEAT);
     end
   end
 

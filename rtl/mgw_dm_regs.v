@@ -26,6 +26,7 @@ module mgw_dm_regs #(
     output     [      `MGW_DM_TAB_W-1:0] act_tab,
     output     [ `MGW_DM_ENERGIES_W-1:0] act_energy,
     output     [    `MGW_DM_SHIFT_W-1:0] act_shift,
+    output                               act_stair,
     output                               dec_commit
 );
 
@@ -79,6 +80,8 @@ module mgw_dm_regs #(
   reg  [   `MGW_DM_MAGS_W-1:0] act_mag_reg;
   reg  [    `MGW_DM_TAB_W-1:0] act_tab_reg;
   reg  [          SHIFT_W-1:0] act_shift_reg;
+  reg                          stair_reg;
+  reg                          act_stair_reg;
   wire [POINTS*DIMS*IDX_W-1:0] act_index;
 
   // Commit state
@@ -150,7 +153,10 @@ module mgw_dm_regs #(
         fixed_data[0] = (HARD != 0);
         fixed_data[31:16] = VERSION;
       end
-      ADDR_CTRL: fixed_data[SHIFT_W-1:0] = shift_reg;
+      ADDR_CTRL: begin
+        fixed_data[SHIFT_W-1:0] = shift_reg;
+        fixed_data[`MGW_DM_CTRL_STAIR] = stair_reg;
+      end
       ADDR_COMMIT: begin
         fixed_data[0] = pending_reg;
         fixed_data[1] = system_reg;
@@ -200,13 +206,17 @@ module mgw_dm_regs #(
   assign irq_clear_write = write_access && (paddr == ADDR_IRQ_STATUS) && pstrb[0];
   assign snapshot_write = write_access && (paddr == ADDR_SNAPSHOT) && pstrb[0] && pwdata[0];
 
-  // Write the output shift and the interrupt enables
+  // Write the output shift, the framing and the interrupt enables
   always @(posedge clk) begin
     if (!presetn) begin
       shift_reg <= {SHIFT_W{1'b0}};
+      stair_reg <= 1'b0;
       irq_enable_reg <= {IRQ_W{1'b0}};
     end else if (write_access && pstrb[0]) begin
-      if (paddr == ADDR_CTRL) shift_reg <= pwdata[SHIFT_W-1:0];
+      if (paddr == ADDR_CTRL) begin
+        shift_reg <= pwdata[SHIFT_W-1:0];
+        stair_reg <= pwdata[`MGW_DM_CTRL_STAIR];
+      end
       if (paddr == ADDR_IRQ_ENABLE) irq_enable_reg <= pwdata[IRQ_W-1:0];
     end
   end
@@ -294,6 +304,7 @@ module mgw_dm_regs #(
       act_mag_reg   <= mag_reg;
       act_tab_reg   <= tab_reg;
       act_shift_reg <= shift_reg;
+      act_stair_reg <= stair_reg;
     end
   end
 
@@ -320,6 +331,7 @@ module mgw_dm_regs #(
   assign act_mag = act_mag_reg;
   assign act_tab = act_tab_reg;
   assign act_shift = act_shift_reg;
+  assign act_stair = act_stair_reg;
   assign dec_commit = dec_commit_reg;
 
   // Report the table of the edge before a reset

@@ -25,12 +25,16 @@ module mgw_dm_out_chk #(
     input         m_axis_llr_tready,
     input         m_axis_llr_tuser,
     input         m_axis_llr_tlast,
+    input         stair,
+    input         emit_stair,
+    input         frame_start,
     input [ 63:0] tdata_hash
 );
 
   localparam integer SLOTS = 32;
   localparam integer WORDS = `MGW_DM_WORDS_GROUP;
   localparam integer FRAME_BEATS = `MGW_DM_FRAME_BEATS;
+  localparam integer BLOCK_BEATS = `MGW_DM_BLOCK_BEATS;
 
   // Keep the LLR stream to AXI4-Stream rules
   a_valid_in_reset :
@@ -94,6 +98,11 @@ module mgw_dm_out_chk #(
       rst_n && !advance && !flow_flush |=> $stable(valid_tag) && $stable(last_tag) && $stable(first_tag))
   else $error("tags moved on a held edge");
 
+  // Change the framing only at the first beat of a frame
+  a_framing_at_frame_start :
+  assert property (@(posedge clk) disable iff (!rst_n) emit && emit_stair != stair |-> frame_start)
+  else $error("demapper framing changed inside a frame");
+
   // Count the words and frame beats
   integer words_seen;
   logic cut_seen;
@@ -124,7 +133,8 @@ module mgw_dm_out_chk #(
         if (!m_axis_llr_tuser && beats_seen == 0) begin
           $error("frame without a start-of-frame beat");
         end
-        if (m_axis_llr_tlast != (beats_seen == FRAME_BEATS - 1) && !frame_cut) begin
+        if (m_axis_llr_tlast != (beats_seen == (stair ? BLOCK_BEATS : FRAME_BEATS) - 1) &&
+            !frame_cut) begin
           $error("tlast on beat %0d of a frame", beats_seen);
         end
         if (m_axis_llr_tuser) begin
@@ -163,5 +173,8 @@ bind mgw_dm_out mgw_dm_out_chk #(
     .m_axis_llr_tready(m_axis_llr_tready),
     .m_axis_llr_tuser (m_axis_llr_tuser[0]),
     .m_axis_llr_tlast (m_axis_llr_tlast),
+    .stair            (stair_reg),
+    .emit_stair       (beat_stair),
+    .frame_start      (frame_start),
     .tdata_hash       (m_axis_llr_tdata[63:0] ^ m_axis_llr_tdata[$bits(m_axis_llr_tdata)-1-:64])
 );

@@ -21,11 +21,13 @@ module mgw_dm_regs_chk (
     input [      `MGW_DM_TAB_W-1:0]   act_tab,
     input [ `MGW_DM_ENERGIES_W-1:0]   act_energy,
     input [    `MGW_DM_SHIFT_W-1:0]   act_shift,
+    input                             act_stair,
     input                             dec_commit,
     input                             irq,
     input [     `MGW_DM_MAGS_W-1:0]   mag_reg,
     input [      `MGW_DM_TAB_W-1:0]   tab_reg,
     input [    `MGW_DM_SHIFT_W-1:0]   shift_reg,
+    input                             stair_reg,
     input                             pending_reg,
     input                             system_reg,
     input                             valid_reg,
@@ -84,12 +86,15 @@ module mgw_dm_regs_chk (
 
   // Table applied only at a group start
   a_table_on_apply_only :
-  assert property (@(posedge clk) applied_once && !apply |=> $stable({act_mag, act_tab, act_shift}))
+  assert property (@(posedge clk) applied_once && !apply |=> $stable(
+      {act_mag, act_tab, act_shift, act_stair}
+  ))
   else $error("applied table changed without a commit applied at a group start");
 
   a_apply_takes_shadow :
   assert property (@(posedge clk) apply |=>
-      act_mag == $past(mag_reg) && act_tab == $past(tab_reg) && act_shift == $past(shift_reg))
+      act_mag == $past(mag_reg) && act_tab == $past(tab_reg) && act_shift == $past(shift_reg) &&
+      act_stair == $past(stair_reg))
   else $error("applied table differs from the shadow at the group start");
 
   a_energy_after_apply :
@@ -228,11 +233,13 @@ bind mgw_dm_regs mgw_dm_regs_chk u_dm_regs_chk (
     .act_tab       (act_tab),
     .act_energy    (act_energy),
     .act_shift     (act_shift),
+    .act_stair     (act_stair),
     .dec_commit    (dec_commit),
     .irq           (irq),
     .mag_reg       (mag_reg),
     .tab_reg       (tab_reg),
     .shift_reg     (shift_reg),
+    .stair_reg     (stair_reg),
     .pending_reg   (pending_reg),
     .system_reg    (system_reg),
     .valid_reg     (valid_reg),
