@@ -46,9 +46,9 @@ module mgw_enc (
   wire ready = (mode_reg ? stair_ready : product_ready) && !draining;
   wire sof = s_axis_enc_tuser[0];
 
-  // Send every beat to the path of the running mode, and a start of frame also to its own mode
-  // A start of frame that changes the mode reaches both paths: the old one ends its frame there,
-  // and the new one, which is empty, takes the beat.
+  // Route the beat by mode
+  // A start of frame that changes the mode goes to both paths. The old path ends its frame there
+  // and discards the beat, and the new path, which is empty, takes it.
   wire take = s_axis_enc_tvalid && ready;
   wire to_product = take && (!mode_reg || (sof && !enc_stair));
   wire to_stair = take && (mode_reg || (sof && enc_stair));
@@ -116,8 +116,9 @@ module mgw_enc (
   assign ev_enc_frame = out_mode_reg ? (stair_valid && m_axis_enc_tready && stair_last) :
       product_frame;
 
-  // Add the errors of both paths, at most two because a changing start of frame ends one
-  // path's frame and opens the other's
+  // Add the errors of both paths
+  // The sum stays below three, because a start of frame that changes the mode can only cut a frame
+  // in the old path and end a one-beat frame in the new one.
   assign ev_enc_framing_err = product_errors + stair_errors;
 
 endmodule

@@ -123,7 +123,7 @@ module mgw_enc_stair (
   wire inject_slot = inject_start ? !slot_reg : slot_reg;
   wire inject_first = inject_start ? (inject_restart || !chained_reg) : first_reg;
 
-  // Read a tile column of the previous block as the first beat of its four enters
+  // Read a tile column as the first of its four beats enters
   wire read = inject && (inject_beat[1:0] == 2'd0) && !inject_first;
   wire write = write_pending_reg && !read;
 
