@@ -11,10 +11,16 @@ extern "C" {
 #define MGW_SC_BITS      (MGW_SC_N * MGW_SC_N)
 #define MGW_SC_INFO_BITS (MGW_SC_N * MGW_SC_K)
 
-/* Bit-exact decoder, one chain at a time. Blocks are 128 x 128 row-major,
-   information blocks 128 x 111 row-major, one value a byte. cfg has the
-   layout of mgw_model_decode. res[24] and cnt[16] are listed in the
-   verification guide. */
+/* Bit-exact decoder, one chain at a time. Blocks are 128 x 128 and
+   information blocks 128 x 111, row-major, one value a byte; cfg is laid out
+   as for mgw_model_decode. Result res[24]: status word, seq, decodes, chain
+   start, fails, uncorrectable, chain end, forced failure, corrected ones,
+   corrected zeros, fails of pair j's decodes 1..4, vetoes of pair j's
+   decodes 1..4, row check failed, position in the chain, fails of pair j's
+   last decode, fails of pair j+1's last decode, then two zeros. Counters
+   cnt[16]: fails of decodes 1..4, vetoes of decodes 1..4, corrected ones,
+   corrected zeros, blocks pushed, blocks finished, uncorrectable blocks,
+   chains ended, forced-failure blocks, then a zero. */
 void mgw_sc_reset(void);
 int  mgw_sc_push(const char *llr, const int *cfg, int seq, int chain_start);
 int  mgw_sc_end_chain(void);
