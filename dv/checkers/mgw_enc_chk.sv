@@ -257,10 +257,45 @@ module mgw_enc_stair_chk (
     input       in_first,
     input       in_slot,
     input       read_slot,
-    input [2:0] read_column
+    input [2:0] read_column,
+    input       restart,
+    input       leave,
+    input       inject,
+    input       inject_start,
+    input       inject_first,
+    input       load_first,
+    input       load_columns_zero
 );
 
   localparam integer LAT_S = `MGW_ENC_LAT_S;
+
+  // Restart the chain at the first block after reset and at every block that came with restart
+  bit chained;
+  bit first_q [$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chained = 1'b0;
+      first_q.delete();
+    end else begin
+      if (accept && s_sof && !leave) begin
+        first_q.push_back(restart || !chained);
+        chained = 1'b1;
+      end
+      if (inject && inject_start) begin
+        if (first_q.size() == 0) begin
+          $error("encoder block entered its pipeline without an accepted start of frame");
+        end else if (first_q.pop_front() != inject_first) begin
+          $error("encoder block %s the chain against its start of frame",
+                 inject_first ? "restarted" : "continued");
+        end
+      end
+    end
+  end
+
+  a_first_block_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) load_first |=> load_columns_zero)
+  else $error("first block of a chain encoded against a block that is not zero");
 
   wire stall = m_valid && !m_ready;
 
@@ -307,8 +342,9 @@ module mgw_enc_stair_chk (
   else $error("encoder tready fell after a beat that neither cut nor ended its block early");
 
   a_ready_reason :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && $past(rst_n) && !s_ready |-> hold_valid || fill_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n
+  ) && !s_ready |-> hold_valid || fill_valid)
   else $error("encoder tready low without a held beat or zero rows to fill");
 
   a_ready_hold :
@@ -343,35 +379,42 @@ module mgw_enc_stair_chk (
 endmodule
 
 bind mgw_enc_stair mgw_enc_stair_chk u_enc_stair_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .s_valid       (s_valid),
-    .s_ready       (s_ready),
-    .s_sof         (s_sof),
-    .m_valid       (m_valid),
-    .m_ready       (m_ready),
-    .m_sof         (m_sof),
-    .m_last        (m_last),
-    .ev_framing_err(ev_framing_err),
-    .advance       (advance),
-    .accept        (accept),
-    .keep          (keep),
-    .cut_beat      (cut_beat),
-    .info_end      (info_end),
-    .at_last       (at_last),
-    .hold_valid    (hold_valid_reg),
-    .fill_valid    (fill_valid_reg),
-    .read          (read),
-    .write         (write),
-    .write_pending (write_pending_reg),
-    .load_valid    (load_valid_reg),
-    .fresh         (fresh_reg),
-    .in_beat       (in_beat_reg),
-    .in_valid      (in_valid_reg),
-    .in_first      (in_first_reg),
-    .in_slot       (in_slot_reg),
-    .read_slot     (!inject_slot),
-    .read_column   (inject_beat[4:2])
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .s_valid          (s_valid),
+    .s_ready          (s_ready),
+    .s_sof            (s_sof),
+    .m_valid          (m_valid),
+    .m_ready          (m_ready),
+    .m_sof            (m_sof),
+    .m_last           (m_last),
+    .ev_framing_err   (ev_framing_err),
+    .advance          (advance),
+    .accept           (accept),
+    .keep             (keep),
+    .cut_beat         (cut_beat),
+    .info_end         (info_end),
+    .at_last          (at_last),
+    .hold_valid       (hold_valid_reg),
+    .fill_valid       (fill_valid_reg),
+    .read             (read),
+    .write            (write),
+    .write_pending    (write_pending_reg),
+    .load_valid       (load_valid_reg),
+    .fresh            (fresh_reg),
+    .in_beat          (in_beat_reg),
+    .in_valid         (in_valid_reg),
+    .in_first         (in_first_reg),
+    .in_slot          (in_slot_reg),
+    .read_slot        (!inject_slot),
+    .read_column      (inject_beat[4:2]),
+    .restart          (restart),
+    .leave            (leave),
+    .inject           (inject),
+    .inject_start     (inject_start),
+    .inject_first     (inject_first),
+    .load_first       (advance && in_valid_reg && in_first_reg),
+    .load_columns_zero(load_columns_reg == '0)
 );
 
 // Encoder mode checker
