@@ -423,19 +423,20 @@ module mgw_ingress #(
 
   // Rotate a block's tile row r by r inside its bank half
   // Word k takes the other half where k mod 8 < r, which wraps the row inside the half, and the
-  // halves trade places for a block in bank half 1.
-  wire [2:0] scale_amount = scale_stair_reg ? scale_beat_reg[QUAD_W+2:QUAD_W] :
-      scale_beat_reg[PAIR_W+2:PAIR_W];
-  reg [WORDS-1:0] scale_level8;
-  integer level_word;
+  // halves trade places for a block in bank half 1. The selects are the write-back's own.
+  wire [STRIPE_W-1:0] scale_stripe = scale_stair_reg ? {1'b0, scale_beat_reg[QUAD_W+2:QUAD_W]} :
+      scale_beat_reg[INDEX_W-1:PAIR_W];
+  wire [2:0] scale_amount = scale_stripe[2:0];
+  wire [WORDS-1:0] scale_level8;
 
-  always @* begin
-    for (level_word = 0; level_word < WORDS; level_word = level_word + 1) begin
-      scale_level8[level_word] = scale_stair_reg ?
-          ((level_word % HALF_WORDS < scale_amount) ^ scale_block_reg[0]) :
-          scale_beat_reg[INDEX_W-1];
-    end
-  end
+  mgw_fbuf_level8 #(
+      .INVERSE(1)
+  ) u_level8 (
+      .stair (scale_stair_reg),
+      .odd   (!scale_block_reg[0]),
+      .stripe(scale_stripe),
+      .level8(scale_level8)
+  );
 
   // Rotate and stage two rows a beat, or four block rows
   // Copy j takes cell j of every 16-cell word of both rows, so that it rotates its own slice of
