@@ -508,7 +508,7 @@ class mgw_sc_tests;
 
   // Egress stalls within the tolerance at the line rate, then past it
   task test_egress_stall();
-    int     stalls      [2] = '{90, 420};
+    int     stalls      [2] = '{130, 420};
     int     at          [2] = '{10, 50};
     int     count = 100;
     longint start;
