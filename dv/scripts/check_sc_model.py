@@ -528,10 +528,12 @@ def compare_chains(lib, codec, name, chains, hard, truth=None):
                 break
     blocks = sum(len(c[0]) for c in chains)
     uncorrectable = sum(r[5] for _, r, _ in want)
+    row_only = sum(int(r[18] and not r[4]) for _, r, _ in want)
     errors = ""
     if truth is not None:
         errors = f", {sum(int((i != t).sum()) for (i, _, _), t in zip(want, truth))} information errors"
-    print(f"  ({len(chains)} chains, {blocks} blocks, {uncorrectable} uncorrectable{errors})", flush=True)
+    print(f"  ({len(chains)} chains, {blocks} blocks, {uncorrectable} uncorrectable, {row_only} by the row check"
+          f" alone{errors})", flush=True)
     report(name, bad + queue_bad + counter_bad, blocks)
     return want
 
@@ -563,7 +565,7 @@ def chain_of(values, cfgs, first_seq, explicit_end=True):
 def check_clean(lib, codec, rng):
     for hard in (0, 1):
         chains, truth = [], []
-        for length in (1, 2, 7, 12):
+        for length in (1, 2, 7, 12, 20):
             values, info = clean_chain(lib, rng, length, hard)
             cfgs = [make_cfg(rng, hard) for _ in range(length)]
             chains.append(chain_of(values, cfgs, int(rng.integers(0, 1 << 16)), bool(rng.integers(0, 2))))
@@ -592,7 +594,7 @@ def check_single(lib, codec, rng):
 def check_noisy(lib, codec, rng):
     plans = [
         (0, [(5, 490, "block"), (12, 520, "chain"), (3, 540, "block"), (1, 470, "chain"), (8, 500, "block")]),
-        (0, [(12, 480, "block"), (2, 500, "chain"), (6, 530, "block")]),
+        (0, [(12, 480, "block"), (2, 500, "chain"), (6, 530, "block"), (20, 540, "chain")]),
         (1, [(12, 600, "block"), (4, 620, "chain"), (1, 560, "block"), (9, 640, "block")]),
     ]
     for hard, plan in plans:
