@@ -103,7 +103,7 @@ static struct sc_done *queue_add(void)
             queue_head = 0;
         } else {
             int             size = queue_size ? 2 * queue_size : 16;
-            struct sc_done *grown = realloc(queue, (size_t)size * sizeof *queue);
+            struct sc_done *grown = (struct sc_done *)realloc(queue, (size_t)size * sizeof *queue);
 
             if (!grown)
                 abort();
@@ -372,7 +372,7 @@ void mgw_sc_encode_block(const char *prev, const char *info, char *code)
 
 void mgw_sc_encode(const char *info, int blocks, char *code)
 {
-    static const char zero[MGW_SC_BITS];
+    static const char zero[MGW_SC_BITS] = {0};
 
     for (int j = 0; j < blocks; j++)
         mgw_sc_encode_block(j ? code + (size_t)(j - 1) * MGW_SC_BITS : zero,
@@ -530,8 +530,8 @@ int mgw_sc_float_decode(int algorithm, const int *cfg, int blocks, const double 
     }
     chain.llr = llr;
     chain.code = code;
-    chain.h = calloc(bits, 1);
-    chain.f = calloc(bits, 1);
+    chain.h = (unsigned char *)calloc(bits, 1);
+    chain.f = (unsigned char *)calloc(bits, 1);
     if (!chain.h || !chain.f)
         abort();
 
