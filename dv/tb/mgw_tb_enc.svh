@@ -289,6 +289,11 @@ class mgw_enc_env;
   int               rows_checked = 0;
   int               chain_starts_seen = 0;
 
+  // Close the input at a mode change until the old mode's beats have left
+  bit               mode_run = 0;
+  longint           mode_close_start = -1;
+  int               mode_close_index = -1;
+
   function new(virtual mgw_tb_if vif, mgw_apb apb);
     this.vif = vif;
     this.apb = apb;
@@ -370,6 +375,17 @@ class mgw_enc_env;
     closed_to.push_back(cyc + cycles);
   endfunction
 
+  // Close the input from the next cycle for at least one cycle, and up to the cycle in which
+  // the last beat of the old mode leaves
+  function void change_mode();
+    mode_run = stair_next;
+    mode_close_start = cyc + 1;
+    if (expect_q.size() == 0) close_input(1);
+    else mode_close_index = expect_q[$].index;
+    if (verbose)
+      $display("[%0d] enc: mode change to %s", cyc, stair_next ? "staircase" : "product");
+  endfunction
+
   function void input_step();
     if (!(vif.enc_in_tvalid && vif.enc_in_tready)) return;
     last_in_beat = cyc;
@@ -387,7 +403,9 @@ class mgw_enc_env;
         framing_error(ENC_ERR_CUT, $sformatf("start of frame on beat %0d", cut_beat));
         finish_input();
         if (!cut_stair) close_input(vif.enc_in_tlast ? 256 - cut_beat : 129 - cut_beat);
-      end else if (vif.enc_in_tlast && !stair_next) close_input(127);
+        else close_input(vif.enc_in_tlast ? 64 - cut_beat : 33 - cut_beat);
+      end else if (vif.enc_in_tlast) close_input(stair_next ? 31 : 127);
+      if (stair_next != mode_run) change_mode();
       start_frame();
       store_beat();
       if (vif.enc_in_tlast) begin
@@ -406,6 +424,8 @@ class mgw_enc_env;
     store_beat();
     if (!current.stair && (current.beats_in == ENC_BEATS_IN || vif.enc_in_tlast))
       close_input(128 - current.beats_in);
+    if (current.stair && vif.enc_in_tlast && current.beats_in < ENC_SC_BEATS)
+      close_input(ENC_SC_BEATS - current.beats_in);
     if (current.beats_in == current.beats_in_max()) begin
       if (!vif.enc_in_tlast)
         framing_error(ENC_ERR_NO_TLAST, $sformatf("no tlast on beat %0d", current.beats_in - 1));
@@ -586,6 +606,11 @@ class mgw_enc_env;
     last_out_beat = cyc;
     if (out_beat == record.beats_out() - 1) begin
       if (!record.complete) $fatal(1, "enc: frame %0d ended before its input", record.index);
+      if (record.index == mode_close_index) begin
+        closed_from.push_back(mode_close_start);
+        closed_to.push_back(cyc > mode_close_start ? cyc : mode_close_start);
+        mode_close_index = -1;
+      end
       void'(expect_q.pop_front());
       finish_output(record);
       out_beat = 0;
@@ -603,6 +628,8 @@ class mgw_enc_env;
     hold_pending = 0;
     prev_accept = -1000;
     chain_fresh = 1;
+    mode_run = 0;
+    mode_close_index = -1;
   endfunction
 
   task monitor();
@@ -685,9 +712,10 @@ class mgw_enc_env;
   // Compare the cycles with s_axis_enc_tready low since the baseline with the framing rules
   function void check_closed(string what);
     longint expected[$];
+    bit     closed[longint];
     foreach (closed_from[i])
-      for (longint c = closed_from[i]; c <= closed_to[i]; c++)
-        if (expected.size() == 0 || c > expected[$]) expected.push_back(c);
+      for (longint c = closed_from[i]; c <= closed_to[i]; c++) closed[c] = 1;
+    foreach (closed[c]) expected.push_back(c);
     for (int i = 0; i < expected.size() || i < ready_low_cycles.size(); i++) begin
       if (i >= ready_low_cycles.size() || (i < expected.size() && expected[i] < ready_low_cycles[i]))
         $fatal(1, "%s: s_axis_enc_tready high in cycle %0d, expected low", what, expected[i]);

@@ -121,28 +121,30 @@ class mgw_enc_sc_tests;
       $fatal(1, "%s: %0d chain starts, expected %0d", what, enc.chain_starts_seen, chain_starts);
   endtask
 
-  function void expect_ready_high(string what);
-    if (enc.ready_low_cycles.size() != 0)
-      $fatal(1, "%s: s_axis_enc_tready low in %0d cycles, first %0d, last %0d (first block started in cycle %0d)",
-             what, enc.ready_low_cycles.size(), enc.ready_low_cycles[0], enc.ready_low_cycles[$],
-             enc.seen.size() > 0 ? enc.seen[0].expected.t_in[0] : -1);
-  endfunction
+  // Take the mode change with a first block, so that the blocks measured after it run in the chain
+  task warm_up();
+    enc.src.send(block("first in the mode"));
+    enc.drain();
+    enc.check_closed({name, ": first block in the mode"});
+    enc.baseline();
+  endtask
 
   // Back-to-back blocks at one beat a cycle into a ready output
   task test_throughput();
     longint span;
     int     blocks = 64;
+    int     started_before;
     set_watchdog(20000);
     enc.sink.mode = SINK_READY;
-    repeat (4) @(posedge vif.clk);
-    enc.baseline();
+    warm_up();
+    started_before = enc.started;
     for (int i = 0; i < blocks; i++)
       enc.src.send(block("back to back", i == 0 ? 0 : i == 1 ? 100 : 50));
-    expect_all_out("enc_sc throughput", 0, 1);
+    expect_all_out("enc_sc throughput", started_before, 0);
     if (enc.blocks_out != blocks || enc.framing_errors != 0)
       $fatal(1, "enc_sc throughput: %0d blocks out, %0d framing errors", enc.blocks_out,
              enc.framing_errors);
-    expect_ready_high("enc_sc throughput");
+    enc.check_closed("enc_sc throughput");
     if (enc.exact_beats != blocks * ENC_SC_BEATS)
       $fatal(1, "enc_sc throughput: %0d beats on exact latency, expected %0d", enc.exact_beats,
              blocks * ENC_SC_BEATS);
@@ -153,8 +155,8 @@ class mgw_enc_sc_tests;
         $fatal(1, "enc_sc throughput: block %0d started %0d cycles after the previous one", i,
                enc.seen[i].expected.t_in[0] - enc.seen[i-1].expected.t_in[0]);
     span = enc.seen[blocks-1].t_last - enc.seen[0].t_first + 1;
-    $display("enc_sc throughput: %0d blocks in %0d cycles on m_axis_enc, latency %0d, s_axis_enc_tready never low",
-             blocks, span, enc.latency_max);
+    $display("enc_sc throughput: %0d blocks in %0d cycles on m_axis_enc, latency %0d, s_axis_enc_tready low in %0d cycles",
+             blocks, span, enc.latency_max, enc.ready_low_cycles.size());
     if (span != blocks * ENC_SC_BEATS)
       $fatal(1, "enc_sc throughput: %0d cycles, expected %0d", span, blocks * ENC_SC_BEATS);
   endtask
@@ -162,11 +164,14 @@ class mgw_enc_sc_tests;
   // Gaps inside and between blocks with the output ready
   task test_gaps();
     int blocks = 40;
+    int started_before;
     set_watchdog(40000);
     enc.sink.mode = SINK_READY;
+    warm_up();
+    started_before = enc.started;
     for (int i = 0; i < blocks; i++) enc.src.send(gapped_block("gaps", i % 4 == 0 ? 60 : 8, 8));
-    expect_all_out("enc_sc gaps", 0, 1);
-    expect_ready_high("enc_sc gaps");
+    expect_all_out("enc_sc gaps", started_before, 0);
+    enc.check_closed("enc_sc gaps");
     if (enc.exact_beats != blocks * ENC_SC_BEATS)
       $fatal(1, "enc_sc gaps: %0d beats on exact latency, expected %0d", enc.exact_beats,
              blocks * ENC_SC_BEATS);
@@ -195,7 +200,7 @@ class mgw_enc_sc_tests;
     started_before = enc.started;
     for (int i = 0; i < 8; i++) enc.src.send(block("after backpressure"));
     expect_all_out("enc_sc backpressure recovery", started_before, 0);
-    expect_ready_high("enc_sc backpressure recovery");
+    enc.check_closed("enc_sc backpressure recovery");
     if (enc.exact_beats != 8 * ENC_SC_BEATS)
       $fatal(1, "enc_sc backpressure: %0d beats on exact latency after the stalls",
              enc.exact_beats);
@@ -251,6 +256,7 @@ class mgw_enc_sc_tests;
              enc.framing_errors, enc.frames_out, errors, outputs);
     if (enc.chain_starts_seen != 0)
       $fatal(1, "enc_sc cut: %s restarted the chain", section);
+    if (enc.sink.mode == SINK_READY) enc.check_closed({"enc_sc cut: ", section});
     top.read_reg(12'h030, status);
     if (status[4] !== (errors != 0))
       $fatal(1, "enc_sc cut: %s left IRQ_STATUS at 0x%08h", section, status);
@@ -419,6 +425,8 @@ class mgw_enc_sc_tests;
     set_mode(1);
     for (int i = 0; i < 3; i++) enc.src.send(block("second chain"));
     starts += 2;
+    enc.drain();
+    enc.check_closed("enc_sc mode: chains around a product frame");
 
     $display("enc_sc mode: ENC_CTRL written inside a block");
     enc.drain();
@@ -451,6 +459,8 @@ class mgw_enc_sc_tests;
       end
     join
     starts += 1;
+    enc.drain();
+    enc.check_closed("enc_sc mode: ENC_CTRL written inside a frame");
 
     $display("enc_sc mode: back to back under backpressure");
     enc.drain();
