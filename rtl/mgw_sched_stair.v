@@ -254,6 +254,7 @@ module mgw_sched_stair #(
   wire plan_veto = (plan_decode <= pair_window);
 
   // Hold the slot plan
+  // A forced slot carries zero weight, threshold and veto, which the lanes ignore under FORCE.
   reg slot_run_reg;
   reg slot_force_reg;
   reg slot_first_lo_reg;
