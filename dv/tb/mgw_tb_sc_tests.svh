@@ -53,6 +53,7 @@ class mgw_sc_tests;
       "sc_mode_change_stall": test_mode_change(1);
       "sc_resets": test_resets();
       "sc_corners": test_corners();
+      "sc_random": test_random(300);
       default: $fatal(1, "tb: unknown test %s", name);
     endcase
     env.report();
@@ -247,10 +248,10 @@ class mgw_sc_tests;
 
   // Every N and window, with a commit before every block
   task test_config_mix();
-    mgw_frame blocks     [$];
+    mgw_frame blocks                [$];
     int       count = 40;
     int       first = env.sof_count;
-    bit       seen       [5] [5];
+    bit       seen                  [5] [5];
     env.watchdog = 15000;
     channel_chain(count, noisy_snr(), blocks, "config mix");
     fork
@@ -652,6 +653,40 @@ class mgw_sc_tests;
     channel_chain(10, noisy_snr(), blocks, "after presetn");
     send_all(blocks);
     finish(10);
+  endtask
+
+  // Random gaps, timeouts, aborts, commits and backpressure in one long stream
+  task test_random(int count);
+    mgw_frame blocks                [$];
+    int       first = env.sof_count;
+    env.watchdog = 30000;
+    env.sink.mode = SINK_RANDOM;
+    env.sink.ready_percent = 94;
+    channel_chain(count, noisy_snr(), blocks, "random");
+    fork
+      for (int i = 0; i < count; i++) begin
+        int choice = $urandom_range(99, 0);
+        spread(blocks, i, $urandom_range(8, 0));
+        if (choice < 4) blocks[i].gap_before += $urandom_range(80, 9);
+        else if (choice < 7)
+          void'(cut_block(blocks[i], $urandom_range(3, 0), $urandom_range(30, 1)));
+        else if (choice < 8) begin
+          blocks[i].beats = 1;
+          blocks[i].tlast_beat = 0;
+        end
+        env.src.send(blocks[i]);
+      end
+      while (env.sof_count < first + count) begin
+        repeat ($urandom_range(600, 100)) @(posedge vif.clk);
+        set_cfg(stair_cfg());
+      end
+    join
+    env.sink.mode = SINK_READY;
+    finish(-1);
+    $display("%s: %0d blocks out, %0d breaks, %0d framing errors, drops %0d flush, %0d egress",
+             name, env.results.size(), env.breaks, env.framing_errors, env.drops_flush,
+             env.drops_egress);
+    if (env.breaks == 0 || env.framing_errors == 0) fail("no break or no framing error happened");
   endtask
 
   // Ties, zero LLRs and errors confined to the parity columns
