@@ -509,7 +509,7 @@ class mgw_sc_tests;
 
   // Egress stalls within the tolerance at the line rate, then past it
   task test_egress_stall();
-    int     stalls      [2] = '{130, 420};
+    int     stalls      [2] = '{130, 700};
     int     at          [2] = '{10, 50};
     int     count = 100;
     longint start;
@@ -532,14 +532,16 @@ class mgw_sc_tests;
         end
       join
       env.drain(100);
-      $display("%s: two stalls of %0d cycles, %0d blocks dropped at egress, last latency %0d",
-               name, stalls[s], env.drops_egress - drops,
-               env.results[env.results.size()-1].t_first - env.results[env.results.size()-1].t0);
+      $display(
+          "%s: two stalls of %0d cycles, %0d blocks dropped at egress (%0d behind a dropped block), last latency %0d",
+          name, stalls[s], env.drops_egress - drops, env.drops_behind_drop,
+          env.results[env.results.size()-1].t_first - env.results[env.results.size()-1].t0);
       if (s == 0 && env.drops_egress != 0) fail("stalls within the tolerance dropped blocks");
       if (s == 0 && env.results[env.results.size()-1].t_first -
           env.results[env.results.size()-1].t0 != `MGW_LATENCY_S)
         fail("latency did not recover after the stalls");
       if (s == 1 && env.drops_egress == drops) fail("stalls past the tolerance dropped nothing");
+      if (s == 1 && env.drops_behind_drop == 0) fail("no block was dropped behind a dropped block");
     end
     finish(2 * count - env.drops_egress);
   endtask
