@@ -459,9 +459,9 @@ $(PNR_TARGETS): pnr-%:
 	@python3 scripts/pnr_report.py $(BUILD_DIR)/$*
 
 # Proofs of the bank skew, allocator order, egress queue and launch, scheduler starts,
-# encoder column state and framing, and the demapper's gearboxes
+# encoder column state, framing and staircase store, and the demapper's gearboxes
 # The longest proofs come first, so that they start first under make -j.
-FORMAL_JOBS := sched eg_queue fbuf_skew alloc_order enc_col enc_frame dm_gearbox
+FORMAL_JOBS := sched eg_queue fbuf_skew alloc_order enc_col enc_frame enc_stair dm_gearbox
 
 .PHONY: $(addprefix formal-,$(FORMAL_JOBS))
 
