@@ -28,10 +28,20 @@ class mgw_rx_sc_tests extends mgw_rx_tests;
     $display("%s: %s", name, tests.chk.block_summary());
   endtask
 
-  // Write a table with the demapper's framing bit
+  // Write a table with the demapper's framing bit in the same DM_CTRL write
+  // A pending commit may land between any two writes, so DM_CTRL never holds the shift without
+  // the framing bit.
   task write_table_framing(int format, int seed, bit blocks);
-    write_table(format, seed);
+    mgw_dm_dpi_format(RX_SLOT_WRITE, format, seed);
     apb.write_ok(13'h1008, mgw_dm_dpi_get_shift(RX_SLOT_WRITE) | (blocks << RX_DM_STAIR_BIT));
+    for (int d = 0; d < 4; d++)
+      for (int h = 0; h < 2; h++) begin
+        bit [31:0] word = 0;
+        for (int k = 0; k < 4; k++) word[8*k+:6] = mgw_dm_dpi_get_mag(RX_SLOT_WRITE, d, 4 * h + k);
+        apb.write_ok(13'h1040 + 13'(8 * d + 4 * h), word);
+      end
+    for (int i = 0; i < 64; i++)
+      apb.write_ok(13'h1100 + 13'(4 * i), mgw_dm_dpi_get_point(RX_SLOT_WRITE, i));
   endtask
 
   function mgw_rx_dec_cfg stair_cfg(bit random_fields);
