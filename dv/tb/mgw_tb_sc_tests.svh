@@ -54,6 +54,7 @@ class mgw_sc_tests;
       "sc_resets": test_resets();
       "sc_corners": test_corners();
       "sc_random": test_random(300);
+      "sc_mode_edges": test_mode_edges();
       default: $fatal(1, "tb: unknown test %s", name);
     endcase
     env.report();
@@ -655,6 +656,44 @@ class mgw_sc_tests;
     channel_chain(10, noisy_snr(), blocks, "after presetn");
     send_all(blocks);
     finish(10);
+  endtask
+
+  // Send a lone start of frame in the cycle the last frame held leaves, then a frame in the next
+  task probe_leave(longint leave, mgw_frame frame);
+    mgw_frame probe = new_block("probe");
+    probe.beats      = 1;
+    probe.tlast_beat = -1;
+    frame.gap_before = 0;
+    wait_cycle(leave - 1);
+    env.src.send(probe);
+    env.src.send(frame);
+  endtask
+
+  // Starts of frame of the other mode in the cycle the decoder empties and in the next
+  task test_mode_edges();
+    mgw_frame blocks[$];
+    mgw_frame frame;
+    mgw_sc_cfg cfg = product_cfg(0);
+    env.watchdog = 12000;
+
+    // Leave the staircase mode as its last block's beat 31 is accepted
+    channel_chain(3, noisy_snr(), blocks, "edges");
+    send_all(blocks);
+    set_cfg(cfg);
+    frame = top.channel_frame(0, hard ? 800 : 650, "first four-iteration");
+    probe_leave(env.items[env.items.size()-1].t0 + `MGW_LATENCY_S + `MGW_SC_BEATS - 1, frame);
+    if (env.drops_mode != 1 || env.items[env.items.size()-1].fate != SC_KEPT)
+      fail("decoder not empty in the cycle after the last block left");
+
+    // Return to it as the last frame's beat 119 is accepted
+    set_cfg(stair_cfg());
+    blocks.delete();
+    channel_chain(3, noisy_snr(), blocks, "edges");
+    probe_leave(env.items[env.items.size()-1].t0 + latency_of(0) + 119, blocks[0]);
+    void'(blocks.pop_front());
+    send_all(blocks);
+    if (env.drops_mode != 2) fail("start of frame in the cycle the last frame left was kept");
+    finish(3 + 1 + 3);
   endtask
 
   // Random gaps, timeouts, aborts, commits and backpressure in one long stream
