@@ -549,9 +549,9 @@ def noisy_chain(lib, blocks, snr_cdb, seed, hard):
     return values, to_np(info, blocks * INFO_BITS).reshape(blocks, INFO_BITS)
 
 
-def clean_chain(lib, rng, blocks, hard):
+def clean_chain(lib, codec, rng, blocks, hard):
     _, info = noisy_chain(lib, blocks, 800, int(rng.integers(1, 1 << 30)), 0)
-    code = galois_chain(codec_shared, info.reshape(blocks, SIDE, INFO_COLS)).reshape(blocks, BITS)
+    code = galois_chain(codec, info.reshape(blocks, SIDE, INFO_COLS)).reshape(blocks, BITS)
     if hard:
         return code.astype(np.int8), info
     size = rng.integers(1, 33, size=code.shape)
@@ -566,7 +566,7 @@ def check_clean(lib, codec, rng):
     for hard in (0, 1):
         chains, truth = [], []
         for length in (1, 2, 7, 12, 20):
-            values, info = clean_chain(lib, rng, length, hard)
+            values, info = clean_chain(lib, codec, rng, length, hard)
             cfgs = [make_cfg(rng, hard) for _ in range(length)]
             chains.append(chain_of(values, cfgs, int(rng.integers(0, 1 << 16)), bool(rng.integers(0, 2))))
             truth += list(info)
@@ -668,16 +668,12 @@ def check_float(lib, codec, rng):
     report("floating-point decoders against galois and the hard model", bad, 3)
 
 
-codec_shared = None
-
-
 def main():
-    global codec_shared
     began = time.time()
     rng = np.random.default_rng(2031)
     print("check_sc_model: building the model library", flush=True)
     lib = load_model()
-    codec_shared = codec = Codec()
+    codec = Codec()
     print("check_sc_model: encoder and channel against galois", flush=True)
     check_encoder(lib, codec, rng)
     check_channel(lib, codec)
