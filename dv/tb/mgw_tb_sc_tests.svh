@@ -55,6 +55,7 @@ class mgw_sc_tests;
       "sc_corners": test_corners();
       "sc_random": test_random(300);
       "sc_mode_edges": test_mode_edges();
+      "sc_commit_edges": test_commit_edges();
       default: $fatal(1, "tb: unknown test %s", name);
     endcase
     env.report();
@@ -694,6 +695,55 @@ class mgw_sc_tests;
     send_all(blocks);
     if (env.drops_mode != 2) fail("start of frame in the cycle the last frame left was kept");
     finish(3 + 1 + 3);
+  endtask
+
+  // Complete an APB write at edge t, its setup phase starting at edge t - 1
+  task write_at(longint t, bit [11:0] address, bit [31:0] data);
+    bit [31:0] unused;
+    bit        error;
+    wait_cycle(t - 2);
+    env.apb.transfer(1'b1, address, data, 4'hF, unused, error);
+  endtask
+
+  // Commits and CTRL writes in the cycle of a block's start of frame and the cycle before
+  task test_commit_edges();
+    mgw_frame  blocks                   [$];
+    mgw_sc_cfg one = stair_cfg(1, 0);
+    mgw_sc_cfg four = stair_cfg(4, 4);
+    mgw_sc_cfg two = one.dup();
+    int        first = env.items.size();
+    int        expected                 [8] = '{1, 1, 1, 1, 4, 4, 1, 1};
+    env.watchdog = 8000;
+    two.iters = 2;
+    set_cfg(one);
+    channel_chain(8, noisy_snr(), blocks, "commit edges");
+    fork
+      send_all(blocks);
+      begin
+        longint t0;
+        while (env.items.size() == first) @(posedge vif.clk);
+        t0 = env.items[first].t0;
+
+        // Block 3 keeps N = 1 against a commit in its own cycle, block 4 takes N = 4
+        set_cfg(four, 0);
+        write_at(t0 + 3 * 32, 12'h018, 32'd1);
+
+        // Block 6 takes N = 1 from a commit one cycle ahead
+        wait_cycle(t0 + 4 * 32);
+        set_cfg(one, 0);
+        write_at(t0 + 6 * 32 - 1, 12'h018, 32'd1);
+
+        // Block 7 takes the pending N = 1, not the N = 2 written in its own cycle
+        env.apb.write(12'h018, 32'd1);
+        write_at(t0 + 7 * 32, 12'h008, two.ctrl_image());
+      end
+    join
+    finish(8);
+    foreach (expected[k])
+      if (env.items[first+k].cfg.iters != expected[k])
+        fail($sformatf(
+             "block %0d took N=%0d, expected %0d", k, env.items[first+k].cfg.iters, expected[k]));
+    $display("%s: blocks took N = 1, 1, 1, 1, 4, 4, 1, 1 as the collision rules give", name);
   endtask
 
   // Random gaps, timeouts, aborts, commits and backpressure in one long stream
