@@ -11,6 +11,7 @@
 
 #include "mgw_internal.h"
 #include "mgw_model.h"
+#include "mgw_sc_model.h"
 
 #define MAX_POINTS   64
 #define TARGET_BER   1e-4
@@ -356,7 +357,8 @@ static void usage(void)
     fprintf(stderr,
             "usage: ber [--defs FILE] [--frames N] [--jobs N] [--snr FIRST:LAST:STEP] [--kind 0|1]\n"
             "           [--seed N] [--decoders model,float,ibdd,genie,four] [--mode 4|6] [--iters N]\n"
-            "           [--window L] [--es 0|1] [--scale S] [--weights W1,...,W6] [--thresh T1,...,T6]\n");
+            "           [--window L] [--es 0|1] [--scale S] [--weights W1,...,W6] [--thresh T1,...,T6]\n"
+            "       ber --staircase [options of the staircase mode]\n");
     exit(2);
 }
 
@@ -373,6 +375,443 @@ static void parse_iter_list(const char *text, int *cfg, int first, int later)
     }
 }
 
+/* Staircase mode */
+enum { SC_MODEL, SC_FLOAT, SC_IBDD, SC_GENIE, SC_PRODUCT, SC_COUNT };
+
+static const char *sc_name[SC_COUNT] = {"model", "float", "iBDD", "genie iBDD", "product model"};
+
+struct sc_options {
+    int    cfg[24];
+    int    blocks;
+    int    chain;
+    int    frames;
+    int    jobs;
+    int    kind;
+    int    seed;
+    int    use[SC_COUNT];
+    double snr_first;
+    double snr_last;
+    double snr_step;
+};
+
+struct sc_tally {
+    double errors[SC_COUNT];
+    double bad_units[SC_COUNT];
+    double edge_errors[SC_COUNT];
+};
+
+struct sc_buffers {
+    char   *info;
+    char   *code;
+    char   *decided;
+    double *llr;
+};
+
+static void sc_fail(const char *message)
+{
+    fprintf(stderr, "ber: %s\n", message);
+    exit(2);
+}
+
+static int sc_chains(const struct sc_options *opt)
+{
+    return (opt->blocks + opt->chain - 1) / opt->chain;
+}
+
+static int sc_chain_length(const struct sc_options *opt, int chain)
+{
+    int left = opt->blocks - chain * opt->chain;
+
+    return left < opt->chain ? left : opt->chain;
+}
+
+/* Count the information bits counted by the run, edge blocks left out */
+static double sc_counted_bits(const struct sc_options *opt)
+{
+    double blocks = 0;
+
+    for (int c = 0; c < sc_chains(opt); c++) {
+        int length = sc_chain_length(opt, c);
+
+        blocks += length > 2 ? length - 2 : 0;
+    }
+    return blocks * MGW_SC_INFO_BITS;
+}
+
+/* Draw a chain's information, encode it and send it over the channel */
+static void sc_make_chain(const struct sc_options *opt, double snr, int chain, int length,
+                          struct sc_buffers *buf)
+{
+    struct mgw_rng rng;
+    size_t         bits = (size_t)length * MGW_SC_INFO_BITS;
+    size_t         total = (size_t)length * MGW_SC_BITS;
+    double         rate = (double)MGW_SC_K / (double)MGW_SC_N;
+    double         ebn0 = pow(10.0, snr / 10.0);
+    uint64_t       word = 0;
+
+    mgw_rng_seed(&rng, (uint64_t)(uint32_t)(opt->seed + chain));
+    for (size_t i = 0; i < bits; i++) {
+        if ((i & 63) == 0)
+            word = mgw_rng_next(&rng);
+        buf->info[i] = (char)((word >> (i & 63)) & 1);
+    }
+    mgw_sc_encode(buf->info, length, buf->code);
+
+    if (opt->kind == 0) {
+        double noise_var = 1.0 / (2.0 * rate * ebn0);
+
+        for (size_t i = 0; i < total; i++) {
+            double y = (buf->code[i] ? -1.0 : 1.0) + sqrt(noise_var) * mgw_rng_normal(&rng);
+
+            buf->llr[i] = 2.0 * y / noise_var;
+        }
+        return;
+    }
+
+    /* Send four bits of a block row per 16QAM symbol, mean energy 10 */
+    {
+        double noise_var = 10.0 / (2.0 * 4.0 * rate * ebn0);
+
+        for (size_t i = 0; i < total; i += 2) {
+            int    b0 = buf->code[i], b1 = buf->code[i + 1];
+            double level = b0 ? (b1 ? -1.0 : -3.0) : (b1 ? 1.0 : 3.0);
+            double y = level + sqrt(noise_var) * mgw_rng_normal(&rng);
+            double d[4];
+
+            /* Demap Gray 4-PAM by max-log: 00 +3, 01 +1, 11 -1, 10 -3 */
+            for (int k = 0; k < 4; k++) {
+                double point = 3.0 - 2.0 * k;
+
+                d[k] = (y - point) * (y - point);
+            }
+            buf->llr[i] = (fmin(d[2], d[3]) - fmin(d[0], d[1])) / (2.0 * noise_var);
+            buf->llr[i + 1] = (fmin(d[1], d[2]) - fmin(d[0], d[3])) / (2.0 * noise_var);
+        }
+    }
+}
+
+/* Add a block's information-bit errors to the tally */
+static void sc_count(struct sc_tally *out, int decoder, const char *info, const char *bits, int stride,
+                     int edge)
+{
+    int errors = 0;
+
+    for (int r = 0; r < MGW_SC_N; r++)
+        for (int c = 0; c < MGW_SC_K; c++)
+            errors += (bits[r * stride + c] & 1) != info[r * MGW_SC_K + c];
+    if (edge) {
+        out->edge_errors[decoder] += errors;
+        return;
+    }
+    out->errors[decoder] += errors;
+    out->bad_units[decoder] += errors > 0;
+}
+
+/* Decode a chain with the bit-exact model, block by block */
+static void sc_run_model(const struct sc_options *opt, int length, const struct sc_buffers *buf,
+                         struct sc_tally *out)
+{
+    static char quant[MGW_SC_BITS], info[MGW_SC_INFO_BITS];
+    int         res[24];
+    int         popped = 0;
+
+    mgw_sc_reset();
+    for (int j = 0; j <= length; j++) {
+        if (j < length) {
+            const double *llr = buf->llr + (size_t)j * MGW_SC_BITS;
+
+            for (int i = 0; i < MGW_SC_BITS; i++)
+                quant[i] = (char)mgw_quantize(llr[i]);
+            if (mgw_sc_push(quant, opt->cfg, j & 0xFFFF, j == 0) < 0)
+                sc_fail("model refused a block");
+        } else {
+            mgw_sc_end_chain();
+        }
+
+        /* Check the finished blocks in chain order */
+        while (mgw_sc_pop(info, res)) {
+            if (popped >= length || res[19] != popped)
+                sc_fail("model finished a block out of order");
+            sc_count(out, SC_MODEL, buf->info + (size_t)popped * MGW_SC_INFO_BITS, info, MGW_SC_K,
+                     popped == 0 || popped == length - 1);
+            popped++;
+        }
+    }
+    if (popped != length)
+        sc_fail("model lost a block of the chain");
+}
+
+static void sc_run_chains(const struct sc_options *opt, double snr, int job, struct sc_tally *out)
+{
+    static const int algorithm[SC_COUNT] = {-1, MGW_SC_FLOAT_SABM, MGW_SC_FLOAT_IBDD, MGW_SC_FLOAT_GENIE, -1};
+    struct sc_buffers buf;
+    size_t            blocks = (size_t)opt->chain;
+
+    memset(out, 0, sizeof *out);
+    buf.info = malloc(blocks * MGW_SC_INFO_BITS);
+    buf.code = malloc(blocks * MGW_SC_BITS);
+    buf.decided = malloc(blocks * MGW_SC_BITS);
+    buf.llr = malloc(blocks * MGW_SC_BITS * sizeof *buf.llr);
+    if (!buf.info || !buf.code || !buf.decided || !buf.llr)
+        sc_fail("out of memory");
+
+    for (int c = job; c < sc_chains(opt); c += opt->jobs) {
+        int length = sc_chain_length(opt, c);
+
+        sc_make_chain(opt, snr, c, length, &buf);
+        if (opt->use[SC_MODEL])
+            sc_run_model(opt, length, &buf, out);
+
+        /* Run the floating-point decoders on the same schedule */
+        for (int d = SC_FLOAT; d <= SC_GENIE; d++) {
+            if (!opt->use[d])
+                continue;
+            mgw_sc_float_decode(algorithm[d], opt->cfg, length, buf.llr, buf.code, buf.decided);
+            for (int j = 0; j < length; j++)
+                sc_count(out, d, buf.info + (size_t)j * MGW_SC_INFO_BITS,
+                         buf.decided + (size_t)j * MGW_SC_BITS, MGW_SC_N, j == 0 || j == length - 1);
+        }
+    }
+    free(buf.info);
+    free(buf.code);
+    free(buf.decided);
+    free(buf.llr);
+
+    /* Decode product frames with the same registers in the four-iteration mode */
+    if (opt->use[SC_PRODUCT]) {
+        struct options product;
+        struct tally   part;
+
+        memset(&product, 0, sizeof product);
+        memcpy(product.cfg, opt->cfg, sizeof product.cfg);
+        product.cfg[13] = 0;
+        product.frames = opt->frames;
+        product.jobs = opt->jobs;
+        product.kind = opt->kind;
+        product.seed = opt->seed;
+        product.use[DEC_MODEL] = 1;
+        run_frames(&product, snr, job, &part);
+        out->errors[SC_PRODUCT] = part.errors[DEC_MODEL];
+        out->bad_units[SC_PRODUCT] = part.bad_frames[DEC_MODEL];
+    }
+}
+
+struct sc_point_context {
+    const struct sc_options *opt;
+    double                   snr;
+};
+
+static void sc_point_work(const void *context, int job, void *part)
+{
+    const struct sc_point_context *point = context;
+
+    sc_run_chains(point->opt, point->snr, job, part);
+}
+
+static void sc_point_merge(void *total, const void *part)
+{
+    struct sc_tally       *sum = total;
+    const struct sc_tally *add = part;
+
+    for (int d = 0; d < SC_COUNT; d++) {
+        sum->errors[d] += add->errors[d];
+        sum->bad_units[d] += add->bad_units[d];
+        sum->edge_errors[d] += add->edge_errors[d];
+    }
+}
+
+static void sc_usage(void)
+{
+    fprintf(stderr,
+            "usage: ber --staircase [--defs FILE] [--blocks N] [--chain N] [--frames N] [--jobs N]\n"
+            "           [--snr FIRST:LAST:STEP] [--kind 0|1] [--seed N]\n"
+            "           [--decoders model,float,ibdd,genie,product] [--iters N] [--window L]\n"
+            "           [--scale S] [--weights W1,...,W4] [--thresh T1,...,T4]\n");
+    exit(2);
+}
+
+static int staircase_main(int argc, char **argv)
+{
+    struct sc_options opt;
+    double            snr[MAX_POINTS], ber[SC_COUNT][MAX_POINTS], cross[SC_COUNT];
+    double            edge[SC_COUNT][MAX_POINTS];
+    double            counted;
+    int               points = 0;
+    int               dropped[SC_COUNT] = {0};
+    int               met;
+    time_t            start = time(NULL);
+
+    memset(&opt, 0, sizeof opt);
+    opt.cfg[1] = 4;
+    opt.blocks = 2000;
+    opt.chain = 250;
+    opt.frames = 500;
+    opt.jobs = 2;
+    opt.seed = 1;
+    opt.snr_first = 4.0;
+    opt.snr_last = 5.0;
+    opt.snr_step = 0.05;
+    for (int d = 0; d < SC_COUNT; d++)
+        opt.use[d] = 1;
+
+    /* Parse options, header defaults first */
+    for (int i = 1; i < argc; i++)
+        if (strcmp(argv[i], "--defs") == 0 && i + 1 < argc)
+            read_defaults(argv[i + 1], opt.cfg);
+    for (int i = 1; i < argc; i++) {
+        const char *arg = argv[i];
+        const char *value = i + 1 < argc ? argv[i + 1] : NULL;
+
+        if (strcmp(arg, "--staircase") == 0)
+            continue;
+        if (!value)
+            sc_usage();
+        i++;
+        if (strcmp(arg, "--defs") == 0)
+            continue;
+        else if (strcmp(arg, "--blocks") == 0)
+            opt.blocks = atoi(value);
+        else if (strcmp(arg, "--chain") == 0)
+            opt.chain = atoi(value);
+        else if (strcmp(arg, "--frames") == 0)
+            opt.frames = atoi(value);
+        else if (strcmp(arg, "--jobs") == 0)
+            opt.jobs = atoi(value);
+        else if (strcmp(arg, "--kind") == 0)
+            opt.kind = atoi(value);
+        else if (strcmp(arg, "--seed") == 0)
+            opt.seed = atoi(value);
+        else if (strcmp(arg, "--iters") == 0)
+            opt.cfg[1] = atoi(value);
+        else if (strcmp(arg, "--window") == 0)
+            opt.cfg[2] = atoi(value);
+        else if (strcmp(arg, "--scale") == 0)
+            opt.cfg[4] = (int)strtol(value, NULL, 0);
+        else if (strcmp(arg, "--weights") == 0)
+            parse_iter_list(value, opt.cfg, 5, 14);
+        else if (strcmp(arg, "--thresh") == 0)
+            parse_iter_list(value, opt.cfg, 9, 16);
+        else if (strcmp(arg, "--snr") == 0) {
+            if (sscanf(value, "%lf:%lf:%lf", &opt.snr_first, &opt.snr_last, &opt.snr_step) != 3)
+                sc_usage();
+        } else if (strcmp(arg, "--decoders") == 0) {
+            opt.use[SC_MODEL] = strstr(value, "model") != NULL;
+            opt.use[SC_FLOAT] = strstr(value, "float") != NULL;
+            opt.use[SC_IBDD] = strstr(value, "ibdd") != NULL;
+            opt.use[SC_GENIE] = strstr(value, "genie") != NULL;
+            opt.use[SC_PRODUCT] = strstr(value, "product") != NULL;
+        } else
+            sc_usage();
+    }
+    if (opt.jobs < 1 || opt.jobs > 64 || opt.blocks < 1 || opt.chain < 3 || opt.frames < 1 ||
+        opt.kind < 0 || opt.kind > 1 || opt.cfg[1] < 1 || opt.cfg[1] > 4 || opt.cfg[2] < 0 ||
+        opt.cfg[2] > 4 || opt.cfg[4] < 1 || opt.snr_step <= 0)
+        sc_usage();
+
+    /* Keep three leading ones of scale and weights */
+    opt.cfg[0] = 0;
+    opt.cfg[13] = 0;
+    opt.cfg[4] = mgw_reduce_msb3(opt.cfg[4]);
+    for (int i = 5; i < 9; i++)
+        opt.cfg[i] = mgw_reduce_msb3(opt.cfg[i]);
+    counted = sc_counted_bits(&opt);
+
+    mgw_init();
+    printf("ber: staircase mode, %s channel, %d blocks a point in chains of %d, %d jobs\n",
+           opt.kind ? "PM-16QAM" : "BI-AWGN", opt.blocks, opt.chain, opt.jobs);
+    printf("ber: the first and last block of every chain are not counted (%.0f of %d blocks counted)\n",
+           counted / MGW_SC_INFO_BITS, opt.blocks);
+    printf("ber: decodes %d, window %d, scale 0x%02X, weights %d %d %d %d, thresholds %d %d %d %d\n",
+           opt.cfg[1], opt.cfg[2], opt.cfg[4], opt.cfg[5], opt.cfg[6], opt.cfg[7], opt.cfg[8],
+           opt.cfg[9], opt.cfg[10], opt.cfg[11], opt.cfg[12]);
+    if (opt.use[SC_PRODUCT])
+        printf("ber: product model in the four-iteration mode, same registers, %d frames a point\n",
+               opt.frames);
+    printf("%8s", "Eb/N0");
+    for (int d = 0; d < SC_COUNT; d++)
+        if (opt.use[d])
+            printf("  %19s", sc_name[d]);
+    printf("  %6s\n", "time");
+    fflush(stdout);
+
+    /* Sweep the points */
+    for (double value = opt.snr_first; value <= opt.snr_last + 1e-9 && points < MAX_POINTS;
+         value += opt.snr_step) {
+        struct sc_options       point = opt;
+        struct sc_point_context context = {&point, value};
+        struct sc_tally         total;
+        int                     active = 0;
+
+        for (int d = 0; d < SC_COUNT; d++) {
+            point.use[d] = opt.use[d] && !dropped[d];
+            active |= point.use[d];
+        }
+        if (!active)
+            break;
+        memset(&total, 0, sizeof total);
+        run_pool("ber", opt.jobs, sizeof total, sc_point_work, sc_point_merge, &context, &total);
+
+        snr[points] = value;
+        printf("%8.2f", value);
+        for (int d = 0; d < SC_COUNT; d++) {
+            double bits = d == SC_PRODUCT ? (double)opt.frames * MGW_INFO : counted;
+            double edge_bits = (double)opt.blocks * MGW_SC_INFO_BITS - counted;
+
+            ber[d][points] = total.errors[d] / bits;
+            edge[d][points] = edge_bits > 0 ? total.edge_errors[d] / edge_bits : 0.0;
+            if (!opt.use[d])
+                continue;
+            if (dropped[d]) {
+                ber[d][points] = 0.0;
+                printf("  %19s", "-");
+                continue;
+            }
+            printf("  %9.3e %4.0f %s", ber[d][points], total.bad_units[d],
+                   d == SC_PRODUCT ? "fr" : "bl");
+            dropped[d] = ber[d][points] < DROP_BER;
+        }
+        printf("  %5lds\n", (long)(time(NULL) - start));
+        fflush(stdout);
+        points++;
+    }
+
+    /* Report crossings, edge blocks and gap */
+    printf("ber: Eb/N0 at post-FEC BER %.0e\n", TARGET_BER);
+    for (int d = 0; d < SC_COUNT; d++) {
+        double floor_ber = 1.0 / (d == SC_PRODUCT ? (double)opt.frames * MGW_INFO : counted);
+
+        if (!opt.use[d])
+            continue;
+        cross[d] = crossing(snr, ber[d], points, floor_ber);
+        if (isnan(cross[d])) {
+            printf("  %-14s not reached in the sweep\n", sc_name[d]);
+            continue;
+        }
+        printf("  %-14s %.3f dB", sc_name[d], cross[d]);
+        for (int i = 0; d != SC_PRODUCT && i < points; i++) {
+            if (snr[i] >= cross[d]) {
+                printf(", edge blocks BER %.2e at %.2f dB", edge[d][i], snr[i]);
+                break;
+            }
+        }
+        printf("\n");
+    }
+    met = opt.use[SC_MODEL] && opt.use[SC_FLOAT] && !isnan(cross[SC_MODEL] - cross[SC_FLOAT]) &&
+          cross[SC_MODEL] - cross[SC_FLOAT] <= TARGET_GAP;
+    if (opt.use[SC_MODEL] && opt.use[SC_PRODUCT] && !isnan(cross[SC_PRODUCT] - cross[SC_MODEL]))
+        printf("ber: gain of the staircase model over the product model %.3f dB\n",
+               cross[SC_PRODUCT] - cross[SC_MODEL]);
+    if (!opt.use[SC_MODEL] || !opt.use[SC_FLOAT])
+        printf("ber: gap to floating point not measured, model and float must both run\n");
+    else if (isnan(cross[SC_MODEL] - cross[SC_FLOAT]))
+        printf("ber: gap to floating point unknown, widen the sweep\n");
+    else
+        printf("ber: gap to floating point %.3f dB (%s the %.1f dB target)\n",
+               cross[SC_MODEL] - cross[SC_FLOAT], met ? "within" : "over", TARGET_GAP);
+    printf("ber: wall time %ld s\n", (long)(time(NULL) - start));
+    return met ? 0 : 1;
+}
+
 int main(int argc, char **argv)
 {
     struct options opt;
@@ -383,6 +822,10 @@ int main(int argc, char **argv)
     int            decoders_given = 0;
     int            met = 1;
     time_t         start = time(NULL);
+
+    for (int i = 1; i < argc; i++)
+        if (strcmp(argv[i], "--staircase") == 0)
+            return staircase_main(argc, argv);
 
     memset(&opt, 0, sizeof opt);
     opt.cfg[1] = 4;
