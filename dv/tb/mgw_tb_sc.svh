@@ -639,8 +639,13 @@ class mgw_sc_env;
   endfunction
 
   // Discard everything in flight on a datapath reset
+  // A block or frame counts in FRAMES_IN only if its last write, 4 cycles after its last beat,
+  // comes no later than the edge that first samples rst_n low.
   function void datapath_reset();
-    foreach (items[i]) if (items[i].fate inside {SC_FILL, SC_KEPT}) items[i].fate = SC_RESET;
+    foreach (items[i]) begin
+      if (items[i].fate == SC_KEPT && rst_prev && items[i].t_last + 4 > cyc) completed--;
+      if (items[i].fate inside {SC_FILL, SC_KEPT}) items[i].fate = SC_RESET;
+    end
     filling = null;
     out_q.delete();
     model_q.delete();
@@ -747,7 +752,8 @@ class mgw_sc_env;
   endtask
 
   // Compare the counters and interrupt flags with the tallies since the baseline
-  task check_accounting();
+  // Across a datapath reset only the frame counters are predicted, so frames_only skips the rest
+  task check_accounting(bit frames_only = 0);
     longint unsigned        counters   [SC_COUNTERS];
     longint                 delta      [SC_COUNTERS];
     longint                 want       [SC_COUNTERS];
@@ -767,9 +773,13 @@ class mgw_sc_env;
     $display(
         "accounting: %0d complete, %0d out, %0d framing errors, %0d breaks, drops %0d flush, %0d mode, %0d egress",
         completed, results.size(), framing_errors, breaks, drops_flush, drops_mode, drops_egress);
-    for (int i = 0; i < SC_COUNTERS; i++)
+    for (int i = 0; i < SC_COUNTERS; i++) begin
+      if (frames_only && !(i inside {CNT_FRAMES_IN, CNT_DROP_SOF, CNT_DROP_DECODE, CNT_FRAMING_ERR,
+                                     CNT_FRAMES_OUT, CNT_UNCORR, CNT_CHAIN_BREAKS, CNT_DROP_EGRESS}))
+        continue;
       if (i != CNT_ENC_FRAMES && i != CNT_ENC_FRAMING_ERR && delta[i] != want[i])
         fail($sformatf("accounting: counter %0d rose by %0d, expected %0d", i, delta[i], want[i]));
+    end
 
     // Check the interrupt bits that the tallies decide
     apb.read(12'h030, irq_status);

@@ -610,27 +610,38 @@ class mgw_sc_tests;
     int              first;
     env.watchdog = 30000;
 
-    // Reset the datapath in mid-chain and start a block in the first cycle after
-    channel_chain(20, noisy_snr(), blocks, "before rst_n");
-    fork
-      begin
-        fork
-          send_all(blocks);
-          repeat (14 * 32 + 10) @(posedge vif.clk);
-        join_any
-        disable fork;
-      end
-    join
-    env.src.idle();
-    $display("%s: rst_n in mid-chain after %0d blocks out", name, env.results.size());
-    top.pulse_rst_n(4);
-    blocks.delete();
-    channel_chain(10, noisy_snr(), blocks, "after rst_n");
-    first = env.items.size();
-    send_all(blocks);
-    if (env.items[first].seq != 0 || env.items[first].t0 != env.reset_release + 1)
-      fail("the block after rst_n was not accepted in the first cycle with seq 0");
+    // Reset the datapath at a random point of a chain, its flush or its output, and start a
+    // block in the first cycle after
+    for (int round = 0; round < 3; round++) begin
+      int cut = $urandom_range(1100, 100);
+      int pulse;
+      blocks.delete();
+      channel_chain(20, noisy_snr(), blocks, "before rst_n");
+      foreach (blocks[i]) spread(blocks, i, $urandom_range(8, 0));
+      fork
+        begin
+          fork
+            send_all(blocks);
+          join_none
+          repeat (cut) @(posedge vif.clk);
+          disable fork;
+        end
+      join
+      env.src.idle();
+      pulse = $urandom_range(6, 1);
+      $display(
+          "%s: rst_n low for %0d cycles from cycle %0d, %0d cycles into a chain, %0d blocks out",
+          name, pulse, env.cyc + 2, cut, env.results.size());
+      top.pulse_rst_n(pulse);
+      blocks.delete();
+      channel_chain(10, noisy_snr(), blocks, "after rst_n");
+      first = env.items.size();
+      send_all(blocks);
+      if (env.items[first].seq != 0 || env.items[first].t0 != env.reset_release + 1)
+        fail("the block after rst_n was not accepted in the first cycle with seq 0");
+    end
     env.drain(100);
+    env.check_accounting(1);
 
     // Reset the register file in mid-chain, read CTRL in the first cycle after, and keep sending
     // Counters restart at presetn, so this part is checked by the scoreboard alone.
