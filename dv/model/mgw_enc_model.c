@@ -179,7 +179,7 @@ static void enc_sc_row(const char *previous, int row, const char *info_row, char
         code_row[c] = (char)word[SC_ROWS + c];
 }
 
-/* Blocks are row-major, one bit a byte: previous and code 128 x 128, info 128 x 111 */
+/* Take row-major blocks of one bit a byte, 128 x 128 for previous and code, 128 x 111 for info */
 void mgw_enc_sc_block(const char *previous, const char *info, char *code)
 {
     enc_init();

@@ -542,7 +542,7 @@ class mgw_enc_sc_tests;
     return differ;
   endfunction
 
-  // Encode a chain with cut blocks and decode it noise-free: every block must come back exact
+  // Encode a chain with cut blocks and decode it noise-free, expecting every block back exact
   task test_decode();
     mgw_enc_frame frames[$];
     mgw_enc_frame frame;
@@ -552,7 +552,7 @@ class mgw_enc_sc_tests;
     set_decoder();
     first = enc.seen.size();
 
-    // Blocks 0 to 13: tlast on beat 10 of block 5, block 8 cut at beat 16, no tlast on block 11
+    // Cut blocks 5, 8 and 11 of fourteen by tlast on beat 10, a start of frame and a missing tlast
     for (int i = 0; i < 14; i++) begin
       case (i)
         5: frame = early_tlast(10, ENC_SC_BEATS);

@@ -58,7 +58,7 @@ class mgw_rx_frame;
   longint        done_at = -1;
   mgw_rx_expect  record;
 
-  // Staircase block: its LLRs and the step it starts
+  // Staircase block with its LLRs and step
   bit            block = 0;
   byte           llr[];
   longint        step_at = -1;
@@ -244,7 +244,7 @@ class mgw_rx_checker;
   int                  reads_free_at_edge = 0;
   int                  reads_busy_at_edge = 0;
 
-  // Staircase blocks: demapper framing, chain and flush
+  // Staircase framing, chain and flush
   bit                  dm_stair_shadow = 0;
   bit                  dm_stair_active = 0;
   bit                  group_blocks = 0;
@@ -781,7 +781,7 @@ class mgw_rx_checker;
       last_block_start = t;
     end
 
-    // Complete blocks: a block in a product mode ends with tlast on beat 31 and is aborted
+    // Complete blocks, aborting those taken in a product mode at their tlast on beat 31
     while (fill_q.size() > 0 && fill_q[0].fill_end >= 0 && fill_q[0].fill_end <= t) begin
       mgw_rx_frame frame = fill_q.pop_front();
       int          model_cfg[24];
