@@ -31,7 +31,7 @@ module mgw_enc (
   wire product_last;
   wire [1:0] product_errors;
   wire product_frame;
-  wire product_idle;
+  wire product_drained;
 
   wire stair_ready;
   wire stair_valid;
@@ -39,7 +39,7 @@ module mgw_enc (
   wire stair_first;
   wire stair_last;
   wire [1:0] stair_errors;
-  wire stair_idle;
+  wire stair_drained;
 
   // Hold the input while the previous mode's frames leave
   wire draining = (out_mode_reg != mode_reg);
@@ -56,6 +56,8 @@ module mgw_enc (
   assign s_axis_enc_tready = ready;
 
   // Switch the modes
+  // The output passes to the new path as the old path's last beat is taken, so that the first beat
+  // of the new mode waits no longer than it would behind a beat of its own mode.
   always @(posedge clk) begin
     if (!rst_n) begin
       mode_reg <= 1'b0;
@@ -64,7 +66,7 @@ module mgw_enc (
       if (take && sof) begin
         mode_reg <= enc_stair;
       end
-      if (draining && (out_mode_reg ? stair_idle : product_idle)) begin
+      if (draining && (out_mode_reg ? stair_drained : product_drained)) begin
         out_mode_reg <= mode_reg;
       end
     end
@@ -86,7 +88,7 @@ module mgw_enc (
       .m_axis_enc_tlast  (product_last),
       .ev_enc_frame      (product_frame),
       .ev_enc_framing_err(product_errors),
-      .idle              (product_idle)
+      .drained           (product_drained)
   );
 
   mgw_enc_stair u_stair (
@@ -105,7 +107,7 @@ module mgw_enc (
       .m_sof         (stair_first),
       .m_last        (stair_last),
       .ev_framing_err(stair_errors),
-      .idle          (stair_idle)
+      .drained       (stair_drained)
   );
 
   // Show the path on the output

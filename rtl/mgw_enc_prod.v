@@ -18,7 +18,7 @@ module mgw_enc_prod (
     output                      m_axis_enc_tlast,
     output                      ev_enc_frame,
     output [               1:0] ev_enc_framing_err,
-    output                      idle
+    output                      drained
 );
 
   localparam integer N = `MGW_N;
@@ -305,7 +305,7 @@ module mgw_enc_prod (
   assign m_axis_enc_tuser = out_first_reg;
   assign m_axis_enc_tlast = out_last_reg;
   assign ev_enc_frame = out_valid_reg && m_axis_enc_tready && out_last_reg;
-  assign idle = !hold_valid_reg && !fill_valid_reg && !load_valid_reg && !code_valid_reg &&
-      !out_valid_reg;
+  assign drained = !hold_valid_reg && !fill_valid_reg && !load_valid_reg && !code_valid_reg &&
+      (!out_valid_reg || m_axis_enc_tready);
 
 endmodule

@@ -18,7 +18,7 @@ module mgw_enc_stair (
     output                      m_sof,
     output                      m_last,
     output [               1:0] ev_framing_err,
-    output                      idle
+    output                      drained
 );
 
   localparam integer N = `MGW_N;
@@ -379,7 +379,7 @@ module mgw_enc_stair (
   assign m_data = out_data_reg;
   assign m_sof = out_first_reg;
   assign m_last = out_last_reg;
-  assign idle = !hold_valid_reg && !fill_valid_reg && !in_valid_reg && !load_valid_reg &&
-      !out_valid_reg && !write_pending_reg;
+  assign drained = !hold_valid_reg && !fill_valid_reg && !in_valid_reg && !load_valid_reg &&
+      (!out_valid_reg || m_ready);
 
 endmodule

@@ -428,10 +428,10 @@ module mgw_enc_mode_chk (
     input mode,
     input out_mode,
     input product_ready,
-    input product_idle,
+    input product_drained,
     input product_valid,
     input stair_ready,
-    input stair_idle,
+    input stair_drained,
     input stair_valid,
     input [1:0] ev_enc_framing_err
 );
@@ -440,13 +440,13 @@ module mgw_enc_mode_chk (
   a_change_into_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       take && sof && enc_stair != mode |->
-      (enc_stair ? stair_idle && stair_ready : product_idle && product_ready))
+      (enc_stair ? stair_drained && stair_ready : product_drained && product_ready))
   else $error("encoder mode changed into a path that still held a frame");
 
   // Keep the path that is off the output empty until its turn
   a_waiting_path_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mode == out_mode |-> (out_mode ? product_idle : stair_idle))
+      mode == out_mode |-> (out_mode ? product_drained : stair_drained))
   else $error("encoder path off the output holds a frame outside a mode change");
 
   // Send from one path at a time
@@ -470,10 +470,10 @@ bind mgw_enc mgw_enc_mode_chk u_enc_mode_chk (
     .mode              (mode_reg),
     .out_mode          (out_mode_reg),
     .product_ready     (product_ready),
-    .product_idle      (product_idle),
+    .product_drained      (product_drained),
     .product_valid     (product_valid),
     .stair_ready       (stair_ready),
-    .stair_idle        (stair_idle),
+    .stair_drained        (stair_drained),
     .stair_valid       (stair_valid),
     .ev_enc_framing_err(ev_enc_framing_err)
 );

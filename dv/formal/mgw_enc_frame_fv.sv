@@ -108,7 +108,7 @@ module mgw_enc_frame_fv (
       .m_axis_enc_tlast  (m_axis_enc_tlast),
       .ev_enc_frame      (ev_enc_frame),
       .ev_enc_framing_err(ev_enc_framing_err),
-      .idle              ()
+      .drained           ()
   );
 
   always_ff @(posedge clk) started <= 1'b1;

@@ -26,7 +26,7 @@ module mgw_enc_stair_fv (
   logic m_sof;
   logic m_last;
   logic [1:0] ev_framing_err;
-  logic idle;
+  logic drained;
   logic [`MGW_ENC_OUT_W-1:0] m_data;
 
   mgw_enc_stair u_stair (
@@ -45,7 +45,7 @@ module mgw_enc_stair_fv (
       .m_sof         (m_sof),
       .m_last        (m_last),
       .ev_framing_err(ev_framing_err),
-      .idle          (idle)
+      .drained       (drained)
   );
 
   // Give the store one access a cycle, and write each tile row before its rows can change
