@@ -26,9 +26,6 @@ module mgw_sc_port_chk (
     input wire         pslverr
 );
 
-  localparam int MODE_PRODUCT = 0;
-  localparam int MODE_STAIR = 1;
-
   // Mode bits of the register file
   bit     shadow_stair;
   bit     active_stair;

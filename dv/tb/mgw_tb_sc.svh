@@ -699,7 +699,7 @@ class mgw_sc_env;
     repeat (2) @(posedge vif.clk);
   endtask
 
-  // Send one block of LLRs in A6 order (llr[r*128 + c]), or of input bits in the hard build
+  // Send one block of LLRs (llr[r*128 + c]), or of input bits in the hard build
   task send_block(byte llr[], int gap = 0, string label = "block");
     mgw_frame block = new();
     block.beats      = `MGW_SC_BEATS;

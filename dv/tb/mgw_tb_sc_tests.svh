@@ -194,7 +194,7 @@ class mgw_sc_tests;
     wait_cycle(env.flush_end);
   endtask
 
-  // Drain and check everything since the baseline; expected_out < 0 leaves the count to the model
+  // Drain and check everything since the baseline. A negative expected_out leaves the count alone.
   task finish(int expected_out);
     env.drain();
     env.check_accounting();
