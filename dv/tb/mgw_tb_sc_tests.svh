@@ -396,7 +396,17 @@ class mgw_sc_tests;
     longint flush_end;
     env.watchdog = 15000;
 
+    // Take beat 31 at t0 + 39 in every other block, so that steps come 48 and 32 cycles apart
+    channel_chain(6, noisy_snr(), blocks, "slow beat 31");
+    foreach (blocks[i]) begin
+      blocks[i].idle_after[30] = i % 2 ? `MGW_SC_GAP : 0;
+      blocks[i].gap_before = i % 2 ? `MGW_SC_GAP : 0;
+    end
+    send_all(blocks);
+    wait_break(0);
+
     // Keep a chain alive with a start exactly 40 cycles after the last one
+    blocks.delete();
     channel_chain(4, noisy_snr(), blocks, "edges");
     foreach (blocks[i]) blocks[i].gap_before = i > 0 ? `MGW_SC_GAP : 0;
     send_all(blocks);
@@ -406,7 +416,7 @@ class mgw_sc_tests;
     channel_chain(1, noisy_snr(), blocks, "late");
     blocks[0].gap_before = `MGW_SC_GAP + 1;
     send_all(blocks);
-    if (env.breaks != 1 || env.drops_flush != 1)
+    if (env.breaks != 2 || env.drops_flush != 1)
       fail("start at t0_e + 41 not dropped by the flush");
 
     // Probe F - 1 with a lone start of frame, then start a chain at F
@@ -420,7 +430,7 @@ class mgw_sc_tests;
     env.src.send(probe);
     send_all(blocks);
     if (env.drops_flush != 2) fail("start of frame at F - 1 not dropped");
-    finish(4 + 3);
+    finish(6 + 4 + 3);
   endtask
 
   // A chain of one block leaves with its channel signs, no decode and the uncorrectable flag
