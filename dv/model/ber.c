@@ -376,6 +376,10 @@ static void parse_iter_list(const char *text, int *cfg, int first, int later)
 }
 
 /* Staircase mode */
+/* Leave out two blocks at each end of a chain, because the end blocks lie in one component code
+   and their neighbours pick up a few of their errors */
+#define SC_EDGE 2
+
 enum { SC_MODEL, SC_FLOAT, SC_IBDD, SC_GENIE, SC_PRODUCT, SC_COUNT };
 
 static const char *sc_name[SC_COUNT] = {"model", "float", "iBDD", "genie iBDD", "product model"};
@@ -433,7 +437,7 @@ static double sc_counted_bits(const struct sc_options *opt)
     for (int c = 0; c < sc_chains(opt); c++) {
         int length = sc_chain_length(opt, c);
 
-        blocks += length > 2 ? length - 2 : 0;
+        blocks += length > 2 * SC_EDGE ? length - 2 * SC_EDGE : 0;
     }
     return blocks * MGW_SC_INFO_BITS;
 }
@@ -490,6 +494,11 @@ static void sc_make_chain(const struct sc_options *opt, double snr, int chain, i
     }
 }
 
+static int sc_edge(int block, int length)
+{
+    return block < SC_EDGE || block >= length - SC_EDGE;
+}
+
 /* Add a block's information-bit errors to the tally */
 static void sc_count(struct sc_tally *out, int decoder, const char *info, const char *bits, int stride,
                      int edge)
@@ -533,7 +542,7 @@ static void sc_run_model(const struct sc_options *opt, int length, const struct 
             if (popped >= length || res[19] != popped)
                 sc_fail("model finished a block out of order");
             sc_count(out, SC_MODEL, buf->info + (size_t)popped * MGW_SC_INFO_BITS, info, MGW_SC_K,
-                     popped == 0 || popped == length - 1);
+                     sc_edge(popped, length));
             popped++;
         }
     }
@@ -569,7 +578,7 @@ static void sc_run_chains(const struct sc_options *opt, double snr, int job, str
             mgw_sc_float_decode(algorithm[d], opt->cfg, length, buf.llr, buf.code, buf.decided);
             for (int j = 0; j < length; j++)
                 sc_count(out, d, buf.info + (size_t)j * MGW_SC_INFO_BITS,
-                         buf.decided + (size_t)j * MGW_SC_BITS, MGW_SC_N, j == 0 || j == length - 1);
+                         buf.decided + (size_t)j * MGW_SC_BITS, MGW_SC_N, sc_edge(j, length));
         }
     }
     free(buf.info);
@@ -703,7 +712,7 @@ static int staircase_main(int argc, char **argv)
         } else
             sc_usage();
     }
-    if (opt.jobs < 1 || opt.jobs > 64 || opt.blocks < 1 || opt.chain < 3 || opt.frames < 1 ||
+    if (opt.jobs < 1 || opt.jobs > 64 || opt.blocks < 1 || opt.chain <= 2 * SC_EDGE || opt.frames < 1 ||
         opt.kind < 0 || opt.kind > 1 || opt.cfg[1] < 1 || opt.cfg[1] > 4 || opt.cfg[2] < 0 ||
         opt.cfg[2] > 4 || opt.cfg[4] < 1 || opt.snr_step <= 0)
         sc_usage();
@@ -715,12 +724,14 @@ static int staircase_main(int argc, char **argv)
     for (int i = 5; i < 9; i++)
         opt.cfg[i] = mgw_reduce_msb3(opt.cfg[i]);
     counted = sc_counted_bits(&opt);
+    if (counted <= 0)
+        sc_usage();
 
     mgw_init();
     printf("ber: staircase mode, %s channel, %d blocks a point in chains of %d, %d jobs\n",
            opt.kind ? "PM-16QAM" : "BI-AWGN", opt.blocks, opt.chain, opt.jobs);
-    printf("ber: the first and last block of every chain are not counted (%.0f of %d blocks counted)\n",
-           counted / MGW_SC_INFO_BITS, opt.blocks);
+    printf("ber: %d blocks at each end of a chain are not counted (%.0f of %d blocks counted)\n",
+           SC_EDGE, counted / MGW_SC_INFO_BITS, opt.blocks);
     printf("ber: decodes %d, window %d, scale 0x%02X, weights %d %d %d %d, thresholds %d %d %d %d\n",
            opt.cfg[1], opt.cfg[2], opt.cfg[4], opt.cfg[5], opt.cfg[6], opt.cfg[7], opt.cfg[8],
            opt.cfg[9], opt.cfg[10], opt.cfg[11], opt.cfg[12]);
