@@ -2,6 +2,8 @@
 #ifndef MGW_MODEL_H
 #define MGW_MODEL_H
 
+#include <stdint.h>
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -27,6 +29,13 @@ unsigned mgw_enc_model_generator(void);
 void mgw_enc_model_line(const char *info, char *word);
 void mgw_enc_model_frame(const char *info, char *code);
 void mgw_enc_model_awgn(const char *code, int snr_cdb, int seed, char *llr);
+
+/* Staircase encoder: blocks of 128 x 128 code bits and 128 x 111 information bits, one bit a
+   byte; previous is NULL for the zero block that starts a chain */
+void mgw_enc_sc_block(const char *previous, const char *info, char *code);
+void mgw_enc_sc_chain(int blocks, const char *info, char *code);
+void mgw_enc_sc_block_packed(const uint32_t *previous, const uint32_t *info, uint32_t *code);
+void mgw_enc_sc_awgn(const char *code, int snr_cdb, int seed, char *llr);
 
 #ifdef __cplusplus
 }
