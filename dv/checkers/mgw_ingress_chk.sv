@@ -318,6 +318,10 @@ module mgw_ingress_chk (
       fill_done
   ) || $past(
       sc_done, 3
+  ) && $past(
+      rst_n, 2
+  ) && $past(
+      rst_n, 3
   )))
   else $error("ev_frame_in not in the RAM write cycle of stripe 15");
 
