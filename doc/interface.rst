@@ -1156,6 +1156,133 @@ high, and a start of frame in that cycle is accepted. A receiver of
 without ``tlast``, followed by a beat with ``tuser[0]`` high, and must
 discard the unfinished frame.
 
+Encoder staircase mode
+~~~~~~~~~~~~~~~~~~~~~~
+
+In the staircase mode the encoder turns 32 beats of information rows into
+one 128 x 128 block ``B_j`` of the staircase code that the decoder takes in
+its own staircase mode. Each block is encoded against the block before it,
+so the blocks you send form a chain. You select the mode with ENC_CTRL bit
+0. The encoder samples the bit on every start of frame it accepts, and the
+frame that starts there is encoded in the mode the bit selects.
+
+Input beat ``k`` (0 to 31) carries information rows ``4k`` to ``4k+3`` of
+the block, row ``4k+i`` in ``s_axis_enc_tdata[111i+110:111i]`` with column
+``c`` at bit ``111i+c``. Bits 477 to 444 are ignored. Beat 0 has
+``tuser[0]`` high and beat 31 has ``tlast`` high.
+
+Output beat ``k`` (0 to 31) carries coded rows ``4k`` to ``4k+3``, row
+``4k+i`` in ``m_axis_enc_tdata[128i+127:128i]`` with column ``c`` at bit
+``128i+c``. This is the layout of ``s_axis_llr_tdata`` in the hard build's
+staircase mode, so an output beat can be sent to a hard-build decoder as it
+is. ``tuser[0]`` is high on beat 0 only and ``tlast`` on beat 31 only.
+
+Columns 0 to 110 of a coded row are the row's information bits, columns 111
+to 126 its BCH parity and column 127 its overall parity. Row ``r`` of
+``B_j`` is chosen so that the 256 bits ``B_{j-1}[q][r]`` (position ``q``,
+0 to 127) followed by ``B_j[r][c]`` (position ``128+c``) form a codeword of
+the component code of the product code, with the same bit order. Column
+``r`` of the block before therefore takes the place of the first 128
+information bits.
+
+The first block after ``rst_n`` and the first block after every change into
+the staircase mode are encoded against a zero block (``B_{j-1} = 0``), and
+each of them starts a new chain. A block that a framing error cuts short
+stays in the chain, and the next block is encoded against it.
+
+Encoder staircase timing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``m_axis_enc_tready`` high, the output beat that carries the rows of an
+input beat accepted in cycle ``t`` is valid in cycle ``t + 3``
+(``MGW_ENC_LAT_S``), for every beat of every block. The mode has no parity
+beats, so for blocks without framing errors and with ``m_axis_enc_tready``
+high ``s_axis_enc_tready`` never falls. Blocks sent back to back leave at
+one block every 32 cycles.
+
+Backpressure works as in the product mode. The encoder holds a beat
+accepted in a cycle in which ``m_axis_enc_tvalid`` is high and
+``m_axis_enc_tready`` is low, and ``s_axis_enc_tready`` is then low from
+the next cycle up to and including the next cycle in which
+``m_axis_enc_tready`` is high. With ``m_axis_enc_tready`` high,
+``s_axis_enc_tready`` is low for the cycles in which the encoder sends the
+zero rows of a cut block:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Accepted beat
+     - Cycles with ``s_axis_enc_tready`` low
+   * - Beat ``k`` (0 to 30) with ``tlast``, which ends the block early
+     - ``31 - k``
+   * - Start of frame that cuts a block at beat ``b``
+     - ``33 - b``, or ``64 - b`` if it also carries ``tlast``
+
+Encoder staircase framing
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A block has no idle allowance at the encoder, and the input may pause for
+any number of cycles inside a block. Every block that starts is completed
+to 32 output beats. Rows that a cut block lacks are sent as zero
+information rows, encoded like any other row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event on an accepted beat
+     - Outcome
+   * - Start of frame outside a block
+     - Beat 0 of a new block.
+   * - Beat without start of frame outside a block
+     - Discarded without a count.
+   * - ``tlast`` on beat 31
+     - The block's information is complete.
+   * - ``tlast`` on beat 0 to 30
+     - Framing error. The beat is encoded, the rows after it are zero, and
+       later beats are discarded until the next start of frame.
+   * - No ``tlast`` on beat 31
+     - Framing error. The block is complete, and later beats are discarded
+       until the next start of frame.
+   * - Start of frame on beat 1 to 31 of a block in progress
+     - Framing error for the block in progress, whose missing rows are zero.
+       The beat is held, ``s_axis_enc_tready`` stays low until the cut
+       block's last beat has been encoded, and the held beat is then beat 0
+       of the next block.
+
+ENC_FRAMING_ERR counts each framing error and IRQ_STATUS bit 4 is set, as
+in the product mode. ENC_FRAMES counts the blocks whose beat 31 was
+accepted on ``m_axis_enc``.
+
+Encoder mode changes
+~~~~~~~~~~~~~~~~~~~~
+
+A mode change is a start of frame accepted while ENC_CTRL bit 0 differs
+from the mode of the frame before. If a frame of the old mode is in
+progress, the start of frame cuts it as that mode's framing rules say, so it
+is completed with zero rows and counts as a framing error. The beat itself is
+beat 0 of the first frame of the new mode. ``s_axis_enc_tready`` is then low
+from the next cycle up to and including the cycle in which the last beat of
+the old mode is accepted on ``m_axis_enc``, and for at least one cycle, so
+frames of the two modes never mix on the output. The first beat of the new
+mode is valid in the cycle after that, or ``MGW_ENC_LAT`` or
+``MGW_ENC_LAT_S`` cycles after it was accepted if that is later. After
+``rst_n`` the encoder is in the product mode.
+
+Encoder block store
+~~~~~~~~~~~~~~~~~~~
+
+The encoder keeps the block before in a store of eight RAM macros
+(fakeram7_64x256), whatever the build. A block is cut into 8 x 8 tiles of
+16 x 16 bits, and tile ``(r, c)`` of a block with slot ``s`` (0 or 1, the
+slots alternate from block to block) is placed in bank ``(r + c) mod 8`` at
+address ``8s + r``. The encoder writes each tile row once its 16 coded rows
+are registered and reads a tile column at the first beat of the four that
+need it, so each bank sees at most one access a cycle. Tile ``(7, 0)`` is
+needed by the next block's first beat before it can be written, so the
+encoder keeps its information bits in registers and forwards them. The
+store needs no reset, because the first block of every chain reads none of
+it.
+
 Configuration
 -------------
 
@@ -1678,6 +1805,19 @@ has ``tuser[0]`` high and beat 127 has ``tlast`` high. Frames 1 and 2 start
 inside symbols of group beats 85 and 170, so the input beat that completes a
 frame's first LLR beat is group beat 0, 86 or 171.
 
+DM_CTRL bit 4 selects the staircase framing instead. The field is a
+shadow register like the table. A commit applies it at the next group start,
+and the group that applies it uses it from its first LLR beat. In the
+staircase framing each group's 384 LLR beats leave as 12 blocks of 32 beats.
+Block ``b`` (0 to 11) of a group carries the group's LLRs ``16,384b`` to
+``16,384b + 16,383`` in the same beat order, with ``tuser[0]`` high on its
+beat 0 and ``tlast`` high on its beat 31. The group's first beat is always
+beat 0 of a block, so a system commit reaches the decoder at block 0 of the
+group that applied it. You should set DM_CTRL bit 4 in the system commit
+that sets the decoder's staircase mode (CTRL bit 3), so that the new framing
+and the decoder's new mode start at the same group. The decoder then drops
+frames and blocks until it is empty, as `Modes`_ describes.
+
 Every symbol of a demapped group leaves exactly once and in order.
 ``m_axis_llr`` follows AXI4-Stream rules, and backpressure on it stalls the
 demapper and then ``s_axis_sym``. ``mgw_top`` never applies backpressure
@@ -1876,7 +2016,7 @@ shadow values.
      - DM_CTRL
      - RW
      - 0
-     - [3:0] output shift ``sh``
+     - [3:0] output shift ``sh``, [4] staircase framing
    * - 0x00C
      - DM_COMMIT
      - W, R
