@@ -8,7 +8,10 @@ Each row below is a fault they could show, with the change made and the test
 or run that covers it. A second reading of the plan against the requirements
 added rows 9 to 13, and working the encoder's interface and framing
 through in the same way, as its specification and RTL were written, added
-rows 14 to 16.
+rows 14 to 16. Each later feature was reviewed the same way before its
+design work: the 4D demapper (rows 17 to 21), the six-iteration mode (rows
+22 to 25), the frame-store networks (rows 26 to 28) and the staircase-code
+mode (rows 29 to 34).
 
 .. list-table::
    :header-rows: 1
@@ -320,3 +323,79 @@ six-iteration mode and ``rst_n`` in mid-traffic.
        word. The product modes set every bit from the stripe.
      - The rotator cases of ``make unit-fbuf`` (both directions, level-8
        bits equal, random, and set or clear in one word alone)
+   * - 29
+     - The encoder is fed blocks 0 to 9 with ``tlast`` on beat 10 of block
+       5. Restarting the chain from a zero block after the framing error
+       encodes ``B_6`` against zeros instead of the completed ``B_5``, so
+       the decoder, seeing ten well-framed blocks in one chain, fails every
+       codeword of pair 6, and the hard build miscorrects about a quarter
+       of them.
+     - high
+     - A cut block is completed with zero information rows and stays in the
+       chain. The encoder restarts from a zero block only after ``rst_n``
+       or a mode change.
+     - ``enc_sc_cut`` (every row of ``[B_{j-1}^T | B_j]`` a codeword across
+       early ``tlast``, a start of frame inside a block and a missing
+       ``tlast``), ``enc_sc_decode`` (encoder to decoder across a cut,
+       output exact)
+   * - 30
+     - After ``rst_n``, block 0 and then an aborted block 1: pair 0 is
+       skipped at the chain start and pair 1 has no ``B_1``, so nothing
+       writes the state of ``B_0`` and its copy sends stale decisions with
+       no flag.
+     - high
+     - A block that no decode writes gets a forced-failure write of its
+       half (``h`` the channel sign, ``f = 0``) in the slot of its next
+       pair's first decode, and its status reports no decode and the
+       uncorrectable flag.
+     - ``sc_single_block`` (chains of one block ended by an abort and by a
+       timeout, both builds), the forced-slot checks of the lane and
+       scheduler checkers
+   * - 31
+     - The largest idle allowance that meets 448 cycles (``G_S = 19``)
+       leaves about 58 cycles of egress stall tolerance. Egress sends at the
+       input's own rate when blocks come back to back, so a stall is never
+       made up, and two stalls of 100 cycles far apart drop two blocks.
+     - medium
+     - ``G_S = 8``, set from the stall budget, and ``LAT_S = 348`` from the
+       real path. The specification states the cumulative tolerance (155
+       cycles with blocks back to back) and that a backlog drains only
+       through input gaps.
+     - ``sc_egress_stall`` (stalls within the tolerance with recovery, and
+       past it with drops counted and order kept, both builds)
+   * - 32
+     - A three-error row in pair ``j + 1``'s last decode (two errors in
+       column ``r`` of ``B_j``, one in ``B_{j+1}``) miscorrects two other
+       bits of ``B_j`` and reports success. Every decode of pairs ``j`` and
+       ``j + 1`` succeeded, so ``B_j`` leaves with four wrong bits and no
+       flag.
+     - medium
+     - The egress copies check every row codeword of pair ``j`` by
+       accumulating syndromes and parity over the copies of ``B_{j-1}``
+       and ``B_j``, and a failure sets the uncorrectable flag.
+     - ``sc_row_check`` (a directed last-decode miscorrection), random
+       chains near the threshold in every ``sc_*`` test against the model's
+       flag, and the model check against galois
+   * - 33
+     - Encoder: beat 31 of ``B_4`` in cycle ``c`` and beat 0 of ``B_5`` in
+       ``c + 1``. Rows 0 to 3 of ``B_5`` need columns 0 to 3 of ``B_4``
+       including its rows 124 to 127, which reach the encoder store too late
+       for a 3-cycle latency, so the encoder would stall about 4 cycles a
+       block (242.6 Gb/s against 250.7).
+     - low
+     - The encoder forwards the last tile row of a block from its registers,
+       so the mode keeps the 3-cycle latency.
+     - ``enc_sc_throughput`` (back-to-back blocks, ``s_axis_enc_tready``
+       never low, 3 cycles for every beat), ``formal-enc_stair``
+   * - 34
+     - Copying ``B_{k-6}`` during step ``k`` reads it while its last
+       write-back (``T_k + 40`` to ``T_k + 47``) is still landing in the
+       same state store, so a copy or an assertion built from that reading
+       takes decisions before they are final and collides with the
+       write-back.
+     - low
+     - The copy window is stated once, ``[T_{j+6} + 48, T_{j+8} + 32)``,
+       and the copy reads tile row ``s`` of ``B_j`` in ``T_{j+6} + 48 + 2s``.
+     - ``a_copy_time`` and ``a_copy_final`` in the scheduler checker,
+       ``formal-sched`` (no write to a block once its copy is near), and
+       the group one-user rule of the frame-store checker
