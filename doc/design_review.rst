@@ -322,7 +322,9 @@ six-iteration mode and ``rst_n`` in mid-traffic.
      - The last level of the rotator (level 8) takes one select bit per
        word. The product modes set every bit from the stripe.
      - The rotator cases of ``make unit-fbuf`` (both directions, level-8
-       bits equal, random, and set or clear in one word alone)
+       bits equal, random, and set or clear in one word alone), the
+       staircase parts of ``make unit-fbuf`` and ``make unit-ingress``
+       (every tile row of both halves and slots), ``formal-fbuf_skew``
    * - 29
      - The encoder is fed blocks 0 to 9 with ``tlast`` on beat 10 of block
        5. Restarting the chain from a zero block after the framing error
