@@ -86,7 +86,10 @@ module mgw_eg_stair_check (
   localparam [SYM_W*TILE-1:0] COLUMN_S3 = column_taps(3);
 
   // Two banks of column sums, {parity, S3, S1} per codeword
-  reg [BANK_W-1:0] sums_reg[0:1];
+  // They are separate vectors rather than an array, because every sum of a bank updates at once
+  // and synthesis must not take the banks for a memory.
+  reg [BANK_W-1:0] even_sums_reg;
+  reg [BANK_W-1:0] odd_sums_reg;
   reg [TILE*PART_W-1:0] check_reg;
   reg check_valid_reg;
   reg bad_valid_reg;
@@ -94,9 +97,9 @@ module mgw_eg_stair_check (
 
   wire [BANK_W-1:0] sums_next;
   wire [TILE*PART_W-1:0] check_next;
-  wire [BANK_W-1:0] other_bank = sums_reg[!bank];
+  wire [BANK_W-1:0] other_bank = bank ? even_sums_reg : odd_sums_reg;
   wire [TILE*PART_W-1:0] other_part = other_bank[tile_row*TILE*PART_W+:TILE*PART_W];
-  wire [BANK_W-1:0] own_bank = sums_reg[bank];
+  wire [BANK_W-1:0] own_bank = bank ? odd_sums_reg : even_sums_reg;
   wire first_row = (tile_row == 3'd0);
 
   genvar r;
@@ -156,8 +159,11 @@ module mgw_eg_stair_check (
 
   // Update the bank of this block's copy
   always @(posedge clk) begin
-    if (tile_valid) begin
-      sums_reg[bank] <= sums_next;
+    if (tile_valid && !bank) begin
+      even_sums_reg <= sums_next;
+    end
+    if (tile_valid && bank) begin
+      odd_sums_reg <= sums_next;
     end
   end
 
