@@ -376,6 +376,7 @@ static void parse_iter_list(const char *text, int *cfg, int first, int later)
 }
 
 /* Staircase mode */
+
 /* Leave out two blocks at each end of a chain, because the end blocks lie in one component code
    and their neighbours pick up a few of their errors */
 #define SC_EDGE 2
@@ -429,7 +430,7 @@ static int sc_chain_length(const struct sc_options *opt, int chain)
     return left < opt->chain ? left : opt->chain;
 }
 
-/* Count the information bits counted by the run, edge blocks left out */
+/* Sum the counted information bits, edge blocks left out */
 static double sc_counted_bits(const struct sc_options *opt)
 {
     double blocks = 0;
@@ -655,10 +656,10 @@ static int staircase_main(int argc, char **argv)
     opt.blocks = 2000;
     opt.chain = 250;
     opt.frames = 500;
-    opt.jobs = 2;
+    opt.jobs = 6;
     opt.seed = 1;
-    opt.snr_first = 4.0;
-    opt.snr_last = 5.0;
+    opt.snr_first = 4.3;
+    opt.snr_last = 5.4;
     opt.snr_step = 0.05;
     for (int d = 0; d < SC_COUNT; d++)
         opt.use[d] = 1;
