@@ -778,6 +778,12 @@ class mgw_sc_tests;
     fork
       for (int i = 0; i < count; i++) begin
         int choice = $urandom_range(99, 0);
+
+        // Stall egress in bursts for the second half, which drops blocks at their copy
+        if (i == count / 2) begin
+          env.sink.mode      = SINK_BURSTS;
+          env.sink.burst_max = 60;
+        end
         spread(blocks, i, $urandom_range(8, 0));
         if (choice < 4) blocks[i].gap_before += $urandom_range(80, 9);
         else if (choice < 7)
@@ -798,7 +804,8 @@ class mgw_sc_tests;
     $display("%s: %0d blocks out, %0d breaks, %0d framing errors, drops %0d flush, %0d egress",
              name, env.results.size(), env.breaks, env.framing_errors, env.drops_flush,
              env.drops_egress);
-    if (env.breaks == 0 || env.framing_errors == 0) fail("no break or no framing error happened");
+    if (env.breaks == 0 || env.framing_errors == 0 || env.drops_egress == 0)
+      fail("no break, framing error or egress drop happened");
   endtask
 
   // Ties, zero LLRs and errors confined to the parity columns
