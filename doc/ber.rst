@@ -368,6 +368,254 @@ The six-iteration model loses 0.031 dB against the float decoder with the same s
 
 At the crossing the six-iteration model runs about 10.5 of its 12 half-iterations on average, because the rising weight schedule leaves the early stop open in every half.
 
+Staircase mode
+--------------
+
+In the staircase mode the program decodes long chains of 128 x 128 blocks instead of separate frames. Each chain carries random information, is encoded from B\ :sub:`-1` = 0 by the model's staircase encoder and is sent over the channel of the product modes at the rate 111/128. Every decoder below sees the same channel output:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decoder
+     - Description
+   * - model
+     - The bit-exact staircase model. The chain's blocks are quantized as in the product modes, pushed one at a time with the register settings under test, and the chain is ended with the flush.
+   * - float
+     - SABM-SR on unquantized LLRs on the same schedule. Pair p is decoded at steps p, p+2, p+4 and p+5 with w\ :sub:`d`, T\ :sub:`d` and the veto while d <= l, and weights and thresholds are converted to LLR units as in the product modes.
+   * - iBDD
+     - Iterative bounded-distance decoding of the hard decisions on the same schedule.
+   * - genie iBDD
+     - iBDD on the same schedule in which a genie rejects every miscorrection.
+   * - product model
+     - The bit-exact model in the four-iteration mode with the same registers, on the 500 product frames of the four-iteration measurement. Its crossing is the product code's threshold on the same channel.
+
+The requirement is that the model loses at most 0.2 dB against the float decoder at a post-FEC BER of 1e-4 on BI-AWGN, with 2,000 blocks (the information bits of about 500 frames) per point. The other decoders are baselines.
+
+Only the information bits of a block (columns 0 to 110) are counted. The first block of a chain lies only in pair 1 and the last block e only in pair e, so each is protected by a single component code. These blocks still had 30 to 100 errors each at 4.70 dB (float) and at 5.20 dB (genie iBDD), and blocks 1 and e-1 took a few errors from them. With only the end blocks left out, every curve flattened near 1e-6. The program therefore leaves the first two and the last two blocks of every chain out of the count and prints the BER of these edge blocks at the first point at or past each crossing. With chains of 250 blocks, 1,968 of the 2,000 blocks of a point are counted.
+
+Chain c of a run uses the ``--seed`` value plus c as its seed (seeds 1 to 8 by default). Its information bits are drawn before the noise, so every Eb/N0 point sees the same chains.
+
+Running the measurement
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Add ``--staircase`` to the program's options:
+
+.. code-block:: sh
+
+   make ber BUILD_DIR=<folder> JOBS=2 BER_ARGS="--staircase"
+   make ber BUILD_DIR=<folder> JOBS=2 BER_ARGS="--staircase --kind 1 --snr 7.80:8.90:0.05"
+
+The first line measures BI-AWGN and the second PM-16QAM. The program prints one line per point with the BER and the blocks (frames for the product model) with an information-bit error for each decoder, and the elapsed time. It ends with the crossings, the gain of the staircase model over the product model and the gap between the model and the float decoder. It exits with status 1 when the gap is over 0.2 dB or cannot be measured, also when the model or the float decoder is not selected. A decoder is dropped from later points once its BER falls below 1e-6. The other options of the product modes, except ``--defs``, are refused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Default
+     - Meaning
+   * - ``--blocks N``
+     - 2000
+     - blocks per point
+   * - ``--chain N``
+     - 250
+     - blocks per chain, at least 5
+   * - ``--frames N``
+     - 500
+     - product frames per point
+   * - ``--jobs N``
+     - 6
+     - worker processes, each decoding whole chains
+   * - ``--snr A:B:S``
+     - 4.30:5.40:0.05
+     - Eb/N0 sweep in dB
+   * - ``--kind K``, ``--seed N``
+     - 0, 1
+     - as in the product modes
+   * - ``--decoders LIST``
+     - all five
+     - any of ``model``, ``float``, ``ibdd``, ``genie``, ``product``
+   * - ``--iters N``, ``--window L``
+     - header values
+     - decodes per pair (1 to 4) and window (0 to 4)
+   * - ``--scale``, ``--weights W1,...,W4``, ``--thresh T1,...,T4``
+     - header values
+     - register settings, with scale and weights reduced to their three most significant one bits
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+The figures below were measured with the two commands above at the register reset values. Each run took about 2 minutes of wall time with two jobs at nice 10 on a shared 8-core machine (114 s for BI-AWGN and 129 s for PM-16QAM).
+
+.. list-table:: Post-FEC BER and blocks (product model: frames) with an error on BI-AWGN
+   :header-rows: 1
+
+   * - Eb/N0 (dB)
+     - model
+     - float
+     - iBDD
+     - genie iBDD
+     - product model
+   * - 4.30
+     - 3.22e-03, 1932
+     - 2.17e-03, 1879
+     - 1.53e-02, 1968
+     - 1.10e-02, 1968
+     - 2.92e-03, 477
+   * - 4.35
+     - 9.69e-04, 1534
+     - 5.62e-04, 1368
+     - 1.43e-02, 1968
+     - 9.98e-03, 1968
+     - 1.14e-03, 391
+   * - 4.40
+     - 1.62e-04, 685
+     - 9.38e-05, 516
+     - 1.33e-02, 1968
+     - 8.96e-03, 1968
+     - 3.18e-04, 219
+   * - 4.45
+     - 2.29e-05, 174
+     - 1.13e-05, 131
+     - 1.23e-02, 1968
+     - 7.90e-03, 1968
+     - 4.72e-05, 73
+   * - 4.50
+     - 2.61e-06, 32
+     - 1.61e-06, 22
+     - 1.12e-02, 1968
+     - 6.75e-03, 1968
+     - 2.66e-06, 12
+   * - 4.55
+     - 9.30e-07, 8
+     - 2.15e-07, 4
+     - 1.01e-02, 1968
+     - 5.51e-03, 1968
+     - 1.40e-07, 1
+   * - 4.60
+     - dropped
+     - dropped
+     - 8.88e-03, 1968
+     - 4.23e-03, 1968
+     - dropped
+   * - 4.70
+     -
+     -
+     - 6.34e-03, 1968
+     - 1.66e-03, 1947
+     -
+   * - 4.80
+     -
+     -
+     - 3.76e-03, 1966
+     - 3.19e-04, 1261
+     -
+   * - 4.85
+     -
+     -
+     - 2.43e-03, 1951
+     - 1.11e-04, 696
+     -
+   * - 4.90
+     -
+     -
+     - 1.37e-03, 1818
+     - 2.74e-05, 302
+     -
+   * - 4.95
+     -
+     -
+     - 5.98e-04, 1440
+     - 7.48e-06, 101
+     -
+   * - 5.00
+     -
+     -
+     - 2.00e-04, 824
+     - 2.11e-06, 32
+     -
+   * - 5.05
+     -
+     -
+     - 6.03e-05, 389
+     - 9.66e-07, 14
+     -
+   * - 5.10
+     -
+     -
+     - 1.38e-05, 143
+     - dropped
+     -
+   * - 5.20
+     -
+     -
+     - 3.58e-07, 7
+     -
+     -
+
+The points at 4.65, 4.75 and 5.15 dB are left out of the table. The product model's cells equal the model N=4 cells of the six-iteration measurement, because the frames and the settings are the same.
+
+.. list-table:: Eb/N0 at post-FEC BER 1e-4, staircase mode
+   :header-rows: 1
+
+   * - Decoder
+     - BI-AWGN (dB)
+     - PM-16QAM (dB)
+   * - model
+     - 4.412
+     - 7.947
+   * - float
+     - 4.398
+     - 7.931
+   * - iBDD
+     - 5.029
+     - 8.621
+   * - genie iBDD
+     - 4.854
+     - 8.435
+   * - product model
+     - 4.430
+     - 7.997
+   * - gap of the model to float
+     - 0.014
+     - 0.015
+
+The model loses 0.014 dB against the float decoder on BI-AWGN and meets the 0.2 dB target with a margin of 0.19 dB. It gains 0.62 dB over staircase iBDD and 0.44 dB over genie iBDD. With the same decodes per bit (four in each of its two pairs) the staircase code crosses 1e-4 only 0.018 dB before the product code on BI-AWGN and 0.05 dB before it on PM-16QAM. The four edge blocks of a chain had a BER of 5.7e-3 (model, 4.45 dB) and 6.5e-3 (float, 4.40 dB) at the first point past the crossings, so every chain break costs about 300 bit errors near the operating point.
+
+Register settings
+~~~~~~~~~~~~~~~~~
+
+The reset weights and thresholds were chosen for the product code. To check them in the staircase mode, the model and the float decoder were run from 4.30 to 4.60 dB with ``--decoders model,float`` and one setting changed at a time:
+
+.. list-table:: Eb/N0 at post-FEC BER 1e-4 with other settings (BI-AWGN)
+   :header-rows: 1
+
+   * - Setting
+     - model (dB)
+     - float (dB)
+     - gap (dB)
+   * - reset values
+     - 4.412
+     - 4.398
+     - 0.014
+   * - reset values, chains from seed 1001
+     - 4.414
+     - 4.405
+     - 0.010
+   * - w 4, 6, 8, 12 and T 6, 8, 10, 12
+     - 4.464
+     - 4.411
+     - 0.053
+   * - window 2
+     - 4.454
+     - 4.440
+     - 0.014
+   * - w 8, 8, 8, 8
+     - 4.420
+     - 4.408
+     - 0.012
+
+The rising schedule that the product search started from loses 0.05 dB, and a veto in the first two decodes only loses 0.04 dB. Flat weights of 8 are within 0.01 dB of the reset values, which is close to the difference between the two sets of chains. The reset values therefore suit the staircase mode, and the mode needs no settings of its own. Scale, iterations and the thresholds alone were not varied.
+
 Demapper loss
 -------------
 
