@@ -167,11 +167,12 @@ class mgw_sc_tests;
   // Put extra idle cycles between the starts of blocks index and index + 1, some after beats of
   // block index and the rest before block index + 1, so that starts stay within P of each other
   function void spread(ref mgw_frame blocks[$], input int index, input int extra);
-    int inner = $urandom_range(extra, 0);
-    blocks[index].idle_after = '{default: 0};
+    mgw_frame block = blocks[index];
+    int       inner = $urandom_range(extra, 0);
+    block.idle_after = '{default: 0};
     for (int i = 0; i < inner; i++) begin
       int beat = $urandom_range(30, 0);
-      blocks[index].idle_after[beat]++;
+      block.idle_after[beat]++;
     end
     if (index + 1 < blocks.size()) blocks[index+1].gap_before = extra - inner;
   endfunction
