@@ -69,7 +69,7 @@ module mgw_enc_track #(
       closed_reg <= closed_reg + FRAME_W'(sof && in_frame_reg) + FRAME_W'(ends);
       if (ends) kept_reg[frame%RECORDS] <= index + 1'b1;
       in_frame_reg <= kept && !ends;
-      in_beat_reg  <= index + 1'b1;
+      if (kept) in_beat_reg <= index + 1'b1;
     end
   end
 

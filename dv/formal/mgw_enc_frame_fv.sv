@@ -8,7 +8,8 @@ module mgw_enc_frame_fv (
     input logic s_axis_enc_tvalid,
     input logic s_axis_enc_tuser,
     input logic s_axis_enc_tlast,
-    input logic m_axis_enc_tready
+    input logic m_axis_enc_tready,
+    input logic leave
 );
 
   localparam int N = `MGW_N;
@@ -52,7 +53,7 @@ module mgw_enc_frame_fv (
       .s_axis_enc_tready(s_axis_enc_tready),
       .s_axis_enc_tuser (s_axis_enc_tuser),
       .s_axis_enc_tlast (s_axis_enc_tlast),
-      .leave            (1'b0),
+      .leave            (leave),
       .m_axis_enc_tvalid(m_axis_enc_tvalid),
       .m_axis_enc_tready(m_axis_enc_tready),
       .accept           (accept),
@@ -100,7 +101,7 @@ module mgw_enc_frame_fv (
       .s_axis_enc_tdata  (s_axis_enc_tdata),
       .s_axis_enc_tuser  (s_axis_enc_tuser),
       .s_axis_enc_tlast  (s_axis_enc_tlast),
-      .leave             (1'b0),
+      .leave             (leave),
       .m_axis_enc_tvalid (m_axis_enc_tvalid),
       .m_axis_enc_tready (m_axis_enc_tready),
       .m_axis_enc_tdata  (m_axis_enc_tdata),
