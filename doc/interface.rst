@@ -2010,7 +2010,7 @@ shadow values.
    * - 0x004
      - DM_BUILD
      - RO
-     - 0x00010000 (soft), 0x00010001 (hard)
+     - 0x00020000 (soft), 0x00020001 (hard)
      - [0] hard build, [31:16] version
    * - 0x008
      - DM_CTRL

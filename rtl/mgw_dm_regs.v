@@ -44,7 +44,7 @@ module mgw_dm_regs #(
 
   // Constant fields
   localparam [31:0] ID_VALUE = 32'h4D47_444D;
-  localparam [15:0] VERSION = 16'h0001;
+  localparam [15:0] VERSION = 16'h0002;
 
   // Field widths
   localparam DIMS = `MGW_DM_DIMS;
