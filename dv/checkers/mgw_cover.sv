@@ -9,6 +9,7 @@ module mgw_top_cover (
     input logic [  `MGW_SETS-1:0] st_busy,
     input logic                   info_tvalid,
     input logic                   info_tready,
+    input logic                   info_tlast,
     input logic                   ev_drop_decode,
     input logic                   done_valid,
     input logic                   done_early,
@@ -125,6 +126,27 @@ module mgw_top_cover (
   mode_drop_info_stalled :
   cover property (@(posedge clk) rst_n && mode_drop && info_tvalid && !info_tready);
 
+  // Count the beats of each output frame and note any stall in it
+  logic [6:0] out_beats;
+  logic out_stalled;
+  logic out_last;
+
+  assign out_last = info_tvalid && info_tready && info_tlast;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || out_last) begin
+      out_beats   <= 7'd0;
+      out_stalled <= 1'b0;
+    end else begin
+      if (info_tvalid && info_tready) out_beats <= out_beats + 7'd1;
+      if (info_tvalid && !info_tready) out_stalled <= 1'b1;
+    end
+  end
+
+  // A staircase block is the only output of 32 beats
+  sc_egress_stall :
+  cover property (@(posedge clk) rst_n && out_last && out_beats == 7'd31 && out_stalled);
+
 endmodule
 
 // Ingress: framing rules and drops
@@ -140,12 +162,21 @@ module mgw_ingress_cover (
     input logic timeout_beat,
     input logic sof_beat,
     input logic sof_open,
-    input logic sof_mode,
+    input logic [1:0] sof_mode,
     input logic mode_block,
-    input logic run_mode,
+    input logic [1:0] run_mode,
     input logic abort,
-    input logic frame_mode
+    input logic frame_mode,
+    input logic sc_done,
+    input logic [`MGW_ITER_W-1:0] block_iters,
+    input logic chain_break,
+    input logic flush_end
 );
+
+  // Run modes as the ingress numbers them
+  localparam logic [1:0] RUN_4 = 2'b00;
+  localparam logic [1:0] RUN_6 = 2'b01;
+  localparam logic [1:0] RUN_STAIR = 2'b10;
 
   drop_sof :
   cover property (@(posedge clk) rst_n && sof_drop);
@@ -199,6 +230,124 @@ module mgw_ingress_cover (
   cover property (@(posedge clk) rst_n && sof_open && sof_mode == `MGW_MODE_4 &&
       run_mode == `MGW_MODE_6);
 
+  // Note that a frame has run since reset, so the reset mode is no change
+  logic opened;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) opened <= 1'b0;
+    else if (sof_open) opened <= 1'b1;
+  end
+
+  sc_mode_change_4_to_stair :
+  cover property (@(posedge clk) rst_n && opened && sof_open && sof_mode == RUN_STAIR &&
+      run_mode == RUN_4);
+
+  sc_mode_change_stair_to_4 :
+  cover property (@(posedge clk) rst_n && opened && sof_open && sof_mode == RUN_4 &&
+      run_mode == RUN_STAIR);
+
+  sc_mode_change_6_to_stair :
+  cover property (@(posedge clk) rst_n && opened && sof_open && sof_mode == RUN_STAIR &&
+      run_mode == RUN_6);
+
+  sc_mode_change_stair_to_6 :
+  cover property (@(posedge clk) rst_n && opened && sof_open && sof_mode == RUN_6 &&
+      run_mode == RUN_STAIR);
+
+  sc_drop_mode_of_stair :
+  cover property (@(posedge clk) rst_n && sof_beat && mode_block && sof_mode == RUN_STAIR);
+
+  sc_drop_mode_behind_stair :
+  cover property (@(posedge clk) rst_n && sof_beat && mode_block && run_mode == RUN_STAIR);
+
+  // Keep the abort causes of the cycle before, the break cycle of a chain
+  logic cut_last;
+  logic early_last;
+  logic missing_last;
+  logic overrun_last;
+  logic single_last;
+  logic timeout_break;
+
+  always_ff @(posedge clk) begin
+    cut_last     <= sof_cut;
+    early_last   <= data_bad && !at_last_beat;
+    missing_last <= data_bad && at_last_beat;
+    overrun_last <= timeout || timeout_beat;
+    single_last  <= sof_single;
+  end
+
+  assign timeout_break = chain_break &&
+      !(cut_last || early_last || missing_last || overrun_last || single_last);
+
+  // Count the completed blocks of the chain, up to two
+  logic [1:0] chain_blocks;
+  logic [1:0] blocks_at_break;
+
+  assign blocks_at_break = (sc_done && chain_blocks != 2'd2) ? chain_blocks + 2'd1 : chain_blocks;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || chain_break) chain_blocks <= 2'd0;
+    else if (sc_done && chain_blocks != 2'd2) chain_blocks <= chain_blocks + 2'd1;
+  end
+
+  // Follow the flush from the break pulse to its end pulse
+  logic in_flush;
+  logic flush_over;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flush   <= 1'b0;
+      flush_over <= 1'b0;
+    end else begin
+      if (chain_break) in_flush <= 1'b1;
+      else if (flush_end) in_flush <= 1'b0;
+      flush_over <= flush_end;
+    end
+  end
+
+  sc_break_early_tlast :
+  cover property (@(posedge clk) rst_n && chain_break && early_last);
+
+  sc_break_one_beat_block :
+  cover property (@(posedge clk) rst_n && chain_break && single_last);
+
+  sc_break_sof_cut :
+  cover property (@(posedge clk) rst_n && chain_break && cut_last);
+
+  sc_break_missing_tlast :
+  cover property (@(posedge clk) rst_n && chain_break && missing_last);
+
+  sc_break_overrun :
+  cover property (@(posedge clk) rst_n && chain_break && overrun_last);
+
+  sc_break_timeout :
+  cover property (@(posedge clk) rst_n && timeout_break);
+
+  sc_chain_of_one_block_abort :
+  cover property (@(posedge clk) rst_n && chain_break && !timeout_break && blocks_at_break == 2'd1);
+
+  sc_chain_of_one_block_timeout :
+  cover property (@(posedge clk) rst_n && timeout_break && blocks_at_break == 2'd1);
+
+  // Take a block of each iteration count behind the first block of its chain
+  sc_chain_iters_1 :
+  cover property (@(posedge clk) rst_n && sc_done && chain_blocks != 2'd0 && block_iters == 3'd1);
+  sc_chain_iters_2 :
+  cover property (@(posedge clk) rst_n && sc_done && chain_blocks != 2'd0 && block_iters == 3'd2);
+  sc_chain_iters_3 :
+  cover property (@(posedge clk) rst_n && sc_done && chain_blocks != 2'd0 && block_iters == 3'd3);
+  sc_chain_iters_4 :
+  cover property (@(posedge clk) rst_n && sc_done && chain_blocks != 2'd0 && block_iters == 3'd4);
+
+  sc_flush_drop :
+  cover property (@(posedge clk) rst_n && in_flush && sof_drop);
+
+  sc_flush_drop_last_cycle :
+  cover property (@(posedge clk) rst_n && flush_end && sof_drop);
+
+  sc_chain_at_flush_end :
+  cover property (@(posedge clk) rst_n && flush_over && sof_open && sof_mode == RUN_STAIR);
+
 endmodule
 
 // Register file: collisions of one cycle
@@ -219,7 +368,10 @@ module mgw_regs_cover (
     input logic        ev_framing,
     input logic        ev_uncorr,
     input logic        ev_sat,
-    input logic        ev_enc_framing
+    input logic        ev_enc_framing,
+    input logic        ev_chain_break,
+    input logic        shadow_stair,
+    input logic        active_stair
 );
 
   logic write;
@@ -227,30 +379,41 @@ module mgw_regs_cover (
   logic shadow_write;
   logic ctrl_clamp;
   logic commit_taken;
-  logic [4:0] irq_clear;
-  logic [4:0] irq_event;
+  logic [5:0] irq_clear;
+  logic [5:0] irq_event;
 
   assign write = presetn && psel && penable && pwrite;
   assign commit = write && paddr == 12'h018 && pstrb[0] && pwdata[0];
   assign shadow_write = write && (paddr == 12'h01C || (paddr >= 12'h008 && paddr <= 12'h014 &&
       paddr[1:0] == 2'd0)) && |pstrb;
   assign commit_taken = presetn && cfg_take && pending;
-  assign irq_clear = (write && paddr == 12'h030 && pstrb[0]) ? pwdata[4:0] : 5'd0;
-  assign irq_event = {ev_enc_framing, ev_sat, ev_uncorr, ev_framing, ev_drop};
+  assign irq_clear = (write && paddr == 12'h030 && pstrb[0]) ? pwdata[5:0] : 6'd0;
+  assign irq_event = {ev_chain_break, ev_enc_framing, ev_sat, ev_uncorr, ev_framing, ev_drop};
 
   // Flag a byte 0 write of CTRL that the limit of its own mode bit clamps
+  // The staircase bit takes the four-iteration limit and also clears the six-iteration bit.
   always_comb begin
     int limit;
-    limit = pwdata[7] ? 6 : 4;
+    limit = (pwdata[7] && !pwdata[3]) ? 6 : 4;
     ctrl_clamp = write && paddr == 12'h008 && pstrb[0] &&
-        (pwdata[2:0] == 3'd0 || int'(pwdata[2:0]) > limit || int'(pwdata[6:4]) > limit);
+        (pwdata[2:0] == 3'd0 || int'(pwdata[2:0]) > limit || int'(pwdata[6:4]) > limit ||
+         (pwdata[3] && pwdata[7]));
   end
 
   ctrl_clamp_four_iterations :
-  cover property (@(posedge clk) ctrl_clamp && !pwdata[7]);
+  cover property (@(posedge clk) ctrl_clamp && !pwdata[7] && !pwdata[3]);
 
   ctrl_clamp_six_iterations :
-  cover property (@(posedge clk) ctrl_clamp && pwdata[7]);
+  cover property (@(posedge clk) ctrl_clamp && pwdata[7] && !pwdata[3]);
+
+  ctrl_clamp_staircase :
+  cover property (@(posedge clk) ctrl_clamp && pwdata[3]);
+
+  commit_to_staircase :
+  cover property (@(posedge clk) commit_taken && shadow_stair && !active_stair);
+
+  commit_from_staircase :
+  cover property (@(posedge clk) commit_taken && !shadow_stair && active_stair);
 
   commit_to_six_iterations :
   cover property (@(posedge clk) commit_taken && shadow_mode && !active_mode);
@@ -278,6 +441,9 @@ module mgw_regs_cover (
 
   irq_clear_with_enc_framing :
   cover property (@(posedge clk) irq_clear[4] && irq_event[4]);
+
+  irq_clear_with_chain_break :
+  cover property (@(posedge clk) irq_clear[5] && irq_event[5]);
 
 endmodule
 
@@ -321,6 +487,12 @@ module mgw_mon_cover #(
 
   veto_iter6_counted :
   cover property (@(posedge clk) presetn && counting[21]);
+
+  chain_breaks_counted :
+  cover property (@(posedge clk) presetn && counting[22]);
+
+  drop_egress_counted :
+  cover property (@(posedge clk) presetn && counting[23]);
 
 endmodule
 
@@ -391,12 +563,80 @@ module mgw_lr_cover #(
 
 endmodule
 
+// Staircase scheduler: vetoes by decode and the forced slot
+module mgw_sched_stair_cover (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   read_valid,
+    input logic [ `MGW_TAG_W-1:0] read_tag,
+    input logic                   half_valid,
+    input logic [`MGW_ITER_W-1:0] half_iter,
+    input logic [ `MGW_CNT_W-1:0] half_vetoes,
+    input logic                   copy_status_valid,
+    input logic                   copy_forced
+);
+
+  logic vetoed;
+  assign vetoed = rst_n && half_valid && half_vetoes != '0;
+
+  sc_decode_1_vetoed :
+  cover property (@(posedge clk) vetoed && half_iter == 3'd0);
+  sc_decode_2_vetoed :
+  cover property (@(posedge clk) vetoed && half_iter == 3'd1);
+  sc_decode_3_vetoed :
+  cover property (@(posedge clk) vetoed && half_iter == 3'd2);
+  sc_decode_4_vetoed :
+  cover property (@(posedge clk) vetoed && half_iter == 3'd3);
+
+  sc_forced_slot :
+  cover property (@(posedge clk) rst_n && read_valid && read_tag[`MGW_TAG_FORCE]);
+
+  sc_forced_block_copied :
+  cover property (@(posedge clk) rst_n && copy_status_valid && copy_forced);
+
+endmodule
+
+// Egress: staircase drops at the copy
+module mgw_egress_cover (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       copy_valid,
+    input logic [`MGW_SC_BLOCK_W-1:0] copy_block,
+    input logic                       ev_drop_egress
+);
+
+  // Carry the copy pulse to the copy cycle, three cycles on
+  logic [2:0] copy_pipe;
+  logic [`MGW_SC_STORE_SLOTS-1:0] slot_dropped;
+  logic [2:0] slot;
+
+  assign slot = copy_block[2:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copy_pipe    <= 3'd0;
+      slot_dropped <= '0;
+    end else begin
+      copy_pipe <= {copy_pipe[1:0], copy_valid};
+      if (copy_pipe[2]) slot_dropped[slot] <= ev_drop_egress;
+    end
+  end
+
+  sc_egress_drop :
+  cover property (@(posedge clk) rst_n && ev_drop_egress);
+
+  sc_egress_drop_behind_drop :
+  cover property (@(posedge clk) rst_n && ev_drop_egress && copy_pipe[2] && slot_dropped[slot]);
+
+endmodule
+
 bind mgw_top mgw_top_cover u_top_cover (
     .clk               (clk),
     .rst_n             (rst_n),
     .st_busy           (st_busy),
     .info_tvalid       (m_axis_info_tvalid),
     .info_tready       (m_axis_info_tready),
+    .info_tlast        (m_axis_info_tlast),
     .ev_drop_decode    (ev_drop_decode),
     .done_valid        (status_valid),
     .done_early        (status_early),
@@ -431,7 +671,11 @@ bind mgw_ingress mgw_ingress_cover u_ingress_cover (
     .mode_block  (mode_block),
     .run_mode    (run_mode_reg),
     .abort       (abort),
-    .frame_mode  (frame_cfg_reg[`MGW_CFG_MODE])
+    .frame_mode  (frame_cfg_reg[`MGW_CFG_MODE]),
+    .sc_done     (sc_done),
+    .block_iters (fill_rec_cfg[`MGW_CFG_ITERS]),
+    .chain_break (chain_break),
+    .flush_end   (flush_end)
 );
 
 bind mgw_regs mgw_regs_cover u_regs_cover (
@@ -451,7 +695,10 @@ bind mgw_regs mgw_regs_cover u_regs_cover (
     .ev_framing    (ev_framing),
     .ev_uncorr     (ev_uncorr),
     .ev_sat        (ev_sat),
-    .ev_enc_framing(ev_enc_framing)
+    .ev_enc_framing(ev_enc_framing),
+    .ev_chain_break(ev_chain_break),
+    .shadow_stair  (shadow_reg[`MGW_CFG_STAIR]),
+    .active_stair  (active_reg[`MGW_CFG_STAIR])
 );
 
 bind mgw_mon mgw_mon_cover u_mon_cover (
@@ -462,6 +709,8 @@ bind mgw_mon mgw_mon_cover u_mon_cover (
     .amount(u_counters.amount_reg),
     .first_sat(u_counters.first_sat),
     .saturated({
+      u_counters.g_counter[23].sat_reg,
+      u_counters.g_counter[22].sat_reg,
       u_counters.g_counter[21].sat_reg,
       u_counters.g_counter[20].sat_reg,
       u_counters.g_counter[19].sat_reg,
@@ -508,4 +757,25 @@ bind mgw_lr_search mgw_lr_cover #(
     .clk     (clk),
     .in_valid(in_valid),
     .in_mag  (in_mag)
+);
+
+
+bind mgw_sched_stair mgw_sched_stair_cover u_sched_stair_cover (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .read_valid       (read_valid),
+    .read_tag         (read_tag),
+    .half_valid       (half_valid),
+    .half_iter        (half_iter),
+    .half_vetoes      (half_vetoes),
+    .copy_status_valid(copy_status_valid),
+    .copy_forced      (copy_forced)
+);
+
+bind mgw_egress mgw_egress_cover u_egress_cover (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .copy_valid    (copy_valid),
+    .copy_block    (copy_block),
+    .ev_drop_egress(ev_drop_egress)
 );
