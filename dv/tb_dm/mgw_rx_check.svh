@@ -785,6 +785,7 @@ class mgw_rx_checker;
     while (fill_q.size() > 0 && fill_q[0].fill_end >= 0 && fill_q[0].fill_end <= t) begin
       mgw_rx_frame frame = fill_q.pop_front();
       int          model_cfg[24];
+      byte         llr[RX_SC_BITS];
       if (frame.cfg.run_mode() != 2) begin
         frame.aborted = 1;
         frame.sched   = RX_SCHED_ABORT;
@@ -798,7 +799,8 @@ class mgw_rx_checker;
       frame.step_at = frame.fill_end + `MGW_SC_STEP_LEAD;
       frame.cfg.to_model(hard, model_cfg);
       if (!chain_open) chain_starts++;
-      void'(mgw_rx_sc_push(frame.llr, model_cfg, frame.seq, !chain_open));
+      foreach (llr[i]) llr[i] = frame.llr[i];
+      void'(mgw_rx_sc_push(llr, model_cfg, frame.seq, !chain_open));
       chain_open       = 1;
       chain_last_start = frame.sof_first;
       chain_last_step  = frame.step_at;
