@@ -375,9 +375,12 @@ six-iteration mode and ``rst_n`` in mid-traffic.
      - The egress copies check every row codeword of pair ``j`` by
        accumulating syndromes and parity over the copies of ``B_{j-1}``
        and ``B_j``, and a failure sets the uncorrectable flag.
-     - ``sc_row_check`` (a directed last-decode miscorrection), random
-       chains near the threshold in every ``sc_*`` test against the model's
-       flag, and the model check against galois
+     - ``sc_row_check`` (soft build: three strong errors in a row of
+       ``B_{j+1}`` that complete, with two bits of ``B_j``'s column and a
+       weak parity bit, to a codeword of weight 6, so that pair ``j + 1``'s
+       only decode miscorrects ``B_j`` and succeeds, and only the row check
+       flags it), random chains near the threshold in every ``sc_*`` test
+       against the model's flag, and the model check against galois
    * - 33
      - Encoder: beat 31 of ``B_4`` in cycle ``c`` and beat 0 of ``B_5`` in
        ``c + 1``. Rows 0 to 3 of ``B_5`` need columns 0 to 3 of ``B_4``
