@@ -671,6 +671,142 @@ written register changes their result in the soft build as follows.
      - Stop after 10 halves
      - w_5 lowered below 7, so no half can stop
 
+Staircase-code mode tests
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The staircase tests (``sc_*``) run on the same testbench with a staircase
+environment (``dv/tb/mgw_tb_sc.svh``) in place of the frame scoreboard. Its
+source sends blocks of 32 beats with idle cycles inside and between them,
+within the allowance or past it, and every kind of cut block. Its timing
+model follows the specification from the ports alone: block starts, chains
+and their breaks, the step starts ``T_k``, the flush and its end ``F``, the
+copy cycles ``C_j``, the store slots and their holders, the launches and
+the held count of the mode rule. It decides the fate of every start of
+frame (kept, dropped in a flush, dropped for its mode) and of every kept
+block (sent, or dropped at its copy), and pushes every completed block of a
+chain into the staircase model (``mgw_sc_push``, ``mgw_sc_end_chain`` at
+the break). The scoreboard compares all 14,208 information bits and the
+status word of every block that leaves with the model, the first beat with
+``max(t0 + 348, a + 1)``, and the counters after the test drains. The port
+checker ``mgw_sc_port_chk`` (``dv/checkers/mgw_sc_port_chk.sv``) checks the
+output format of every block beat, single in-order output and the latency of
+every block whose predecessor had left. The tests run in both builds unless
+noted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``sc_smoke``
+     - Twelve noisy blocks back to back, ended by a timeout.
+   * - ``sc_targets``
+     - One chain of 256 blocks back to back, then 256 blocks at the line
+       rate with gaps, with a commit of new N, window, weights and
+       thresholds every 16 blocks: ``s_axis_llr_tready`` never low, no
+       block dropped, 348 cycles for every block.
+   * - ``sc_config_mix``
+     - A commit before every block, so that one chain runs every N from 1
+       to 4 with every window from 0 to 4.
+   * - ``sc_codeword``
+     - Chains that are staircase codewords, with magnitudes 1 to 31, 1 to 3,
+       20 to 31 and 0 to 1, leave unchanged.
+   * - ``sc_hr_window``, soft build
+     - With w = 1, T = 2 and N = l = 4, every bit with a stored magnitude of
+       3 or more keeps its sign.
+   * - ``sc_breaks``
+     - Chains of 1, 2, 3, 5, 7 and 9 blocks ended by a timeout, an early
+       ``tlast``, a missing ``tlast``, a cutting start of frame and an
+       overrun, starts of frame dropped in each flush, and an aborted first
+       block that breaks nothing.
+   * - ``sc_flush_edges``
+     - Beat 31 at ``t0 + 39`` in every other block (steps 48 and 32 cycles
+       apart), starts at ``t0_e + 40`` and ``t0_e + 41``, and at ``F - 1``
+       and ``F``.
+   * - ``sc_single_block``
+     - Chains of one block ended by a timeout and by an abort leave with the
+       channel signs, no decode and the uncorrectable flag (review case 30).
+   * - ``sc_row_check``, soft build
+     - A miscorrection in a block's last decode that only the row check of
+       its pair can see (review case 32).
+   * - ``sc_egress_stall``
+     - Two stalls of 130 cycles at the line rate drop nothing and the
+       latency returns to 348. Two stalls of 700 cycles drop blocks at their
+       copy, some behind dropped blocks, and order is kept (review case 31).
+   * - ``sc_mode_change``, ``sc_mode_change_stall``
+     - Changes between the staircase, four- and six-iteration modes each way
+       under traffic, the second with egress held 100 to 300 cycles at each
+       change: the drops of the mode rule, order and latency.
+   * - ``sc_mode_edges``
+     - A start of frame of the other mode in the cycle the last frame or
+       block leaves and in the next, each way.
+   * - ``sc_commit_edges``
+     - A commit in a block's start-of-frame cycle and the cycle before, and
+       CTRL written in the cycle a pending commit is taken.
+   * - ``sc_resets``
+     - ``rst_n`` at random points of chains, flushes and output with a block
+       in the first cycle after, and the frame counters across it.
+       ``presetn`` in mid-chain with a CTRL read in the first cycle after.
+   * - ``sc_corners``
+     - Zero LLRs and ties, and errors confined to columns 111 to 127.
+   * - ``sc_random``
+     - 300 blocks with random gaps, timeouts, aborts, commits, and random
+       then burst backpressure that drops blocks at their copy.
+
+The encoder tests (``enc_sc_*``) compare every coded bit with the encoder
+model (``mgw_enc_sc_block``) and check every row of ``[B_{j-1}^T | B_j]``
+as a codeword with the testbench's own GF(2^8) arithmetic, with the latency
+of 3 cycles for every beat and the cycles of ``s_axis_enc_tready`` low that
+the framing rules give.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``enc_sc_throughput``
+     - Back-to-back blocks with the output ready: ``s_axis_enc_tready``
+       never low after the first block of the mode, 3 cycles for every beat
+       (review case 33).
+   * - ``enc_sc_gaps``, ``enc_sc_random``
+     - Random chains with gaps inside and between blocks.
+   * - ``enc_sc_backpressure``
+     - Random stalls of ``m_axis_enc``.
+   * - ``enc_sc_cut``
+     - Early ``tlast``, a start of frame inside a block and a missing
+       ``tlast`` inside chains: the cut block is completed with zero rows and
+       the next block is encoded against it (review case 29).
+   * - ``enc_sc_reset``
+     - ``rst_n`` in mid-block with an access in the first cycle after, and
+       the chain restarting from a zero block.
+   * - ``enc_sc_mode``
+     - Mode changes each way, back to back and idle, with the chain
+       restarting from a zero block at every change into the mode.
+   * - ``enc_sc_decode``
+     - Encoder to decoder without noise across cut blocks, every block
+       exact (review case 29).
+   * - ``enc_sc_loopback``
+     - Encoder, channel and decoder near the threshold, the decoded
+       information equal to the encoder's input.
+
+The system tests (``rx_sc_*``) run ``mgw_rx`` with the demapper cutting
+each group into 12 blocks. ``rx_sc_line_rate`` sends symbols at the line
+rate (49 beats in 80 cycles): ``s_axis_sym_tready`` never low, no block
+dropped and every block exact against the demapper and staircase models.
+``rx_sc_commits`` makes system commits at random times, among them commits
+that change the decoder's mode to and from the staircase mode, and checks
+that every block is decoded with a table and a configuration of one commit
+and that the drops follow the mode rule.
+
+The staircase model is checked by ``make model-check``
+(``dv/scripts/check_sc_model.py``) against a Python staircase decoder whose
+lanes are galois's BCH codec on the same schedule: chains of 1 to 20
+blocks, soft and hard, codeword chains, chains of one block, every N with
+every window, and the floating-point decoders. The encoder model is checked
+against galois row by row (``dv/scripts/check_enc_sc.py``).
+
 Demapper tests
 ~~~~~~~~~~~~~~
 
