@@ -175,32 +175,62 @@ Each unit testbench runs with ``make unit-<name>`` and is part of
        through its cases and at random. A third part runs the rotator
        (``mgw_fbuf_rot``) with 5-bit words in both directions over 4,000
        vectors, with the level-8 bit the same for every word, random, and
-       set or clear in one word alone.
+       set or clear in one word alone. The staircase part writes every tile
+       row of 16 blocks, writes back every pair under each pattern of write
+       enables, reads every stripe of every pair under each pattern of
+       first-decode flags, reads every block through egress, and runs random
+       staircase and mixed traffic under the one-user rule of groups. A last
+       part runs two chains through the step schedule with their flushes,
+       egress copies and a forced-failure slot. The checker holds the
+       address of every enabled RAM to the placement rule of both modes.
    * - ``sched``
      - The scheduler's slot starts, decode starts and drops, early stop,
        finished records and status in both modes, against a model of its
-       own.
+       own. The staircase part (``tb_sched_stair_env.sv``) runs about 20
+       chains a build with breaks, flushes and chains of one block, and
+       checks every read tag, copy command, status and monitor event against
+       a schedule it computes from the specification, with ``rst_n`` in
+       mid-chain.
    * - ``lane``
      - The soft and hard lanes on codewords of the channel model with
        errors, ties and zero magnitudes, against the C model, and the early
-       flags one cycle ahead of the outputs.
+       flags one cycle ahead of the outputs. Half the codewords take
+       different first-decode flags for their two halves, one in eight is a
+       forced failure, and the low-half counts are compared with the
+       model.
    * - ``bdd``
      - The bounded-distance decoder against vectors from galois
        (``make_vectors.py``).
    * - ``ingress``
      - Framing, scaling, staging in bank order, the fill and the drops,
-       with a model of the register file's commit and of the allocator.
+       with a model of the register file's commit and of the allocator. In
+       the staircase mode a chain model of its own checks every cycle the
+       drops, framing errors, breaks, ``sc_done`` and block numbers, plays
+       the scheduler's flush end, and checks every cell of every block in
+       its bank, half and slot: back-to-back blocks, starts at ``P`` and
+       ``P + 1``, ``F - 1`` and ``F``, every kind of cut with and without a
+       chain, the mode rule with held blocks and ``rst_n`` in mid-chain.
    * - ``egress``
      - Launch, the read of stripe 0 ahead of the launch, backpressure, both
        modes, the status FIFO and the row check on frames of codewords with
        and without a bad row, with a model of the state store's read path in
-       bank order.
+       bank order. The staircase part (``tb_egress_stair.sv``) acts as
+       scheduler and frame store on the specification's step and flush
+       timing and computes the rows, syndromes and status itself: 64
+       back-to-back blocks at 348 cycles, chains with bad rows, a chain of
+       one block and a bad chain start, a stall within the tolerance, beats
+       held 700 cycles, random backpressure and ``rst_n`` in mid-chain.
    * - ``enc``
      - Every coded row and column as a codeword of the testbench's own
-       GF(2^8) arithmetic, and the framing rules.
+       GF(2^8) arithmetic, and the framing rules. Staircase blocks are
+       compared with the encoder model and every row of
+       ``[B_{j-1}^T | B_j]`` is checked as a codeword, with the RAM macro
+       models in place.
    * - ``regs``
      - The register file and monitor (``tb_regs``), with counter values
-       placed directly into the monitor to reach saturation.
+       placed directly into the monitor to reach saturation, and the
+       staircase clamp for every value of CTRL byte 0, ENC_CTRL, counters 22
+       and 23 and interrupt bits 0 and 5.
    * - ``dm_sym``
      - A soft and a hard symbol unit side by side on 200,000 symbols a seed
        against the model, with every table field driven at its own stage and
