@@ -1280,6 +1280,9 @@ undecided job stops the target.
      - Every stripe address of each bank column, with the column's own
        address skew, and the lane ends' rotation of the read and the
        write-back place and return each tile once and in codeword order.
+       The same holds for a staircase pair stripe (16 distinct banks of two
+       groups) and a block tile row (the 8 banks of one half), through the
+       address, half-swap and rotator modules.
      - Induction, depth 2
      - ``mgw_fbuf_chk``
    * - ``alloc_order``
@@ -1307,7 +1310,13 @@ undecided job stops the target.
        the mode, and reports its record two cycles ahead of its decode end
        and its status at the decode end, once, in frame order, with a due
        flag that matches the launch target of its mode. No decode write-back
-       lands in a set that egress is reading.
+       lands in a set that egress is reading. In the staircase sequencer
+       (``mgw_sched_stair`` with free ingress inputs under the
+       specification's spacing rules), slots decode the pairs ``k - 4``,
+       ``k - 2``, ``k`` and ``k - 5`` in that order, pairs of any three
+       consecutive slots share no block, and no write to a block is
+       requested once its copy is less than 16 cycles away, so every
+       write-back lands before the copy.
      - Induction, depth 2
      - ``mgw_sched_chan_chk``, ``mgw_sched_chk``, ``mgw_set_use_chk``
    * - ``enc_col``
@@ -1326,6 +1335,12 @@ undecided job stops the target.
        in the cycle after reset. At most three frames are in flight.
      - Induction, depth 3
      - ``mgw_enc_frame_chk``
+   * - ``enc_stair``
+     - The staircase encoder's block store sees at most one access a bank
+       a cycle, and a finished tile row is written before its rows can
+       change.
+     - Induction, depth 8
+     - ``mgw_enc_stair_chk``
    * - ``dm_gearbox``
      - Both gearboxes of the demapper pass every item once and in order, with
        the real buffer sizes, group starts, flushes and backpressure, at a
