@@ -20,7 +20,7 @@ Verilog-2005.
  s_axis_enc ──► mgw_enc: row parity, 256 column states, zero and parity rows ──► m_axis_enc
  (2 x 239 bits)                                                                 (2 x 256 bits)
 
- APB ◄──► mgw_regs (configuration, commit, interrupt) ◄── mgw_mon (22 counters of 48 bits)
+ APB ◄──► mgw_regs (configuration, commit, interrupt) ◄── mgw_mon (24 counters of 48 bits)
 ```
 
 ## Release 1.0
@@ -88,6 +88,23 @@ the requirements' bound of 448, because a fill of 128 beats and twelve
 half-iterations of 32 cycles alone take 512 cycles, and it is listed as a
 miss of the mode.
 
+## Staircase-code mode
+
+CTRL bit 3 selects a staircase code built from the same component code, on
+the same lanes, frame store and engine. The stream is a chain of blocks of
+128 x 128 bits, 32 beats of four rows each, and row `r` of
+`[B_{j-1}^T | B_j]` is an extended BCH(256,239) codeword, so a block carries
+14,208 information bits at rate 111/128. The decoder slides a window of seven
+blocks along the chain: each block's arrival starts a step of four 8-cycle
+slots, and every pair of blocks is decoded four times over six steps. A
+block leaves a fixed 348 cycles after its start of frame, after an egress
+copy that also checks every row codeword of its pair, so a miscorrection in
+its last decode is flagged. A chain breaks at an abort or when no block
+starts within 40 cycles of the last one, and the decoder then flushes the
+window, dropping and counting starts of frame until the flush ends. The
+encoder has the mode too (ENC_CTRL bit 0), with a block store of eight RAM
+macros and the same 3-cycle latency, and in `mgw_rx` the demapper cuts each
+group into 12 blocks when DM_CTRL bit 4 is set. Both builds have the mode.
 
 - SABM-SR as in "30% Reach Increase via Low-complexity Hybrid HD/SD FEC and
   Nonlinearity-tolerant 4D Modulation" (section II): marking by threshold,
@@ -109,7 +126,7 @@ miss of the mode.
   cut frames completed with zero rows so that every output frame is a
   codeword.
 - APB register file with shadow configuration committed at a frame boundary,
-  22 saturating 48-bit counters with snapshot (encoder frames and framing
+  24 saturating 48-bit counters with snapshot (encoder frames and framing
   errors among them), and a level interrupt.
 - Soft build (512 six-bit LLRs a beat) and hard build (512 bits a beat) from
   one parameter, `HARD`. The frame store is held in 384 (soft) or 128 (hard)
@@ -186,6 +203,10 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Six-iteration mode: `s_axis_llr_tready` over 64 frames 192 cycles apart, beats back to back and spread | never low, no drop | never low, no drop, every frame exact | `make top TEST=mode6_throughput SEED=1101` |
 | Six-iteration mode: loss against floating-point SABM-SR with six iterations at post-FEC BER 1e-4, BI-AWGN, 500 frames a point | at most 0.2 dB | 0.031 dB (4.361 against 4.330 dB); six iterations gain 0.070 dB over four | `make ber BER_ARGS="--mode 6"` |
 | Six-iteration mode through `mgw_rx` at two thirds of the symbol line rate (49 beats in 120 cycles) | no drop | 54 frames, no drop, every frame exact | `make top TEST=rx_mode6_rate SEED=985` |
+| Staircase mode: latency, start of frame to first information row | constant, at most 448 cycles | 348 cycles for every block | `make top TEST=sc_targets SEED=2003` |
+| Staircase mode: `s_axis_llr_tready` over 256 back-to-back blocks and 256 blocks at the line rate with gaps | never low, no drop | never low, no drop, every block exact | `make top TEST=sc_targets SEED=2003` (`SEED=2004 VARIANT=hard`) |
+| Staircase mode: loss against floating-point SABM-SR on the same schedule at post-FEC BER 1e-4, BI-AWGN, 2,000 blocks a point | at most 0.2 dB | 0.014 dB (4.412 against 4.398 dB); the product code crosses at 4.430 dB, staircase iBDD at 5.029 dB | `make ber BER_ARGS="--staircase"` |
+| Staircase encoder, back-to-back blocks, output ready | `s_axis_enc_tready` never low | never low after the mode's first block, 3 cycles for every beat | `make top TEST=enc_sc_throughput SEED=2101` |
 | Encoder, 64 back-to-back frames, output ready | one frame every 128 cycles | 8,192 cycles, input not ready 8 cycles a frame, latency 3 cycles for every beat | `make top TEST=enc_throughput SEED=503` |
 | Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in the 27 blocks of [doc/layout.rst](doc/layout.rst), among them the frame store's bank column (WC setup +939.7 ps, commit 78833ef) and lane end (+1070.1 ps, commit 2292378) of each build, the scheduler, ingress, egress, lane and 4-lane engine of both builds, and the demapper's input stage (commit cc6a851); closest figure +0.6 ps of hold at the fast corner (`mgw_fbuf_lane`) | `make pnr-<block>` |
 | Routed netlists | equal to their RTL | every block above proved equivalent | `make equiv-routed-<block>` |
