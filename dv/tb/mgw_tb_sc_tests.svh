@@ -28,9 +28,9 @@ class mgw_sc_tests;
   endtask
 
   // Stop the product scoreboard and sink, which cannot follow blocks, and start env in their place
-  // Every process the caller has forked is stopped with them. Wait for an edge first, because
-  // Verilator drops the caller's pending nonblocking writes at disable fork, which would leave the
-  // last APB access of the baseline open.
+  // Every process the caller has forked is stopped with them. Wait for an edge first, because the
+  // coverage simulator drops the caller's pending nonblocking writes at disable fork, which would
+  // leave the last APB access of the baseline open.
   static task take_over(mgw_sc_env env);
     @(posedge env.vif.clk);
     disable fork;
