@@ -361,11 +361,15 @@ module mgw_enc_stair_chk (
 
   // Keep the output beat while it waits
   a_out_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) stall |=> m_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && stall |=> m_valid)
   else $error("encoder block beat dropped before it was taken");
 
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) stall |=> $stable(m_sof) && $stable(m_last))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && stall |=> $stable(
+      m_sof
+  ) && $stable(
+      m_last
+  ))
   else $error("encoder block beat flags changed while stalled");
 
   a_error_range :
@@ -470,10 +474,10 @@ bind mgw_enc mgw_enc_mode_chk u_enc_mode_chk (
     .mode              (mode_reg),
     .out_mode          (out_mode_reg),
     .product_ready     (product_ready),
-    .product_drained      (product_drained),
+    .product_drained   (product_drained),
     .product_valid     (product_valid),
     .stair_ready       (stair_ready),
-    .stair_drained        (stair_drained),
+    .stair_drained     (stair_drained),
     .stair_valid       (stair_valid),
     .ev_enc_framing_err(ev_enc_framing_err)
 );
