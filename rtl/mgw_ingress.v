@@ -86,6 +86,7 @@ module mgw_ingress #(
 
   // Hold count, wide enough for every block between its start and its copy plus the egress store
   localparam integer HELD_W = 5;
+  localparam integer LEAVING_MAX = 4;
 
   // Track the stream and the frame
   reg tready_reg;
@@ -125,6 +126,16 @@ module mgw_ingress #(
   wire [HELD_W-1:0] held = held_base_reg + {{(HELD_W - 1) {1'b0}}, held_open_reg} -
       {{(HELD_W - 1) {1'b0}}, held_abort_reg} - {{(HELD_W - 1) {1'b0}}, held_drop_reg} -
       {{(HELD_W - 1) {1'b0}}, held_out_reg} - {{(HELD_W - 1) {1'b0}}, held_eg_drop_reg};
+
+  // Tell an empty decoder without the sum
+  // The mode check would otherwise wait for the whole sum of held. held_base_small_reg[k] is set
+  // when held_base_reg is k, and held is zero exactly when the base equals the frames leaving
+  // less the frame opened, which is at most four.
+  reg [LEAVING_MAX:0] held_base_small_reg;
+  wire [2:0] leaving = {2'b00, held_abort_reg} + {2'b00, held_drop_reg} + {2'b00, held_out_reg} +
+      {2'b00, held_eg_drop_reg};
+  wire [LEAVING_MAX:0] base_when_empty = ({{LEAVING_MAX{1'b0}}, 1'b1} << leaving) >> held_open_reg;
+  wire held_zero = |(held_base_small_reg & base_when_empty);
 
   // Stage the scaled beats
   reg scale_valid_reg;
@@ -173,7 +184,7 @@ module mgw_ingress #(
   // a start of frame that cuts a block of a chain, or comes during a flush, is dropped.
   wire sof_stair = cfg_next[`MGW_CFG_STAIR];
   wire [1:0] sof_mode = sof_stair ? RUN_STAIR : (cfg_next[`MGW_CFG_MODE] ? RUN_6 : RUN_4);
-  wire mode_block = (held != {HELD_W{1'b0}}) && (sof_mode != run_mode_reg);
+  wire mode_block = !held_zero && (sof_mode != run_mode_reg);
   wire no_set = !sof_stair && !in_frame_reg && !fill_free;
   wire chain_cut = chain_reg && in_frame_reg;
   wire sof_drop = sof_beat && (no_set || mode_block || flush_reg || chain_cut);
@@ -256,17 +267,22 @@ module mgw_ingress #(
   // copy takes the place of the decode-start drop.
   wire [1:0] run_mode_next = sof_open ? sof_mode : run_mode_reg;
 
+  integer k;
   always @(posedge clk) begin
     if (!rst_n) begin
-      held_base_reg    <= {HELD_W{1'b0}};
-      held_open_reg    <= 1'b0;
-      held_abort_reg   <= 1'b0;
-      held_drop_reg    <= 1'b0;
-      held_out_reg     <= 1'b0;
-      held_eg_drop_reg <= 1'b0;
-      run_mode_reg     <= RUN_4;
+      held_base_reg       <= {HELD_W{1'b0}};
+      held_base_small_reg <= {{LEAVING_MAX{1'b0}}, 1'b1};
+      held_open_reg       <= 1'b0;
+      held_abort_reg      <= 1'b0;
+      held_drop_reg       <= 1'b0;
+      held_out_reg        <= 1'b0;
+      held_eg_drop_reg    <= 1'b0;
+      run_mode_reg        <= RUN_4;
     end else begin
-      held_base_reg    <= held;
+      held_base_reg <= held;
+      for (k = 0; k <= LEAVING_MAX; k = k + 1) begin
+        held_base_small_reg[k] <= (held == k[HELD_W-1:0]);
+      end
       held_open_reg    <= sof_open;
       held_abort_reg   <= abort;
       held_drop_reg    <= dec_drop;
