@@ -117,7 +117,8 @@ $(addprefix synth-demap-,$(VARIANTS)): synth-demap-%:
 	@echo "PASS synth-demap-$*"
 
 # Gate-level runs of the synthesized netlists: make gate (soft) or make gate-hard
-# Each build leaves reset from x with known control outputs, then runs its smoke test in each mode.
+# Each build leaves reset from x with known control outputs, then runs its smoke test in each of
+# the four-iteration, six-iteration and staircase modes.
 # GATE_NETLIST replaces the netlist of synth-<build>.
 GATE_CELLS   = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
                $(PLATFORM_DIR)/verilog/stdcell/empty.v
@@ -125,17 +126,21 @@ GATE_MODELS  := dv/models/fakeram7_64x256.v
 GATE_TEST_soft := smoke
 GATE_TEST_hard := hard_smoke
 GATE_TEST_6  := mode6_smoke
+GATE_TEST_SC := sc_smoke
 GATE_SEED    ?= 1
+GATE_SEED_SC_soft ?= 2001
+GATE_SEED_SC_hard ?= 2002
 GATE_TIMEOUT ?= 7200
 
 .PHONY: gate top-macros $(addprefix gate-,$(VARIANTS)) $(addprefix gate-reset-,$(VARIANTS))
 .PHONY: $(addprefix gate-smoke-,$(VARIANTS)) $(addprefix gate-smoke6-,$(VARIANTS))
+.PHONY: $(addprefix gate-smoke-sc-,$(VARIANTS))
 .PHONY: $(addprefix gate-netlist-,$(VARIANTS))
 
 gate: gate-soft
 
 $(addprefix gate-,$(VARIANTS)): gate-%:
-	@$(MAKE) --no-print-directory -k gate-reset-$* gate-smoke-$* gate-smoke6-$*
+	@$(MAKE) --no-print-directory -k gate-reset-$* gate-smoke-$* gate-smoke6-$* gate-smoke-sc-$*
 
 gate_netlist = $(or $(GATE_NETLIST),$(BUILD_DIR)/synth-$(1)/$(TOP).v)
 
@@ -174,6 +179,14 @@ $(addprefix gate-smoke6-,$(VARIANTS)): gate-smoke6-%: gate-netlist-%
 	  $(GATE_TIMEOUT) $(call gate_sim_cmd,$(BUILD_DIR)/gate-$*/tb.f,tb,$(GATE_SEED),$(BUILD_DIR)/gate-$*/$(TOP).v,\
 	  $(GATE_CELLS),$(GATE_MODELS) $(MODEL_C) +TEST=$(GATE_TEST_6) +SEED=$(GATE_SEED) \
 	  $(call sim_param,$(PARAMS_$*)))
+
+# Run the staircase smoke test on the netlist, at its seed of the test list
+$(addprefix gate-smoke-sc-,$(VARIANTS)): gate-smoke-sc-%: gate-netlist-%
+	@echo "gate $*: $(GATE_TEST_SC)"
+	@$(CURDIR)/scripts/sim_check.sh gate-$(GATE_TEST_SC)-$* $(BUILD_DIR)/gate-$*/$(GATE_TEST_SC).log \
+	  $(GATE_TIMEOUT) $(call gate_sim_cmd,$(BUILD_DIR)/gate-$*/tb.f,tb,$(GATE_SEED_SC_$*),\
+	  $(BUILD_DIR)/gate-$*/$(TOP).v,$(GATE_CELLS),$(GATE_MODELS) $(MODEL_C) +TEST=$(GATE_TEST_SC) \
+	  +SEED=$(GATE_SEED_SC_$*) $(call sim_param,$(PARAMS_$*)))
 
 # Gate-level runs of the demapper: make gate-demap (soft) or make gate-demap-hard
 # Each build leaves reset from x with known control outputs, then demaps one group and checks
@@ -376,9 +389,11 @@ PNR_MACROS_mgw_fbuf_hard      := $(SYNTH_MACROS)
 # store. Size the hard column's core for 20%, because at 40% its four rows of macros and their
 # channels are taller than the core.
 # Give a lane end two more pin layers, because it has over 4,000 ports in the soft build.
+# Repair the column's hold to 10 ps as egress's, because a write-stripe input ended 3.8 ps short
+# at the slow corner after routing, behind 17 ps of clock skew from the reference register.
 PNR_FLOW_mgw_fbuf_col         := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' \
                                  MACRO_PLACEMENT_TCL=$(abspath syn/pnr/place_fbuf_col_macros.tcl) \
-                                 POST_CTS_TCL=$(abspath syn/pnr/repair_hold.tcl)
+                                 POST_CTS_TCL=$(abspath syn/pnr/repair_hold.tcl) HOLD_SLACK_MARGIN=10
 PNR_FLOW_mgw_fbuf_col_hard    := $(PNR_FLOW_mgw_fbuf_col) CORE_UTILIZATION=20
 PNR_FLOW_mgw_fbuf_lane        := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
 PNR_FLOW_mgw_fbuf_lane_hard   := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
@@ -390,15 +405,24 @@ PNR_FLOW_mgw_fbuf_lane_hard   := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
 # the channels between the bank columns, because the earlier runs ran short of tracks between
 # the die edge and the macros where it entered.
 # Place without timing-driven passes, because with them global placement took 41 minutes.
+# Repair hold to 10 ps, because without the margin the routed store missed hold at the fast corner.
 PNR_FLOW_mgw_fbuf_hard    := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' \
                              MACRO_PLACEMENT_TCL=$(abspath syn/pnr/place_fbuf_macros.tcl) \
                              PRE_IO_PLACEMENT_TCL=$(abspath syn/pnr/place_fbuf_pins.tcl) \
                              POST_CTS_TCL=$(abspath syn/pnr/repair_hold.tcl) \
-                             CORE_UTILIZATION=20 GPL_TIMING_DRIVEN=0
+                             CORE_UTILIZATION=20 GPL_TIMING_DRIVEN=0 HOLD_SLACK_MARGIN=10
 
 # Repair egress hold to 10 ps, because its 4,096 read-data inputs ended up to 2 ps short at the
 # fast corner once the routed wires were extracted.
-PNR_FLOW_mgw_egress       := HOLD_SLACK_MARGIN=10
+# The egress block store and the encoder's tile store are 8 macros each. Place them back to back
+# in the middle of the core and let hold repair buffer every macro input, as for the RAM banks.
+PNR_MACROS_mgw_egress     := $(SYNTH_MACROS)
+PNR_FLOW_mgw_egress       := HOLD_SLACK_MARGIN=10 \
+                             MACRO_PLACEMENT_TCL=$(abspath syn/pnr/place_macros.tcl) \
+                             POST_CTS_TCL=$(abspath syn/pnr/repair_hold.tcl)
+PNR_MACROS_mgw_enc        := $(SYNTH_MACROS)
+PNR_FLOW_mgw_enc          := MACRO_PLACEMENT_TCL=$(abspath syn/pnr/place_macros.tcl) \
+                             POST_CTS_TCL=$(abspath syn/pnr/repair_hold.tcl)
 
 # Demapper blocks
 PNR_PARAMS_mgw_dm_in      :=
