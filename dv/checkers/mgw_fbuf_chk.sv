@@ -291,9 +291,10 @@ module mgw_fbuf_chk #(
     st_addr_wrong = -1;
     for (int set = 0; set < SETS; set++) begin
       for (int bank = 0; bank < BANKS; bank++) begin
-        int index = set * BANKS + bank;
+        int index;
         logic [3:0] ch_want;
         logic [3:0] st_want;
+        index = set * BANKS + bank;
         ch_want = ingress_en[index] ? ch_stripe[LEAD] : engine_addr(read_tag, bank);
         st_want = write_en[index] ? engine_addr(write_tag, bank) :
             egress_en[index] ? eg_stripe[LEAD] : engine_addr(read_tag, bank);
