@@ -394,7 +394,7 @@ def draw(args):
                 continue
             mutant_id = f"m{number:02d}"
             root = prepare(mutant_id, rel_path, line, text, choice[1])
-            if not builds(root, test):
+            if not builds(root, split_tests(test)[0]):
                 say(f"draw: {rel_path}:{line} ({choice[0]}) does not build, drawn again")
                 continue
             rows.append([mutant_id, rel_path, str(line), text, choice[1], args.unit or unit, test])
