@@ -394,7 +394,9 @@ PNR_MACROS_mgw_fbuf_hard      := $(SYNTH_MACROS)
 PNR_FLOW_mgw_fbuf_col         := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' \
                                  MACRO_PLACEMENT_TCL=$(abspath syn/pnr/place_fbuf_col_macros.tcl) \
                                  POST_CTS_TCL=$(abspath syn/pnr/repair_hold.tcl) HOLD_SLACK_MARGIN=10
-PNR_FLOW_mgw_fbuf_col_hard    := $(PNR_FLOW_mgw_fbuf_col) CORE_UTILIZATION=20
+# The hard column takes a hold margin of 20 ps, because with 10 ps one write-data input still
+# ended 0.02 ps short at the fast corner after routing.
+PNR_FLOW_mgw_fbuf_col_hard    := $(PNR_FLOW_mgw_fbuf_col) CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=20
 PNR_FLOW_mgw_fbuf_lane        := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
 PNR_FLOW_mgw_fbuf_lane_hard   := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
 
