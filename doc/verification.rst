@@ -1722,6 +1722,32 @@ Testbench and checkers
   words and assumes at most two groups upstream of the output gearbox, so the
   demapper's constant frame latency is shown by simulation only.
 
+* The staircase model and the Python decoder it is checked against were
+  written from one reading of the specification, so a misreading shared by
+  both would pass ``make model-check``. The top-level tests compare the RTL
+  with that model, and the unit benches of the scheduler, ingress, egress and
+  frame store each compute their expectations from the specification on
+  their own.
+* The system checker of ``mgw_rx`` does not model a resynchronisation, an
+  output stall or an egress drop in the staircase framing, and the
+  ``rx_sc_*`` tests do not drive them. A block that reaches a decoder in a
+  product mode is modelled as aborted, but no test reaches that path.
+  ``rx_sc_commits`` decodes at an Es/N0 of 15 dB with random tables, so most
+  of its blocks are uncorrectable: it shows exactness against the models, not
+  recovery of the information.
+* No test writes ENC_CTRL twice with no frame between, or changes the
+  encoder's mode with a start of frame that cuts a frame in progress.
+* The staircase egress makes a block due at once when it is kept after its
+  launch time, so a late copy cannot hang egress. The specification's
+  schedule never keeps a block that late, so no test reaches this path and a
+  fault planted in it survives.
+* The demapper's staircase framing takes its mode at a group start and
+  relies on frames 1 and 2 of a group starting long after its first beat.
+  This is shown by simulation (``rx_sc_*``), not by a proof.
+* The staircase scheduler's first-decode flags and its result path (failed
+  codewords and corrected counts) are checked by the unit bench, the
+  checkers and the top-level tests, but not by ``formal-sched``.
+
 Design and flow
 ~~~~~~~~~~~~~~~
 
@@ -1741,6 +1767,16 @@ Design and flow
   ``mgw_fbuf_chk`` asserts it (``a_idle_after_reset``). A unit that could
   request at once after reset would lose its request. A request made in the
   first cycle of a reset never reaches a RAM.
+* The forced-failure slot of a chain of one block reads the channel store of
+  the missing next block, which after ``rst_n`` was never written. The lanes
+  then report an unknown changed flag, total counts and high-half decisions
+  in simulation (stale values in silicon). The high half is not written
+  (``WE_HI`` is 0) and the scheduler takes only the success flags and the
+  low-half counts of that slot, so no output depends on them.
+* The ingress's count of held frames and blocks for the mode rule is 5 bits
+  wide. The most blocks the decoder can hold at once (about 20: 11 between
+  start and copy, 8 in the egress store and one being sent) is reasoned, not
+  proved.
 * Hold slack is thin in some blocks after layout, because every input port
   has a minimum delay of 0. At the fast corner the lane end has +0.6 ps
   (+1.8 ps in the hard build), ``mgw_sabm_hard`` +1.9 ps, ``mgw_lane``
