@@ -2158,3 +2158,10 @@ at a group boundary, so the first frame of the new mode can be any frame of
 a group, and with egress stalled any number of frames is dropped. At two
 thirds of the symbol line rate (49 beats of ``s_axis_sym`` in every 120
 cycles) the six-iteration mode drops no frame.
+
+In the staircase mode the demapper cuts each group into 12 blocks (DM_CTRL
+bit 4), and a system commit that sets both DM_CTRL bit 4 and CTRL bit 3
+changes the framing and the decoder's mode at block 0 of the same group. The
+blocks of a group arrive at most ``P`` cycles apart at the symbol line rate,
+so a chain runs on across groups. At the line rate (49 beats in every 80
+cycles) the decoder takes every block and ``s_axis_sym_tready`` never falls.
