@@ -367,6 +367,17 @@ module tb_egress_stair (
   always @(posedge clk) begin
     copy_valid <= 1'b0;
     copy_status_valid <= 1'b0;
+
+    // Fill the fields with noise between their pulses
+    // Egress must take each field only with its valid, as the scheduler gives no other guarantee.
+    copy_block <= $urandom;
+    copy_seq <= $urandom;
+    copy_stamp <= $urandom;
+    copy_decodes <= $urandom;
+    copy_chain_start <= $urandom;
+    copy_chain_end <= $urandom;
+    copy_fails <= $urandom;
+    copy_forced <= $urandom;
     if (rst_n && next_event < blocks && cycle + 1 == b_copy[next_event] - 3) begin
       copy_valid <= 1'b1;
       copy_block <= b_number[next_event];
