@@ -105,7 +105,10 @@ class mgw_env;
   mgw_cfg           shadow = new();
   mgw_cfg           active = new();
   bit               pending = 0;
-  bit [4:0]         irq_enable = 0;
+  bit [5:0]         irq_enable = 0;
+  bit               shadow_stair = 0;
+  bit               active_stair = 0;
+  bit               enc_stair = 0;
   longint           last_cfg_change = -10;
 
   // Track ingress framing
@@ -166,12 +169,16 @@ class mgw_env;
     active          = new();
     pending         = 0;
     irq_enable      = 0;
+    shadow_stair    = 0;
+    active_stair    = 0;
+    enc_stair       = 0;
     last_cfg_change = cyc;
   endfunction
 
   function mgw_cfg take_cfg();
     if (pending) begin
       active          = shadow.copy();
+      active_stair    = shadow_stair;
       pending         = 0;
       last_cfg_change = cyc;
     end
@@ -188,6 +195,7 @@ class mgw_env;
     if (address <= 12'h018) return 1;
     if (address == 12'h01C) return 1;
     if (address >= 12'h020 && address <= 12'h03C) return 1;
+    if (address == 12'h100) return 1;
     return address >= 12'h040 && address <= 12'h040 + 12'(8 * `MGW_COUNTERS - 4);
   endfunction
 
@@ -197,20 +205,21 @@ class mgw_env;
     if (!mapped(address)) return 0;
     case (address)
       12'h000: return 32'h4D475746;
-      12'h004: return {16'h0002, 3'd0, 5'd16, 7'd0, hard};
-      12'h008: return shadow.ctrl_word();
+      12'h004: return {16'h0003, 3'd0, 5'd16, 7'd0, hard};
+      12'h008: return shadow.ctrl_word() | {28'd0, shadow_stair, 3'd0};
       12'h00C: return shadow.scale_word();
       12'h010: return shadow.weights_word();
       12'h014: return shadow.thresh_word();
       12'h01C: return shadow.iter56_word();
-      12'h034: return {27'd0, irq_enable};
+      12'h034: return {26'd0, irq_enable};
       12'h038: return 0;
+      12'h100: return {31'd0, enc_stair};
       default: ;
     endcase
     if (cyc - last_cfg_change > 2 && cyc - last_in_beat > 2) begin
       case (address)
         12'h018: return {31'd0, pending};
-        12'h020: return active.ctrl_word();
+        12'h020: return active.ctrl_word() | {28'd0, active_stair, 3'd0};
         12'h024: return active.scale_word();
         12'h028: return active.weights_word();
         12'h02C: return active.thresh_word();
@@ -222,15 +231,23 @@ class mgw_env;
     return 0;
   endfunction
 
+  // Take the staircase bit of a CTRL write, which clears the six-iteration bit and clamps to 4
+  function void write_ctrl(bit [31:0] word);
+    shadow_stair = word[3];
+    if (word[3]) word[7] = 1'b0;
+    shadow.write_ctrl(word);
+  endfunction
+
   function void apb_write(bit [11:0] address, bit [31:0] data, bit [3:0] strobe);
     case (address)
-      12'h008: shadow.write_ctrl(merge(shadow.ctrl_word(), data, strobe));
+      12'h008: write_ctrl(merge(shadow.ctrl_word() | {28'd0, shadow_stair, 3'd0}, data, strobe));
       12'h00C: shadow.write_scale(merge(shadow.scale_word(), data, strobe));
       12'h010: shadow.write_weights(merge(shadow.weights_word(), data, strobe));
       12'h014: shadow.write_thresh(merge(shadow.thresh_word(), data, strobe));
       12'h018: if (strobe[0] && data[0]) pending = 1;
       12'h01C: shadow.write_iter56(merge(shadow.iter56_word(), data, strobe));
-      12'h034: irq_enable = 5'(merge({27'd0, irq_enable}, data, strobe));
+      12'h034: irq_enable = 6'(merge({26'd0, irq_enable}, data, strobe));
+      12'h100: enc_stair = merge({31'd0, enc_stair}, data, strobe) & 32'h1;
       default: ;
     endcase
     last_cfg_change = cyc;

@@ -1127,12 +1127,12 @@ class mgw_tests;
   task test_regs();
     mgw_cfg    reset_cfg = new();
     bit [31:0] data;
-    bit [11:0] unmapped[6] = '{12'h0F0, 12'h0F4, 12'h0FC, 12'h100, 12'h01E, 12'hFFC};
+    bit [11:0] unmapped[6] = '{12'h104, 12'h108, 12'h1FC, 12'h102, 12'h01E, 12'hFFC};
     env.watchdog = 20000;
 
     // Read identity and reset values
     expect_reg(12'h000, 32'h4D475746, "ID");
-    expect_reg(12'h004, hard ? 32'h0002_1001 : 32'h0002_1000, "BUILD");
+    expect_reg(12'h004, hard ? 32'h0003_1001 : 32'h0003_1000, "BUILD");
     expect_reg(12'h008, 32'h0000_0144, "CTRL reset");
     expect_reg(12'h00C, 32'h0000_0007, "SCALE reset");
     expect_reg(12'h010, 32'h0806_0505, "WEIGHTS reset");
@@ -1143,6 +1143,7 @@ class mgw_tests;
     expect_reg(12'h03C, 32'h0D0C_0808, "ACT_ITER56 reset");
     expect_reg(12'h030, 32'h0, "IRQ_STATUS reset");
     expect_reg(12'h034, 32'h0, "IRQ_ENABLE reset");
+    expect_reg(12'h100, 32'h0, "ENC_CTRL reset");
 
     // Clamp iterations and window
     env.apb.write(12'h008, 32'h0000_0170);
@@ -1153,6 +1154,18 @@ class mgw_tests;
     expect_reg(12'h008, 32'h0000_0044, "CTRL clamps six iterations and window five");
     env.apb.write(12'h008, 32'h0000_0037);
     expect_reg(12'h008, 32'h0000_0034, "CTRL clamps seven iterations");
+    env.apb.write(12'h008, 32'h0000_01FE);
+    expect_reg(12'h008, 32'h0000_014C, "CTRL with the staircase bit clears bit 7 and clamps to 4");
+    env.apb.write(12'h008, 32'h0000_0034);
+    expect_reg(12'h008, 32'h0000_0034, "CTRL back to four iterations");
+
+    // Write the encoder's mode
+    env.apb.write(12'h100, 32'hFFFF_FFFF);
+    expect_reg(12'h100, 32'h1, "ENC_CTRL keeps bit 0");
+    env.apb.write(12'h100, 32'hFFFF_FFFE, 4'b1110);
+    expect_reg(12'h100, 32'h1, "ENC_CTRL with byte 0 not strobed");
+    env.apb.write(12'h100, 32'h0);
+    expect_reg(12'h100, 32'h0, "ENC_CTRL cleared");
 
     // Write with byte strobes
     env.apb.write(12'h014, 32'h3F3F_3F3F, 4'b0101);
@@ -1179,6 +1192,8 @@ class mgw_tests;
     expect_reg(12'h0CC, 32'h0, "ENC_FRAMING_ERR snapshot high word");
     expect_reg(12'h0E8, 32'h0, "VETO_ITER6 snapshot");
     expect_reg(12'h0EC, 32'h0, "VETO_ITER6 snapshot high word");
+    expect_reg(12'h0F0, 32'h0, "CHAIN_BREAKS snapshot");
+    expect_reg(12'h0FC, 32'h0, "DROP_EGRESS snapshot high word");
 
     // Hold a commit until a start of frame
     env.apb.write(12'h018, 32'h1);
@@ -1192,9 +1207,9 @@ class mgw_tests;
 
     // Enable interrupts
     env.apb.write(12'h034, 32'hFFFF_FFFF);
-    expect_reg(12'h034, 32'h1F, "IRQ_ENABLE");
+    expect_reg(12'h034, 32'h3F, "IRQ_ENABLE");
     read_reg(12'h030, data);
-    if (vif.irq !== |data[4:0]) $fatal(1, "regs: irq %b with IRQ_STATUS 0x%08h", vif.irq, data);
+    if (vif.irq !== |data[5:0]) $fatal(1, "regs: irq %b with IRQ_STATUS 0x%08h", vif.irq, data);
   endtask
 
   // Soak bookkeeping, indexed by the monitor's start-of-frame count
