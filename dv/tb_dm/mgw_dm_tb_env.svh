@@ -758,7 +758,7 @@ class mgw_dm_env;
     if (offset >= REG_POINT) return shadow.point_word((offset - REG_POINT) / 4);
     case (offset)
       REG_ID:         return 32'h4D47444D;
-      REG_BUILD:      return {16'h0001, 15'd0, hard};
+      REG_BUILD:      return {16'h0002, 15'd0, hard};
       REG_CTRL:       return shadow.ctrl_word();
       REG_COMMIT:     return {29'd0, valid, pending_sys, pending};
       REG_IRQ_STATUS: return {27'd0, irq_predict(known)};
@@ -800,7 +800,10 @@ class mgw_dm_env;
       shadow.point[i] = merge(shadow.point_word(i), data, strobe)[15:0];
     end else begin
       case (offset)
-        REG_CTRL: shadow.shift = merge(shadow.ctrl_word(), data, strobe)[3:0];
+        REG_CTRL: begin
+          shadow.shift = merge(shadow.ctrl_word(), data, strobe)[3:0];
+          shadow.stair = merge(shadow.ctrl_word(), data, strobe)[4];
+        end
         REG_COMMIT:
         if (strobe[0] && (data[0] || data[1])) begin
           pending = 1;

@@ -4,12 +4,14 @@ class mgw_dm_table;
   bit [5:0]  mag[4][8];
   bit [15:0] point[64];
   bit [3:0]  shift;
+  bit        stair;
 
   function mgw_dm_table copy();
     mgw_dm_table other = new();
     other.mag   = mag;
     other.point = point;
     other.shift = shift;
+    other.stair = stair;
     return other;
   endfunction
 
@@ -25,7 +27,7 @@ class mgw_dm_table;
   endfunction
 
   function bit [31:0] ctrl_word();
-    return {28'd0, shift};
+    return {27'd0, stair, shift};
   endfunction
 
   // Take register writes as the register file keeps them

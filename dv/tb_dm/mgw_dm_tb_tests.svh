@@ -775,7 +775,7 @@ class mgw_dm_tests;
 
     // Reset values
     env.expect_reg(REG_ID, 32'h4D47444D, "DM_ID");
-    env.expect_reg(REG_BUILD, {16'h0001, 15'd0, hard}, "DM_BUILD");
+    env.expect_reg(REG_BUILD, {16'h0002, 15'd0, hard}, "DM_BUILD");
     for (int offset = 'h008; offset <= 'h1FC; offset += 4)
       if (env.mapped(12'(offset))) env.expect_reg(12'(offset), 32'd0, "reset value");
 
@@ -784,7 +784,7 @@ class mgw_dm_tests;
     env.reg_write(REG_BUILD, 32'hFFFFFFFF);
     env.reg_write(REG_CNT + 12'h8, 32'hFFFFFFFF);
     env.expect_reg(REG_ID, 32'h4D47444D, "DM_ID after a write");
-    env.expect_reg(REG_BUILD, {16'h0001, 15'd0, hard}, "DM_BUILD after a write");
+    env.expect_reg(REG_BUILD, {16'h0002, 15'd0, hard}, "DM_BUILD after a write");
     env.expect_reg(REG_SNAPSHOT, 0, "DM_SNAPSHOT");
 
     // Every magnitude value trimmed to its three leading ones

@@ -368,19 +368,20 @@ class mgw_rx_tests;
   // Address decode of both windows and the shared interrupt
   task test_regs();
     bit [31:0]  data;
-    bit [12:0]  unmapped[] = '{13'h00F0, 13'h00F4, 13'h0100, 13'h0FFC, 13'h0002, 13'h001E,
+    bit [12:0]  unmapped[] = '{13'h0104, 13'h0108, 13'h01FC, 13'h0FFC, 13'h0002, 13'h001E,
                                13'h101C, 13'h1060, 13'h10FC, 13'h1200, 13'h1FFC, 13'h1101,
                                13'h1007, 13'h1041, 13'h0808, 13'h1808, 13'h1500, 13'h1900};
     bit [12:0]  mapped[] = '{13'h0000, 13'h0018, 13'h001C, 13'h003C, 13'h00CC, 13'h00D0,
-                             13'h00E8, 13'h00EC, 13'h1000, 13'h100C, 13'h1018, 13'h103C,
+                             13'h00E8, 13'h00EC, 13'h00F0, 13'h00FC, 13'h0100, 13'h1000,
+                             13'h100C, 13'h1018, 13'h103C,
                              13'h1040, 13'h105C, 13'h1100, 13'h11FC};
     set_watchdog(30000);
 
     // Read identifiers and reset values
     apb.read_expect(13'h0000, 32'h4D475746, "ID");
-    apb.read_expect(13'h0004, {16'h0002, 3'd0, 5'd16, 7'd0, hard}, "BUILD");
+    apb.read_expect(13'h0004, {16'h0003, 3'd0, 5'd16, 7'd0, hard}, "BUILD");
     apb.read_expect(13'h1000, 32'h4D47444D, "DM_ID");
-    apb.read_expect(13'h1004, {16'h0001, 15'd0, hard}, "DM_BUILD");
+    apb.read_expect(13'h1004, {16'h0002, 15'd0, hard}, "DM_BUILD");
     apb.read_expect(13'h0008, 32'h00000144, "CTRL");
     apb.read_expect(13'h001C, 32'h0D0C0808, "ITER56");
     apb.read_expect(13'h003C, 32'h0D0C0808, "ACT_ITER56");
@@ -406,14 +407,16 @@ class mgw_rx_tests;
     $display("%s: windows decoded apart", name);
 
     // Clamp the iterations and window to the mode bit written with them
-    apb.write_ok(13'h0008, 32'h000000FF);
-    apb.read_expect(13'h0008, 32'h000000E6, "CTRL after 0xFF, six-iteration mode");
+    apb.write_ok(13'h0008, 32'h000000F7);
+    apb.read_expect(13'h0008, 32'h000000E6, "CTRL after 0xF7, six-iteration mode");
     apb.write(13'h0008, 32'h00000100, 4'b0010);
     apb.read_expect(13'h0008, 32'h000001E6, "CTRL after a write of byte 1");
     apb.write_ok(13'h0008, 32'h00000066);
     apb.read_expect(13'h0008, 32'h00000044, "CTRL after 0x66, four-iteration mode");
     apb.write_ok(13'h0008, 32'h00000080);
     apb.read_expect(13'h0008, 32'h00000081, "CTRL after 0x80");
+    apb.write_ok(13'h0008, 32'h000000FF);
+    apb.read_expect(13'h0008, 32'h0000004C, "CTRL after 0xFF, staircase mode");
     apb.write_ok(13'h001C, 32'hFFFFFFFF);
     apb.read_expect(13'h001C, 32'h3F3F1C1C, "ITER56 after 0xFFFFFFFF");
     apb.read_expect(13'h003C, 32'h0D0C0808, "ACT_ITER56 before a commit");
@@ -421,7 +424,7 @@ class mgw_rx_tests;
     apb.read_expect(13'h003C, 32'h0D0C0808, "ACT_ITER56 after a write");
     apb.write_ok(13'h001C, 32'h0D0C0808);
     apb.write_ok(13'h0008, 32'h00000003);
-    $display("%s: CTRL clamped by its mode bit, ITER56 reduced", name);
+    $display("%s: CTRL clamped by its mode bits, ITER56 reduced", name);
 
     // Raise pslverr outside the registers only
     foreach (unmapped[i]) begin
