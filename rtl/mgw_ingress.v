@@ -222,7 +222,9 @@ module mgw_ingress #(
     if (abort || complete) begin
       in_frame_next = 1'b0;
     end
-    if (accept) begin
+    // Count data beats apart from the start of frame, so that the late start decision only
+    // selects the result and stays off the carry of the count.
+    if (data_good && !timeout_beat) begin
       beat_next = beat_reg + 1'b1;
     end
     if (sof_open) begin
