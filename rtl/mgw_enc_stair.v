@@ -358,20 +358,27 @@ module mgw_enc_stair (
   // A read in that cycle goes first and the write follows in the next cycle. Neither the output
   // register nor the stage can change before then, because the beat that read is still two
   // stages away.
+  wire write_take = advance && load_valid_reg && load_beat_reg[1:0] == 2'd3;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       write_pending_reg <= 1'b0;
-      write_row_reg <= 3'd0;
-      write_slot_reg <= 1'b0;
     end else begin
       if (write) begin
         write_pending_reg <= 1'b0;
       end
-      if (advance && load_valid_reg && load_beat_reg[1:0] == 2'd3) begin
+      if (write_take) begin
         write_pending_reg <= 1'b1;
-        write_row_reg <= load_beat_reg[4:2];
-        write_slot_reg <= load_slot_reg;
       end
+    end
+  end
+
+  // Hold the write's tile row and slot without a reset
+  // They are read only while the pending flag is set.
+  always @(posedge clk) begin
+    if (write_take) begin
+      write_row_reg  <= load_beat_reg[4:2];
+      write_slot_reg <= load_slot_reg;
     end
   end
 
