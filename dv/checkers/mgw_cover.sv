@@ -230,7 +230,7 @@ module mgw_ingress_cover (
   cover property (@(posedge clk) rst_n && sof_open && sof_mode == `MGW_MODE_4 &&
       run_mode == `MGW_MODE_6);
 
-  // Note that a frame has run since reset, so the reset mode is no change
+  // Ignore the reset mode until a frame has opened
   logic opened;
 
   always_ff @(posedge clk) begin
@@ -260,7 +260,7 @@ module mgw_ingress_cover (
   sc_drop_mode_behind_stair :
   cover property (@(posedge clk) rst_n && sof_beat && mode_block && run_mode == RUN_STAIR);
 
-  // Keep the abort causes of the cycle before, the break cycle of a chain
+  // Keep the abort causes of the break cycle
   logic cut_last;
   logic early_last;
   logic missing_last;
