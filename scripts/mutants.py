@@ -614,6 +614,39 @@ def equivalent(row, root):
     return True
 
 
+def sequential_equivalent(row, root):
+    """Prove the mutated module equal to the original from equal initial states."""
+    words = row["test"].split()
+    top, params = words[1], words[2] if len(words) > 2 else ""
+    chparam = ""
+    if params:
+        settings = " ".join(f"-set {name} {value}" for name, value in
+                            (item.split("=") for item in params.split(",")))
+        chparam = f"chparam {settings} {top}\n"
+    # Build a miter of the two flattened modules, with every register starting at zero
+    sides = ""
+    for name, base in (("gold", REPO), ("gate", root)):
+        files = " ".join(str(base / path) for path in [row["file"]] + child_files(row["file"], base))
+        sides += (f"read_verilog -sv -I{base / 'rtl'} {files}\n{chparam}prep -top {top}\n"
+                  f"flatten\nrename {top} {name}\ndesign -stash {name}\n")
+    script = root / "sequential.ys"
+    script.write_text(sides + "design -copy-from gold -as gold gold\n"
+                      "design -copy-from gate -as gate gate\n"
+                      "miter -equiv -flatten gold gate miter\nhierarchy -top miter\n"
+                      "async2sync\nmemory_map\nopt -fast\ntechmap\nopt -fast\ndffunmap\n"
+                      "setundef -undriven -init -zero\naigmap\nwrite_aiger -zinit miter.aig\n")
+    try:
+        built = subprocess.run(["yosys", "-q", "-s", script.name], cwd=root, capture_output=True,
+                               text=True, timeout=TEST_LIMIT)
+        if built.returncode != 0:
+            return False
+        result = subprocess.run(["yosys-abc", "-c", "read_aiger miter.aig; strash; dprove"],
+                                cwd=root, capture_output=True, text=True, timeout=TEST_LIMIT)
+    except subprocess.TimeoutExpired:
+        return False
+    return "Networks are equivalent" in result.stdout
+
+
 def run_one(row):
     """Return killed, equivalent, waived, survived or no build for one mutant."""
     if row["test"].startswith("waived:"):
@@ -626,6 +659,10 @@ def run_one(row):
         if equivalent(row, root):
             return "equivalent", "proved equal to the original"
         return "survived", "equivalence not proved"
+    if row["test"].startswith("seq "):
+        if sequential_equivalent(row, root):
+            return "equivalent", "proved equal to the original from equal initial states"
+        return "survived", "sequential equivalence not proved"
     tests = split_tests(row["test"])
     if not tests:
         return "no build", "the row names no test"
