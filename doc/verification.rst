@@ -1459,6 +1459,16 @@ target fails on any survivor, time-out or row that does not build. Only rows
 of units listed in ``dv/mutants/units.txt`` run, and
 ``MUTANTS_ARGS="--ids m40,m41"`` runs a few rows.
 
+A fault that changes only the reset value of a register loaded before it is
+read cannot be caught by a test, and eqy, which steps once from a free
+register state, cannot prove it either. Such a row reads ``seq TOP
+[PARAMS]``: synthesis builds a miter of the original and the faulted module
+with every register starting at zero and ``rst_n`` free, and ABC's
+sequential prover (``dprove``) must find the two equal in every reachable
+state. Row m451 (the reset value of the staircase sequencer's chain
+position) is proved this way. The route fails as it should on the
+scheduler rows m445 and m447, which the tests kill.
+
 A row whose test reads ``waived: REASON`` is not run, and the target fails
 when more than two rows are waived. The two waived rows (m375 and m386)
 change the demapper's input gearbox only in states it never reaches. eqy's
@@ -1491,6 +1501,14 @@ A fault that eqy proves equivalent is proved at the module's ports and
 register outputs only, because matching every named net of a wide tree made
 a partition of each. A module without registers is proved at its ports
 alone.
+
+The staircase mode added rows m444 to m469, drawn with ``--since`` on the
+lines the mode added or changed in the scheduler, ingress, egress, register
+file and encoder, and committed before their first run: 14 in control logic
+and 12 in datapath, 9 named with top-level tests only. Row m469 changed the
+reset value of the encoder store's pending write address, which is read
+only with its pending flag. That register now has no reset, so its line is
+gone and the row left the table.
 
 Every hand-written RTL file has at least one row. The aimed rows cover the
 following.
