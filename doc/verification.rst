@@ -1504,8 +1504,9 @@ alone.
 
 The staircase mode added rows m444 to m469, drawn with ``--since`` on the
 lines the mode added or changed in the scheduler, ingress, egress, register
-file and encoder, and committed before their first run: 14 in control logic
-and 12 in datapath, 9 named with top-level tests only. Row m469 changed the
+file and encoder, and committed before their first run. More than half are in control
+logic, and 9 of the 25 that stay are named with top-level tests only (m464
+was renamed to the register tests that kill it). Row m469 changed the
 reset value of the encoder store's pending write address, which is read
 only with its pending flag. That register now has no reset, so its line is
 gone and the row left the table.
