@@ -40,7 +40,10 @@ module mgw_enc_store (
       // Place tile (r, c) in bank (r + c) mod 8 at address {slot, r}
       wire [2:0] read_row = BANK - read_column;
       wire [2:0] write_column = BANK - write_row;
-      wire [3:0] address = write ? {write_slot, write_row} : {read_slot, read_row};
+      // Give every bank an address net of its own and select it by the read alone, because the
+      // shared slot bit loaded all eight macros late from the stream inputs. A write never meets a
+      // read, so the choice needs no write term.
+      (* keep *) wire [3:0] address = read ? {read_slot, read_row} : {write_slot, write_row};
 
       // Skip the bank of tile (7, 0), which the encoder forwards from its own registers
       wire bank_read = read && !(read_row == 3'd7 && read_column == 3'd0);
