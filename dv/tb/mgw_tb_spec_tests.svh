@@ -1127,7 +1127,7 @@ class mgw_spec_tests;
     longint unsigned delta[`MGW_COUNTERS];
     bit [31:0]       data;
     bit [31:0]       snapshot;
-    bit [11:0]       reserved[10] = '{12'h0F0, 12'h0F4, 12'h0F8, 12'h0FC, 12'h100, 12'h400, 12'h800,
+    bit [11:0]       reserved[10] = '{12'h104, 12'h108, 12'h1F8, 12'h1FC, 12'h102, 12'h400, 12'h800,
                                       12'hFFC, 12'h0CE, 12'h01E};
     int              index = 0;
     env.watchdog = 120000;
@@ -1147,7 +1147,7 @@ class mgw_spec_tests;
         $fatal(1, "regs: read of 0x%03h gave 0x%08h, pslverr %b", reserved[i], data,
                env.apb.last_error);
     end
-    for (bit [11:0] address = 12'h000; address <= 12'h0EC; address += 4) top.read_reg(address, data);
+    for (bit [11:0] address = 12'h000; address <= 12'h100; address += 4) top.read_reg(address, data);
 
     // Write each byte of the configuration alone, with reductions and clamps
     $display("regs: partial strobes");
