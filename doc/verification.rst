@@ -1729,9 +1729,12 @@ Testbench and checkers
   abort and start, so those mistakes have no planted-fault row. The two
   scheduler registers added for timing (``slot_edge_reg``,
   ``next_chan_reg``) have no row of their own.
-* The text of planted-fault rows m09 and m11 stands more than once in
-  ``mgw_ingress.v``, so ``make mutants-reline`` follows them to the nearest
-  copy. Both were checked by their surrounding lines. The draw does not reach
+* The text of planted-fault row m09 stands more than once in
+  ``mgw_ingress.v``, so ``make mutants-reline`` follows it to the nearest
+  copy, which was checked by its surrounding lines. The reline also follows
+  a row to a single copy of its text elsewhere in the file when its own line
+  changed, so every edit of a unit with rows needs its moved rows read (m11
+  was restated on its changed line in this way). The draw does not reach
   ``wire`` declarations with a value, ``end else if`` lines or port
   connections, so the frame store's set hits, the scheduler's due look-ahead
   and the top's wiring have aimed rows instead (m411 to m420, m430 to m440).
