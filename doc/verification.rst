@@ -1236,6 +1236,44 @@ into the units by ``dv/checkers/mgw_cover.sv``:
    * - ``least_reliable_tie``
      - Lane
      - Two or more positions share the smallest magnitude
+   * - ``sc_chain_iters_1`` to ``sc_chain_iters_4``
+     - Ingress
+     - A block of a chain with each iteration count
+   * - ``sc_decode_1_vetoed`` to ``sc_decode_4_vetoed``
+     - Scheduler
+     - A veto in each decode of a pair (soft build)
+   * - ``sc_break_early_tlast``, ``sc_break_sof_cut``,
+       ``sc_break_missing_tlast``, ``sc_break_overrun``,
+       ``sc_break_one_beat_block``, ``sc_break_timeout``
+     - Ingress
+     - A chain broken by each cause
+   * - ``sc_chain_of_one_block_abort``, ``sc_chain_of_one_block_timeout``,
+       ``sc_forced_slot``, ``sc_forced_block_copied``
+     - Ingress, scheduler
+     - A chain of one block ended each way, its forced-failure slot and its
+       copy
+   * - ``sc_flush_drop``, ``sc_flush_drop_last_cycle``,
+       ``sc_chain_at_flush_end``
+     - Ingress
+     - A start of frame dropped in a flush and in its last cycle, and a
+       chain begun at ``F``
+   * - ``sc_egress_drop``, ``sc_egress_drop_behind_drop``,
+       ``sc_egress_stall``
+     - Egress, top
+     - A block dropped at its copy, one dropped behind a dropped block, and
+       a stall of ``m_axis_info`` in the mode
+   * - ``sc_mode_change_4_to_stair``, ``sc_mode_change_stair_to_4``,
+       ``sc_mode_change_6_to_stair``, ``sc_mode_change_stair_to_6``,
+       ``sc_drop_mode_of_stair``, ``sc_drop_mode_behind_stair``
+     - Ingress
+     - Each mode change into and out of the staircase mode, and a start of
+       frame dropped for its mode each way
+   * - ``ctrl_clamp_staircase``, ``commit_to_staircase``,
+       ``commit_from_staircase``, ``irq_clear_with_chain_break``,
+       ``chain_breaks_counted``, ``drop_egress_counted``
+     - Registers, monitor
+     - The staircase clamp, commits into and out of the mode, interrupt bit
+       5 and counters 22 and 23
 
 What Verilator leaves unchecked
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
