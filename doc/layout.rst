@@ -108,10 +108,12 @@ therefore false paths during synthesis, floorplan and placement, and are
 timed in full from clock tree synthesis on (``syn/pnr/time_resets.tcl``).
 There are no other timing exceptions.
 
-The egress, the soft ingress and the demapper's input stage are repaired
-with a hold margin of 10 ps (``HOLD_SLACK_MARGIN``). Without it, inputs of
-each ended up to 2 ps short of hold at the fast corner once the routed wires
-were extracted.
+The egress, the soft ingress, the demapper's input stage, the soft bank
+column and the hard build's whole frame store are repaired with a hold
+margin of 10 ps (``HOLD_SLACK_MARGIN``), and the hard bank column with
+20 ps. Without it, inputs of each ended up to 4 ps short of hold at the fast
+corner once the routed wires were extracted (with 10 ps, one write-data
+input of the hard bank column still ended 0.02 ps short).
 
 Frame store
 ~~~~~~~~~~~
@@ -131,8 +133,9 @@ of the RAM wrapper are laid out as well.
   because at 40% its rows of macros and their channels are taller than the
   core. Its hold is repaired after clock tree synthesis with a larger buffer
   allowance (``syn/pnr/repair_hold.tcl``).
-* The two RAM banks place their macros in two columns back to back with the
-  pins facing outward (``syn/pnr/place_macros.tcl``), because the flow's
+* The two RAM banks, the egress block store and the encoder's block store
+  place their macros in two columns back to back with the pins facing
+  outward (``syn/pnr/place_macros.tcl``), because the flow's
   macro placer put them against the die edge with a channel of 4 to 5 um that
   could not carry the nets that cross it. Their hold is repaired as in the
   bank column, because a macro input must be held for 50 ps after the clock
@@ -196,10 +199,12 @@ The hard build adds the blocks that differ from the soft build.
      - Whole unit (the soft ingress is past 40,000 cells)
    * - ``mgw_egress``
      - ``mgw_egress``, HARD=0
-     - Whole unit, past 40,000 cells
+     - Whole unit, past 40,000 cells, with the macros of the staircase
+       block store (7 of 8: synthesis removes the macro of tile column 7,
+       which holds only parity columns and is never sent)
    * - ``mgw_enc``
      - ``mgw_enc``
-     - Whole unit
+     - Whole unit, with the 8 macros of the staircase block store
    * - ``mgw_alloc``
      - ``mgw_alloc``
      - Frame-store sub-unit
@@ -247,28 +252,28 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - RTL commit
      - Make target
    * - ``mgw_regs``
-     - +180.5
-     - +18.1
-     - +477.1
-     - +7.4
+     - +192.1
+     - +21.6
+     - +483.6
+     - +8.2
      - 0
      - 0
-     - 2,766
-     - 298
-     - 62%
-     - 376ad1b
+     - 2,888
+     - 313
+     - 63%
+     - bdf4255
      - ``make pnr-mgw_regs``
    * - ``mgw_mon``
-     - +678.8
-     - +37.7
-     - +1006.1
-     - +12.5
+     - +682.3
+     - +31.4
+     - +1015.8
+     - +8.6
      - 0
      - 0
-     - 10,716
-     - 1,449
+     - 11,646
+     - 1,575
      - 45%
-     - 4d723d0
+     - bdf4255
      - ``make pnr-mgw_mon``
    * - ``mgw_bdd``
      - +646.0
@@ -307,16 +312,16 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 4632b37
      - ``make pnr-mgw_alloc``
    * - ``mgw_fbuf_col``
-     - +939.7
-     - +24.2
-     - +1141.8
-     - +7.2
+     - +904.8
+     - +14.0
+     - +1122.8
+     - +13.3
      - 0
      - 0
-     - 20,827 and 24 macros
-     - 98,128 (core)
+     - 20,626
+     - 40,391
      - 41%
-     - 78833ef
+     - bdf4255
      - ``make pnr-mgw_fbuf_col``
    * - ``mgw_ram_ch``
      - +1058.5
@@ -355,148 +360,148 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 91bf478
      - ``make pnr-mgw_bdd_hard``
    * - ``mgw_egress``
-     - +479.9
-     - +14.7
-     - +615.6
-     - +7.7
+     - +392.5
+     - +22.0
+     - +575.1
+     - +9.3
      - 0
      - 0
-     - 83,493
-     - 12,073
-     - 47%
-     - 0a4b815
+     - 157,623
+     - 33,028
+     - 44%
+     - bdf4255
      - ``make pnr-mgw_egress``
    * - ``mgw_engine``
-     - +241.1
-     - +20.3
-     - +307.1
-     - +5.7
+     - +274.2
+     - +27.6
+     - +320.7
+     - +7.4
      - 0
      - 0
-     - 197,111
-     - 25,668
-     - 43%
-     - 03027b0
+     - 198,052
+     - 25,559
+     - 44%
+     - bdf4255
      - ``make pnr-mgw_engine``
    * - ``mgw_engine_hard``
-     - +288.9
-     - +31.6
-     - +330.7
-     - +8.1
+     - +303.8
+     - +25.8
+     - +336.8
+     - +7.8
      - 0
      - 0
-     - 68,068
-     - 9,992
-     - 45%
-     - 74b9bec
+     - 67,031
+     - 9,968
+     - 44%
+     - bdf4255
      - ``make pnr-mgw_engine_hard``
    * - ``mgw_fbuf_col_hard``
-     - +1035.9
-     - +27.2
-     - +1187.5
-     - +10.4
+     - +1023.8
+     - +22.6
+     - +1185.2
+     - +10.0
      - 0
      - 0
-     - 7,791 and 8 macros
-     - 66,125 (core)
+     - 7,895
+     - 13,715
      - 21%
-     - 3c8ff0c
+     - d850be6
      - ``make pnr-mgw_fbuf_col_hard``
    * - ``mgw_fbuf_lane``
-     - +1070.1
-     - +8.5
-     - +1192.7
-     - +0.6
+     - +980.0
+     - +13.7
+     - +1150.2
+     - +2.5
      - 0
      - 0
-     - 24,735
-     - 3,025
-     - 48%
-     - 2292378
+     - 25,236
+     - 3,072
+     - 49%
+     - bdf4255
      - ``make pnr-mgw_fbuf_lane``
    * - ``mgw_fbuf_lane_hard``
-     - +1076.0
-     - +11.6
-     - +1197.2
-     - +1.8
+     - +1021.9
+     - +11.7
+     - +1168.9
+     - +1.1
      - 0
      - 0
-     - 8,858
-     - 1,101
+     - 8,929
+     - 1,112
      - 48%
-     - 3c8ff0c
+     - bdf4255
      - ``make pnr-mgw_fbuf_lane_hard``
    * - ``mgw_ingress``
-     - +367.2
-     - +23.6
-     - +562.2
-     - +10.3
+     - +341.6
+     - +24.3
+     - +550.2
+     - +10.0
      - 0
      - 0
-     - 163,877
-     - 20,134
+     - 166,852
+     - 20,529
      - 46%
-     - 86e71e2
+     - 0d680c2
      - ``make pnr-mgw_ingress``
    * - ``mgw_ingress_hard``
-     - +311.1
-     - +17.0
-     - +537.3
-     - +2.8
+     - +398.5
+     - +20.9
+     - +577.9
+     - +6.9
      - 0
      - 0
-     - 23,811
-     - 3,217
-     - 48%
-     - 680952a
+     - 25,896
+     - 3,436
+     - 47%
+     - 0d680c2
      - ``make pnr-mgw_ingress_hard``
    * - ``mgw_lane``
-     - +331.9
-     - +15.3
-     - +349.8
-     - +2.2
+     - +312.6
+     - +23.9
+     - +341.5
+     - +9.3
      - 0
      - 0
-     - 47,355
-     - 6,235
+     - 47,784
+     - 6,278
      - 43%
-     - 680952a
+     - bdf4255
      - ``make pnr-mgw_lane``
    * - ``mgw_lane_hard``
-     - +316.7
-     - +26.1
-     - +345.4
-     - +9.4
+     - +305.5
+     - +23.2
+     - +337.3
+     - +10.6
      - 0
      - 0
-     - 16,360
-     - 2,453
+     - 16,351
+     - 2,442
      - 44%
-     - 0a4b815
+     - bdf4255
      - ``make pnr-mgw_lane_hard``
    * - ``mgw_sabm``
-     - +324.0
-     - +15.3
-     - +346.7
-     - +4.0
+     - +321.1
+     - +20.2
+     - +346.9
+     - +5.2
      - 0
      - 0
-     - 44,012
-     - 5,860
+     - 44,327
+     - 5,877
      - 44%
-     - 0a4b815
+     - bdf4255
      - ``make pnr-mgw_sabm``
    * - ``mgw_sabm_hard``
-     - +311.8
-     - +10.1
-     - +341.9
-     - +1.9
+     - +317.1
+     - +6.8
+     - +343.2
+     - +1.6
      - 0
      - 0
-     - 14,556
-     - 2,192
+     - 14,862
+     - 2,224
      - 45%
-     - 0a4b815
+     - bdf4255
      - ``make pnr-mgw_sabm_hard``
    * - ``mgw_sched``
      - +126.3
@@ -583,28 +588,28 @@ insertion delay of the gated tree, which filled the rows with hold buffers.
      - cc6a851
      - ``make pnr-mgw_dm_in``
    * - ``mgw_dm_out``
-     - +169.1
-     - +14.3
-     - +461.8
-     - +5.4
+     - +279.1
+     - +29.4
+     - +515.1
+     - +18.2
      - 0
      - 0
-     - 141,998
-     - 17,625
-     - 45%
-     - 91bf478
+     - 141,780
+     - 17,677
+     - 44%
+     - bdf4255
      - ``make pnr-mgw_dm_out``
    * - ``mgw_dm_regs``
-     - +132.4
-     - +43.0
-     - +442.3
-     - +15.9
+     - +127.6
+     - +45.5
+     - +445.9
+     - +14.1
      - 0
      - 0
-     - 36,557
-     - 4,792
+     - 36,414
+     - 4,771
      - 45%
-     - 8d7567e
+     - 12e2c4a
      - ``make pnr-mgw_dm_regs``
    * - ``mgw_dm_slice4``
      - +258.9
