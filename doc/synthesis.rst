@@ -145,10 +145,10 @@ period.
 Results
 -------
 
-Both builds are synthesized in full at 1876 ps and at 1782 ps. The RTL of
-the decoder is the same at every commit of the table. The runs at 1782 ps
-used ``SYNTH_PATHS`` of 5000 (soft) and 3000 (hard), so that every unit
-appears in ``paths.txt``.
+Both builds are synthesized in full at 1876 ps and at 1782 ps, on the RTL
+of commit 3f0f693, which is the final RTL of the staircase mode. The runs at
+1782 ps used ``SYNTH_PATHS`` of 5000 (soft) and 3000 (hard), so that every
+unit appears in ``paths.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -160,52 +160,61 @@ appears in ``paths.txt``.
      - Soft, 1782 ps
      - Hard, 1782 ps
    * - Commit
-     - 680952a
-     - 74b9bec
-     - 0498854
-     - 0a4b815
+     - 3f0f693
+     - 3f0f693
+     - 3f0f693
+     - 3f0f693
    * - Cells
-     - 1,407,172
-     - 544,460
-     - 1,404,128
-     - 543,653
+     - 1,505,461
+     - 650,883
+     - 1,500,574
+     - 649,729
    * - Registers
-     - 300,113
-     - 153,346
-     - 300,113
-     - 153,346
+     - 319,920
+     - 173,153
+     - 319,920
+     - 173,153
    * - Worst slack, estimate (ps)
-     - +13
-     - +20
-     - +31
-     - +17
+     - +4
+     - +5
+     - +9
+     - +12
    * - Worst slack, netlist (ps)
-     - +55.9
-     - +110.1
-     - +103.6
-     - -9.6
+     - +81.1
+     - +64.2
+     - -28.0
+     - -129.9
    * - Failing endpoints, netlist
      - 0
      - 0
-     - 0
-     - 2
+     - 5
+     - 285
    * - Run time
-     - 121 s
-     - 66 s
-     - 135 s
-     - 55 s
+     - 164 s
+     - 88 s
+     - 203 s
+     - 86 s
 
-The worst netlist path of the soft build at 1876 ps runs from ``paddr`` to
-``prdata[13]`` through the register file's read decode. The estimate's worst
-path is the same in every run, from an egress row's buffer select
-(``g_row[n].select_reg``) to its row-check flags (``stripe_flags_reg[n]``)
-through a select net of 257 loads. The hard build misses at 1782 ps on two
-paths, ``paddr[10]`` to ``prdata[0]`` (-9.6 ps) and ``s_axis_llr_tvalid`` to
-``u_ingress.age_reg[7]`` (-5.5 ps). The first needs the read data registered
-in the setup phase of an APB read, and the second needs the age counter's
-enable taken off the stream inputs. Two forms of the second change gave worse
-netlist figures (-116.9 and -389.5 ps) on the unbuffered start-of-frame nets,
-so they were not kept. The misses are listed in the known issues of
+Both builds meet 1876 ps. The worst netlist path of the soft build at
+1876 ps runs from the scheduler's result tag (``count_tag_reg``) to the
+staircase sequencer's low-half sums. The estimate's worst path is the same in
+every run, from an egress row's buffer select (``g_row[n].select_reg``) to
+its row-check flags (``stripe_flags_reg[n]``) through a select net of 257
+loads.
+
+Both builds miss at 1782 ps, on two paths that the staircase mode added.
+The staircase sequencer's count of decodes per block
+(``u_sched.u_stair.ring_decodes``, 5 endpoints soft and 29 hard, worst
+-129.9 ps) is incremented behind its slot decision, whose net of 27 loads
+takes the adder's enable. The fix is a precomputed count plus one for each
+entry, which the decision only selects. The hard build's staircase encoder
+(``u_enc.u_stair.tail_reg``, 256 endpoints, worst -109.6 ps) takes its load
+enable from ``m_axis_enc_tready`` through three unbuffered nets of 43 to 65
+loads. It needs that enable from registers, or a copy for each group of 16
+columns as the product encoder has. Neither fix has been made, so this is
+the first attempt at 1782 ps on this RTL. The two misses of the earlier
+hard-build run (``paddr`` to ``prdata`` and ``s_axis_llr_tvalid`` to the
+ingress age counter) are gone. The misses are listed in the known issues of
 ``verification.rst``.
 
 Timing structure
@@ -331,7 +340,28 @@ there (``layout.rst``), so none of the nets crosses the die.
      - Load enable of the column's output registers
    * - ``u_mon.u_counters.snap_take_reg``
      - 1,079 (1,078)
-     - Load enables of all 22 counter snapshots (1,056 bits)
+     - Load enables of all counter snapshots
+   * - ``u_egress.u_stair.phase_reg``, 3 bits
+     - 6,149 (6,167)
+     - Rotation amount of the 8 tile-row rotators and the read row of the
+       staircase block copy
+   * - ``u_egress.u_stair.block_reg[0]``
+     - 4,124 (4,146)
+     - Half select of the 8 rows read from the frame store (2,048 bits)
+   * - ``u_enc.u_stair.u_store.column_reg``, 2 bits
+     - 6,144 to 6,145 (6,138 to 6,143)
+     - Rotation of the 8 tiles read from the encoder store into tile-row
+       order
+   * - ``u_enc.u_stair.write_row_reg``, 3 bits
+     - 4,100 to 6,143 (4,101 to 6,142)
+     - Tile cut of the written row for each of the 8 banks
+   * - ``u_enc.u_stair.fresh_reg``
+     - 2,063 (2,051)
+     - Choice between the fresh tiles and the forwarded tile register
+       (2,048 bits)
+   * - ``u_enc.out_mode_reg``
+     - 1,041 (1,041)
+     - Choice between the product and the staircase output beat
 
 Hard-build frame store
 ----------------------
