@@ -1694,20 +1694,16 @@ Misses
   repair margin of 10 ps that egress and ingress use, which was not run. An
   earlier run was stopped in detailed routing, so this is the block's second
   attempt.
-* The hard build misses the margin run at 95% of the period
-  (``SYNTH_PERIOD=1782 make synth-hard``, commit 0a4b815) on two netlist
-  paths: ``paddr[10]`` to ``prdata[0]`` by -9.6 ps, through the register
-  file's read decode, and ``s_axis_llr_tvalid`` to ``u_ingress.age_reg`` by
-  -5.5 ps, through the abort and the frame-state enable of the age counter.
-  The first needs the read data registered in the setup phase of an APB read,
-  and the second needs the age counter's enable taken off the stream inputs.
-  Two other forms of the ingress change were synthesized and gave worse
-  netlist figures on the unbuffered start-of-frame nets (-116.9 and
-  -389.5 ps), so the RTL stays as it is. Both builds meet 1876 ps, and the
-  soft build meets 1782 ps.
-* The demapper's register file is one line of RTL newer than its layout (the
-  table-ready rule at ``presetn``, commit 6a07045), and the hard build's
-  demapper output stage has never been laid out.
+* Both builds miss the margin run at 95% of the period on the final RTL
+  (``SYNTH_PERIOD=1782 make synth`` and ``make synth-hard``, commit
+  3f0f693): the soft build by -28.0 ps at 5 endpoints and the hard build by
+  -129.9 ps at 285. The paths are the staircase sequencer's count of decodes
+  per block, incremented behind its slot decision, and in the hard build the
+  staircase encoder's tail register, whose load enable comes from
+  ``m_axis_enc_tready`` through unbuffered nets. ``synthesis.rst`` gives the
+  fix of each. This is the first attempt at 1782 ps on this RTL. Both builds
+  meet 1876 ps (+81.1 and +64.2 ps).
+* The hard build's demapper output stage has never been laid out.
 
 Testbench and checkers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1827,6 +1823,10 @@ Design and flow
   ``mgw_fbuf_chk`` asserts it (``a_idle_after_reset``). A unit that could
   request at once after reset would lose its request. A request made in the
   first cycle of a reset never reaches a RAM.
+* The staircase encoder (``mgw_enc_stair.v``) keeps its own copy of the
+  input framing, hold and zero-fill logic of the product encoder
+  (``mgw_enc_prod.v``), with 32 beats in place of 120. One framing module
+  shared by both would remove about 40 lines that must now change together.
 * The forced-failure slot of a chain of one block reads the channel store of
   the missing next block, which after ``rst_n`` was never written. The lanes
   then report an unknown changed flag, total counts and high-half decisions
