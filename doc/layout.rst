@@ -288,16 +288,16 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 91bf478
      - ``make pnr-mgw_bdd``
    * - ``mgw_enc``
-     - +348.7
-     - +14.6
-     - +556.0
-     - +5.1
+     - +255.8
+     - +18.4
+     - +511.6
+     - +7.8
      - 0
      - 0
-     - 31,678
-     - 4,502
-     - 43%
-     - 91bf478
+     - 70,685
+     - 22,397
+     - 42%
+     - 3f0f693
      - ``make pnr-mgw_enc``
    * - ``mgw_alloc``
      - +945.9
@@ -504,16 +504,16 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - bdf4255
      - ``make pnr-mgw_sabm_hard``
    * - ``mgw_sched``
-     - +126.3
+     - +122.4
      - +20.7
-     - +449.3
-     - +7.4
+     - +448.1
+     - +6.5
      - 0
      - 0
-     - 4,042
-     - 551
-     - 47%
-     - 03027b0
+     - 10,277
+     - 1,431
+     - 44%
+     - bdf4255
      - ``make pnr-mgw_sched``
 
 The rows of the bank columns give the core area, which holds the macros.

@@ -208,11 +208,11 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Staircase mode: loss against floating-point SABM-SR on the same schedule at post-FEC BER 1e-4, BI-AWGN, 2,000 blocks a point | at most 0.2 dB | 0.014 dB (4.412 against 4.398 dB); the product code crosses at 4.430 dB, staircase iBDD at 5.029 dB | `make ber BER_ARGS="--staircase"` |
 | Staircase encoder, back-to-back blocks, output ready | `s_axis_enc_tready` never low | never low after the mode's first block, 3 cycles for every beat | `make top TEST=enc_sc_throughput SEED=2101` |
 | Encoder, 64 back-to-back frames, output ready | one frame every 128 cycles | 8,192 cycles, input not ready 8 cycles a frame, latency 3 cycles for every beat | `make top TEST=enc_throughput SEED=503` |
-| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in the 27 blocks of [doc/layout.rst](doc/layout.rst), among them the frame store's bank column (WC setup +939.7 ps, commit 78833ef) and lane end (+1070.1 ps, commit 2292378) of each build, the scheduler, ingress, egress, lane and 4-lane engine of both builds, and the demapper's input stage (commit cc6a851); closest figure +0.6 ps of hold at the fast corner (`mgw_fbuf_lane`) | `make pnr-<block>` |
+| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in the 27 blocks of [doc/layout.rst](doc/layout.rst); the 19 blocks that the staircase mode changed were laid out again on its RTL, among them the egress and the encoder with their block stores, the frame store's bank column (WC setup +904.8 ps) and lane end (+980.0 ps) of each build, the scheduler, ingress, lane and 4-lane engine of both builds; closest figure +1.1 ps of hold at the fast corner (`mgw_fbuf_lane_hard`) | `make pnr-<block>` |
 | Routed netlists | equal to their RTL | every block above proved equivalent | `make equiv-routed-<block>` |
-| Full-size synthesis at 533 MHz (1876 ps) | no failing endpoint | soft +55.9 ps netlist, +13 ps estimate (commit 680952a); hard +110.1 ps, +20 ps (commit 74b9bec) | `make synth`, `make synth-hard` |
-| Full-size synthesis at 95% of the period (1782 ps) | no failing endpoint | soft +103.6 ps (commit 0498854); hard -9.6 ps at 2 endpoints, a miss (commit 0a4b815) | `SYNTH_PERIOD=1782 make synth`, `make synth-hard` |
-| Full-size netlists in simulation, from x, smoke and six-iteration smoke | control outputs known, latency 441 and 649 | met in both builds | `make gate`, `make gate-hard` |
+| Full-size synthesis at 533 MHz (1876 ps) | no failing endpoint | soft +81.1 ps netlist, +4 ps estimate; hard +64.2 ps, +5 ps (commit 3f0f693) | `make synth`, `make synth-hard` |
+| Full-size synthesis at 95% of the period (1782 ps) | no failing endpoint | soft -28.0 ps at 5 endpoints, hard -129.9 ps at 285 endpoints, both on paths of the staircase mode, a miss (commit 3f0f693) | `SYNTH_PERIOD=1782 make synth`, `make synth-hard` |
+| Full-size netlists in simulation, from x, smoke, six-iteration smoke and staircase smoke | control outputs known, latency 441, 649 and 348 | met in both builds (commit 3f0f693) | `make gate`, `make gate-hard` |
 | Whole demapper at 1876 ps | no failing endpoint | soft +87.7 ps, hard +61.9 ps (commit 66e3eac); netlists pass `make gate-demap` and `make gate-demap-hard` | `make synth-demap`, `make synth-demap-hard` |
 | Line and branch coverage of `rtl/`, both builds merged | at least 90% each | 98.0% lines, 99.5% branches, 245 of 246 cover points (commit 818bf1e) | `make coverage` |
 | Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 190 rows: 182 killed, 106 of them by top-level tests alone, 6 proved equivalent, 2 waived (commit 818bf1e) | `make mutants` |
