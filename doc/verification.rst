@@ -1838,9 +1838,8 @@ Design and flow
   start and copy, 8 in the egress store and one being sent) is reasoned, not
   proved.
 * Hold slack is thin in some blocks after layout, because every input port
-  has a minimum delay of 0. At the fast corner the lane end has +0.6 ps
-  (+1.8 ps in the hard build), ``mgw_sabm_hard`` +1.9 ps, ``mgw_lane``
-  +2.2 ps and ``mgw_ingress_hard`` +2.8 ps.
+  has a minimum delay of 0. At the fast corner the lane end has +2.5 ps
+  (+1.1 ps in the hard build) and ``mgw_sabm_hard`` +1.6 ps.
 * The scheduler presents ``rd_req_valid`` and ``rd_req_tag`` from its start
   decision and stop flag in the edge cycle, not from a register of their own,
   as ``rd_next`` did before, and they go straight to the 16 bank columns'
