@@ -1682,18 +1682,18 @@ Misses
   are not laid out. The frame store is laid out as one bank column and one
   lane end of each build, whose copies meet only through registered
   crossings.
-* The hard build's whole frame store (``make pnr-mgw_fbuf_hard``, RTL of
-  commit 11f1a6d, whose frame store is the final one) routes with every net
-  routed and no DRC violation, 388,511 cells and 128 macros on a core of
-  1,133,567 um², and meets setup at both corners (+179.8 ps slow, +579.4 ps
-  fast) and hold at the slow corner (+23.6 ps), but misses hold at the fast
-  corner by -7.8 ps at 37 endpoints (total -49.4 ps). The worst paths run from
-  the input ports ``eng_out_st`` through the lane ends' write-back rotation to
-  their write-back registers, whose inputs have a minimum delay of 0. Its
-  routed netlist is proved equal to the RTL (388,639 cells). It needs the hold
-  repair margin of 10 ps that egress and ingress use, which was not run. An
-  earlier run was stopped in detailed routing, so this is the block's second
-  attempt.
+* The hard build's whole frame store (``make pnr-mgw_fbuf_hard``) does not
+  pass. A run on the RTL of commit 11f1a6d met setup at both corners but
+  missed hold at the fast corner by -7.8 ps at 37 endpoints, from the input
+  ports ``eng_out_st`` through the lane ends' write-back rotation. The run on
+  the staircase RTL (commit d850be6) with a hold repair margin of 10 ps
+  meets hold at both corners (+40.0 ps slow, +3.9 ps fast) and setup at the
+  fast corner (+396.1 ps), routes every net with no DRC violation, and is
+  proved equal to its RTL, but misses setup at the slow corner by -154.9 ps
+  at 10 endpoints (total -779.8 ps). Every failing path runs from ``rst_n``
+  across the 1.1 mm core to a lane end's ``in_valid_reg``: the bank columns
+  register their own copy of ``rst_n``, and the lane ends do not. A copy
+  registered in each lane end is the likely fix, which was not made.
 * Both builds miss the margin run at 95% of the period on the final RTL
   (``SYNTH_PERIOD=1782 make synth`` and ``make synth-hard``, commit
   3f0f693): the soft build by -28.0 ps at 5 endpoints and the hard build by

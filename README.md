@@ -226,8 +226,9 @@ slacks and area. Layout takes each block from one `syn/pnr/config.mk` and SDC.
 The frame store is laid out as one bank column and one lane end of each
 build, whose 16 copies meet only through registered crossings, and as one
 channel bank and one state bank. The hard build's whole store routes and
-meets setup at both corners (+179.8 ps at the slow corner) but misses hold
-at the fast corner by 7.8 ps (`make pnr-mgw_fbuf_hard`). The soft frame store
+meets hold at both corners, but misses setup at the slow corner by 154.9 ps
+on the paths from `rst_n` to the lane ends (`make pnr-mgw_fbuf_hard`). The
+soft frame store
 as a whole and the full top level are not laid out. The
 blocks whose RTL changed after their last layout, and every other check that
 is not met or not run, are listed in the known issues of
