@@ -1386,6 +1386,12 @@ undecided job stops the target.
      - Unbounded (PDR)
      - The harness alone
 
+The egress harness drives product frames only and reads an idle model of
+the staircase side of egress (``dv/formal/mgw_eg_stair_idle.sv``) in place of
+``mgw_eg_stair``, because the decoder never holds frames and staircase blocks
+together. The staircase egress is checked by its unit bench and bound
+checker, not by a proof.
+
 Sizes are reduced where this does not change the property. The scheduler runs
 with 4 lanes (``LANES=4``) and free lane results, so the early stop can take
 any path. The egress harness cuts the stripe data (the crossing register, both

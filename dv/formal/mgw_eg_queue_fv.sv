@@ -146,8 +146,22 @@ module mgw_eg_queue_fv (
       .m_axis_info_tdata (m_axis_info_tdata),
       .m_axis_info_tuser (m_axis_info_tuser),
       .m_axis_info_tlast (m_axis_info_tlast),
+      .copy_valid        (1'b0),
+      .copy_block        ('0),
+      .copy_seq          ('0),
+      .copy_stamp        ('0),
+      .copy_decodes      ('0),
+      .copy_chain_start  (1'b0),
+      .copy_chain_end    (1'b0),
+      .copy_status_valid (1'b0),
+      .copy_fails        ('0),
+      .copy_forced       (1'b0),
+      .eg_rd_stair       (),
+      .eg_rd_half        (),
+      .eg_drop           (),
       .ev_frame_out      (ev_frame_out),
-      .ev_uncorrectable  (ev_uncorrectable)
+      .ev_uncorrectable  (ev_uncorrectable),
+      .ev_drop_egress    ()
   );
 
   // Start in reset
