@@ -545,7 +545,7 @@ class mgw_spec_tests;
       cfg.iters  = 4;
       cfg.window = 4;
       cfg.early  = 0;
-      for (int attempt = 0; attempt < 12 && found < 0; attempt++) begin
+      for (int attempt = 0; attempt < 40 && found < 0; attempt++) begin
         int start = $urandom_range(12, 0);
         frame = top.channel_frame(0, $urandom_range(500, 440), $sformatf("T_%0d boundary", k + 1));
         for (int step = 0; step < 13 && found < 0; step++) begin
