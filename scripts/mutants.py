@@ -640,7 +640,9 @@ def sequential_equivalent(row, root):
                                text=True, timeout=TEST_LIMIT)
         if built.returncode != 0:
             return False
-        result = subprocess.run(["yosys-abc", "-c", "read_aiger miter.aig; strash; dprove"],
+        # Give the final reachability step ten minutes, because its default of one minute runs
+        # out on a loaded machine and leaves the proof undecided.
+        result = subprocess.run(["yosys-abc", "-c", "read_aiger miter.aig; strash; dprove -T 600"],
                                 cwd=root, capture_output=True, text=True, timeout=TEST_LIMIT)
     except subprocess.TimeoutExpired:
         return False
