@@ -1810,6 +1810,14 @@ Testbench and checkers
   codewords and corrected counts) are checked by the unit bench, the
   checkers and the top-level tests, but not by ``formal-sched``.
 
+* ``make coverage`` cannot build the frame-store unit bench
+  (``build-unit-fbuf``) on a machine of 24 GB: Verilator's translation of the
+  bench, which holds the whole frame store of both builds and now its
+  staircase parts, grows past 18 GB and is killed, so ``unit-fbuf`` gives no
+  coverage data. Both runs are listed in ``dv/tests/known_failures.txt``.
+  The bench itself passes in ``make test``, and the line and branch figures
+  of ``rtl/`` stay above 90% without it (96.2% and 99.7% on the final RTL).
+
 Design and flow
 ~~~~~~~~~~~~~~~
 
