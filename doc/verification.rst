@@ -1520,9 +1520,10 @@ proof, which steps once from a free register state, cannot show that, and a
 comparison of the two gearboxes at the size of the gearbox proof, run outside
 the flow, found them equal.
 
-The last full run (``.ci/run`` at commit 818bf1e) ran all 190 rows: 182 were
-killed (106 by top-level tests alone), 6 are proved equivalent, 2 are waived,
-and none survived, timed out or failed to build.
+The last full run (``.ci/run`` at commit ab7b448) ran all 215 rows: 205 were
+killed (114 by top-level tests alone), 7 are proved equivalent, 2 are waived,
+and m451 was left undecided by the time limit described in the known issues.
+None timed out or failed to build.
 
 Rows are only ever added, and a row leaves the table only when it no longer
 builds or its line is gone. After an RTL edit, ``make mutants-reline`` points
@@ -1821,15 +1822,19 @@ Testbench and checkers
 Design and flow
 ~~~~~~~~~~~~~~~
 
-* ``.ci/run`` took 40 minutes (2,409 s) on a clean clone with eight cores at
-  commit 818bf1e, against the aim of about 30 minutes, with 241 passed and 0
-  failed. One layout ran beside it at the lowest priority from its 13th
-  minute on. ``make test`` took 30 minutes, ``make formal`` 18, ``make
-  mutants`` 13 and ``make lint`` 3. ``make coverage`` took the whole 40
-  minutes, because the frame-store unit bench, which holds the whole frame
-  store of both builds, compiled in one job slot for 36 minutes. Commit
-  1bf895d gives that build the share of a large build. A full run after it
-  has not been made.
+* ``.ci/run`` took 43 minutes (2,562 s) on a clean clone with eight cores at
+  commit d48563a, with a layout running beside it, against the aim of about
+  30 minutes: 292 passed and 3 failed. The egress queue proof did not read
+  the new egress files, rows m54 and m438 of the planted faults had become
+  equivalent and did not build, and the frame-store bench's coverage build
+  ran out of memory. The first two are fixed (commit 97a4cff and the one
+  before it), and the third is a known failure above. A second run at commit ab7b448 passed
+  lint, elab and formal, and its coverage met 96.2% of lines and 99.7% of
+  branches with 281 of 282 cover points, but its planted-fault run left row
+  m451 undecided: the sequential prover's last step stopped at its default
+  limit of one minute on the loaded machine. A later commit gives that step
+  ten minutes, and the row is proved in 3 minutes on its own. No full run
+  was made after that commit.
 
 * Each bank column registers its own copy of ``rst_n``, so the frame store
   takes no request in the first cycle after ``rst_n`` rises. No unit makes
