@@ -38,13 +38,16 @@ synchronous and active low.
      - Datapath: ingress, frame store, scheduler, lanes, egress, encoder
      - ``s_axis_llr_tready``, ``m_axis_info_tvalid``, ``s_axis_enc_tready``
        and ``m_axis_enc_tvalid`` are low and every frame in flight is
-       discarded. APB accesses and counters keep working.
+       discarded. APB accesses and counters keep working. A frame discarded
+       by the reset may have added any part of its FAIL_ITER, VETO_ITER,
+       CORR_ONES and CORR_ZEROS counts.
    * - ``presetn``
      - Register file and monitor
      - Registers and counters return to their reset values. The datapath
        keeps decoding. A frame that starts while ``presetn`` is low takes the
        reset-value configuration, and frames already accepted keep the
-       configuration they carry.
+       configuration they carry. Events that happen while ``presetn`` is low
+       are not counted.
 
 ``s_axis_llr_tready`` is a registered flag. It is low in every cycle in which
 ``rst_n`` was sampled low at the previous edge, and high from the first cycle
@@ -58,7 +61,8 @@ the first cycle in which ``pready`` is high.
 At the edge at which ``rst_n`` is first sampled low, the flags still show the
 state before the reset. An output beat taken at that edge has been delivered,
 and a frame whose last beat it is counts in FRAMES_OUT or ENC_FRAMES. An input
-beat taken at that edge is discarded without a count.
+beat taken at that edge is discarded without a count and takes no pending
+commit.
 
 Ports
 -----
