@@ -267,7 +267,9 @@ no later than cycle ``t0 + 127 + G``.
        beat 0 of a new frame, which reuses the aborted frame's set.
    * - Beat 127 not accepted by cycle ``t0 + 127 + G``
      - Framing error at the end of that cycle. A start-of-frame beat in any
-       later cycle starts a new frame.
+       later cycle starts a new frame. A start of frame in cycle
+       ``t0 + 127 + G`` cuts the frame with one framing error and starts a
+       new frame.
 
 A set is free for a new frame when the frame it last held has been launched
 to egress, dropped or aborted.
