@@ -314,9 +314,11 @@ zero. A bit is 1 where the decoded bit is 1.
    * - 33:2
      - Status word on beat 119, zero on other beats
 
-``tlast`` is high on beat 119. After a datapath reset in the middle of an
-output frame, the frame's remaining beats are never sent, so a receiver must
-discard an unfinished frame when it sees a beat with ``tuser[0]`` high.
+``tlast`` is high on beat 119. While ``m_axis_info_tready`` is high, the
+beats of a frame are valid in consecutive cycles. After a datapath reset in
+the middle of an output frame, the frame's remaining beats are never sent, so
+a receiver must discard an unfinished frame when it sees a beat with
+``tuser[0]`` high.
 
 Status word
 ~~~~~~~~~~~
@@ -999,8 +1001,9 @@ information rows ``4k`` to ``4k + 3`` of the block, row ``4k + i`` in
    * - 33:2
      - Status word on beat 31, zero on other beats
 
-``tlast`` is high on beat 31. The status word of a block differs from that
-of a frame:
+``tlast`` is high on beat 31. While ``m_axis_info_tready`` is high, the
+beats of a block are valid in consecutive cycles. The status word of a block
+differs from that of a frame:
 
 .. list-table::
    :header-rows: 1
