@@ -1271,11 +1271,14 @@ progress, the start of frame cuts it as that mode's framing rules say, so it
 is completed with zero rows and counts as a framing error. The beat itself is
 beat 0 of the first frame of the new mode. ``s_axis_enc_tready`` is then low
 from the next cycle up to and including the cycle in which the last beat of
-the old mode is accepted on ``m_axis_enc``, and for at least one cycle, so
-frames of the two modes never mix on the output. The first beat of the new
-mode is valid in the cycle after that, or ``MGW_ENC_LAT`` or
-``MGW_ENC_LAT_S`` cycles after it was accepted if that is later. After
-``rst_n`` the encoder is in the product mode.
+the old mode is accepted on ``m_axis_enc``, or for exactly the next cycle if
+that beat was accepted no later than the start of frame, so frames of the
+two modes never mix on the output. The first beat of the new mode is valid
+in the cycle after that, or ``MGW_ENC_LAT`` or ``MGW_ENC_LAT_S`` cycles after
+it was accepted if that is later. If the first frame of the new mode ends
+early, its framing window counts from the cycle ``MGW_ENC_LAT``
+(``MGW_ENC_LAT_S``) cycles before its first beat is valid. After ``rst_n``
+the encoder is in the product mode.
 
 Encoder block store
 ~~~~~~~~~~~~~~~~~~~
