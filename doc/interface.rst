@@ -1490,64 +1490,98 @@ The monitor keeps 24 counters of 48 bits that saturate at ``2^48 - 1``. They
 are read through their snapshot registers, which hold 0 until the first
 snapshot.
 
+The last column gives the cycle in which each event is counted, which is the
+cycle that the collision rules refer to. ``t0`` and ``f`` are the cycles in
+which the frame's start-of-frame beat and its last beat (beat 127, or beat 31
+of a block) are accepted, and ``S`` is its decode start (see `Slots`_).
+``T_k``, ``C_j`` and ``X`` are the step start, copy and break cycles of the
+staircase mode.
+
 .. list-table::
    :header-rows: 1
+   :widths: 6 20 37 37
 
    * - ``i``
      - Name
      - Counts
+     - Counted in
    * - 0
      - FRAMES_IN
-     - Frames whose 128 beats were received and stored, counted when the
-       last stripe is written, 4 cycles after beat 127 is accepted. A frame
-       whose beat 127 is accepted in cycle ``f`` is counted when ``f + 4``
-       is no later than the cycle in which ``rst_n`` is first sampled low
+     - Frames whose 128 beats were received and stored. A frame is counted
+       when ``f + 4`` is no later than the cycle in which ``rst_n`` is first
+       sampled low
+     - ``f + 4``, as the last stripe is written
    * - 1
      - DROP_SOF
      - Frames dropped at start of frame
+     - The cycle in which the start-of-frame beat is accepted
    * - 2
      - DROP_DECODE
      - Frames dropped at decode start
+     - The slot start of the drop, at most ``f + 36`` (``t0 + 259`` in the
+       six-iteration mode)
    * - 3
      - FRAMING_ERR
      - Framing errors
+     - The cycle in which the offending beat is accepted, or ``t0 + 127 + G``
+       (``t0 + 39`` for a block) for an overrun
    * - 4
      - FRAMES_OUT
      - Frames whose last beat was accepted
+     - The cycle in which the last output beat is accepted
    * - 5
      - UNCORRECTABLE
      - Output frames with the uncorrectable flag
+     - As FRAMES_OUT
    * - 6
      - CORR_ONES
      - Corrected ones of the last half-iteration run of each decoded frame
+     - ``S + 256`` (``S + 384`` in the six-iteration mode), no later than the
+       launch. ``C_j + 4`` for block ``j``
    * - 7
      - CORR_ZEROS
      - Corrected zeros, likewise
+     - As CORR_ONES
    * - 8 to 11
      - FAIL_ITER1 to FAIL_ITER4
      - Failed codewords, summed over the half-iterations of iteration 1 to 4
+     - ``S + 32h + 31`` for half ``h``, before the launch.
+       ``T_k + 8i + 24`` for the decode in slot ``i`` of step ``k``
    * - 12 to 15
      - VETO_ITER1 to VETO_ITER4
      - Vetoed codewords, likewise
+     - As FAIL_ITER
    * - 16
      - ENC_FRAMES
      - Encoder frames whose beat 127 was accepted on ``m_axis_enc``
+     - The cycle in which that beat (beat 31 of a block) is accepted
    * - 17
      - ENC_FRAMING_ERR
      - Encoder framing errors
+     - The cycle in which the offending beat is accepted on ``s_axis_enc``
    * - 18 to 19
      - FAIL_ITER5 to FAIL_ITER6
      - Failed codewords, summed over the half-iterations of iteration 5 and 6
+     - As FAIL_ITER
    * - 20 to 21
      - VETO_ITER5 to VETO_ITER6
      - Vetoed codewords, likewise
+     - As FAIL_ITER
    * - 22
      - CHAIN_BREAKS
      - Staircase chains broken by an abort or a timeout
+     - ``X + 1``
    * - 23
      - DROP_EGRESS
      - Staircase blocks dropped at their copy because their egress store
        slot was still in use
+     - ``C_j``
+
+Each IRQ_STATUS bit is set by the events of its counters, in the cycle in
+which they are counted: bit 0 by DROP_SOF, DROP_DECODE and DROP_EGRESS, bit 1
+by FRAMING_ERR, bit 2 by UNCORRECTABLE, bit 4 by ENC_FRAMING_ERR and bit 5 by
+CHAIN_BREAKS. Bit 3 is set 3 cycles after the event that brings a counter to
+``2^48 - 1``.
 
 CORR_ONES and CORR_ZEROS add, for every decoded frame, the positions where
 the final decision differs from the channel sign. Their sum estimates the
@@ -1555,15 +1589,13 @@ pre-FEC error count. The counts are taken from the last half-iteration run
 only, because every half covers all 65,536 bits once and earlier halves would
 count the same channel error again.
 
-In the staircase mode every counter of frames counts blocks. FRAMES_IN
-counts a block 4 cycles after its beat 31 is accepted, with the same edge
-at ``rst_n``. FAIL_ITERd and VETO_ITERd add the failed and vetoed codewords
-of decode ``d`` of every pair, 128 codewords a pair. CORR_ONES and
-CORR_ZEROS add, for every block, the positions where its final decision
-differs from the channel sign. They are taken from the decode that wrote the
-block last, which is the later of the last decode of pair ``j`` and the last
-decode of pair ``j + 1``. A block written by the forced failure adds nothing
-to any of these.
+In the staircase mode every counter of frames counts blocks. FAIL_ITERd and
+VETO_ITERd add the failed and vetoed codewords of decode ``d`` of every pair,
+128 codewords a pair. CORR_ONES and CORR_ZEROS add, for every block, the
+positions where its final decision differs from the channel sign. They are
+taken from the decode that wrote the block last, which is the later of the
+last decode of pair ``j`` and the last decode of pair ``j + 1``. A block
+written by the forced failure adds nothing to any of these.
 
 Collisions
 ~~~~~~~~~~
