@@ -1607,7 +1607,9 @@ Collisions
      - Outcome
    * - COMMIT write and an accepted start of frame
      - The frame takes the configuration active before the write. The commit
-       stays pending for the next start of frame.
+       stays pending for the next start of frame. A commit already pending is
+       taken by the frame, and the new one stays pending for the next start
+       of frame.
    * - Shadow register write and a start of frame that takes a pending commit
      - The frame gets the shadow value from before the write. The write
        lands in the shadow register.
