@@ -1745,7 +1745,8 @@ Demapper ports
    * - ``dec_commit``
      - out
      - 1
-     - One-cycle strobe when a system commit is applied
+     - One-cycle strobe when a system commit is applied. ``dec_commit`` is
+       high in the cycle after the group start that applies a system commit.
 
 Symbol stream
 ~~~~~~~~~~~~~
