@@ -28,26 +28,19 @@ Verilog-2005.
 This is release 1.0 of the block. It contains both builds of the decoder (soft
 SABM-SR and hard iBDD), the streaming encoder, the monitor and the APB
 register file, all at the top level `mgw_top`, with the register header, the
-specification and the user guides in `doc/`. It is verified by the C reference
-model and the top-level testbench (75 top-level tests), 8 unit testbenches, a
-cross-check of the model against galois, 135 cover points, 6 proofs, and 108
-planted faults in every hand-written RTL file. The full-size design is
-synthesized at 533 MHz with no failing endpoint in either build, and at 95%
-of its period in the soft build (the hard build misses that margin by
-9.6 ps, see the known issues). The frame store is built as 16 bank columns,
-each holding one bank of all four frame sets with its RAM controls and its
-own copies of every request, and 16 lane ends beside the lanes, which rotate
-each lane's words into codeword order. The two meet only through registered
-crossings. `make pnr` passes at 533 MHz, at both corners and with every
-routed netlist proved equal to its RTL, for every block of
-[doc/layout.rst](doc/layout.rst): one bank column and one lane end of each
-build, the register file, monitor, allocator, encoder, scheduler, ingress
-and egress, one lane and the 4-lane engine in both builds with the lane's
-two halves, and the demapper's input stage, register file and slices and
-its soft build's output stage. The soft frame store as a whole and
-the full top level are not laid out. What is not met or
-not run is listed in the known issues of
-[doc/verification.rst](doc/verification.rst).
+specification and the user guides in `doc/`. The frame store is built as 16
+bank columns, each holding one bank of all four frame sets with its RAM
+controls and its own copies of every request, and 16 lane ends beside the
+lanes, which rotate each lane's words into codeword order. The two meet only
+through registered crossings. The block is verified by the C reference model
+and the top-level testbench, the unit testbenches, a cross-check of the model
+against galois, cover points, formal proofs and planted faults. The full-size
+design is synthesized in both builds, and the blocks of
+[doc/layout.rst](doc/layout.rst) are laid out at both corners, each with its
+routed netlist checked against its RTL. The soft frame store as a whole and
+the full top level are not laid out. The figures of all these runs are in the
+table of measured results below, and what is not met or not run is listed in
+the known issues of [doc/verification.rst](doc/verification.rst).
 
 ## 4D demapper
 
@@ -216,6 +209,7 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Full-size synthesis at 95% of the period (1782 ps) | no failing endpoint | soft -28.0 ps at 5 endpoints, hard -129.9 ps at 285 endpoints, both on paths of the staircase mode, a miss (commit 3f0f693) | `SYNTH_PERIOD=1782 make synth`, `make synth-hard` |
 | Full-size netlists in simulation, from x, smoke, six-iteration smoke and staircase smoke | control outputs known, latency 441, 649 and 348 | met in both builds (commit 3f0f693) | `make gate`, `make gate-hard` |
 | Whole demapper at 1876 ps | no failing endpoint | soft +87.7 ps, hard +61.9 ps (commit 66e3eac); netlists pass `make gate-demap` and `make gate-demap-hard` | `make synth-demap`, `make synth-demap-hard` |
+| Tests and proofs | every run passes, every proof closes | 278 top-level runs (166 tests with their seeds) in `dv/tests/tests.txt`, 9 unit testbenches, the model cross-check and 8 proof jobs | `make test`, `make formal` |
 | Line and branch coverage of `rtl/`, both builds merged | at least 90% each | 96.2% lines, 99.7% branches, 281 of 282 cover points, without the frame-store unit bench, whose coverage build runs out of memory (commit ab7b448) | `make coverage` |
 | Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 215 rows: 205 killed, 114 of them by top-level tests alone, 7 proved equivalent, 2 waived, and m451 left undecided by a proof time limit that a later commit raises; it is proved in 3 minutes on its own (commit ab7b448) | `make mutants` |
 | Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 15 cycles soft, 13 hard, with `s_axis_sym_tready` never low (commit 66e3eac) | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
