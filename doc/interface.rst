@@ -38,13 +38,16 @@ synchronous and active low.
      - Datapath: ingress, frame store, scheduler, lanes, egress, encoder
      - ``s_axis_llr_tready``, ``m_axis_info_tvalid``, ``s_axis_enc_tready``
        and ``m_axis_enc_tvalid`` are low and every frame in flight is
-       discarded. APB accesses and counters keep working.
+       discarded. APB accesses and counters keep working. A frame discarded
+       by the reset may have added any part of its FAIL_ITER, VETO_ITER,
+       CORR_ONES and CORR_ZEROS counts.
    * - ``presetn``
      - Register file and monitor
      - Registers and counters return to their reset values. The datapath
        keeps decoding. A frame that starts while ``presetn`` is low takes the
        reset-value configuration, and frames already accepted keep the
-       configuration they carry.
+       configuration they carry. Events that happen while ``presetn`` is low
+       are not counted.
 
 ``s_axis_llr_tready`` is a registered flag. It is low in every cycle in which
 ``rst_n`` was sampled low at the previous edge, and high from the first cycle
@@ -58,7 +61,8 @@ the first cycle in which ``pready`` is high.
 At the edge at which ``rst_n`` is first sampled low, the flags still show the
 state before the reset. An output beat taken at that edge has been delivered,
 and a frame whose last beat it is counts in FRAMES_OUT or ENC_FRAMES. An input
-beat taken at that edge is discarded without a count.
+beat taken at that edge is discarded without a count and takes no pending
+commit.
 
 Ports
 -----
@@ -263,7 +267,9 @@ no later than cycle ``t0 + 127 + G``.
        beat 0 of a new frame, which reuses the aborted frame's set.
    * - Beat 127 not accepted by cycle ``t0 + 127 + G``
      - Framing error at the end of that cycle. A start-of-frame beat in any
-       later cycle starts a new frame.
+       later cycle starts a new frame. A start of frame in cycle
+       ``t0 + 127 + G`` cuts the frame with one framing error and starts a
+       new frame.
 
 A set is free for a new frame when the frame it last held has been launched
 to egress, dropped or aborted.
@@ -308,9 +314,11 @@ zero. A bit is 1 where the decoded bit is 1.
    * - 33:2
      - Status word on beat 119, zero on other beats
 
-``tlast`` is high on beat 119. After a datapath reset in the middle of an
-output frame, the frame's remaining beats are never sent, so a receiver must
-discard an unfinished frame when it sees a beat with ``tuser[0]`` high.
+``tlast`` is high on beat 119. While ``m_axis_info_tready`` is high, the
+beats of a frame are valid in consecutive cycles. After a datapath reset in
+the middle of an output frame, the frame's remaining beats are never sent, so
+a receiver must discard an unfinished frame when it sees a beat with
+``tuser[0]`` high.
 
 Status word
 ~~~~~~~~~~~
@@ -993,8 +1001,9 @@ information rows ``4k`` to ``4k + 3`` of the block, row ``4k + i`` in
    * - 33:2
      - Status word on beat 31, zero on other beats
 
-``tlast`` is high on beat 31. The status word of a block differs from that
-of a frame:
+``tlast`` is high on beat 31. While ``m_axis_info_tready`` is high, the
+beats of a block are valid in consecutive cycles. The status word of a block
+differs from that of a frame:
 
 .. list-table::
    :header-rows: 1
@@ -1262,11 +1271,14 @@ progress, the start of frame cuts it as that mode's framing rules say, so it
 is completed with zero rows and counts as a framing error. The beat itself is
 beat 0 of the first frame of the new mode. ``s_axis_enc_tready`` is then low
 from the next cycle up to and including the cycle in which the last beat of
-the old mode is accepted on ``m_axis_enc``, and for at least one cycle, so
-frames of the two modes never mix on the output. The first beat of the new
-mode is valid in the cycle after that, or ``MGW_ENC_LAT`` or
-``MGW_ENC_LAT_S`` cycles after it was accepted if that is later. After
-``rst_n`` the encoder is in the product mode.
+the old mode is accepted on ``m_axis_enc``, or for exactly the next cycle if
+that beat was accepted no later than the start of frame, so frames of the
+two modes never mix on the output. The first beat of the new mode is valid
+in the cycle after that, or ``MGW_ENC_LAT`` or ``MGW_ENC_LAT_S`` cycles after
+it was accepted if that is later. If the first frame of the new mode ends
+early, its framing window counts from the cycle ``MGW_ENC_LAT``
+(``MGW_ENC_LAT_S``) cycles before its first beat is valid. After ``rst_n``
+the encoder is in the product mode.
 
 Encoder block store
 ~~~~~~~~~~~~~~~~~~~
@@ -1478,64 +1490,98 @@ The monitor keeps 24 counters of 48 bits that saturate at ``2^48 - 1``. They
 are read through their snapshot registers, which hold 0 until the first
 snapshot.
 
+The last column gives the cycle in which each event is counted, which is the
+cycle that the collision rules refer to. ``t0`` and ``f`` are the cycles in
+which the frame's start-of-frame beat and its last beat (beat 127, or beat 31
+of a block) are accepted, and ``S`` is its decode start (see `Slots`_).
+``T_k``, ``C_j`` and ``X`` are the step start, copy and break cycles of the
+staircase mode.
+
 .. list-table::
    :header-rows: 1
+   :widths: 6 20 37 37
 
    * - ``i``
      - Name
      - Counts
+     - Counted in
    * - 0
      - FRAMES_IN
-     - Frames whose 128 beats were received and stored, counted when the
-       last stripe is written, 4 cycles after beat 127 is accepted. A frame
-       whose beat 127 is accepted in cycle ``f`` is counted when ``f + 4``
-       is no later than the cycle in which ``rst_n`` is first sampled low
+     - Frames whose 128 beats were received and stored. A frame is counted
+       when ``f + 4`` is no later than the cycle in which ``rst_n`` is first
+       sampled low
+     - ``f + 4``, as the last stripe is written
    * - 1
      - DROP_SOF
      - Frames dropped at start of frame
+     - The cycle in which the start-of-frame beat is accepted
    * - 2
      - DROP_DECODE
      - Frames dropped at decode start
+     - The slot start of the drop, at most ``f + 36`` (``t0 + 259`` in the
+       six-iteration mode)
    * - 3
      - FRAMING_ERR
      - Framing errors
+     - The cycle in which the offending beat is accepted, or ``t0 + 127 + G``
+       (``t0 + 39`` for a block) for an overrun
    * - 4
      - FRAMES_OUT
      - Frames whose last beat was accepted
+     - The cycle in which the last output beat is accepted
    * - 5
      - UNCORRECTABLE
      - Output frames with the uncorrectable flag
+     - As FRAMES_OUT
    * - 6
      - CORR_ONES
      - Corrected ones of the last half-iteration run of each decoded frame
+     - ``S + 256`` (``S + 384`` in the six-iteration mode), no later than the
+       launch. ``C_j + 4`` for block ``j``
    * - 7
      - CORR_ZEROS
      - Corrected zeros, likewise
+     - As CORR_ONES
    * - 8 to 11
      - FAIL_ITER1 to FAIL_ITER4
      - Failed codewords, summed over the half-iterations of iteration 1 to 4
+     - ``S + 32h + 31`` for half ``h``, before the launch.
+       ``T_k + 8i + 24`` for the decode in slot ``i`` of step ``k``
    * - 12 to 15
      - VETO_ITER1 to VETO_ITER4
      - Vetoed codewords, likewise
+     - As FAIL_ITER
    * - 16
      - ENC_FRAMES
      - Encoder frames whose beat 127 was accepted on ``m_axis_enc``
+     - The cycle in which that beat (beat 31 of a block) is accepted
    * - 17
      - ENC_FRAMING_ERR
      - Encoder framing errors
+     - The cycle in which the offending beat is accepted on ``s_axis_enc``
    * - 18 to 19
      - FAIL_ITER5 to FAIL_ITER6
      - Failed codewords, summed over the half-iterations of iteration 5 and 6
+     - As FAIL_ITER
    * - 20 to 21
      - VETO_ITER5 to VETO_ITER6
      - Vetoed codewords, likewise
+     - As FAIL_ITER
    * - 22
      - CHAIN_BREAKS
      - Staircase chains broken by an abort or a timeout
+     - ``X + 1``
    * - 23
      - DROP_EGRESS
      - Staircase blocks dropped at their copy because their egress store
        slot was still in use
+     - ``C_j``
+
+Each IRQ_STATUS bit is set by the events of its counters, in the cycle in
+which they are counted: bit 0 by DROP_SOF, DROP_DECODE and DROP_EGRESS, bit 1
+by FRAMING_ERR, bit 2 by UNCORRECTABLE, bit 4 by ENC_FRAMING_ERR and bit 5 by
+CHAIN_BREAKS. Bit 3 is set 3 cycles after the event that brings a counter to
+``2^48 - 1``.
 
 CORR_ONES and CORR_ZEROS add, for every decoded frame, the positions where
 the final decision differs from the channel sign. Their sum estimates the
@@ -1543,15 +1589,13 @@ pre-FEC error count. The counts are taken from the last half-iteration run
 only, because every half covers all 65,536 bits once and earlier halves would
 count the same channel error again.
 
-In the staircase mode every counter of frames counts blocks. FRAMES_IN
-counts a block 4 cycles after its beat 31 is accepted, with the same edge
-at ``rst_n``. FAIL_ITERd and VETO_ITERd add the failed and vetoed codewords
-of decode ``d`` of every pair, 128 codewords a pair. CORR_ONES and
-CORR_ZEROS add, for every block, the positions where its final decision
-differs from the channel sign. They are taken from the decode that wrote the
-block last, which is the later of the last decode of pair ``j`` and the last
-decode of pair ``j + 1``. A block written by the forced failure adds nothing
-to any of these.
+In the staircase mode every counter of frames counts blocks. FAIL_ITERd and
+VETO_ITERd add the failed and vetoed codewords of decode ``d`` of every pair,
+128 codewords a pair. CORR_ONES and CORR_ZEROS add, for every block, the
+positions where its final decision differs from the channel sign. They are
+taken from the decode that wrote the block last, which is the later of the
+last decode of pair ``j`` and the last decode of pair ``j + 1``. A block
+written by the forced failure adds nothing to any of these.
 
 Collisions
 ~~~~~~~~~~
@@ -1563,7 +1607,9 @@ Collisions
      - Outcome
    * - COMMIT write and an accepted start of frame
      - The frame takes the configuration active before the write. The commit
-       stays pending for the next start of frame.
+       stays pending for the next start of frame. A commit already pending is
+       taken by the frame, and the new one stays pending for the next start
+       of frame.
    * - Shadow register write and a start of frame that takes a pending commit
      - The frame gets the shadow value from before the write. The write
        lands in the shadow register.
@@ -1699,7 +1745,8 @@ Demapper ports
    * - ``dec_commit``
      - out
      - 1
-     - One-cycle strobe when a system commit is applied
+     - One-cycle strobe when a system commit is applied. ``dec_commit`` is
+       high in the cycle after the group start that applies a system commit.
 
 Symbol stream
 ~~~~~~~~~~~~~
