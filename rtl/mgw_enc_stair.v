@@ -386,7 +386,12 @@ module mgw_enc_stair (
   assign m_data = out_data_reg;
   assign m_sof = out_first_reg;
   assign m_last = out_last_reg;
-  assign drained = !hold_valid_reg && !fill_valid_reg && !in_valid_reg && !load_valid_reg &&
-      (!out_valid_reg || m_ready);
+
+  // Report the path empty once its last beat is taken
+  // A held beat that is discarded does not count. During a mode change it can only be the start of
+  // frame that changed the mode, which the other path has taken, and it leaves the hold as the
+  // output moves.
+  assign drained = !(hold_valid_reg && hold_keep_reg) && !fill_valid_reg && !in_valid_reg &&
+      !load_valid_reg && (!out_valid_reg || m_ready);
 
 endmodule

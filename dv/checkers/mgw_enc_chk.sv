@@ -429,16 +429,55 @@ module mgw_enc_mode_chk (
     input enc_stair,
     input take,
     input sof,
+    input s_tready,
+    input m_tready,
     input mode,
     input out_mode,
     input product_ready,
     input product_drained,
     input product_valid,
+    input product_last,
     input stair_ready,
     input stair_drained,
     input stair_valid,
+    input stair_last,
     input [1:0] ev_enc_framing_err
 );
+
+  localparam integer PENDING_W = 3;
+
+  // Count the frames each path has opened and not yet sent
+  wire product_sent = product_valid && m_tready && !out_mode && product_last;
+  wire stair_sent = stair_valid && m_tready && out_mode && stair_last;
+  reg [PENDING_W-1:0] product_pending_reg;
+  reg [PENDING_W-1:0] stair_pending_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      product_pending_reg <= '0;
+      stair_pending_reg   <= '0;
+    end else begin
+      product_pending_reg <= product_pending_reg + PENDING_W'(take && sof && !enc_stair) -
+          PENDING_W'(product_sent);
+      stair_pending_reg <= stair_pending_reg + PENDING_W'(take && sof && enc_stair) -
+          PENDING_W'(stair_sent);
+    end
+  end
+
+  wire [PENDING_W-1:0] old_pending = out_mode ? stair_pending_reg : product_pending_reg;
+  wire old_sent = out_mode ? stair_sent : product_sent;
+  wire new_ready = mode ? stair_ready : product_ready;
+
+  // Hold the input from the cycle after a mode change until the old mode's last beat is taken
+  a_change_ready_low :
+  assert property (@(posedge clk) disable iff (!rst_n) take && sof && enc_stair != mode |=> !s_tready)
+  else $error("s_axis_enc_tready high in the cycle after a mode change");
+
+  a_change_ready_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mode != out_mode && (old_pending == '0 || (old_pending == PENDING_W'(1) && old_sent)) |=>
+      s_tready == new_ready)
+  else $error("s_axis_enc_tready still held after the old mode's last beat was taken");
 
   // Change the mode only into an empty path that can take the beat
   a_change_into_idle :
@@ -471,13 +510,17 @@ bind mgw_enc mgw_enc_mode_chk u_enc_mode_chk (
     .enc_stair         (enc_stair),
     .take              (take),
     .sof               (sof),
+    .s_tready          (s_axis_enc_tready),
+    .m_tready          (m_axis_enc_tready),
     .mode              (mode_reg),
     .out_mode          (out_mode_reg),
     .product_ready     (product_ready),
     .product_drained   (product_drained),
     .product_valid     (product_valid),
+    .product_last      (product_last),
     .stair_ready       (stair_ready),
     .stair_drained     (stair_drained),
     .stair_valid       (stair_valid),
+    .stair_last        (stair_last),
     .ev_enc_framing_err(ev_enc_framing_err)
 );

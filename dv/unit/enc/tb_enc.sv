@@ -105,6 +105,7 @@ module tb_enc;
   bit beat_mode[$];
   integer gap_percent = 0;
   bit next_mode = 0;
+  bit hold_sof = 0;
 
   task automatic queue_beat(input bit sof, input bit last);
     bit [IN_W-1:0] data;
@@ -131,6 +132,10 @@ module tb_enc;
   // Drive the input stream
   wire accept = s_tvalid && s_tready;
 
+  function automatic bit beat_ready();
+    return beat_data.size() > 0 && !(hold_sof && beat_sof[0]);
+  endfunction
+
   always @(posedge clk) begin
     if (accept) begin
       void'(beat_data.pop_front());
@@ -140,7 +145,7 @@ module tb_enc;
     end
     // Present the next beat, and take back a waiting beat during a reset
     if (!s_tvalid || accept || !rst_n) begin
-      if (beat_data.size() > 0 && $urandom_range(99) >= gap_percent) begin
+      if (beat_ready() && $urandom_range(99) >= gap_percent) begin
         s_tvalid  <= 1'b1;
         s_tdata   <= beat_data[0];
         s_tuser   <= beat_sof[0];
@@ -160,6 +165,8 @@ module tb_enc;
     case (ready_mode)
       0: m_tready <= 1'b1;
       1: m_tready <= $urandom_range(1);
+      // Leave the ready to a directed phase
+      3: ;
       default: begin
         if (stall_left > 0) begin
           stall_left <= stall_left - 1;
@@ -506,6 +513,88 @@ module tb_enc;
     drain(stair ? "reset in mid-block" : "reset in mid-frame");
   endtask
 
+  // Change the mode with a start of frame accepted while the old mode's last beat is stalled
+  // The ready must rise in the cycle after that beat is taken.
+  task automatic change_on_stall(input bit stair, input int stall);
+    integer last_out;
+    integer ready_cycle;
+    integer sof_cycle;
+    integer first_cycle;
+    integer latency;
+    bit formed;
+    last_out = out_beats(!stair) - 1;
+    latency = stair ? LAT_S : LAT;
+    ready_mode = 3;
+    gap_percent = 0;
+    m_tready <= 1'b1;
+    drain("idle before the stalled mode change");
+
+    // Send a whole frame of the old mode and hold back the new mode's start of frame
+    next_mode = !stair;
+    queue_frame(info_beats(!stair), 1);
+    while (beat_data.size() == info_beats(!stair)) @(posedge clk);
+    hold_sof <= 1'b1;
+    next_mode = stair;
+    queue_frame(info_beats(stair), 1);
+
+    // Release the start of frame so that it meets the old mode's last beat
+    do @(posedge clk); while (!(m_tvalid && m_tready && out_beat == last_out - 2));
+    hold_sof <= 1'b0;
+    @(posedge clk);
+    if (!(m_tvalid && m_tready && out_beat == last_out - 1)) begin
+      $error("stalled mode change: beat %0d not taken in the cycle before the last", last_out - 1);
+      errors++;
+    end
+    m_tready <= 1'b0;
+
+    // Stall the last beat, with the start of frame accepted in the first stalled cycle
+    @(posedge clk);
+    formed = m_tvalid && m_tlast && accept && s_tuser && enc_stair == stair;
+    sof_cycle = cycle;
+    if (!formed) begin
+      $error("stalled mode change: start of frame not accepted with the last beat stalled");
+      errors++;
+    end
+    for (int wait_cycle = 1; wait_cycle < stall; wait_cycle++) begin
+      @(posedge clk);
+      if (s_tready) begin
+        $error("stalled mode change: s_axis_enc_tready high while the last beat waits");
+        errors++;
+      end
+    end
+    m_tready <= 1'b1;
+
+    // Expect the ready low while the last beat is taken and high in the next cycle
+    @(posedge clk);
+    if (!(m_tvalid && m_tready && m_tlast)) begin
+      $error("stalled mode change: last beat of the old mode not taken");
+      errors++;
+    end
+    if (s_tready) begin
+      $error("stalled mode change: s_axis_enc_tready high as the last beat is taken");
+      errors++;
+    end
+    ready_cycle = cycle;
+    @(posedge clk);
+    if (!s_tready) begin
+      $error("stalled change to %s: s_axis_enc_tready low in cycle %0d, after the last beat",
+             stair ? "staircase" : "product", ready_cycle + 1);
+      errors++;
+    end
+
+    // Expect the new mode's first beat in the cycle after, or its latency after it was accepted
+    ready_mode  = 0;
+    first_cycle = ready_cycle + 1;
+    if (sof_cycle + latency > first_cycle) first_cycle = sof_cycle + latency;
+    while (!(m_tvalid && m_tuser[0]) && cycle <= first_cycle) @(posedge clk);
+    if (!(m_tvalid && m_tuser[0]) || cycle != first_cycle) begin
+      $error("stalled mode change: first beat of the new mode in cycle %0d, %0d expected", cycle,
+             first_cycle);
+      errors++;
+    end
+    drain(stair ? "stalled change to staircase" : "stalled change to product");
+  endtask
+
   // Run the phases
   integer seed;
   integer cut_at;
@@ -674,6 +763,12 @@ module tb_enc;
       repeat (2) queue_frame(info_beats(next_mode), 1);
     end
     drain("mode changes at line rate");
+
+    // Mode changes on a stalled last beat, each way, with short and long stalls
+    change_on_stall(!next_mode, 1);
+    change_on_stall(!next_mode, 1);
+    change_on_stall(!next_mode, 3);
+    change_on_stall(!next_mode, 3);
 
     reset_in_frame(1);
 
