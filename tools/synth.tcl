@@ -115,6 +115,27 @@ report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/
 report_memories > $out_dir/memories.txt
 write_register_record $out_dir/registers.txt
 
+# Write the netlist slacks for the pass check
+# A design without a timed path has a worst slack of 1e30, which is written as none.
+set failing 0
+set violator_file [open $out_dir/violators.txt]
+foreach line [split [read $violator_file] "\n"] {
+  if {[regexp {^Endpoint .*, slack (\S+),} $line -> slack] && $slack < 0} {
+    incr failing
+  }
+}
+close $violator_file
+set worst [worst_slack]
+set slack_file [open $out_dir/slack.txt w]
+if {$worst >= 1e29} {
+  puts $slack_file "worst_slack none"
+} else {
+  puts $slack_file [format "worst_slack %.4f" $worst]
+}
+puts $slack_file [format "total_negative_slack %.4f" [total_negative_slack]]
+puts $slack_file "failing_endpoints $failing"
+close $slack_file
+
 # Count the loads of every register through buffers and inverters
 proc net_loads {net} {
   if {[info exists ::net_load_count($net)]} {
