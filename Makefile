@@ -74,6 +74,7 @@ SYNTH_PERIOD ?= 1876
 # Synthesize and time a build: make synth (soft) or make synth-hard
 # SYNTH_LIST replaces the build's file list, for example to time one unit on its own.
 # SYNTH_PERIOD reaches the constraints as CLOCK_PERIOD, as PNR_PERIOD does for the layout.
+# The run fails on a negative worst netlist slack, or on a slack report that is missing or unparsed.
 synth: synth-soft
 
 $(addprefix synth-,$(VARIANTS)): export CLOCK_PERIOD := $(SYNTH_PERIOD)
@@ -82,9 +83,10 @@ $(addprefix synth-,$(VARIANTS)): synth-%:
 	@case '$(SYNTH_PERIOD)' in ''|*[!0-9.]*|*.*.*|.*|*.) \
 	  echo "FAIL synth-$* (SYNTH_PERIOD '$(SYNTH_PERIOD)' is not a period in ps)"; exit 1 ;; esac
 	@mkdir -p $(BUILD_DIR)/synth-$*
+	@rm -f $(BUILD_DIR)/synth-$*/slack.txt
 	@echo "synth $* build at $(SYNTH_PERIOD) ps"
 	@$(call synth_cmd,$(or $(SYNTH_LIST),rtl/$*.f),$(or $(SYNTH_TOP),$(TOP)),$(PARAMS_$*),MGW_SYNTH_MACROS,$(BUILD_DIR)/synth-$*)
-	@echo "PASS synth-$*"
+	@python3 scripts/synth_slack.py $(BUILD_DIR)/synth-$*/slack.txt --name synth-$*
 
 # Synthesize and time the whole demapper: make synth-demap (soft) or make synth-demap-hard
 # The cells are grouped by instance, so the report gives the cells of each of the 96 symbol units

@@ -35,6 +35,9 @@ each step are listed in ``tools/README.rst``.
      - Gate netlist
    * - ``results.txt``
      - Cells, registers, area, worst and total negative slack
+   * - ``slack.txt``
+     - Worst and total negative slack of the netlist and the number of
+       failing endpoints, which the target judges
    * - ``cells.txt``, ``area.txt``
      - Cell usage and total area
    * - ``wns.txt``, ``tns.txt``
@@ -139,8 +142,18 @@ picoseconds from one run to the next, because synthesis leaves the buffer
 trees of those nets to layout. A register copy therefore stays in the RTL
 even where one run met without it.
 
-A run passes when no endpoint of the netlist has a negative slack at either
-period.
+A run passes when no endpoint of the netlist has a negative slack. The
+target reads the worst slack from ``slack.txt`` and prints it with the total
+negative slack and the number of failing endpoints. It fails on a negative
+worst slack, and also when the file is missing, lacks a figure, holds a line
+it cannot parse, or gives figures that contradict each other. A failed run
+prints a line such as the hard build's at 1782 ps::
+
+   FAIL synth-hard (worst netlist slack -129.8906 ps, 285 failing endpoints)
+
+The netlist and the other reports are still written, so you can read the
+failing paths in ``violators.txt`` and ``paths.txt``. The rule holds at both
+periods, so both builds fail at 1782 ps until the misses below are fixed.
 
 Results
 -------
