@@ -23,6 +23,7 @@ class mgw_iter6_tests;
       "mode6_iters": test_iters();
       "mode6_early_weight": test_early_weight();
       "mode6_writes": test_writes();
+      "mode6_idle_overrun": test_idle_overrun();
       "ctrl_bytes": test_ctrl_bytes();
       default: taken = 0;
     endcase
@@ -790,6 +791,120 @@ class mgw_iter6_tests;
     end
     $display("mode6 writes: %0d random writes, %0d frames that a later configuration would change",
              writes, sensitive);
+  endtask
+
+  // Build a frame with idle cycles after one beat, or scattered where place is negative
+  function mgw_frame idle_frame(int place, int idle, string label);
+    mgw_frame frame = noisy_frame(label);
+    if (place < 0) frame.scatter_idle(idle);
+    else frame.idle_after[place] = idle;
+    frame.gap_before = 20;
+    return frame;
+  endfunction
+
+  // Send frames and require each start of frame to be kept
+  task send_kept(mgw_frame frames[$]);
+    foreach (frames[i]) begin
+      int sof = env.sof_count;
+      $display("mode6 idle overrun: seq %0d, %s, %0d idle cycles inside, %0d beats", env.seq_next,
+               frames[i].label, frames[i].idle_inside(), frames[i].beats);
+      env.src.send(frames[i]);
+      if (env.sof_fate[sof] != FATE_KEPT)
+        $fatal(1, "mode6 idle overrun: start of frame of %s not kept (%s)", frames[i].label,
+               env.sof_fate[sof].name());
+    end
+  endtask
+
+  // Read IRQ_STATUS bits 0 and 1, drop and framing error
+  task expect_framing_irq(bit framing, string what);
+    bit [31:0] status;
+    top.read_reg(12'h030, status);
+    if (status[1:0] !== {framing, 1'b0})
+      $fatal(1, "mode6 idle overrun: IRQ_STATUS 0x%08h %s, expected framing bit %0d and no drop",
+             status, what, framing);
+  endtask
+
+  // Idle G and G + 1 cycles in six-iteration frames, and a start of frame right after an overrun
+  task test_idle_overrun();
+    longint unsigned delta[`MGW_COUNTERS];
+    int              places[3] = '{0, 63, 126};
+    mgw_frame        frames[$];
+    bit              kept[$];
+    int              first_seq;
+    int              next = 0;
+    int              overruns = 0;
+    mgw_frame        cut;
+    mgw_frame        after;
+    mgw_cfg          cfg = random_cfg(1);
+    top.set_cfg(cfg);
+    env.apb.write(12'h030, 32'h3F);
+    env.baseline();
+    env.watchdog = env.cyc + 40000;
+    first_seq = env.seq_next;
+    $display("mode6 idle overrun: %s, allowance %0d cycles", cfg.text(), `MGW_IDLE_MAX_6);
+
+    // Meet the allowance at three places and scattered
+    foreach (places[p]) frames.push_back(idle_frame(places[p], `MGW_IDLE_MAX_6, "idle allowance"));
+    frames.push_back(idle_frame(-1, `MGW_IDLE_MAX_6, "idle allowance scattered"));
+    foreach (frames[i]) kept.push_back(1);
+    send_kept(frames);
+    env.expect_all_out(frames.size());
+    check_mode6_results(0);
+    expect_framing_irq(0, "after frames within the allowance");
+    next = frames.size();
+
+    // Exceed the allowance, each overrun followed by a frame that meets it
+    // A gap before beat 126 ends with a data beat in the overrun cycle, and one after it with an
+    // idle cycle there. The frame with 136 idle cycles is still idle 40 cycles past the overrun.
+    foreach (places[p]) begin
+      frames.push_back(idle_frame(places[p], `MGW_IDLE_MAX_6 + 1, "idle allowance exceeded"));
+      frames.push_back(idle_frame((places[p] + 64) % 127, `MGW_IDLE_MAX_6, "idle allowance"));
+    end
+    frames.push_back(idle_frame(126, `MGW_IDLE_MAX_6 + 40, "idle allowance exceeded by 40"));
+    frames.push_back(idle_frame(-1, `MGW_IDLE_MAX_6, "idle allowance scattered"));
+    frames.push_back(idle_frame(-1, `MGW_IDLE_MAX_6 + 1, "idle allowance exceeded, scattered"));
+
+    // Stop after beat 126 and start the next frame in the cycle after the overrun
+    cut = idle_frame(126, 0, "stopped after beat 126");
+    cut.beats = 127;
+    after = idle_frame(-1, `MGW_IDLE_MAX_6, "start of frame after the overrun");
+    after.gap_before = `MGW_IDLE_MAX_6 + 1;
+    frames.push_back(cut);
+    frames.push_back(after);
+    for (int i = next; i < frames.size(); i++) begin
+      kept.push_back(frames[i].idle_inside() <= `MGW_IDLE_MAX_6 && frames[i].beats == 128);
+      if (!kept[i]) overruns++;
+    end
+
+    env.baseline();
+    frames = frames[next:$];
+    send_kept(frames);
+    env.drain();
+    env.check_accounting(delta);
+    expect_framing_irq(1, "after the overruns");
+
+    // Check the errors and the frames kept, by sequence number
+    if (env.framing_errors != overruns || delta[CNT_FRAMING_ERR] != overruns)
+      $fatal(1, "mode6 idle overrun: %0d framing errors predicted, FRAMING_ERR rose by %0d, %0d overruns sent",
+             env.framing_errors, delta[CNT_FRAMING_ERR], overruns);
+    if (env.frames_missing != 0 || env.results.size() != frames.size() - overruns)
+      $fatal(1, "mode6 idle overrun: %0d frames out, %0d missing, %0d expected", env.results.size(),
+             env.frames_missing, frames.size() - overruns);
+    begin
+      int out = 0;
+      for (int i = next; i < kept.size(); i++)
+        if (kept[i]) begin
+          if (env.results[out].expected.seq != first_seq + i)
+            $fatal(1, "mode6 idle overrun: output frame %0d is seq %0d, expected %0d", out,
+                   env.results[out].expected.seq, first_seq + i);
+          out++;
+        end
+    end
+    check_mode6_results(0);
+    env.apb.write(12'h030, 32'h02);
+    expect_framing_irq(0, "after the framing bit was cleared");
+    $display("mode6 idle overrun: %0d overruns aborted, %0d frames within the allowance out at %0d cycles",
+             overruns, env.results.size(), `MGW_LATENCY_6);
   endtask
 
   // Write CTRL by bytes and decode a frame under each setting
