@@ -549,14 +549,17 @@ top-build:
 
 # Line, branch and cover-point coverage of rtl/ in Verilator, both builds merged
 # Every listed test and unit test runs; COVERAGE_SELECT limits the runs to a pattern.
+# A selected run judges only the cover points that match COVERAGE_POINTS.
 COVERAGE_JOBS   ?= $(JOBS)
 COVERAGE_SELECT ?=
+COVERAGE_POINTS ?=
 
 .PHONY: coverage
 
 coverage:
 	python3 scripts/coverage.py --build $(BUILD_DIR)/coverage --jobs $(COVERAGE_JOBS) \
-	  $(if $(COVERAGE_SELECT),--select '$(COVERAGE_SELECT)')
+	  $(if $(COVERAGE_SELECT),--select '$(COVERAGE_SELECT)') \
+	  $(if $(COVERAGE_POINTS),--points '$(COVERAGE_POINTS)')
 
 # Planted faults that the tests must catch; MUTANTS_ARGS="--ids m40,m41" runs a few
 mutants:

@@ -1091,12 +1091,27 @@ either build reached it.
 
 The target fails when the line or branch figure is below 90%, when a build or
 run fails, when a run leaves no coverage data, or when an exclusion matches
-nothing. A run listed on a line ``coverage NAME`` of
-``dv/tests/known_failures.txt`` is reported as a known failure and left out of
-the verdict and the figures. A missed cover point is listed as ``MISS`` but
-does not fail the target. ``COVERAGE_SELECT`` limits the runs to a regular
-expression of run names (for example ``top-smoke``), which is useful for
-debugging only, because the figures then cover part of the suite.
+nothing. It also fails on a missed cover point, unless the point is listed
+in ``dv/coverage/cover_misses.txt`` with the reason it cannot be hit. A
+listed point is printed with its reason, and a listed point that the run
+hits fails the target until its line is removed. A line without a reason
+fails any run, and a listed name that is not a cover point fails a full run.
+A run listed on a line ``coverage NAME`` of ``dv/tests/known_failures.txt``
+is reported as a known failure and left out of the verdict and the figures.
+
+``COVERAGE_SELECT`` limits the runs to a regular expression of run names (for
+example ``top-smoke``), which is useful for debugging only, because the
+figures then cover part of the suite. A selected run prints every cover point
+but judges only those that match the regular expression ``COVERAGE_POINTS``,
+and it fails when that matches no point. Without ``COVERAGE_POINTS`` it judges
+none, and ``COVERAGE_POINTS`` without ``COVERAGE_SELECT`` is refused, because
+a full run judges every point. To check that a test hits a point, you run for
+example:
+
+.. code-block:: sh
+
+   make coverage BUILD=build/cov COVERAGE_SELECT=top-mode6_idle_overrun-1214-soft \
+     COVERAGE_POINTS=framing_idle_exceeded
 
 The results are left in ``build/cov/coverage``.
 
@@ -1123,7 +1138,8 @@ are never taken may be excluded, and the file gives the reason of each. The
 only exclusions are the three generated tables of the BDD
 (``rtl/mgw_bdd_*_rom.v``), whose entries are each reached by one syndrome
 value alone and whose results ``tb_bdd`` checks against galois. A figure below
-90% is raised with new tests, never with new exclusions.
+90% is raised with new tests, never with new exclusions. No cover point is
+listed in ``dv/coverage/cover_misses.txt``.
 
 The lane is built once per build as a Verilator library, and its wrapper
 replaces ``rtl/mgw_lane.v`` in the top-level testbench and in the system top,

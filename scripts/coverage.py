@@ -31,6 +31,7 @@ OPTIMIZE = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
 UNIT_OPTIMIZE = ["OPT_FAST=-O0", "OPT_GLOBAL=-O0"]
 COVER_FILE = "dv/checkers/mgw_cover.sv"
 EXCLUSIONS = "dv/coverage/exclusions.txt"
+COVER_MISSES = "dv/coverage/cover_misses.txt"
 KNOWN_FAILURES = "dv/tests/known_failures.txt"
 LANE_FILE = "rtl/mgw_lane.v"
 LANE_CHECKER = "dv/checkers/mgw_lane_chk.sv"
@@ -551,6 +552,44 @@ def excluded(fields, rules):
     return False
 
 
+# Read the cover points that may be missed, each on a line with its reason
+def read_cover_misses():
+    listed = {}
+    for number, line in enumerate((ROOT / COVER_MISSES).read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split(None, 1)
+        if len(fields) < 2 or not fields[1].strip():
+            raise ValueError(f"{COVER_MISSES} line {number}: needs a cover point and a reason")
+        if fields[0] in listed:
+            raise ValueError(f"{COVER_MISSES} line {number}: {fields[0]} is listed twice")
+        listed[fields[0]] = fields[1].strip()
+    return listed
+
+
+# Judge the cover points: every point in a full run, those that match points in a selected run
+def judge_cover_points(named, listed, selected, points):
+    failures = []
+    if selected:
+        judged = {name for name in named if points and re.search(points, name)}
+        if points and not judged:
+            failures.append(f"no cover point matches '{points}'")
+    else:
+        judged = set(named)
+        if not named:
+            failures.append("no cover points in the coverage data")
+        for name in sorted(set(listed) - set(named)):
+            failures.append(f"{name} of {COVER_MISSES} is not a cover point")
+    for name in sorted(named):
+        if named[name] > 0 and name in listed:
+            say(f"cover point {name} is listed in {COVER_MISSES} but was hit {named[name]} times")
+            if name in judged:
+                failures.append(f"cover point {name} hit but listed as a miss")
+        elif named[name] == 0 and name in judged and name not in listed:
+            failures.append(f"cover point {name} missed")
+    return judged, failures
+
+
 # Count a source point once, covered when any instance in either build reached it
 # Read the coverage runs listed as known failures, each on a line "coverage NAME"
 def known_failures():
@@ -600,6 +639,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per run")
     parser.add_argument("--select", default="", help="regular expression of run names")
+    parser.add_argument("--points", default="",
+                        help="regular expression of the cover points a selected run must hit")
     parser.add_argument("--no-build", action="store_true", help="reuse the binaries")
     args = parser.parse_args()
 
@@ -609,6 +650,16 @@ def main():
         (out / folder).mkdir(parents=True)
     if shutil.which("verilator") is None or shutil.which("verilator_coverage") is None:
         print("FAIL coverage (Verilator not found)")
+        return 1
+    if args.points and not args.select:
+        print("FAIL coverage (--points needs --select, because a full run judges every point)")
+        return 1
+
+    # Read the listed misses before the runs, so that a faulty list fails at once
+    try:
+        listed = read_cover_misses()
+    except (OSError, ValueError) as error:
+        print(f"FAIL coverage ({error})")
         return 1
     started = time.time()
     failures = []
@@ -681,14 +732,18 @@ def main():
         for path in sorted(uncovered):
             handle.write(f"{path}: {' '.join(str(n) for n in sorted(uncovered[path]))}\n")
 
-    # Print cover points by name
+    # Print cover points by name and judge them
     named = cover_points(points)
     hit_points = sorted(name for name, count in named.items() if count > 0)
+    judged, point_failures = judge_cover_points(named, listed, args.select, args.points)
     print("cover points:")
     for name in sorted(named):
         state = "hit " if named[name] > 0 else "MISS"
-        print(f"  {state} {name} ({named[name]})")
-    print(f"cover points: {len(hit_points)} of {len(named)} hit")
+        note = f", listed: {listed[name]}" if name in listed else ""
+        print(f"  {state} {name} ({named[name]}){note}")
+    print(f"cover points: {len(hit_points)} of {len(named)} hit, {len(judged)} judged, "
+          f"{sum(1 for name in named if name in listed)} listed in {COVER_MISSES}")
+    failures += point_failures
 
     # Print the figures against the limit
     excluded_count = len(design) - len(kept)
