@@ -579,6 +579,14 @@ DROP_SOF, DROP_DECODE, FRAMING_ERR and FRAMES_OUT.
      - Egress held for 120 cycles inside the first of eight six-iteration
        frames 192 cycles apart: the next frame waits for its predecessor's
        last beat, the others leave at 649 cycles, and nothing is dropped.
+   * - ``mode6_idle_overrun``
+     - Six-iteration frames with exactly 96 idle cycles after beats 0, 63
+       and 126 and scattered, which are decoded exactly at 649 cycles, and
+       frames with 97 there and scattered, 136 after beat 126, and one that
+       stops after beat 126. Each overrun is a framing error: the frame is
+       aborted, FRAMING_ERR and IRQ_STATUS bit 1 follow it, and the frames
+       that leave are the kept ones by sequence number. A start of frame in
+       the cycle after an overrun starts a new frame.
    * - ``mode6_writes``
      - A built frame for each of CTRL, SCALE, WEIGHTS, THRESH and ITER56.
        The register is written and committed during the frame's ingress,
@@ -1206,7 +1214,8 @@ into the units by ``dv/checkers/mgw_cover.sv``:
    * - ``drop_sof_mode_6``, ``drop_decode_mode_6``, ``framing_mode_6``,
        ``framing_idle_exceeded_mode_6``
      - Ingress, top
-     - Each drop cause and framing error in the six-iteration mode
+     - Each drop cause and framing error in the six-iteration mode.
+       ``mode6_idle_overrun`` takes the idle overrun.
    * - ``drop_mode_of_4``, ``drop_mode_of_6``, ``drop_mode_cuts_frame``,
        ``mode_drop_info_stalled``
      - Ingress, top
@@ -1732,9 +1741,10 @@ Testbench and checkers
 ~~~~~~~~~~~~~~~~~~~~~~
 
 * The cover point ``framing_idle_exceeded_mode_6`` (a six-iteration frame
-  that exceeds its idle allowance of 96 cycles) was not taken in the last
-  full run. The decoder bench's six-iteration tests now send every frame
-  within the allowance, and no test was added for it.
+  that exceeds its idle allowance of 96 cycles) was missed by the last full
+  coverage run, which predates ``mode6_idle_overrun``. That test hits it four
+  times with seed 1214 in a selected run (``COVERAGE_SELECT`` and
+  ``COVERAGE_POINTS``), but no full run has confirmed it yet.
 
 * The demapper bench and the system checker time every LLR beat by the
   specification's rule only while the sink has been ready since the demapper

@@ -833,6 +833,7 @@ class mgw_iter6_tests;
     int              first_seq;
     int              next = 0;
     int              overruns = 0;
+    int              out = 0;
     mgw_frame        cut;
     mgw_frame        after;
     mgw_cfg          cfg = random_cfg(1);
@@ -854,8 +855,8 @@ class mgw_iter6_tests;
     next = frames.size();
 
     // Exceed the allowance, each overrun followed by a frame that meets it
-    // A gap before beat 126 ends with a data beat in the overrun cycle, and one after it with an
-    // idle cycle there. The frame with 136 idle cycles is still idle 40 cycles past the overrun.
+    // A gap after beat 0 or 63 puts beat 126 in the overrun cycle, and one after beat 126 leaves
+    // that cycle idle. The frame with 136 idle cycles stays idle for 40 cycles past the overrun.
     foreach (places[p]) begin
       frames.push_back(idle_frame(places[p], `MGW_IDLE_MAX_6 + 1, "idle allowance exceeded"));
       frames.push_back(idle_frame((places[p] + 64) % 127, `MGW_IDLE_MAX_6, "idle allowance"));
@@ -890,16 +891,13 @@ class mgw_iter6_tests;
     if (env.frames_missing != 0 || env.results.size() != frames.size() - overruns)
       $fatal(1, "mode6 idle overrun: %0d frames out, %0d missing, %0d expected", env.results.size(),
              env.frames_missing, frames.size() - overruns);
-    begin
-      int out = 0;
-      for (int i = next; i < kept.size(); i++)
-        if (kept[i]) begin
-          if (env.results[out].expected.seq != first_seq + i)
-            $fatal(1, "mode6 idle overrun: output frame %0d is seq %0d, expected %0d", out,
-                   env.results[out].expected.seq, first_seq + i);
-          out++;
-        end
-    end
+    for (int i = next; i < kept.size(); i++)
+      if (kept[i]) begin
+        if (env.results[out].expected.seq != first_seq + i)
+          $fatal(1, "mode6 idle overrun: output frame %0d is seq %0d, expected %0d", out,
+                 env.results[out].expected.seq, first_seq + i);
+        out++;
+      end
     check_mode6_results(0);
     env.apb.write(12'h030, 32'h02);
     expect_framing_irq(0, "after the framing bit was cleared");
