@@ -579,6 +579,14 @@ DROP_SOF, DROP_DECODE, FRAMING_ERR and FRAMES_OUT.
      - Egress held for 120 cycles inside the first of eight six-iteration
        frames 192 cycles apart: the next frame waits for its predecessor's
        last beat, the others leave at 649 cycles, and nothing is dropped.
+   * - ``mode6_idle_overrun``
+     - Six-iteration frames with exactly 96 idle cycles after beats 0, 63
+       and 126 and scattered, which are decoded exactly at 649 cycles, and
+       frames with 97 there and scattered, 136 after beat 126, and one that
+       stops after beat 126. Each overrun is a framing error: the frame is
+       aborted, FRAMING_ERR and IRQ_STATUS bit 1 follow it, and the frames
+       that leave are the kept ones by sequence number. A start of frame in
+       the cycle after an overrun starts a new frame.
    * - ``mode6_writes``
      - A built frame for each of CTRL, SCALE, WEIGHTS, THRESH and ITER56.
        The register is written and committed during the frame's ingress,
@@ -1091,12 +1099,27 @@ either build reached it.
 
 The target fails when the line or branch figure is below 90%, when a build or
 run fails, when a run leaves no coverage data, or when an exclusion matches
-nothing. A run listed on a line ``coverage NAME`` of
-``dv/tests/known_failures.txt`` is reported as a known failure and left out of
-the verdict and the figures. A missed cover point is listed as ``MISS`` but
-does not fail the target. ``COVERAGE_SELECT`` limits the runs to a regular
-expression of run names (for example ``top-smoke``), which is useful for
-debugging only, because the figures then cover part of the suite.
+nothing. It also fails on a missed cover point, unless the point is listed
+in ``dv/coverage/cover_misses.txt`` with the reason it cannot be hit. A
+listed point is printed with its reason, and a listed point that the run
+hits fails the target until its line is removed. A line without a reason
+fails any run, and a listed name that is not a cover point fails a full run.
+A run listed on a line ``coverage NAME`` of ``dv/tests/known_failures.txt``
+is reported as a known failure and left out of the verdict and the figures.
+
+``COVERAGE_SELECT`` limits the runs to a regular expression of run names (for
+example ``top-smoke``), which is useful for debugging only, because the
+figures then cover part of the suite. A selected run prints every cover point
+but judges only those that match the regular expression ``COVERAGE_POINTS``,
+and it fails when that matches no point. Without ``COVERAGE_POINTS`` it judges
+none, and ``COVERAGE_POINTS`` without ``COVERAGE_SELECT`` is refused, because
+a full run judges every point. To check that a test hits a point, you run for
+example:
+
+.. code-block:: sh
+
+   make coverage BUILD=build/cov COVERAGE_SELECT=top-mode6_idle_overrun-1214-soft \
+     COVERAGE_POINTS=framing_idle_exceeded
 
 The results are left in ``build/cov/coverage``.
 
@@ -1123,7 +1146,8 @@ are never taken may be excluded, and the file gives the reason of each. The
 only exclusions are the three generated tables of the BDD
 (``rtl/mgw_bdd_*_rom.v``), whose entries are each reached by one syndrome
 value alone and whose results ``tb_bdd`` checks against galois. A figure below
-90% is raised with new tests, never with new exclusions.
+90% is raised with new tests, never with new exclusions. No cover point is
+listed in ``dv/coverage/cover_misses.txt``.
 
 The lane is built once per build as a Verilator library, and its wrapper
 replaces ``rtl/mgw_lane.v`` in the top-level testbench and in the system top,
@@ -1190,7 +1214,8 @@ into the units by ``dv/checkers/mgw_cover.sv``:
    * - ``drop_sof_mode_6``, ``drop_decode_mode_6``, ``framing_mode_6``,
        ``framing_idle_exceeded_mode_6``
      - Ingress, top
-     - Each drop cause and framing error in the six-iteration mode
+     - Each drop cause and framing error in the six-iteration mode.
+       ``mode6_idle_overrun`` takes the idle overrun.
    * - ``drop_mode_of_4``, ``drop_mode_of_6``, ``drop_mode_cuts_frame``,
        ``mode_drop_info_stalled``
      - Ingress, top
@@ -1716,9 +1741,10 @@ Testbench and checkers
 ~~~~~~~~~~~~~~~~~~~~~~
 
 * The cover point ``framing_idle_exceeded_mode_6`` (a six-iteration frame
-  that exceeds its idle allowance of 96 cycles) was not taken in the last
-  full run. The decoder bench's six-iteration tests now send every frame
-  within the allowance, and no test was added for it.
+  that exceeds its idle allowance of 96 cycles) was missed by the last full
+  coverage run, which predates ``mode6_idle_overrun``. That test hits it four
+  times with seed 1214 in a selected run (``COVERAGE_SELECT`` and
+  ``COVERAGE_POINTS``), but no full run has confirmed it yet.
 
 * The demapper bench and the system checker time every LLR beat by the
   specification's rule only while the sink has been ready since the demapper
