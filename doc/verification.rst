@@ -396,6 +396,11 @@ Test plan
      - Unaligned addresses, snapshot registers at zero before the first
        snapshot, and SNAPSHOT, COMMIT and IRQ_STATUS writes without
        ``pstrb[0]``.
+   * - ``regs_commit_pulse``
+     - A one-cycle pulse on ``cfg_commit`` after CTRL is written, one in the
+       access phase of a COMMIT write, and one with nothing to commit. The
+       pending bit, the active copies and the configuration that the next
+       frame takes follow the reference, in each build.
    * - ``enc_random``, ``enc_random_hard``
      - 40 encoder frames of random information (2, 50 and 98 percent ones)
        with random gaps, random, bursty and ready output, and about one

@@ -21,6 +21,7 @@ class mgw_control_tests;
       "scale_saturation": test_scale_saturation();
       "scale_rounding": test_scale_rounding();
       "launch_deadline": test_launch_deadline();
+      "regs_commit_pulse": test_commit_pulse();
       default: taken = 0;
     endcase
   endtask
@@ -235,5 +236,96 @@ class mgw_control_tests;
     if (env.latency_min != `MGW_LATENCY || env.latency_max != `MGW_LATENCY)
       $fatal(1, "launch deadline: latency %0d to %0d cycles, expected %0d", env.latency_min,
              env.latency_max, `MGW_LATENCY);
+  endtask
+
+  // Pulse cfg_commit for one cycle from this edge and note the commit in the register reference
+  // The reference follows APB alone, so the pulse is entered by hand at the edge that samples it.
+  task pulse_commit(bit with_access);
+    vif.cfg_commit <= 1'b1;
+    @(posedge vif.clk);
+    vif.cfg_commit <= 1'b0;
+    if ((vif.psel && vif.penable) != with_access)
+      $fatal(1, "commit pulse: APB access phase %b with the pulse, expected %b",
+             vif.psel && vif.penable, with_access);
+    env.pending         = 1;
+    env.last_cfg_change = env.cyc;
+  endtask
+
+  // Write COMMIT with the pulse in its access phase
+  task pulse_with_commit_write();
+    fork
+      env.apb.write(12'h018, 32'd1);
+      begin
+        do @(posedge vif.clk); while (!(vif.psel && !vif.penable && vif.paddr == 12'h018));
+        pulse_commit(1);
+      end
+    join
+  endtask
+
+  // Send one frame and check the configuration it took against CTRL as the reference has it
+  task commit_frame(bit [31:0] ctrl, string what);
+    bit [31:0] status;
+    int        iterations = ctrl[2:0];
+    env.baseline();
+    env.src.send(top.channel_frame(0, 700, what));
+    env.expect_all_out(1);
+    status = env.results[0].status;
+    $display("commit pulse: %s, frame took %s, status 0x%08h", what,
+             env.results[0].expected.cfg.text(), status);
+    if (env.results[0].expected.cfg.ctrl_word() != ctrl)
+      $fatal(1, "commit pulse: %s, the reference gave the frame CTRL 0x%08h, expected 0x%08h", what,
+             env.results[0].expected.cfg.ctrl_word(), ctrl);
+    if (status[`MGW_STS_HALVES] != 2 * iterations || status[`MGW_STS_EARLY])
+      $fatal(1, "commit pulse: %s, status 0x%08h shows %0d halves, early %b, expected %0d without early stop",
+             what, status, status[`MGW_STS_HALVES], status[`MGW_STS_EARLY], 2 * iterations);
+    top.expect_reg(12'h018, 32'h0, {what, ": COMMIT after the frame"});
+    top.expect_reg(12'h020, ctrl, {what, ": ACT_CTRL after the frame"});
+  endtask
+
+  // Commit through the cfg_commit input alone, with a COMMIT write and with nothing to commit
+  task test_commit_pulse();
+    mgw_cfg reset_cfg = new();
+    env.watchdog = 40000;
+
+    // Pulse alone after a CTRL write
+    $display("commit pulse: CTRL = 0x13, then a pulse with no APB access");
+    env.apb.write(12'h008, 32'h0000_0013);
+    top.expect_reg(12'h018, 32'h0, "pulse alone: COMMIT before the pulse");
+    repeat (4) @(posedge vif.clk);
+    pulse_commit(0);
+    repeat (4) @(posedge vif.clk);
+    top.expect_reg(12'h018, 32'h1, "pulse alone: COMMIT after the pulse");
+    top.expect_reg(12'h008, 32'h0000_0013, "pulse alone: CTRL");
+    top.expect_reg(12'h020, reset_cfg.ctrl_word(), "pulse alone: ACT_CTRL before the frame");
+    top.expect_reg(12'h024, reset_cfg.scale_word(), "pulse alone: ACT_SCALE before the frame");
+    commit_frame(32'h0000_0013, "pulse alone");
+    top.expect_reg(12'h024, reset_cfg.scale_word(), "pulse alone: ACT_SCALE after the frame");
+    top.expect_reg(12'h028, reset_cfg.weights_word(), "pulse alone: ACT_WEIGHTS after the frame");
+    top.expect_reg(12'h02C, reset_cfg.thresh_word(), "pulse alone: ACT_THRESH after the frame");
+    top.expect_reg(12'h03C, reset_cfg.iter56_word(), "pulse alone: ACT_ITER56 after the frame");
+
+    // Pulse in the access phase of a COMMIT write
+    $display("commit pulse: CTRL = 0x22 and SCALE = 0x0C, then a pulse with a COMMIT write");
+    env.apb.write(12'h008, 32'h0000_0022);
+    env.apb.write(12'h00C, 32'h0000_000C);
+    pulse_with_commit_write();
+    repeat (4) @(posedge vif.clk);
+    top.expect_reg(12'h018, 32'h1, "pulse with a write: COMMIT after the pulse");
+    top.expect_reg(12'h020, 32'h0000_0013, "pulse with a write: ACT_CTRL before the frame");
+    commit_frame(32'h0000_0022, "pulse with a write");
+    top.expect_reg(12'h024, 32'h0000_000C, "pulse with a write: ACT_SCALE after the frame");
+
+    // Pulse with the shadow set equal to the active one
+    $display("commit pulse: a pulse with nothing to commit");
+    repeat (4) @(posedge vif.clk);
+    pulse_commit(0);
+    repeat (4) @(posedge vif.clk);
+    top.expect_reg(12'h018, 32'h1, "nothing to commit: COMMIT after the pulse");
+    top.expect_reg(12'h020, 32'h0000_0022, "nothing to commit: ACT_CTRL before the frame");
+    commit_frame(32'h0000_0022, "nothing to commit");
+    top.expect_reg(12'h024, 32'h0000_000C, "nothing to commit: ACT_SCALE after the frame");
+
+    // Leave no commit behind for a second frame
+    commit_frame(32'h0000_0022, "frame after the commits");
   endtask
 endclass

@@ -5,6 +5,7 @@ interface mgw_tb_if (
 );
   logic         rst_n;
   logic         presetn;
+  logic         cfg_commit;
 
   // LLR input, sized for the soft build
   logic         llr_tvalid;

@@ -21,7 +21,7 @@ module tb;
       .clk               (clk),
       .rst_n             (bus.rst_n),
       .presetn           (bus.presetn),
-      .cfg_commit        (1'b0),
+      .cfg_commit        (bus.cfg_commit),
       .s_axis_llr_tvalid (bus.llr_tvalid),
       .s_axis_llr_tready (bus.llr_tready),
       .s_axis_llr_tdata  (bus.llr_tdata[512*IN_W-1:0]),
@@ -141,6 +141,7 @@ module tb;
 
     bus.rst_n       = 1'b0;
     bus.presetn     = 1'b0;
+    bus.cfg_commit  = 1'b0;
     bus.llr_tvalid  = 1'b0;
     bus.llr_tdata   = '0;
     bus.llr_tuser   = '0;
