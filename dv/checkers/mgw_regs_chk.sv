@@ -285,11 +285,20 @@ module mgw_regs_chk (
       pslverr && prdata == 32'd0)
   else $error("access beyond the map at 0x%03h without pslverr", paddr);
 
+  // Configuration of the next frame
   a_config_stable :
-  assert property (@(posedge clk) disable iff (!presetn) presetn && !write_access && !cfg_take |=> $stable(
+  assert property (@(posedge clk) disable iff (!presetn)
+      presetn && !write_access && !cfg_take && !commit_in |=> $stable(
       cfg_next
   ))
-  else $error("cfg_next changed without a write or a take");
+  else $error("cfg_next changed without a write, a take or a commit");
+
+  a_config_commit :
+  assert property (@(posedge clk) disable iff (!presetn)
+      presetn && commit_in && !write_access && !cfg_take |=> cfg_next == $past(
+      shadow_reg
+  ))
+  else $error("a commit pulse moved cfg_next elsewhere than to the shadow set");
 
 endmodule
 
