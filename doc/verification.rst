@@ -819,6 +819,13 @@ the framing rules give.
    * - ``enc_sc_mode``
      - Mode changes each way, back to back and idle, with the chain
        restarting from a zero block at every change into the mode.
+   * - ``enc_mode_ready``
+     - Mode changes each way with the old mode's last output beat held for
+       0 to 12 cycles and the new start of frame accepted in one of those
+       cycles or in the cycle the beat is taken. ``s_axis_enc_tready`` is
+       checked in every cycle from the start of frame to the first cycle in
+       which it must be high again, with the cycle of the new mode's first
+       beat and every coded bit, in each build.
    * - ``enc_sc_decode``
      - Encoder to decoder without noise across cut blocks, every block
        exact (review case 29).

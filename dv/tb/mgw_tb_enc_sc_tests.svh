@@ -9,6 +9,7 @@ class mgw_enc_sc_tests;
   mgw_sc_env        dec;
   string            name;
   int               channel_errors = 0;
+  bit               new_frame_sent = 0;
 
   function new(mgw_tests top);
     this.top = top;
@@ -22,7 +23,7 @@ class mgw_enc_sc_tests;
     taken = 1;
     case (test_name)
       "enc_sc_throughput", "enc_sc_gaps", "enc_sc_backpressure", "enc_sc_random", "enc_sc_cut",
-          "enc_sc_reset", "enc_sc_mode", "enc_sc_decode", "enc_sc_loopback":
+          "enc_sc_reset", "enc_sc_mode", "enc_sc_decode", "enc_sc_loopback", "enc_mode_ready":
       ;
       default: begin
         taken = 0;
@@ -56,6 +57,7 @@ class mgw_enc_sc_tests;
       "enc_sc_reset": test_reset();
       "enc_sc_decode": test_decode();
       "enc_sc_loopback": test_loopback();
+      "enc_mode_ready": test_mode_ready();
       default: test_mode();
     endcase
     enc.report();
@@ -603,5 +605,155 @@ class mgw_enc_sc_tests;
              blocks, snr / 100, snr % 100, channel_errors, blocks - differ);
     if (differ != 0) $fatal(1, "enc_sc loopback: %0d blocks differ from the encoder input", differ);
     if (channel_errors == 0) $fatal(1, "enc_sc loopback: the channel flipped no sign");
+  endtask
+
+  // Name a cycle relative to the cycle a in which the new start of frame is accepted
+  function string relative(longint cycle, longint accepted);
+    if (cycle == accepted) return "a";
+    return cycle > accepted ? $sformatf("a+%0d", cycle - accepted) :
+        $sformatf("a-%0d", accepted - cycle);
+  endfunction
+
+  function string level(bit low);
+    if (low) return "low";
+    return "high";
+  endfunction
+
+  // Send a frame from its start of frame in the current cycle, to be called between edges
+  task send_from_here(mgw_enc_frame frame);
+    new_frame_sent = 0;
+    for (int beat = 0; beat < frame.beats; beat++) enc.src.put_beat(frame, beat);
+    enc.src.idle();
+    new_frame_sent = 1;
+  endtask
+
+  // Change the mode while the old mode's last output beat is held for stall cycles, with the new
+  // start of frame accepted lead cycles before that beat is taken
+  // Everything is decided between edges, from what the ports show in the current cycle, and the
+  // sink's hold set there reaches m_axis_enc_tready in the next cycle.
+  task mode_edge(bit stair, int stall, int lead);
+    string        what;
+    mgw_enc_frame old_frame;
+    mgw_enc_frame new_frame;
+    int           index;
+    int           last;
+    int           latency = stair ? ENC_LAT_S : `MGW_ENC_LAT;
+    longint       now;
+    longint       first = -1;
+    longint       taken = -1;
+    longint       accepted = -1;
+    longint       closed_to = -1;
+    longint       first_new;
+    bit           ready_low[longint];
+    mgw_enc_seen  result;
+
+    what = $sformatf("enc_mode_ready: %s, last beat held %0d cycles, start of frame %0d cycles before it is taken",
+                     stair ? "product to staircase" : "staircase to product", stall, lead);
+    $display("%s", what);
+    old_frame = stair ? product_frame("old mode") : block("old mode");
+    new_frame = stair ? block("new mode") : product_frame("new mode");
+
+    // Start the old mode's frame into a ready output
+    enc.drain();
+    if (enc.stair_next != !stair) set_mode(!stair);
+    enc.sink.mode = SINK_READY;
+    enc.sink.hold = 0;
+    enc.baseline();
+    index = enc.started;
+    fork
+      enc.src.send(old_frame);
+    join_none
+    do @(negedge vif.clk); while (enc.started == index);
+    last = enc.expect_q[0].beats_out() - 1;
+    set_mode(stair);
+
+    // Hold the last beat, accept the new start of frame, then take the last beat
+    forever begin
+      @(negedge vif.clk);
+      now = enc.cyc + 1;
+      ready_low[now] = !vif.enc_in_tready;
+      if (first < 0 && vif.enc_out_tvalid && enc.out_beat == last && enc.expect_q.size() > 0 &&
+          enc.expect_q[0].index == index) begin
+        first     = now;
+        taken     = first + stall;
+        accepted  = taken - lead;
+        closed_to = taken > accepted + 1 ? taken : accepted + 1;
+        if (vif.enc_out_tready != (stall == 0))
+          $fatal(1, "%s: m_axis_enc_tready %b in the last beat's first cycle", what,
+                 vif.enc_out_tready);
+      end
+      if (now == accepted) begin
+        if (!vif.enc_in_tready)
+          $fatal(1, "%s: s_axis_enc_tready low in cycle %0d, where the start of frame was to be accepted",
+                 what, now);
+        fork
+          send_from_here(new_frame);
+        join_none
+      end
+      if (now == taken && !(vif.enc_out_tvalid && vif.enc_out_tready))
+        $fatal(1, "%s: the last beat was not taken in cycle %0d", what, now);
+      if (first >= 0 && now > closed_to) break;
+
+      // Let the output run until the last beat could be valid in the next cycle
+      if (first < 0)
+        enc.sink.hold = stall != 0 &&
+            enc.out_beat + (vif.enc_out_tvalid && vif.enc_out_tready) >= last;
+      else enc.sink.hold = now + 1 < taken;
+    end
+    enc.sink.hold = 0;
+    while (!new_frame_sent) @(posedge vif.clk);
+    enc.drain();
+
+    // Compare s_axis_enc_tready with the mode-change and hold rules
+    if (enc.last_sof != accepted)
+      $fatal(1, "%s: start of frame accepted in cycle %0d, expected %0d", what, enc.last_sof,
+             accepted);
+    for (longint c = accepted + 1; c <= closed_to + 1; c++) begin
+      bit expected_low = c <= closed_to;
+      if (ready_low[c] != expected_low)
+        $fatal(1, "%s: s_axis_enc_tready %s in cycle %s, expected %s (start of frame accepted in a, old last beat valid from %s, taken in %s)",
+               what, level(ready_low[c]), relative(c, accepted), level(expected_low),
+               relative(first, accepted), relative(taken, accepted));
+    end
+
+    // Check order and the first beat of the new mode, then the counters
+    enc.check_counters(what);
+    if (enc.frames_out != 2 || enc.framing_errors != 0)
+      $fatal(1, "%s: %0d frames out, %0d framing errors, expected 2 and none", what, enc.frames_out,
+             enc.framing_errors);
+    result = enc.seen[1];
+    if (enc.seen[0].expected.index != index || result.expected.index != index + 1 ||
+        result.expected.stair != stair)
+      $fatal(1, "%s: frames %0d and %0d left in the wrong order or mode", what,
+             enc.seen[0].expected.index, result.expected.index);
+    if (stair && !result.expected.chain_start)
+      $fatal(1, "%s: the first block of the mode did not start a chain", what);
+    first_new = taken + 1 > accepted + latency ? taken + 1 : accepted + latency;
+    if (result.t_first != first_new)
+      $fatal(1, "%s: first beat of the new mode valid in cycle %s, expected %s", what,
+             relative(result.t_first, accepted), relative(first_new, accepted));
+    if (result.expected.t_in[1] != closed_to + 1)
+      $fatal(1, "%s: beat 1 of the new mode accepted in cycle %s, expected %s", what,
+             relative(result.expected.t_in[1], accepted), relative(closed_to + 1, accepted));
+    $display("%s: s_axis_enc_tready low in a+1 to %s and high in %s, first new beat in %s, as the rules give",
+             what, relative(closed_to, accepted), relative(closed_to + 1, accepted),
+             relative(result.t_first, accepted));
+  endtask
+
+  // Walk the mode change over the cycle in which the old mode's last beat is taken, each way
+  task test_mode_ready();
+    int stalls[9] = '{1, 2, 3, 6, 0, 2, 2, 5, 0};
+    int leads[9] = '{1, 1, 1, 1, 0, 0, 2, 3, 0};
+    set_watchdog(200000);
+    enc.check_syndromes = 1;
+
+    // Draw one more pair of figures
+    stalls[8] = $urandom_range(12, 1);
+    leads[8]  = $urandom_range(stalls[8], 0);
+    foreach (stalls[i]) begin
+      mode_edge(1, stalls[i], leads[i]);
+      mode_edge(0, stalls[i], leads[i]);
+    end
+    $display("enc_mode_ready: %0d mode changes each way", $size(stalls));
   endtask
 endclass
