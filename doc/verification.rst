@@ -396,6 +396,11 @@ Test plan
      - Unaligned addresses, snapshot registers at zero before the first
        snapshot, and SNAPSHOT, COMMIT and IRQ_STATUS writes without
        ``pstrb[0]``.
+   * - ``regs_commit_pulse``
+     - A one-cycle pulse on ``cfg_commit`` after CTRL is written, one in the
+       access phase of a COMMIT write, and one with nothing to commit. The
+       pending bit, the active copies and the configuration that the next
+       frame takes follow the reference, in each build.
    * - ``enc_random``, ``enc_random_hard``
      - 40 encoder frames of random information (2, 50 and 98 percent ones)
        with random gaps, random, bursty and ready output, and about one
@@ -822,6 +827,13 @@ the framing rules give.
    * - ``enc_sc_mode``
      - Mode changes each way, back to back and idle, with the chain
        restarting from a zero block at every change into the mode.
+   * - ``enc_mode_ready``
+     - Mode changes each way with the old mode's last output beat held for
+       0 to 12 cycles and the new start of frame accepted in one of those
+       cycles or in the cycle the beat is taken. ``s_axis_enc_tready`` is
+       checked in every cycle from the start of frame to the first cycle in
+       which it must be high again, with the cycle of the new mode's first
+       beat and every coded bit, in each build.
    * - ``enc_sc_decode``
      - Encoder to decoder without noise across cut blocks, every block
        exact (review case 29).
