@@ -59,6 +59,7 @@ class mgw_sc_tests;
       "sc_random": test_random(300);
       "sc_mode_edges": test_mode_edges();
       "sc_commit_edges": test_commit_edges();
+      "sc_chain_reuse": test_chain_reuse();
       default: $fatal(1, "tb: unknown test %s", name);
     endcase
     env.report();
@@ -839,5 +840,174 @@ class mgw_sc_tests;
       end
     send_all(blocks);
     finish(20);
+  endtask
+
+  // Chains around aborted blocks, whose numbers move the next chain against the last one
+  function int reuse_snr();
+    return hard ? $urandom_range(590, 570) : $urandom_range(510, 490);
+  endfunction
+
+  function mgw_frame cut_start(int beats);
+    mgw_frame probe = new_block("aborted");
+    probe.beats      = beats;
+    probe.tlast_beat = -1;
+    return probe;
+  endfunction
+
+  // Wait for break number breaks since the baseline, then send the cut starts of frame from F and
+  // the next chain right behind them, checking the numbers and start cycles that the spec gives
+  task after_flush(int breaks, int probe_beats[$], mgw_frame next[$], int hold, output int offset,
+                   output longint flush_end);
+    mgw_sc_item end_item;
+    int         first;
+    int         beats = 0;
+    while (env.breaks < breaks) @(posedge vif.clk);
+    end_item  = env.chain[env.chain.size()-1];
+    flush_end = env.flush_end;
+    first     = env.items.size();
+    foreach (probe_beats[i]) beats += probe_beats[i];
+
+    fork
+      begin
+        wait_cycle(flush_end - 1);
+        foreach (probe_beats[i]) env.src.send(cut_start(probe_beats[i]));
+        send_all(next);
+      end
+
+      // Hold egress while the old chain's last blocks leave
+      if (hold > 0) begin
+        wait_cycle(flush_end + 90);
+        env.sink.hold = 1;
+        repeat (hold) @(posedge vif.clk);
+        env.sink.hold = 0;
+      end
+    join
+
+    foreach (probe_beats[i]) begin
+      mgw_sc_item item = env.items[first+i];
+      if (item.fate != SC_ABORT || item.number != end_item.number + 1 + i)
+        fail($sformatf("cut start of frame %0d after F is %s", i, item.text()));
+    end
+    begin
+      mgw_sc_item head = env.items[first+probe_beats.size()];
+      offset = head.number - end_item.number;
+      if (head.number != end_item.number + probe_beats.size() + 1 ||
+          head.t0 != flush_end + beats || head.position != 0 ||
+          head.t_last != head.t0 + `MGW_SC_BEATS - 1 + next[0].idle_inside())
+        fail($sformatf("next chain starts with %s, completed at %0d, after F = %0d and end %s",
+                       head.text(), head.t_last, flush_end, end_item.text()));
+    end
+  endtask
+
+  // Check the noisy end blocks and the order of everything sent since the baseline
+  function void check_reuse(int kept[$]);
+    int ends = 0;
+    if (env.results.size() != kept.size())
+      fail($sformatf("%0d blocks out, expected %0d", env.results.size(), kept.size()));
+    foreach (env.results[i]) begin
+      mgw_sc_item item = env.results[i];
+      if (item.number != kept[i])
+        fail($sformatf("output %0d is %s, expected block %0d", i, item.text(), kept[i]));
+      if (item.t_first - item.t0 != `MGW_LATENCY_S &&
+          (i == 0 || item.t_first != env.results[i-1].t_leave + 1))
+        fail($sformatf("%s first beat in %0d", item.text(), item.t_first));
+      if (!item.status[`MGW_STS_CHAIN_END]) continue;
+      ends++;
+      if (item.status[`MGW_STS_FAILS] == 0 || item.res[SC_RES_ONES] + item.res[SC_RES_ZEROS] == 0)
+        fail($sformatf("%s ends its chain with no fails or no corrections; construction did not hold",
+                       item.text()));
+    end
+    if (env.drops_egress != 0 || env.drops_flush != 0 || env.drops_mode != 0)
+      fail("a block was dropped");
+    $display("%s: %0d blocks out in order, %0d chain ends, each with fails and corrections", name,
+             kept.size(), ends);
+  endfunction
+
+  // Blocks 0 to 2, then aborted starts of frame in F to F + aborted - 1 and a chain of three
+  task reuse_named(int aborted);
+    mgw_frame  first[$];
+    mgw_frame  next[$];
+    int        probes[$];
+    int        kept[$];
+    int        offset;
+    longint    flush_end;
+    int        base;
+    mgw_sc_cfg cfg = new();
+    cfg.stair = 1;
+    reduce(cfg);
+    set_cfg(cfg);
+    env.baseline();
+    if (env.number_next != 0) fail("blocks were numbered before the first chain");
+    base = env.items.size();
+
+    channel_chain(3, reuse_snr(), first, "first chain");
+    channel_chain(3, reuse_snr(), next, "next chain");
+    repeat (aborted) probes.push_back(1);
+    $display("%s: blocks 0 to 2, %0d aborted from F, then blocks %0d to %0d, reset weights", name,
+             aborted, aborted + 3, aborted + 5);
+    send_all(first);
+    after_flush(1, probes, next, 0, offset, flush_end);
+    if (flush_end != env.items[base+2].t0 + 228)
+      fail($sformatf("flush of blocks 0 to 2 ends at %0d, expected t0_2 + 228 = %0d", flush_end,
+                     env.items[base+2].t0 + 228));
+    finish(6);
+    for (int b = 0; b < 3; b++) kept.push_back(b);
+    for (int b = 0; b < 3; b++) kept.push_back(aborted + 3 + b);
+    check_reuse(kept);
+    begin
+      mgw_sc_item last = env.results[2];
+      if (last.t_first != last.t0 + `MGW_LATENCY_S)
+        fail($sformatf("block 2 first beat in %0d, expected %0d", last.t_first,
+                       last.t0 + `MGW_LATENCY_S));
+      $display("%s: block 2 left in t0 + 348 with status 0x%08h, then blocks %0d to %0d", name,
+               last.status, aborted + 3, aborted + 5);
+    end
+  endtask
+
+  task test_chain_reuse();
+    mgw_frame blocks[$];
+    int       counts[$];
+    int       kept  [$];
+    int       number;
+    int       cases = 25;
+    bit       offsets[16];
+    env.watchdog = 40000;
+
+    // Two cases from rst_n, with 7 and 15 aborted blocks between the chains
+    reuse_named(7);
+    top.pulse_rst_n(3);
+    reuse_named(15);
+
+    // Sweep 0 to 24 aborted blocks in random order on one stream of chains
+    env.baseline();
+    for (int a = 0; a < cases; a++) counts.push_back(a);
+    counts.shuffle();
+    set_cfg(stair_cfg());
+    number = env.number_next;
+    channel_chain($urandom_range(5, 2), reuse_snr(), blocks, "sweep");
+    foreach (blocks[i]) kept.push_back(number++);
+    send_all(blocks);
+    foreach (counts[c]) begin
+      int probes[$];
+      int hold = c % 4 == 3 ? $urandom_range(60, 20) : 0;
+      int offset;
+      longint flush_end;
+      for (int i = 0; i < counts[c]; i++) probes.push_back(c % 2 ? $urandom_range(3, 1) : 1);
+      number += counts[c];
+      blocks.delete();
+      channel_chain($urandom_range(5, 2), reuse_snr(), blocks, "sweep");
+      if (c % 3 == 2) for (int i = 1; i < blocks.size(); i++) spread(blocks, i, $urandom_range(8, 0));
+      foreach (blocks[i]) kept.push_back(number++);
+      set_cfg(stair_cfg(), 1);
+      $display("%s: %0d aborted after the chain end, then %0d blocks, egress held %0d cycles", name,
+               counts[c], blocks.size(), hold);
+      after_flush(c + 1, probes, blocks, hold, offset, flush_end);
+      offsets[offset%16] = 1;
+    end
+    finish(kept.size());
+    check_reuse(kept);
+    foreach (offsets[m])
+      if (!offsets[m]) fail($sformatf("no next chain started at e + %0d mod 16", m));
+    $display("%s: next chains started at every residue of e + m mod 16", name);
   endtask
 endclass
