@@ -783,6 +783,15 @@ noted.
    * - ``sc_random``
      - 300 blocks with random gaps, timeouts, aborts, commits, and random
        then burst backpressure that drops blocks at their copy.
+   * - ``sc_chain_reuse``
+     - Blocks 0 to 2 ended by a timeout, then 7 (and, after ``rst_n``, 15)
+       starts of frame aborted in consecutive cycles from ``F`` before a
+       chain of three. Then 0 to 24 aborted blocks between noisy chains of 2
+       to 5 blocks, so that the next chain's first block takes every number
+       ``e + m`` mod 16, once with its start of frame in ``F``, and some with
+       egress held 20 to 60 cycles. Every chain end has fails and
+       corrections, and every block leaves once, in order and on time, with
+       the model's status word.
 
 The encoder tests (``enc_sc_*``) compare every coded bit with the encoder
 model (``mgw_enc_sc_block``) and check every row of ``[B_{j-1}^T | B_j]``
