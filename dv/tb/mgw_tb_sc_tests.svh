@@ -847,6 +847,19 @@ class mgw_sc_tests;
     return hard ? $urandom_range(590, 570) : $urandom_range(510, 490);
   endfunction
 
+  // Draw the last block from a noisier channel, so that the block ending the chain keeps failed
+  // codewords whatever the configuration
+  function void reuse_chain(int count, ref mgw_frame blocks[$], input string label);
+    byte      code[SC_BITS];
+    byte      llr [SC_BITS];
+    mgw_frame last;
+    channel_chain(count, reuse_snr(), blocks, label);
+    last = blocks[blocks.size()-1];
+    for (int i = 0; i < SC_BITS; i++) code[i] = last.code[i];
+    mgw_sc_channel(code, hard ? $urandom_range(520, 500) : $urandom_range(460, 440), $urandom, llr);
+    for (int i = 0; i < SC_BITS; i++) last.llr[i] = llr[i];
+  endfunction
+
   function mgw_frame cut_start(int beats);
     mgw_frame probe = new_block("aborted");
     probe.beats      = beats;
@@ -940,8 +953,8 @@ class mgw_sc_tests;
     if (env.number_next != 0) fail("blocks were numbered before the first chain");
     base = env.items.size();
 
-    channel_chain(3, reuse_snr(), first, "first chain");
-    channel_chain(3, reuse_snr(), next, "next chain");
+    reuse_chain(3, first, "first chain");
+    reuse_chain(3, next, "next chain");
     repeat (aborted) probes.push_back(1);
     $display("%s: blocks 0 to 2, %0d aborted from F, then blocks %0d to %0d, reset weights", name,
              aborted, aborted + 3, aborted + 5);
@@ -984,7 +997,7 @@ class mgw_sc_tests;
     counts.shuffle();
     set_cfg(stair_cfg());
     number = env.number_next;
-    channel_chain($urandom_range(5, 2), reuse_snr(), blocks, "sweep");
+    reuse_chain($urandom_range(5, 2), blocks, "sweep");
     foreach (blocks[i]) kept.push_back(number++);
     send_all(blocks);
     foreach (counts[c]) begin
@@ -995,7 +1008,7 @@ class mgw_sc_tests;
       for (int i = 0; i < counts[c]; i++) probes.push_back(c % 2 ? $urandom_range(3, 1) : 1);
       number += counts[c];
       blocks.delete();
-      channel_chain($urandom_range(5, 2), reuse_snr(), blocks, "sweep");
+      reuse_chain($urandom_range(5, 2), blocks, "sweep");
       if (c % 3 == 2) for (int i = 1; i < blocks.size(); i++) spread(blocks, i, $urandom_range(8, 0));
       foreach (blocks[i]) kept.push_back(number++);
       set_cfg(stair_cfg(), 1);
