@@ -842,7 +842,7 @@ class mgw_sc_tests;
     finish(20);
   endtask
 
-  // Chains around aborted blocks, whose numbers move the next chain against the last one
+  // Draw the noise of the blocks ahead of a chain's last
   function int reuse_snr();
     return hard ? $urandom_range(590, 570) : $urandom_range(510, 490);
   endfunction
@@ -936,7 +936,7 @@ class mgw_sc_tests;
              kept.size(), ends);
   endfunction
 
-  // Blocks 0 to 2, then aborted starts of frame in F to F + aborted - 1 and a chain of three
+  // Send blocks 0 to 2, aborted starts of frame in F to F + aborted - 1, then a chain of three
   task reuse_named(int aborted);
     mgw_frame  first[$];
     mgw_frame  next[$];
@@ -986,12 +986,13 @@ class mgw_sc_tests;
     bit       offsets[16];
     env.watchdog = 40000;
 
-    // Two cases from rst_n, with 7 and 15 aborted blocks between the chains
+    // Run the cases of 7 and 15 aborted blocks, each from rst_n
     reuse_named(7);
     top.pulse_rst_n(3);
     reuse_named(15);
 
-    // Sweep 0 to 24 aborted blocks in random order on one stream of chains
+    // Sweep 0 to 24 aborted blocks in random order on one stream of chains, so that the next
+    // chain's first block takes every number e + m mod 16
     env.baseline();
     for (int a = 0; a < cases; a++) counts.push_back(a);
     counts.shuffle();
