@@ -443,7 +443,8 @@ module tb_sched_stair_env #(
   // kind 0 ends by a timeout, 1 by an abort of a started block and 2 by the latest abort, an
   // overrun of a block started P cycles after the last. Blocks start up to P cycles apart, and
   // each takes 32 to 32 + G_S cycles.
-  task automatic run_chain(int blocks, int kind, int iters = 0, int tight = 0);
+  // rest, when not negative, ends the task exactly that many cycles after the flush end.
+  task automatic run_chain(int blocks, int kind, int iters = 0, int tight = 0, int rest = -1);
     longint t0, t_last;
     for (int count = 0; count < blocks; count++) begin
       logic [`MGW_CFG_W-1:0] cfg;
@@ -471,7 +472,25 @@ module tb_sched_stair_env #(
     end
 
     // Stay off until the flush has ended
-    while (now < flush_end_time + $urandom_range(0, 3)) @(negedge clk);
+    if (rest < 0) begin
+      while (now < flush_end_time + $urandom_range(0, 3)) @(negedge clk);
+    end else begin
+      while (now < flush_end_time + rest) @(negedge clk);
+    end
+  endtask
+
+  // Start chains right after a flush, behind 0 to 24 blocks aborted from cycle F on
+  // Aborted blocks start one a cycle, so the first block of the next chain starts in F + aborted
+  // at the earliest. With 7, 15 or 23 aborts it has the number of the old chain's end modulo 8
+  // or 16, and with 7 or 15 it completes before the old end's status is read in F + 51.
+  task automatic run_chains_after_flush();
+    run_chain(3, 0, 0, 1, 0);
+    for (int aborted = 0; aborted <= 24; aborted++) begin
+      next_block += aborted;
+      while (now < flush_end_time + aborted) @(negedge clk);
+      if (now != flush_end_time + aborted) fail("chain planned in the past");
+      run_chain(1 + aborted % 3, 0, 0, 1, 0);
+    end
   endtask
 
   function automatic logic [`MGW_CFG_W-1:0] random_cfg(int iters);
@@ -740,6 +759,11 @@ module tb_sched_stair_env #(
     // A block aborted before any block of a chain completed breaks nothing
     next_block++;
     repeat ($urandom_range(40, 60)) @(negedge clk);
+
+    // Chains that start in the flush end's cycle and later, behind aborted blocks
+    run_chains_after_flush();
+    $display("tb_sched staircase %s: chains right after a flush, behind 0 to 24 aborted blocks",
+             HARD ? "hard" : "soft");
 
     // Long chains with random N, gaps and ends, past the block-number wrap
     for (int chain = 0; chain < 6; chain++) begin
