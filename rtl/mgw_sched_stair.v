@@ -86,8 +86,11 @@ module mgw_sched_stair #(
   localparam integer STATUS_PIPE = 6;
 
   // Block records
-  // The records load at sc_done and are read only for blocks of the running chain, so they
-  // have no reset.
+  // Each completed block takes the record after the last one taken, whatever its number, so a
+  // record is reloaded only 8 completions later. The blocks of a chain have consecutive numbers
+  // and records, which are one offset apart. A record is last read by its block's copy status,
+  // 3 cycles after C_j, and the next load of it comes at least 9 cycles after that, so the
+  // records have no reset.
   reg [SEQ_W-1:0] ring_seq[0:ENTRIES-1];
   reg [STAMP_W-1:0] ring_stamp[0:ENTRIES-1];
   reg [2:0] ring_iters[0:ENTRIES-1];
@@ -105,17 +108,20 @@ module mgw_sched_stair #(
   // Chain state
   reg chain_new_reg;
   reg chain_live_reg;
-  reg [INDEX_W-1:0] last_block_reg;
+  reg [INDEX_W-1:0] last_index_reg;
+  reg [INDEX_W-1:0] offset_reg;
   reg flush_pend_reg;
   reg flush_end_reg;
   reg start_reg;
   reg start_first_reg;
   reg [BLOCK_W-1:0] start_block_reg;
+  reg [INDEX_W-1:0] start_index_reg;
 
   // Step state
   reg run_reg;
   reg [PHASE_W-1:0] phase_reg;
   reg [BLOCK_W-1:0] step_reg;
+  reg [INDEX_W-1:0] step_index_reg;
   reg [2:0] flush_reg;
   reg [2:0] position_reg;
 
@@ -129,6 +135,7 @@ module mgw_sched_stair #(
   wire go = start_reg || flush_go;
 
   wire [BLOCK_W-1:0] step_next = start_reg ? start_block_reg : step_reg + 1'b1;
+  wire [INDEX_W-1:0] step_index_next = start_reg ? start_index_reg : step_index_reg + 1'b1;
   wire [2:0] flush_next = start_reg ? 3'd0 : flush_reg + 1'b1;
   wire [2:0] position_step = (position_reg == POSITION_MAX) ? POSITION_MAX : position_reg + 1'b1;
   wire [2:0] position_next = (start_reg && start_first_reg) ? 3'd0 : position_step;
@@ -138,12 +145,14 @@ module mgw_sched_stair #(
       run_reg <= 1'b0;
       phase_reg <= {PHASE_W{1'b0}};
       step_reg <= {BLOCK_W{1'b0}};
+      step_index_reg <= {INDEX_W{1'b0}};
       flush_reg <= 3'd0;
       position_reg <= 3'd0;
     end else if (go) begin
       run_reg <= 1'b1;
       phase_reg <= {PHASE_W{1'b0}};
       step_reg <= step_next;
+      step_index_reg <= step_index_next;
       flush_reg <= flush_next;
       position_reg <= position_next;
     end else if (run_reg) begin
@@ -152,24 +161,31 @@ module mgw_sched_stair #(
     end
   end
 
+  // Take the next record
+  wire [INDEX_W-1:0] fill_index = last_index_reg + 1'b1;
+
   // Follow the chain
   always @(posedge clk) begin
     if (!rst_n) begin
       chain_new_reg   <= 1'b1;
       chain_live_reg  <= 1'b0;
-      last_block_reg  <= {INDEX_W{1'b0}};
+      last_index_reg  <= {INDEX_W{1'b0}};
+      offset_reg      <= {INDEX_W{1'b0}};
       flush_pend_reg  <= 1'b0;
       start_reg       <= 1'b0;
       start_first_reg <= 1'b0;
       start_block_reg <= {BLOCK_W{1'b0}};
+      start_index_reg <= {INDEX_W{1'b0}};
     end else begin
       start_reg <= sc_done;
       if (sc_done) begin
         chain_new_reg   <= 1'b0;
         chain_live_reg  <= 1'b1;
-        last_block_reg  <= fill_rec_block[INDEX_W-1:0];
+        last_index_reg  <= fill_index;
+        offset_reg      <= fill_index - fill_rec_block[INDEX_W-1:0];
         start_first_reg <= chain_new_reg;
         start_block_reg <= fill_rec_block;
+        start_index_reg <= fill_index;
       end
       if (break_now) begin
         chain_live_reg <= 1'b0;
@@ -200,6 +216,7 @@ module mgw_sched_stair #(
   wire load_slot = go || (run_reg && (phase_reg[2:0] == LAST_STRIPE) && (phase_reg[4:3] != 2'd3));
   wire [1:0] plan_slot = go ? 2'd0 : phase_reg[4:3] + 1'b1;
   wire [BLOCK_W-1:0] plan_step = go ? step_next : step_reg;
+  wire [INDEX_W-1:0] plan_index = go ? step_index_next : step_index_reg;
   wire [2:0] plan_flush = go ? flush_next : flush_reg;
   wire [2:0] plan_position = go ? position_next : position_reg;
 
@@ -229,7 +246,7 @@ module mgw_sched_stair #(
   end
 
   wire [BLOCK_W-1:0] plan_pair = plan_step - {1'b0, plan_back};
-  wire [INDEX_W-1:0] pair_index = plan_pair[INDEX_W-1:0];
+  wire [INDEX_W-1:0] pair_index = plan_index - plan_back;
   wire [INDEX_W-1:0] prev_index = pair_index - 1'b1;
   wire [2:0] pair_iters = ring_iters[pair_index];
   wire [2:0] pair_window = ring_window[pair_index];
@@ -354,11 +371,14 @@ module mgw_sched_stair #(
   end
 
   // Mark the slot finished after its last stripe
+  // The record is found from the pair through the running chain's offset. The last slot of a
+  // flush returns its last stripe in F + 14 and the next chain's first block completes in F + 32
+  // at the earliest, so every slot finishes under its own chain's offset.
   reg finish_reg;
   reg finish_force_reg;
   reg finish_we_lo_reg;
   reg finish_we_hi_reg;
-  reg [INDEX_W-1:0] finish_pair_reg;
+  reg [INDEX_W-1:0] finish_index_reg;
   reg [1:0] finish_decode_reg;
 
   always @(posedge clk) begin
@@ -374,12 +394,12 @@ module mgw_sched_stair #(
       finish_force_reg  <= count_tag[`MGW_TAG_FORCE];
       finish_we_lo_reg  <= count_tag[`MGW_TAG_WE_LO];
       finish_we_hi_reg  <= count_tag[`MGW_TAG_WE_HI];
-      finish_pair_reg   <= count_pair_tag[INDEX_W-1:0];
+      finish_index_reg  <= count_pair_tag[INDEX_W-1:0] + offset_reg;
       finish_decode_reg <= count_half_tag[1:0];
     end
   end
 
-  wire [INDEX_W-1:0] finish_index = finish_pair_reg;
+  wire [INDEX_W-1:0] finish_index = finish_index_reg;
   wire [INDEX_W-1:0] finish_prev_index = finish_index - 1'b1;
   wire [CORR_W-1:0] ones_hi = sum_ones_reg - sum_ones_lo_reg;
   wire [CORR_W-1:0] zeros_hi = sum_zeros_reg - sum_zeros_lo_reg;
@@ -417,12 +437,11 @@ module mgw_sched_stair #(
   wire [ENTRIES-1:0] prev_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << prev_index;
   wire [ENTRIES-1:0] finish_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << finish_index;
   wire [ENTRIES-1:0] finish_prev_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << finish_prev_index;
-  wire [ENTRIES-1:0] last_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << last_block_reg;
-  wire [ENTRIES-1:0] fill_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << fill_rec_block[INDEX_W-1:0];
+  wire [ENTRIES-1:0] last_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << last_index_reg;
+  wire [ENTRIES-1:0] fill_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << fill_index;
 
   // Update the block records
-  // A new block clears its record last, so it wins over any stale write to the same entry. The
-  // corrected counts of a block are overwritten by every later decode that writes it, which
+  // The corrected counts of a block are overwritten by every later decode that writes it, which
   // leaves those of its last writer.
   always @(posedge clk) begin : p_ring
     integer entry;
@@ -477,11 +496,12 @@ module mgw_sched_stair #(
 
   // Wait for the copies
   // Steps come 32 to 48 cycles apart and a copy leaves 48 cycles after its step's go, so two
-  // copies can wait at once. They take turns in two entries.
+  // copies can wait at once. They take turns in two entries, each with the block's record.
   reg copy_turn_reg;
   wire [1:0] turn_hit = {copy_turn_reg, !copy_turn_reg};
   reg [1:0] wait_valid_reg;
   reg [BLOCK_W-1:0] wait_block_reg[0:1];
+  reg [INDEX_W-1:0] wait_index_reg[0:1];
   reg [WAIT_W-1:0] wait_count_reg[0:1];
   wire [1:0] wait_fire = {
     wait_valid_reg[1] && (wait_count_reg[1] == 1), wait_valid_reg[0] && (wait_count_reg[0] == 1)
@@ -511,6 +531,7 @@ module mgw_sched_stair #(
     for (turn = 0; turn < 2; turn = turn + 1) begin
       if (go && turn_hit[turn]) begin
         wait_block_reg[turn] <= step_next - {1'b0, COPY_BACK};
+        wait_index_reg[turn] <= step_index_next - COPY_BACK;
         wait_count_reg[turn] <= COPY_WAIT;
       end else begin
         wait_count_reg[turn] <= wait_count_reg[turn] - 1'b1;
@@ -520,9 +541,10 @@ module mgw_sched_stair #(
 
   // Send the copy command
   wire [BLOCK_W-1:0] fire_block = wait_fire[1] ? wait_block_reg[1] : wait_block_reg[0];
-  wire [INDEX_W-1:0] fire_index = fire_block[INDEX_W-1:0];
+  wire [INDEX_W-1:0] fire_index = wait_fire[1] ? wait_index_reg[1] : wait_index_reg[0];
   reg copy_valid_reg;
   reg [BLOCK_W-1:0] copy_block_reg;
+  reg [INDEX_W-1:0] copy_index_reg;
   reg [SEQ_W-1:0] copy_seq_reg;
   reg [STAMP_W-1:0] copy_stamp_reg;
   reg [3:0] copy_decodes_reg;
@@ -540,6 +562,7 @@ module mgw_sched_stair #(
   always @(posedge clk) begin
     if (|wait_fire) begin
       copy_block_reg   <= fire_block;
+      copy_index_reg   <= fire_index;
       copy_seq_reg     <= ring_seq[fire_index];
       copy_stamp_reg   <= ring_stamp[fire_index];
       copy_decodes_reg <= ring_decodes[fire_index];
@@ -565,7 +588,7 @@ module mgw_sched_stair #(
   reg status_forced_reg;
   reg [CORR_W-1:0] status_ones_reg;
   reg [CORR_W-1:0] status_zeros_reg;
-  wire [INDEX_W-1:0] copy_index = copy_block_reg[INDEX_W-1:0];
+  wire [INDEX_W-1:0] copy_index = copy_index_reg;
   wire [INDEX_W-1:0] next_index = copy_index + 1'b1;
   wire [CNT_W-1:0] next_fails = ring_end[copy_index] ? {CNT_W{1'b0}} : ring_fails[next_index];
 

@@ -811,3 +811,178 @@ bind mgw_sched mgw_sched_stair_chk u_sched_stair_chk (
     .copy_block       (copy_block),
     .copy_status_valid(copy_status_valid)
 );
+
+// Staircase block record checker
+// A record is held from its block's sc_done to that block's copy status. Every access must find
+// the record held by the block it names, and a completed block must find its record free. The
+// finish writes take the running chain's offset, so a new chain's first block must complete
+// with no slot of the old chain still to return.
+module mgw_sched_record_chk #(
+    parameter int ENTRIES     = 8,
+    parameter int INDEX_W     = 3,
+    parameter int STATUS_PIPE = 6
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       sc_done,
+    input logic [`MGW_SC_BLOCK_W-1:0] fill_rec_block,
+    input logic [        INDEX_W-1:0] fill_index,
+    input logic                       chain_new,
+    input logic                       break_now,
+    input logic [        INDEX_W-1:0] last_index,
+    input logic                       load_slot,
+    input logic                       plan_run,
+    input logic                       plan_force,
+    input logic [`MGW_SC_BLOCK_W-1:0] plan_pair,
+    input logic [        INDEX_W-1:0] pair_index,
+    input logic [        INDEX_W-1:0] prev_index,
+    input logic                       read_valid,
+    input logic [     `MGW_TAG_W-1:0] read_tag,
+    input logic                       count_valid,
+    input logic [     `MGW_TAG_W-1:0] count_tag,
+    input logic                       finish,
+    input logic                       finish_force,
+    input logic                       finish_we_lo,
+    input logic                       finish_we_hi,
+    input logic [        INDEX_W-1:0] finish_index,
+    input logic [        INDEX_W-1:0] finish_prev_index,
+    input logic [                1:0] wait_fire,
+    input logic [`MGW_SC_BLOCK_W-1:0] fire_block,
+    input logic [        INDEX_W-1:0] fire_index,
+    input logic [    STATUS_PIPE-1:0] status_pipe,
+    input logic [`MGW_SC_BLOCK_W-1:0] copy_block,
+    input logic [        INDEX_W-1:0] copy_index,
+    input logic [        INDEX_W-1:0] next_index,
+    input logic [        ENTRIES-1:0] record_end
+);
+
+  localparam int BLOCK_W = `MGW_SC_BLOCK_W;
+  localparam logic [3:0] LAST_STRIPE = 4'(`MGW_SC_TILES - 1);
+
+  // Follow the owner of every record
+  logic [ENTRIES-1:0] held;
+  logic [BLOCK_W-1:0] owner[ENTRIES];
+  logic [BLOCK_W-1:0] last_block;
+  logic [BLOCK_W-1:0] finish_block;
+  logic status_read;
+  logic [4:0] in_flight;
+  logic slot_start;
+  logic slot_end;
+
+  assign status_read = status_pipe[STATUS_PIPE-1];
+  assign slot_start = read_valid && read_tag[`MGW_TAG_STRIPE] == 4'd0;
+  assign slot_end = count_valid && count_tag[`MGW_TAG_STRIPE] == LAST_STRIPE;
+
+  // Compare every access with the owner of its record
+  logic plan_ok;
+  logic force_ok;
+  logic finish_ok;
+  logic end_ok;
+  logic copy_ok;
+  logic status_ok;
+
+  always_comb begin
+    plan_ok = held[pair_index] && owner[pair_index] == plan_pair && held[prev_index] &&
+        owner[prev_index] == plan_pair - 4'd1;
+    force_ok = held[prev_index] && owner[prev_index] == plan_pair - 4'd1;
+    finish_ok = ((finish_force && !finish_we_hi) ||
+                 (held[finish_index] && owner[finish_index] == finish_block)) &&
+        (!finish_we_lo ||
+         (held[finish_prev_index] && owner[finish_prev_index] == finish_block - 4'd1));
+    end_ok = held[last_index] && owner[last_index] == last_block;
+    copy_ok = held[fire_index] && owner[fire_index] == fire_block;
+    status_ok = held[copy_index] && owner[copy_index] == copy_block &&
+        (record_end[copy_index] || (held[next_index] && owner[next_index] == copy_block + 4'd1));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held      <= '0;
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + 5'(slot_start) - 5'(slot_end && in_flight != 5'd0);
+      if (status_read) held[copy_index] <= 1'b0;
+      if (sc_done) begin
+        held[fill_index]  <= 1'b1;
+        owner[fill_index] <= fill_rec_block;
+        last_block        <= fill_rec_block;
+      end
+    end
+    if (slot_end) finish_block <= count_tag[`MGW_TAG_PAIR];
+  end
+
+  a_record_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && sc_done |-> !held[fill_index] || (status_read && copy_index == fill_index))
+  else $error("staircase block record reloaded before its block's copy status was read");
+
+  a_record_plan :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && load_slot && plan_run |-> plan_ok)
+  else $error("slot plan counts a decode in a record that its pair's blocks do not hold");
+
+  a_record_force :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && load_slot && plan_force |-> force_ok)
+  else $error("forced slot marks a record that the chain's only block does not hold");
+
+  a_record_finish :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && finish |-> finish_ok)
+  else $error("pair decode results written to a record that the pair's blocks do not hold");
+
+  a_record_end :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && break_now |-> end_ok)
+  else $error("chain end marked in a record that the chain's last block does not hold");
+
+  a_record_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (|wait_fire) |-> copy_ok)
+  else $error("copy command reads a record that its block does not hold");
+
+  a_record_status :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && status_read |-> status_ok)
+  else $error("copy status reads a record that its block or the next block does not hold");
+
+  a_record_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && sc_done && chain_new |-> in_flight == 5'd0)
+  else $error("chain's first block completed while a slot of the last chain was still to return");
+
+endmodule
+
+bind mgw_sched_stair mgw_sched_record_chk #(
+    .ENTRIES    (ENTRIES),
+    .INDEX_W    (INDEX_W),
+    .STATUS_PIPE(STATUS_PIPE)
+) u_record_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .sc_done          (sc_done),
+    .fill_rec_block   (fill_rec_block),
+    .fill_index       (fill_index),
+    .chain_new        (chain_new_reg),
+    .break_now        (break_now),
+    .last_index       (last_index_reg),
+    .load_slot        (load_slot),
+    .plan_run         (plan_run),
+    .plan_force       (plan_force),
+    .plan_pair        (plan_pair),
+    .pair_index       (pair_index),
+    .prev_index       (prev_index),
+    .read_valid       (read_valid),
+    .read_tag         (read_tag),
+    .count_valid      (count_valid),
+    .count_tag        (count_tag),
+    .finish           (finish_reg),
+    .finish_force     (finish_force_reg),
+    .finish_we_lo     (finish_we_lo_reg),
+    .finish_we_hi     (finish_we_hi_reg),
+    .finish_index     (finish_index),
+    .finish_prev_index(finish_prev_index),
+    .wait_fire        (wait_fire),
+    .fire_block       (fire_block),
+    .fire_index       (fire_index),
+    .status_pipe      (status_pipe_reg),
+    .copy_block       (copy_block_reg),
+    .copy_index       (copy_index),
+    .next_index       (next_index),
+    .record_end       (ring_end)
+);
