@@ -773,6 +773,11 @@ module mgw_sched_stair_fv (
           u_stair.plan_pair, before_pair
       ))));
 
+      // A slot of a chain or its flush plans on the records of its pair's blocks
+      a_plan_record :
+      assert (!(load_slot && (h_live || h_flush)) ||
+              u_stair.pair_index == 3'(u_stair.plan_pair) + u_stair.offset_reg);
+
       // A copy is commanded only when no write to its block can still be on its way
       a_copy_final :
       assert (!((last_valid && last_count < COPY_CLEAR && hits(
@@ -835,6 +840,16 @@ module mgw_sched_stair_fv (
       assert (!(!run && u_stair.slot_run_reg) || u_stair.slot_pair_reg == step - 4'd5);
       assert (!(run && u_stair.position_reg == 3'd0) || !u_stair.slot_run_reg);
       assert (!(run && u_stair.flush_reg == 3'd6) || !u_stair.slot_run_reg);
+
+      // Records
+      assert (!(h_live || h_flush) || u_stair.last_index_reg == 3'(h_last) + u_stair.offset_reg);
+      assert (!(h_live || h_flush) || u_stair.start_reg ||
+              u_stair.step_index_reg == 3'(step) + u_stair.offset_reg);
+      assert (!u_stair.start_reg || (u_stair.start_index_reg == u_stair.last_index_reg &&
+                                      u_stair.start_index_reg ==
+                                      3'(u_stair.start_block_reg) + u_stair.offset_reg));
+      assert (!(u_stair.start_reg && !u_stair.start_first_reg) ||
+              u_stair.step_index_reg == 3'(step) + u_stair.offset_reg);
 
       // Copy waits
       assert (!last_valid || (last_block == step - 4'd6 && last_count == 6'd47 - since_go &&
