@@ -186,11 +186,13 @@ Each unit testbench runs with ``make unit-<name>`` and is part of
    * - ``sched``
      - The scheduler's slot starts, decode starts and drops, early stop,
        finished records and status in both modes, against a model of its
-       own. The staircase part (``tb_sched_stair_env.sv``) runs about 20
+       own. The staircase part (``tb_sched_stair_env.sv``) runs about 45
        chains a build with breaks, flushes and chains of one block, and
        checks every read tag, copy command, status and monitor event against
        a schedule it computes from the specification, with ``rst_n`` in
-       mid-chain.
+       mid-chain. Chains also start in the flush end's cycle and later,
+       behind 0 to 24 aborted blocks, so that the first block takes the old
+       chain end's number modulo 8 or 16 before that end has left.
    * - ``lane``
      - The soft and hard lanes on codewords of the channel model with
        errors, ties and zero magnitudes, against the C model, and the early
@@ -1352,7 +1354,8 @@ undecided job stops the target.
        (``mgw_sched_stair`` with free ingress inputs under the
        specification's spacing rules), slots decode the pairs ``k - 4``,
        ``k - 2``, ``k`` and ``k - 5`` in that order, pairs of any three
-       consecutive slots share no block, and no write to a block is
+       consecutive slots share no block, every slot of a chain or its flush
+       plans on the records of its pair's blocks, and no write to a block is
        requested once its copy is less than 16 cycles away, so every
        write-back lands before the copy.
      - Induction, depth 2
@@ -1453,6 +1456,12 @@ top-level, system and unit testbenches that hold their unit.
        start or drop within the wait bound at a slot start, one frame a
        channel, the record and status of each frame, and the limits of the
        proof's inputs. Both run on one instance of the tracking model.
+   * - ``mgw_sched_record_chk``
+     - ``mgw_sched_stair``
+     - Every plan, finish write, chain-end mark, copy command and copy status
+       on the record its block holds, a completed block's record free of any
+       block whose copy status is still to come, and no slot of the last
+       chain still to return when a chain's first block completes
    * - ``mgw_lane_chk``
      - ``mgw_lane``
      - Input and output latency, the early flags 9 cycles after the input
