@@ -25,6 +25,7 @@ module mgw_sched_stair #(
     output reg  [`MGW_TAG_W-1:0] read_tag,
 
     input wire                      count_valid,
+    input wire                      count_first,
     // Only the pair, decode, stripe, force and write enables of a returned tag are needed.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [    `MGW_TAG_W-1:0] count_tag,
@@ -247,7 +248,6 @@ module mgw_sched_stair #(
 
   wire [BLOCK_W-1:0] plan_pair = plan_step - {1'b0, plan_back};
   wire [INDEX_W-1:0] pair_index = plan_index - plan_back;
-  wire [INDEX_W-1:0] prev_index = pair_index - 1'b1;
   wire [2:0] pair_iters = ring_iters[pair_index];
   wire [2:0] pair_window = ring_window[pair_index];
   wire [4*WEIGHT_W-1:0] pair_weights = ring_weights[pair_index];
@@ -325,14 +325,14 @@ module mgw_sched_stair #(
   end
 
   // Add up the stripes of a slot
-  // Stripe and decode are 3 and 2 bits wide in this mode.
+  // Stripe and decode are 3 and 2 bits wide in this mode. The first-stripe flag comes from a
+  // register of the sequencer, so that it restarts every sum straight from a flop.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [3:0] count_stripe_tag = count_tag[`MGW_TAG_STRIPE];
   wire [3:0] count_half_tag = count_tag[`MGW_TAG_HALF];
   wire [BLOCK_W-1:0] count_pair_tag = count_tag[`MGW_TAG_PAIR];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [2:0] count_stripe = count_stripe_tag[2:0];
-  wire count_first = (count_stripe == 3'd0);
   wire count_last = (count_stripe == LAST_STRIPE);
   reg [CNT_W-1:0] sum_fails_reg;
   reg [CNT_W-1:0] sum_vetoes_reg;
@@ -432,9 +432,35 @@ module mgw_sched_stair #(
   assign half_fails  = half_fails_reg;
   assign half_vetoes = half_vetoes_reg;
 
+  // Hold the slot's record updates for a cycle
+  // The decode count and forced flag are written in the cycle after the plan, because the record
+  // lookup and the run decision fill the planning cycle. No read or reload of the two records
+  // comes that early.
+  reg tally_run_reg;
+  reg tally_force_reg;
+  reg [INDEX_W-1:0] tally_index_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tally_run_reg   <= 1'b0;
+      tally_force_reg <= 1'b0;
+    end else begin
+      tally_run_reg   <= load_slot && plan_run;
+      tally_force_reg <= load_slot && plan_force;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_slot) begin
+      tally_index_reg <= pair_index;
+    end
+  end
+
+  wire [INDEX_W-1:0] tally_prev_index = tally_index_reg - 1'b1;
+
   // Select the records each update goes to
-  wire [ENTRIES-1:0] pair_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << pair_index;
-  wire [ENTRIES-1:0] prev_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << prev_index;
+  wire [ENTRIES-1:0] tally_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << tally_index_reg;
+  wire [ENTRIES-1:0] tally_prev_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << tally_prev_index;
   wire [ENTRIES-1:0] finish_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << finish_index;
   wire [ENTRIES-1:0] finish_prev_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << finish_prev_index;
   wire [ENTRIES-1:0] last_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << last_index_reg;
@@ -446,10 +472,10 @@ module mgw_sched_stair #(
   always @(posedge clk) begin : p_ring
     integer entry;
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      if (load_slot && plan_run && (pair_hit[entry] || prev_hit[entry])) begin
+      if (tally_run_reg && (tally_hit[entry] || tally_prev_hit[entry])) begin
         ring_decodes[entry] <= ring_decodes[entry] + 1'b1;
       end
-      if (load_slot && plan_force && prev_hit[entry]) begin
+      if (tally_force_reg && tally_prev_hit[entry]) begin
         ring_forced[entry] <= 1'b1;
       end
       if (finish_reg && !finish_force_reg && finish_hit[entry]) begin

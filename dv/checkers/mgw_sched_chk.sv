@@ -835,7 +835,6 @@ module mgw_sched_record_chk #(
     input logic                       plan_force,
     input logic [`MGW_SC_BLOCK_W-1:0] plan_pair,
     input logic [        INDEX_W-1:0] pair_index,
-    input logic [        INDEX_W-1:0] prev_index,
     input logic                       read_valid,
     input logic [     `MGW_TAG_W-1:0] read_tag,
     input logic                       count_valid,
@@ -874,12 +873,15 @@ module mgw_sched_record_chk #(
   assign slot_end = count_valid && count_tag[`MGW_TAG_STRIPE] == LAST_STRIPE;
 
   // Compare every access with the owner of its record
+  logic [INDEX_W-1:0] prev_index;
   logic plan_ok;
   logic force_ok;
   logic finish_ok;
   logic end_ok;
   logic copy_ok;
   logic status_ok;
+
+  assign prev_index = pair_index - 1'b1;
 
   always_comb begin
     plan_ok = held[pair_index] && owner[pair_index] == plan_pair && held[prev_index] &&
@@ -966,7 +968,6 @@ bind mgw_sched_stair mgw_sched_record_chk #(
     .plan_force       (plan_force),
     .plan_pair        (plan_pair),
     .pair_index       (pair_index),
-    .prev_index       (prev_index),
     .read_valid       (read_valid),
     .read_tag         (read_tag),
     .count_valid      (count_valid),
