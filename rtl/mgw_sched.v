@@ -506,6 +506,7 @@ module mgw_sched #(
       .read_valid       (stair_read),
       .read_tag         (stair_tag),
       .count_valid      (count_valid_reg && count_stair),
+      .count_first      (count_first_reg),
       .count_tag        (count_tag_reg),
       .count_fails      (count_fails_reg),
       .count_vetoes     (count_vetoes_reg),

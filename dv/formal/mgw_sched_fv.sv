@@ -580,6 +580,7 @@ module mgw_sched_stair_fv (
       .read_valid       (read_valid),
       .read_tag         (read_tag),
       .count_valid      (1'b0),
+      .count_first      (1'b0),
       .count_tag        ('0),
       .count_fails      ('0),
       .count_vetoes     ('0),
