@@ -79,6 +79,7 @@ module mgw_sched_stair #(
   localparam integer COPY_BACK_N = `MGW_SC_COPY_STEP;
   localparam [2:0] COPY_BACK = COPY_BACK_N[2:0];
   localparam [2:0] POSITION_MAX = 3'd7;
+  localparam [2:0] FIRST_BACK = 3'd4;
 
   // The copy command leaves 3 cycles before the first copy read, C = T + COPY_OFS, and the step
   // starts REQ_LEAD + 1 cycles after its go.
@@ -116,7 +117,8 @@ module mgw_sched_stair #(
   reg start_reg;
   reg start_first_reg;
   reg [BLOCK_W-1:0] start_block_reg;
-  reg [INDEX_W-1:0] start_index_reg;
+  reg [INDEX_W-1:0] go_index_reg;
+  reg [INDEX_W-1:0] go_pair_index_reg;
 
   // Step state
   reg run_reg;
@@ -136,7 +138,7 @@ module mgw_sched_stair #(
   wire go = start_reg || flush_go;
 
   wire [BLOCK_W-1:0] step_next = start_reg ? start_block_reg : step_reg + 1'b1;
-  wire [INDEX_W-1:0] step_index_next = start_reg ? start_index_reg : step_index_reg + 1'b1;
+  wire [INDEX_W-1:0] step_index_next = go_index_reg;
   wire [2:0] flush_next = start_reg ? 3'd0 : flush_reg + 1'b1;
   wire [2:0] position_step = (position_reg == POSITION_MAX) ? POSITION_MAX : position_reg + 1'b1;
   wire [2:0] position_next = (start_reg && start_first_reg) ? 3'd0 : position_step;
@@ -176,7 +178,6 @@ module mgw_sched_stair #(
       start_reg       <= 1'b0;
       start_first_reg <= 1'b0;
       start_block_reg <= {BLOCK_W{1'b0}};
-      start_index_reg <= {INDEX_W{1'b0}};
     end else begin
       start_reg <= sc_done;
       if (sc_done) begin
@@ -186,7 +187,6 @@ module mgw_sched_stair #(
         offset_reg      <= fill_index - fill_rec_block[INDEX_W-1:0];
         start_first_reg <= chain_new_reg;
         start_block_reg <= fill_rec_block;
-        start_index_reg <= fill_index;
       end
       if (break_now) begin
         chain_live_reg <= 1'b0;
@@ -198,6 +198,22 @@ module mgw_sched_stair #(
       if (flush_end_reg) begin
         chain_new_reg <= 1'b1;
       end
+    end
+  end
+
+  // Keep the records of the next step and of its first slot's pair
+  // The first slot is planned in the cycle of the go, so its record comes from a register rather
+  // than through the step select and a subtraction.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      go_index_reg      <= {INDEX_W{1'b0}};
+      go_pair_index_reg <= {INDEX_W{1'b0}} - FIRST_BACK;
+    end else if (sc_done) begin
+      go_index_reg      <= fill_index;
+      go_pair_index_reg <= fill_index - FIRST_BACK;
+    end else if (go) begin
+      go_index_reg      <= go_index_reg + 1'b1;
+      go_pair_index_reg <= go_pair_index_reg + 1'b1;
     end
   end
 
@@ -217,7 +233,6 @@ module mgw_sched_stair #(
   wire load_slot = go || (run_reg && (phase_reg[2:0] == LAST_STRIPE) && (phase_reg[4:3] != 2'd3));
   wire [1:0] plan_slot = go ? 2'd0 : phase_reg[4:3] + 1'b1;
   wire [BLOCK_W-1:0] plan_step = go ? step_next : step_reg;
-  wire [INDEX_W-1:0] plan_index = go ? step_index_next : step_index_reg;
   wire [2:0] plan_flush = go ? flush_next : flush_reg;
   wire [2:0] plan_position = go ? position_next : position_reg;
 
@@ -228,7 +243,7 @@ module mgw_sched_stair #(
   always @* begin
     case (plan_slot)
       2'd0: begin
-        plan_back   = 3'd4;
+        plan_back   = FIRST_BACK;
         plan_decode = 3'd3;
       end
       2'd1: begin
@@ -247,7 +262,7 @@ module mgw_sched_stair #(
   end
 
   wire [BLOCK_W-1:0] plan_pair = plan_step - {1'b0, plan_back};
-  wire [INDEX_W-1:0] pair_index = plan_index - plan_back;
+  wire [INDEX_W-1:0] pair_index = go ? go_pair_index_reg : step_index_reg - plan_back;
   wire [2:0] pair_iters = ring_iters[pair_index];
   wire [2:0] pair_window = ring_window[pair_index];
   wire [4*WEIGHT_W-1:0] pair_weights = ring_weights[pair_index];

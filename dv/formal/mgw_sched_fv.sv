@@ -846,9 +846,12 @@ module mgw_sched_stair_fv (
       assert (!(h_live || h_flush) || u_stair.last_index_reg == 3'(h_last) + u_stair.offset_reg);
       assert (!(h_live || h_flush) || u_stair.start_reg ||
               u_stair.step_index_reg == 3'(step) + u_stair.offset_reg);
-      assert (!u_stair.start_reg || (u_stair.start_index_reg == u_stair.last_index_reg &&
-                                      u_stair.start_index_reg ==
+      assert (!u_stair.start_reg || (u_stair.go_index_reg == u_stair.last_index_reg &&
+                                      u_stair.go_index_reg ==
                                       3'(u_stair.start_block_reg) + u_stair.offset_reg));
+      assert (!(h_live || h_flush) || u_stair.start_reg ||
+              u_stair.go_index_reg == u_stair.step_index_reg + 3'd1);
+      assert (u_stair.go_pair_index_reg == u_stair.go_index_reg - 3'd4);
       assert (!(u_stair.start_reg && !u_stair.start_first_reg) ||
               u_stair.step_index_reg == 3'(step) + u_stair.offset_reg);
 
