@@ -288,16 +288,16 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 91bf478
      - ``make pnr-mgw_bdd``
    * - ``mgw_enc``
-     - +255.8
-     - +18.4
-     - +511.6
-     - +7.8
+     - +293.0
+     - +24.4
+     - +527.4
+     - +11.2
      - 0
      - 0
-     - 70,685
-     - 22,397
+     - 70,641
+     - 22,382
      - 42%
-     - 3f0f693
+     - f7355a4
      - ``make pnr-mgw_enc``
    * - ``mgw_alloc``
      - +945.9
