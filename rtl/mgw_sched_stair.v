@@ -108,6 +108,7 @@ module mgw_sched_stair #(
   // Chain state
   reg chain_new_reg;
   reg chain_live_reg;
+  reg [INDEX_W-1:0] fill_index_reg;
   reg [INDEX_W-1:0] last_index_reg;
   reg [INDEX_W-1:0] offset_reg;
   reg flush_pend_reg;
@@ -161,15 +162,13 @@ module mgw_sched_stair #(
     end
   end
 
-  // Take the next record
-  wire [INDEX_W-1:0] fill_index = last_index_reg + 1'b1;
-
   // Follow the chain
   always @(posedge clk) begin
     if (!rst_n) begin
       chain_new_reg   <= 1'b1;
       chain_live_reg  <= 1'b0;
-      last_index_reg  <= {INDEX_W{1'b0}};
+      fill_index_reg  <= {INDEX_W{1'b0}};
+      last_index_reg  <= {INDEX_W{1'b1}};
       offset_reg      <= {INDEX_W{1'b0}};
       flush_pend_reg  <= 1'b0;
       start_reg       <= 1'b0;
@@ -181,11 +180,12 @@ module mgw_sched_stair #(
       if (sc_done) begin
         chain_new_reg   <= 1'b0;
         chain_live_reg  <= 1'b1;
-        last_index_reg  <= fill_index;
-        offset_reg      <= fill_index - fill_rec_block[INDEX_W-1:0];
+        fill_index_reg  <= fill_index_reg + 1'b1;
+        last_index_reg  <= fill_index_reg;
+        offset_reg      <= fill_index_reg - fill_rec_block[INDEX_W-1:0];
         start_first_reg <= chain_new_reg;
         start_block_reg <= fill_rec_block;
-        start_index_reg <= fill_index;
+        start_index_reg <= fill_index_reg;
       end
       if (break_now) begin
         chain_live_reg <= 1'b0;
@@ -438,7 +438,7 @@ module mgw_sched_stair #(
   wire [ENTRIES-1:0] finish_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << finish_index;
   wire [ENTRIES-1:0] finish_prev_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << finish_prev_index;
   wire [ENTRIES-1:0] last_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << last_index_reg;
-  wire [ENTRIES-1:0] fill_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << fill_index;
+  wire [ENTRIES-1:0] fill_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << fill_index_reg;
 
   // Update the block records
   // The corrected counts of a block are overwritten by every later decode that writes it, which
