@@ -504,23 +504,23 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - bdf4255
      - ``make pnr-mgw_sabm_hard``
    * - ``mgw_sched``
-     - +122.4
-     - +20.7
-     - +448.1
-     - +6.5
+     - +111.6
+     - +23.1
+     - +442.4
+     - +7.3
      - 0
      - 0
-     - 10,277
-     - 1,431
-     - 44%
-     - bdf4255
+     - 10,366
+     - 1,456
+     - 45%
+     - 2b2640d
      - ``make pnr-mgw_sched``
 
 The rows of the bank columns give the core area, which holds the macros.
 The fast-corner hold slack is the closest figure of most blocks, because each
 input port has a minimum delay of 0. The RTL of every block in the table is
-unchanged since the commit that laid it out. The scheduler and the 4-lane
-engine were laid out at a commit whose egress was older, and the bank
+unchanged since the commit that laid it out. The 4-lane engine was laid
+out at a commit whose egress was older, and the bank
 columns and lane ends at commits whose other units were older, which their
 layouts do not contain.
 

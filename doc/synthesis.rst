@@ -158,10 +158,10 @@ periods, so both builds fail at 1782 ps until the misses below are fixed.
 Results
 -------
 
-Both builds are synthesized in full at 1876 ps and at 1782 ps, on the RTL
-of commit 3f0f693, which is the final RTL of the staircase mode. The runs at
-1782 ps used ``SYNTH_PATHS`` of 5000 (soft) and 3000 (hard), so that every
-unit appears in ``paths.txt``.
+Both builds are synthesized in full at 1876 ps on the RTL of commit
+2b2640d. The runs at 1782 ps are those of commit 3f0f693 and were not
+repeated on the later RTL. They used ``SYNTH_PATHS`` of 5000 (soft) and 3000
+(hard), so that every unit appears in ``paths.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -173,28 +173,28 @@ unit appears in ``paths.txt``.
      - Soft, 1782 ps
      - Hard, 1782 ps
    * - Commit
-     - 3f0f693
-     - 3f0f693
+     - 2b2640d
+     - 2b2640d
      - 3f0f693
      - 3f0f693
    * - Cells
-     - 1,505,461
-     - 650,883
+     - 1,504,621
+     - 649,865
      - 1,500,574
      - 649,729
    * - Registers
-     - 319,920
-     - 173,153
+     - 319,952
+     - 173,185
      - 319,920
      - 173,153
    * - Worst slack, estimate (ps)
-     - +4
-     - +5
+     - +23
+     - +16
      - +9
      - +12
    * - Worst slack, netlist (ps)
-     - +81.1
-     - +64.2
+     - +77.1
+     - +115.5
      - -28.0
      - -129.9
    * - Failing endpoints, netlist
@@ -203,29 +203,29 @@ unit appears in ``paths.txt``.
      - 5
      - 285
    * - Run time
-     - 164 s
-     - 88 s
+     - 339 s
+     - 214 s
      - 203 s
      - 86 s
 
-Both builds meet 1876 ps. The worst netlist path of the soft build at
-1876 ps runs from the scheduler's result tag (``count_tag_reg``) to the
-staircase sequencer's low-half sums. The estimate's worst path is the same in
+Both builds meet 1876 ps. The worst netlist path of each build at 1876 ps
+runs from ``paddr`` to ``prdata`` through the register file's read select.
+The estimate's worst path is the same in
 every run, from an egress row's buffer select (``g_row[n].select_reg``) to
 its row-check flags (``stripe_flags_reg[n]``) through a select net of 257
 loads.
 
-Both builds miss at 1782 ps, on two paths that the staircase mode added.
-The staircase sequencer's count of decodes per block
-(``u_sched.u_stair.ring_decodes``, 5 endpoints soft and 29 hard, worst
--129.9 ps) is incremented behind its slot decision, whose net of 27 loads
-takes the adder's enable. The fix is a precomputed count plus one for each
-entry, which the decision only selects. The hard build's staircase encoder
+Both builds missed at 1782 ps on the RTL of commit 3f0f693, on two paths
+that the staircase mode added. The staircase sequencer's count of decodes
+per block (``u_sched.u_stair.ring_decodes``, 5 endpoints soft and 29 hard,
+worst -129.9 ps) was incremented behind its slot decision. It is now
+written in the cycle after the decision from registered copies, which
+removes that path, but the run at 1782 ps has not been repeated. The hard
+build's staircase encoder
 (``u_enc.u_stair.tail_reg``, 256 endpoints, worst -109.6 ps) takes its load
 enable from ``m_axis_enc_tready`` through three unbuffered nets of 43 to 65
 loads. It needs that enable from registers, or a copy for each group of 16
-columns as the product encoder has. Neither fix has been made, so this is
-the first attempt at 1782 ps on this RTL. The two misses of the earlier
+columns as the product encoder has, which has not been made. The two misses of the earlier
 hard-build run (``paddr`` to ``prdata`` and ``s_axis_llr_tvalid`` to the
 ingress age counter) are gone. The misses are listed in the known issues of
 ``verification.rst``.
@@ -263,6 +263,14 @@ cycle ahead from the counter (``slot_edge_reg``, ``next_chan_reg``), and each
 channel's due flag is registered a cycle ahead from the counter and its stamp
 (``due_ahead_reg``). It decides the early stop from the lanes' success and
 changed flags, which each lane gives one cycle ahead of its output register.
+
+The staircase sequencer plans a step's first slot on record indices held in
+registers (``go_index_reg``, ``go_pair_index_reg``), because that slot is
+planned in the cycle of the step's go. It writes a slot's decode count and
+forced flag in the cycle after the plan, from registered copies of the
+decision and the record (``tally_run_reg``, ``tally_index_reg``), and
+restarts its slot sums from the scheduler's registered first-stripe flag
+(``count_first_reg``) rather than from a compare of the returned tag.
 
 The egress queue stores every offered record in its tail slot, and only the
 push marks the slot valid, so the launch decision does not enable the record
