@@ -1699,13 +1699,13 @@ and the macro model. Each runs three tests.
 * The build's smoke test (``smoke`` or ``hard_smoke``) on the netlist, with
   the model and scoreboard as in RTL. The bound checkers are left out,
   because they name RTL modules that the flat netlist lacks.
-* The six-iteration smoke test (``mode6_smoke``) on the netlist, in the same
-  way.
+* The six-iteration smoke test (``mode6_smoke``) and the staircase smoke
+  test (``sc_smoke``) on the netlist, in the same way.
 
-Both builds pass all three on the netlists of the table in ``synthesis.rst``
-(``make gate`` at commit 680952a, ``make gate-hard`` at commit 74b9bec): the
-control outputs are known from the first edge, ``smoke`` and ``hard_smoke``
-give a latency of 441 cycles and ``mode6_smoke`` 649.
+Both builds pass all four on the netlists of the table in ``synthesis.rst``
+(``make gate`` and ``make gate-hard`` at commit 2b2640d): the control outputs
+are known from the first edge, ``smoke`` and ``hard_smoke`` give a latency of
+441 cycles, ``mode6_smoke`` 649 and ``sc_smoke`` 348.
 
 ``make equiv-<block>`` synthesizes one block and proves that netlist equal to
 its RTL. ``make equiv-routed-<block>`` proves the routed netlist of a layout
@@ -1756,15 +1756,15 @@ Misses
   across the 1.1 mm core to a lane end's ``in_valid_reg``: the bank columns
   register their own copy of ``rst_n``, and the lane ends do not. A copy
   registered in each lane end is the likely fix, which was not made.
-* Both builds miss the margin run at 95% of the period on the final RTL
-  (``SYNTH_PERIOD=1782 make synth`` and ``make synth-hard``, commit
-  3f0f693): the soft build by -28.0 ps at 5 endpoints and the hard build by
-  -129.9 ps at 285. The paths are the staircase sequencer's count of decodes
-  per block, incremented behind its slot decision, and in the hard build the
-  staircase encoder's tail register, whose load enable comes from
-  ``m_axis_enc_tready`` through unbuffered nets. ``synthesis.rst`` gives the
-  fix of each. This is the first attempt at 1782 ps on this RTL. Both builds
-  meet 1876 ps (+81.1 and +64.2 ps).
+* The margin run at 95% of the period (``SYNTH_PERIOD=1782 make synth`` and
+  ``make synth-hard``) was last made at commit 3f0f693, where the soft build
+  missed by -28.0 ps at 5 endpoints and the hard build by -129.9 ps at 285.
+  The paths were the staircase sequencer's count of decodes per block,
+  which is now written a cycle after its slot decision, and in the hard
+  build the staircase encoder's tail register, whose load enable comes from
+  ``m_axis_enc_tready`` through unbuffered nets (``synthesis.rst``). The run
+  has not been repeated on the later RTL. Both builds meet 1876 ps at commit
+  2b2640d (+77.1 and +115.5 ps).
 * The hard build's demapper output stage has never been laid out.
 
 Testbench and checkers
