@@ -110,7 +110,6 @@ module mgw_sched_stair #(
   // Chain state
   reg chain_new_reg;
   reg chain_live_reg;
-  reg [INDEX_W-1:0] fill_index_reg;
   reg [INDEX_W-1:0] last_index_reg;
   reg [INDEX_W-1:0] offset_reg;
   reg flush_pend_reg;
@@ -165,12 +164,17 @@ module mgw_sched_stair #(
     end
   end
 
+  // Take the record after the last one
+  // A chain's first block takes the record after the last one used, and the other blocks of the
+  // chain follow from their numbers through the chain's offset.
+  wire [INDEX_W-1:0] fill_index = chain_new_reg ? last_index_reg + 1'b1 :
+      fill_rec_block[INDEX_W-1:0] + offset_reg;
+
   // Follow the chain
   always @(posedge clk) begin
     if (!rst_n) begin
       chain_new_reg   <= 1'b1;
       chain_live_reg  <= 1'b0;
-      fill_index_reg  <= {INDEX_W{1'b0}};
       last_index_reg  <= {INDEX_W{1'b1}};
       offset_reg      <= {INDEX_W{1'b0}};
       flush_pend_reg  <= 1'b0;
@@ -182,9 +186,8 @@ module mgw_sched_stair #(
       if (sc_done) begin
         chain_new_reg   <= 1'b0;
         chain_live_reg  <= 1'b1;
-        fill_index_reg  <= fill_index_reg + 1'b1;
-        last_index_reg  <= fill_index_reg;
-        offset_reg      <= fill_index_reg - fill_rec_block[INDEX_W-1:0];
+        last_index_reg  <= fill_index;
+        offset_reg      <= fill_index - fill_rec_block[INDEX_W-1:0];
         start_first_reg <= chain_new_reg;
         start_block_reg <= fill_rec_block;
       end
@@ -209,8 +212,8 @@ module mgw_sched_stair #(
       go_index_reg      <= {INDEX_W{1'b0}};
       go_pair_index_reg <= {INDEX_W{1'b0}} - FIRST_BACK;
     end else if (sc_done) begin
-      go_index_reg      <= fill_index_reg;
-      go_pair_index_reg <= fill_index_reg - FIRST_BACK;
+      go_index_reg      <= fill_index;
+      go_pair_index_reg <= fill_index - FIRST_BACK;
     end else if (go) begin
       go_index_reg      <= go_index_reg + 1'b1;
       go_pair_index_reg <= go_pair_index_reg + 1'b1;
@@ -479,7 +482,7 @@ module mgw_sched_stair #(
   wire [ENTRIES-1:0] finish_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << finish_index;
   wire [ENTRIES-1:0] finish_prev_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << finish_prev_index;
   wire [ENTRIES-1:0] last_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << last_index_reg;
-  wire [ENTRIES-1:0] fill_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << fill_index_reg;
+  wire [ENTRIES-1:0] fill_hit = {{(ENTRIES - 1) {1'b0}}, 1'b1} << fill_index;
 
   // Update the block records
   // The corrected counts of a block are overwritten by every later decode that writes it, which

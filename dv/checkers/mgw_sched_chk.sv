@@ -959,7 +959,7 @@ bind mgw_sched_stair mgw_sched_record_chk #(
     .rst_n            (rst_n),
     .sc_done          (sc_done),
     .fill_rec_block   (fill_rec_block),
-    .fill_index       (fill_index_reg),
+    .fill_index       (fill_index),
     .chain_new        (chain_new_reg),
     .break_now        (break_now),
     .last_index       (last_index_reg),

@@ -843,7 +843,6 @@ module mgw_sched_stair_fv (
       assert (!(run && u_stair.flush_reg == 3'd6) || !u_stair.slot_run_reg);
 
       // Records
-      assert (u_stair.fill_index_reg == u_stair.last_index_reg + 3'd1);
       assert (!(h_live || h_flush) || u_stair.last_index_reg == 3'(h_last) + u_stair.offset_reg);
       assert (!(h_live || h_flush) || u_stair.start_reg ||
               u_stair.step_index_reg == 3'(step) + u_stair.offset_reg);
