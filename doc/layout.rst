@@ -504,16 +504,16 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - bdf4255
      - ``make pnr-mgw_sabm_hard``
    * - ``mgw_sched``
-     - +111.6
-     - +23.1
-     - +442.4
-     - +7.3
+     - +93.7
+     - +29.4
+     - +434.1
+     - +7.7
      - 0
      - 0
-     - 10,366
-     - 1,456
-     - 45%
-     - 2b2640d
+     - 10,447
+     - 1,458
+     - 44%
+     - 6ef6702
      - ``make pnr-mgw_sched``
 
 The rows of the bank columns give the core area, which holds the macros.

@@ -159,7 +159,7 @@ Results
 -------
 
 Both builds are synthesized in full at 1876 ps on the RTL of commit
-2b2640d. The runs at 1782 ps are those of commit 3f0f693 and were not
+6ef6702. The runs at 1782 ps are those of commit 3f0f693 and were not
 repeated on the later RTL. They used ``SYNTH_PATHS`` of 5000 (soft) and 3000
 (hard), so that every unit appears in ``paths.txt``.
 
@@ -173,28 +173,28 @@ repeated on the later RTL. They used ``SYNTH_PATHS`` of 5000 (soft) and 3000
      - Soft, 1782 ps
      - Hard, 1782 ps
    * - Commit
-     - 2b2640d
-     - 2b2640d
+     - 6ef6702
+     - 6ef6702
      - 3f0f693
      - 3f0f693
    * - Cells
-     - 1,504,621
-     - 649,865
+     - 1,504,739
+     - 650,063
      - 1,500,574
      - 649,729
    * - Registers
-     - 319,952
-     - 173,185
+     - 319,949
+     - 173,182
      - 319,920
      - 173,153
    * - Worst slack, estimate (ps)
+     - +10
      - +23
-     - +16
      - +9
      - +12
    * - Worst slack, netlist (ps)
-     - +77.1
-     - +115.5
+     - +40.7
+     - +87.5
      - -28.0
      - -129.9
    * - Failing endpoints, netlist
@@ -203,8 +203,8 @@ repeated on the later RTL. They used ``SYNTH_PATHS`` of 5000 (soft) and 3000
      - 5
      - 285
    * - Run time
-     - 339 s
-     - 214 s
+     - 267 s
+     - 177 s
      - 203 s
      - 86 s
 

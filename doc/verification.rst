@@ -1703,7 +1703,7 @@ and the macro model. Each runs three tests.
   test (``sc_smoke``) on the netlist, in the same way.
 
 Both builds pass all four on the netlists of the table in ``synthesis.rst``
-(``make gate`` and ``make gate-hard`` at commit 2b2640d): the control outputs
+(``make gate`` and ``make gate-hard`` at commit 6ef6702): the control outputs
 are known from the first edge, ``smoke`` and ``hard_smoke`` give a latency of
 441 cycles, ``mode6_smoke`` 649 and ``sc_smoke`` 348.
 
@@ -1764,7 +1764,7 @@ Misses
   build the staircase encoder's tail register, whose load enable comes from
   ``m_axis_enc_tready`` through unbuffered nets (``synthesis.rst``). The run
   has not been repeated on the later RTL. Both builds meet 1876 ps at commit
-  2b2640d (+77.1 and +115.5 ps).
+  6ef6702 (+40.7 and +87.5 ps).
 * The hard build's demapper output stage has never been laid out.
 
 Testbench and checkers
@@ -1891,6 +1891,13 @@ Design and flow
   limit of one minute on the loaded machine. A later commit gives that step
   ten minutes, and the row is proved in 3 minutes on its own. No full run
   was made after that commit.
+* The sequential proof of row m451 depends on how the staircase
+  sequencer's record index is written. With the next record held in a
+  counter of its own, which gives the same index, the prover did not decide
+  the row in 20 minutes. The RTL takes a chain's first record from the last
+  one and the others through the chain's offset, and the row is proved in
+  about 13 minutes on a loaded machine. A later edit of that logic may need
+  another proof method for the row.
 
 * Each bank column registers its own copy of ``rst_n``, so the frame store
   takes no request in the first cycle after ``rst_n`` rises. No unit makes
