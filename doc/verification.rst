@@ -1184,7 +1184,8 @@ process, up to 4 GB, for the whole compile. The C++ is compiled with ``-O1``,
 except that of the unit testbenches, which is compiled with ``-O0`` because
 each of them runs for about a second.
 
-The last full run (``.ci/run`` at commit 818bf1e) gave the following.
+The last full run (``.ci/run`` at commit 6ef6702) gave the following,
+without the frame-store unit bench (see Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -1194,14 +1195,13 @@ The last full run (``.ci/run`` at commit 818bf1e) gave the following.
      - Measured
    * - Lines of ``rtl/``
      - at least 90%
-     - 98.0%
+     - 96.3%
    * - Branches of ``rtl/``
      - at least 90%
-     - 99.5%
+     - 99.7%
    * - Cover points
-     - every point
-     - 245 of 246 (``framing_idle_exceeded_mode_6`` missed, see Known
-       issues)
+     - every point, or listed with its reason
+     - 282 of 282, none listed
 
 Cover points
 ~~~~~~~~~~~~
@@ -1575,10 +1575,9 @@ proof, which steps once from a free register state, cannot show that, and a
 comparison of the two gearboxes at the size of the gearbox proof, run outside
 the flow, found them equal.
 
-The last full run (``.ci/run`` at commit ab7b448) ran all 215 rows: 205 were
-killed (114 by top-level tests alone), 7 are proved equivalent, 2 are waived,
-and m451 was left undecided by the time limit described in the known issues.
-None timed out or failed to build.
+The last full run (``.ci/run`` at commit 6ef6702) ran all 215 rows: 205 were
+killed (114 by top-level tests alone), 8 are proved equivalent and 2 are
+waived. None survived, timed out or failed to build.
 
 Rows are only ever added, and a row leaves the table only when it no longer
 builds or its line is gone. After an RTL edit, ``make mutants-reline`` points
@@ -1770,12 +1769,6 @@ Misses
 Testbench and checkers
 ~~~~~~~~~~~~~~~~~~~~~~
 
-* The cover point ``framing_idle_exceeded_mode_6`` (a six-iteration frame
-  that exceeds its idle allowance of 96 cycles) was missed by the last full
-  coverage run, which predates ``mode6_idle_overrun``. That test hits it four
-  times with seed 1214 in a selected run (``COVERAGE_SELECT`` and
-  ``COVERAGE_POINTS``), but no full run has confirmed it yet.
-
 * The demapper bench and the system checker time every LLR beat by the
   specification's rule only while the sink has been ready since the demapper
   last emptied. After backpressure they restart the rule at the next symbol
@@ -1873,30 +1866,22 @@ Testbench and checkers
   staircase parts, grows past 18 GB and is killed, so ``unit-fbuf`` gives no
   coverage data. Both runs are listed in ``dv/tests/known_failures.txt``.
   The bench itself passes in ``make test``, and the line and branch figures
-  of ``rtl/`` stay above 90% without it (96.2% and 99.7% on the final RTL).
+  of ``rtl/`` stay above 90% without it (96.3% and 99.7% at commit 6ef6702).
 
 Design and flow
 ~~~~~~~~~~~~~~~
 
-* ``.ci/run`` took 43 minutes (2,562 s) on a clean clone with eight cores at
-  commit d48563a, with a layout running beside it, against the aim of about
-  30 minutes: 292 passed and 3 failed. The egress queue proof did not read
-  the new egress files, rows m54 and m438 of the planted faults had become
-  equivalent and did not build, and the frame-store bench's coverage build
-  ran out of memory. The first two are fixed (commit 97a4cff and the one
-  before it), and the third is a known failure above. A second run at commit ab7b448 passed
-  lint, elab and formal, and its coverage met 96.2% of lines and 99.7% of
-  branches with 281 of 282 cover points, but its planted-fault run left row
-  m451 undecided: the sequential prover's last step stopped at its default
-  limit of one minute on the loaded machine. A later commit gives that step
-  ten minutes, and the row is proved in 3 minutes on its own. No full run
-  was made after that commit.
+* ``.ci/run`` took 88 minutes (5,272 s) on a clean clone with eight cores at
+  commit 6ef6702, against the aim of about 30 minutes: 303 passed and 0
+  failed. For its first quarter hour a full-size gate-level run and an
+  equivalence check ran beside it. The test suite and the coverage runs each
+  took most of that time, and no step was split to shorten it.
 * The sequential proof of row m451 depends on how the staircase
   sequencer's record index is written. With the next record held in a
   counter of its own, which gives the same index, the prover did not decide
   the row in 20 minutes. The RTL takes a chain's first record from the last
-  one and the others through the chain's offset, and the row is proved in
-  about 13 minutes on a loaded machine. A later edit of that logic may need
+  one and the others through the chain's offset, and the row is proved
+  within the full run above. A later edit of that logic may need
   another proof method for the row.
 
 * Each bank column registers its own copy of ``rst_n``, so the frame store
