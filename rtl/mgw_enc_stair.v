@@ -80,7 +80,9 @@ module mgw_enc_stair (
   reg [OUT_W-1:0] out_data_reg;
 
   // Previous block's columns
-  reg fresh_reg;
+  reg fetch_reg;
+  reg [3:0] fetch_address_reg;
+  reg kept_reg;
   reg [TILES_W-1:0] gather_reg;
   reg [TILE_W-1:0] tail_reg;
   wire [TILES_W-1:0] read_tiles;
@@ -123,9 +125,30 @@ module mgw_enc_stair (
   wire inject_slot = inject_start ? !slot_reg : slot_reg;
   wire inject_first = inject_start ? (inject_restart || !chained_reg) : first_reg;
 
-  // Read a tile column as the first of its four beats enters
-  wire read = inject && (inject_beat[1:0] == 2'd0) && !inject_first;
-  wire write = write_pending_reg && !read;
+  // Predict the beat that enters next from the state alone
+  // It is the fill, a held beat, the next beat of the open block or the start of a new block. Its
+  // block restarts the chain when a held start of frame or the first block after reset says so;
+  // the restart input is not looked at, so a block that restarts on it costs a read it never uses.
+  wire [BEAT_W-1:0] next_beat = fill_valid_reg ? fill_beat_reg :
+      (hold_valid_reg ? hold_beat_reg : (in_frame_reg ? beat_reg : FIRST_BEAT));
+  wire next_kept = fill_valid_reg || !hold_valid_reg || hold_keep_reg;
+  wire next_start = (next_beat == FIRST_BEAT);
+  wire next_slot = next_start ? !slot_reg : slot_reg;
+  wire next_first = next_start ? ((hold_valid_reg && !fill_valid_reg && hold_restart_reg) ||
+      !chained_reg) : first_reg;
+  wire need = next_kept && (next_beat[1:0] == 2'd0) && !next_first;
+  wire [3:0] need_address = {!next_slot, next_beat[4:2]};
+
+  // Fetch the tile column before its first beat can enter and keep it in the gather register
+  // The macro controls come from registers, never from the ports. The tiles are taken in the cycle
+  // after the read unless a beat in the pipeline still uses the tiles kept for the column before;
+  // then the column is read again. A write waits for a read, which is one cycle unless that beat
+  // stalls, and then the rows it writes cannot change either.
+  wire busy = in_valid_reg && (in_beat_reg[1:0] != 2'd0);
+  wire take = fetch_reg && !busy;
+  wire have = (kept_reg || take) && (fetch_address_reg == need_address);
+  wire fetch = need && !have;
+  wire write = write_pending_reg && !fetch;
 
   assign s_ready = ready_reg;
   assign ev_framing_err = {1'b0, cut_beat} + {1'b0, last_error};
@@ -271,9 +294,9 @@ module mgw_enc_stair (
   mgw_enc_store u_store (
       .clk        (clk),
       .rst_n      (rst_n),
-      .read       (read),
-      .read_slot  (!inject_slot),
-      .read_column(inject_beat[4:2]),
+      .read       (fetch),
+      .read_slot  (need_address[3]),
+      .read_column(need_address[2:0]),
       .write      (write),
       .write_slot (write_slot_reg),
       .write_row  (write_row_reg),
@@ -281,23 +304,36 @@ module mgw_enc_stair (
       .read_tiles (read_tiles)
   );
 
-  // Use the tiles in the cycle after their read and keep them for the next three beats
+  // Follow the fetched tile column
   always @(posedge clk) begin
     if (!rst_n) begin
-      fresh_reg <= 1'b0;
+      fetch_reg <= 1'b0;
+      kept_reg  <= 1'b0;
     end else begin
-      fresh_reg <= read;
+      fetch_reg <= fetch;
+      kept_reg  <= need && have;
     end
   end
 
-  wire tail_needed = (in_beat_reg[4:2] == 3'd0);
+  // Hold the fetch address without a reset
+  // It is read only with the fetch or kept flag.
+  always @(posedge clk) begin
+    if (fetch) begin
+      fetch_address_reg <= need_address;
+    end
+  end
+
+  // Take the tiles in the cycle after their read and keep them until the column's last beat
+  // Tile (7, 0) comes from the tail register, which the block's last beat has completed by the
+  // time the next block's first column is taken.
+  wire tail_needed = (fetch_address_reg[2:0] == 3'd0);
   wire [TILES_W-1:0] fresh_tiles = {
     tail_needed ? tail_reg : read_tiles[TILES_W-TILE_W+:TILE_W], read_tiles[0+:TILES_W-TILE_W]
   };
-  wire [TILES_W-1:0] tiles = fresh_reg ? fresh_tiles : gather_reg;
+  wire [TILES_W-1:0] tiles = take ? fresh_tiles : gather_reg;
 
   always @(posedge clk) begin
-    if (fresh_reg) begin
+    if (take) begin
       gather_reg <= fresh_tiles;
     end
   end

@@ -248,16 +248,17 @@ module mgw_enc_stair_chk (
     input       hold_valid,
     input       fill_valid,
     input       read,
+    input [3:0] read_address,
+    input       fetch,
+    input [3:0] fetch_address,
+    input       take,
     input       write,
     input       write_pending,
     input       load_valid,
-    input       fresh,
     input [4:0] in_beat,
     input       in_valid,
     input       in_first,
     input       in_slot,
-    input       read_slot,
-    input [2:0] read_column,
     input       restart,
     input       leave,
     input       inject,
@@ -301,7 +302,7 @@ module mgw_enc_stair_chk (
 
   // Give the store one access in a cycle, so no bank sees a read and a write together
   a_store_one_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !(read && write))
+  assert property (@(posedge clk) disable iff (!rst_n) !(fetch && write))
   else $error("encoder store read and written in one cycle");
 
   // Write a finished tile row before the output register or the stage can take the next beat
@@ -314,26 +315,47 @@ module mgw_enc_stair_chk (
   assert property (@(posedge clk) disable iff (!rst_n) write_pending && !write |=> write)
   else $error("encoder tile row waited more than one cycle for the store");
 
-  // Use tiles of the right column and block: note the last read and compare at each use
-  reg [2:0] tiles_column_reg;
-  reg tiles_slot_reg;
+  // Use tiles of the right column and block: follow the address of the macro outputs and of the
+  // gather register, and compare at each use
+  reg [3:0] macro_address_reg;
+  reg [3:0] gather_address_reg;
+  reg fetched_reg;
 
   always @(posedge clk) begin
-    if (read) begin
-      tiles_column_reg <= read_column;
-      tiles_slot_reg   <= read_slot;
+    fetched_reg <= rst_n && fetch;
+    if (fetch) begin
+      macro_address_reg <= fetch_address;
+    end
+    if (take) begin
+      gather_address_reg <= macro_address_reg;
     end
   end
 
+  wire [3:0] used_address = take ? macro_address_reg : gather_address_reg;
+
+  a_read_predicted :
+  assert property (@(posedge clk) disable iff (!rst_n) read |-> fetch_address == read_address)
+  else $error("encoder beat read a tile column that the store was not given");
+
   a_tiles_column :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && !in_first && (advance || fresh) |->
-      tiles_column_reg == in_beat[4:2] && tiles_slot_reg == !in_slot)
+      in_valid && !in_first && advance |-> used_address == {!in_slot, in_beat[4:2]})
   else $error("encoder beat took columns of another tile column or block");
 
-  a_read_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) fresh |-> in_valid && in_beat[1:0] == 2'd0)
-  else $error("encoder store read for a beat other than the first of its tile column");
+  a_take_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> fetched_reg)
+  else $error("encoder took tiles from the store in a cycle after no read");
+
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> !(in_valid && !in_first && in_beat[1:0] != 2'd0))
+  else $error("encoder replaced the kept tiles while a beat still used them");
+
+  // Read each tile column once unless the beat before it stalls
+  a_fetch_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch && $past(fetch) && $past(rst_n) |-> !$past(advance) || $past(fetch_address) != fetch_address)
+  else $error("encoder store read a tile column again without a stall");
 
   // Keep tready high for whole blocks back to back with the output ready
   a_ready_kept :
@@ -401,17 +423,18 @@ bind mgw_enc_stair mgw_enc_stair_chk u_enc_stair_chk (
     .at_last          (at_last),
     .hold_valid       (hold_valid_reg),
     .fill_valid       (fill_valid_reg),
-    .read             (read),
+    .read             (inject && inject_beat[1:0] == 2'd0 && !inject_first),
+    .read_address     ({!inject_slot, inject_beat[4:2]}),
+    .fetch            (fetch),
+    .fetch_address    (need_address),
+    .take             (take),
     .write            (write),
     .write_pending    (write_pending_reg),
     .load_valid       (load_valid_reg),
-    .fresh            (fresh_reg),
     .in_beat          (in_beat_reg),
     .in_valid         (in_valid_reg),
     .in_first         (in_first_reg),
     .in_slot          (in_slot_reg),
-    .read_slot        (!inject_slot),
-    .read_column      (inject_beat[4:2]),
     .restart          (restart),
     .leave            (leave),
     .inject           (inject),

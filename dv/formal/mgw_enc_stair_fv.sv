@@ -55,7 +55,7 @@ module mgw_enc_stair_fv (
 
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
-      assert (!(u_stair.read && u_stair.write));
+      assert (!(u_stair.fetch && u_stair.write));
       if (u_stair.write_pending_reg && u_stair.advance && u_stair.load_valid_reg)
         assert (u_stair.write);
       if (waited_reg) assert (u_stair.write);
@@ -93,9 +93,13 @@ module mgw_enc_stair_fv (
       end
       assert (u_stair.ready_reg ==
               (!u_stair.hold_valid_reg && !u_stair.fill_valid_reg && !fresh_reset_reg));
-      if (u_stair.fresh_reg) assert (u_stair.in_valid_reg && u_stair.in_beat_reg[1:0] == 2'd0);
+      if (u_stair.take) assert (!u_stair.in_valid_reg || u_stair.in_beat_reg[1:0] == 2'd0);
+      if (u_stair.need && (u_stair.fetch_reg || u_stair.kept_reg) &&
+          !(u_stair.in_valid_reg && u_stair.in_beat_reg[1:0] == 2'd0))
+        assert (u_stair.fetch_address_reg == u_stair.need_address);
       if (u_stair.write_pending_reg) begin
         assert (!u_stair.load_valid_reg || u_stair.load_beat_reg[1:0] == 2'd0);
+        if (u_stair.in_valid_reg) assert (u_stair.in_beat_reg[1:0] != 2'd3);
         if (!u_stair.in_valid_reg && !u_stair.load_valid_reg) assert (next_beat[1:0] == 2'd0);
       end
     end
