@@ -22,6 +22,8 @@ module tb_enc;
   localparam integer INFO = `MGW_SC_INFO;
   localparam integer BEATS_S = `MGW_SC_BEATS;
   localparam integer PER_BEAT = `MGW_SC_ROWS_BEAT;
+  localparam integer COLUMNS = `MGW_SC_TILES;
+  localparam integer COLUMN_BEATS = ROWS / COLUMNS / PER_BEAT;
   localparam [8:0] POLY = 9'h11D;
   localparam integer TIMEOUT = 200000;
 
@@ -98,27 +100,39 @@ module tb_enc;
     return s1 == 0 && s3 == 0 && !parity;
   endfunction
 
-  // Queue input beats with the mode each one is sent in
+  // Queue input beats with the mode each one is sent in and the idle cycles before it
   bit [IN_W-1:0] beat_data[$];
   bit beat_sof[$];
   bit beat_last[$];
   bit beat_mode[$];
+  integer beat_idle[$];
   integer gap_percent = 0;
   bit next_mode = 0;
   bit hold_sof = 0;
 
-  task automatic queue_beat(input bit sof, input bit last);
+  task automatic queue_beat(input bit sof, input bit last, input int idle = 0);
     bit [IN_W-1:0] data;
     for (int w = 0; w < IN_W; w += 32) data[w+:32] = $urandom;
     beat_data.push_back(data);
     beat_sof.push_back(sof);
     beat_last.push_back(last);
     beat_mode.push_back(next_mode);
+    beat_idle.push_back(idle);
   endtask
 
   // Queue a frame of a given number of beats, with tlast on its final beat if asked
   task automatic queue_frame(input int beats, input bit last);
     for (int b = 0; b < beats; b++) queue_beat(b == 0, last && b == beats - 1);
+  endtask
+
+  // Queue a block with the input idle before the first beat of each tile column set in columns
+  task automatic queue_block(input int beats, input bit last, input int idle,
+                             input bit [COLUMNS-1:0] columns);
+    bit starts;
+    for (int b = 0; b < beats; b++) begin
+      starts = b % COLUMN_BEATS == 0 && b / COLUMN_BEATS < COLUMNS && columns[b/COLUMN_BEATS];
+      queue_beat(b == 0, last && b == beats - 1, starts ? idle : 0);
+    end
   endtask
 
   function automatic integer info_beats(input bit stair);
@@ -136,16 +150,21 @@ module tb_enc;
     return beat_data.size() > 0 && !(hold_sof && beat_sof[0]);
   endfunction
 
+  // A beat presented in a reset cycle is not taken, so it stays at the head of the queue.
   always @(posedge clk) begin
-    if (accept) begin
+    if (accept && rst_n) begin
       void'(beat_data.pop_front());
       void'(beat_sof.pop_front());
       void'(beat_last.pop_front());
       void'(beat_mode.pop_front());
+      void'(beat_idle.pop_front());
     end
-    // Present the next beat, and take back a waiting beat during a reset
+    // Present the next beat after its idle cycles, and take back a waiting beat during a reset
     if (!s_tvalid || accept || !rst_n) begin
-      if (beat_ready() && $urandom_range(99) >= gap_percent) begin
+      if (beat_ready() && beat_idle[0] > 0) begin
+        beat_idle[0] = beat_idle[0] - 1;
+        s_tvalid <= 1'b0;
+      end else if (beat_ready() && $urandom_range(99) >= gap_percent) begin
         s_tvalid  <= 1'b1;
         s_tdata   <= beat_data[0];
         s_tuser   <= beat_sof[0];
@@ -157,9 +176,19 @@ module tb_enc;
     end
   end
 
+  // Count the accepted beats, to place stalls and resets on chosen ones
+  integer accepted_beats = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && accept) accepted_beats <= accepted_beats + 1;
+  end
+
   // Drive the output backpressure
+  // In mode 4 the output stalls for stall_after[n] cycles from the cycle after beat n is accepted,
+  // which is while that beat is in the path's first stage.
   integer ready_mode = 0;
   integer stall_left = 0;
+  integer stall_after[int];
 
   always @(posedge clk) begin
     case (ready_mode)
@@ -167,6 +196,17 @@ module tb_enc;
       1: m_tready <= $urandom_range(1);
       // Leave the ready to a directed phase
       3: ;
+      4: begin
+        if (stall_left > 0) begin
+          stall_left <= stall_left - 1;
+          m_tready   <= 1'b0;
+        end else if (rst_n && accept && stall_after.exists(accepted_beats)) begin
+          stall_left <= stall_after[accepted_beats] - 1;
+          m_tready   <= 1'b0;
+        end else begin
+          m_tready <= 1'b1;
+        end
+      end
       default: begin
         if (stall_left > 0) begin
           stall_left <= stall_left - 1;
@@ -493,6 +533,7 @@ module tb_enc;
     beat_sof.delete();
     beat_last.delete();
     beat_mode.delete();
+    beat_idle.delete();
     repeat (3) @(posedge clk);
     discarded += expected.size();
     expected.delete();
@@ -593,6 +634,245 @@ module tb_enc;
       errors++;
     end
     drain(stair ? "stalled change to staircase" : "stalled change to product");
+  endtask
+
+  // Report the start of a case
+  string case_name = "";
+
+  task automatic start_case(input string name);
+    case_name = name;
+    $display("%s: started in cycle %0d", name, cycle);
+  endtask
+
+  // Number that the next queued beat will have among the accepted beats
+  // It holds only with the input drained, as after drain().
+  function automatic integer next_index();
+    return accepted_beats + beat_data.size();
+  endfunction
+
+  // Queue a whole block that stalls the output behind each beat set in beats
+  task automatic queue_stalled_block(input bit [BEATS_S-1:0] beats, input int length,
+                                     input int idle = 0);
+    for (int b = 0; b < BEATS_S; b++) begin
+      if (beats[b]) stall_after[next_index()] = length;
+      queue_beat(b == 0, b == BEATS_S - 1, b % COLUMN_BEATS == 0 ? idle : 0);
+    end
+  endtask
+
+  // Pick beat 4c+3 of every tile column, or of column c alone
+  function automatic bit [BEATS_S-1:0] column_ends();
+    bit [BEATS_S-1:0] beats = '0;
+    for (int c = 0; c < COLUMNS; c++) beats[COLUMN_BEATS*c+COLUMN_BEATS-1] = 1'b1;
+    return beats;
+  endfunction
+
+  function automatic bit [BEATS_S-1:0] column_end(input int column);
+    bit [BEATS_S-1:0] beats = '0;
+    beats[COLUMN_BEATS*column+COLUMN_BEATS-1] = 1'b1;
+    return beats;
+  endfunction
+
+  // Leave the case with the output ready and no checks of timing or ready
+  task automatic end_case();
+    ready_mode = 0;
+    m_tready <= 1'b1;
+    stall_after.delete();
+    gap_percent  = 0;
+    check_timing = 0;
+    check_ready  = 0;
+  endtask
+
+  // Idle the input for 1 to 8 cycles before the first beat of tile columns of chained blocks
+  // The idle before column 0 follows beat 31 of the block before, while its last tile row waits
+  // to be written.
+  task automatic idle_at_columns();
+    start_case("idle at tile-column starts");
+    end_case();
+    next_mode = 1;
+    check_timing = 1;
+    check_ready = 1;
+    for (int idle = 1; idle <= 8; idle++) begin
+      queue_frame(BEATS_S, 1);
+      queue_block(BEATS_S, 1, idle, '1);
+      for (int column = 0; column < COLUMNS; column++) begin
+        queue_block(BEATS_S, 1, idle, COLUMNS'(1) << column);
+      end
+      drain($sformatf("idle of %0d cycles at tile-column starts", idle));
+    end
+    end_case();
+  endtask
+
+  // Stall the output with the last beat of a tile column in the first stage, then elsewhere
+  task automatic stall_at_columns();
+    start_case("stalls at tile-column ends");
+    end_case();
+    next_mode  = 1;
+    ready_mode = 4;
+    for (int length = 1; length <= 6; length++) begin
+      queue_stalled_block(column_ends(), length);
+      for (int column = 0; column < COLUMNS; column++) begin
+        queue_stalled_block(column_end(column), length);
+      end
+      queue_stalled_block(column_ends(), length, length + 1);
+      drain($sformatf("stalls of %0d cycles at tile-column ends", length));
+    end
+
+    start_case("stalls at other beats");
+    for (int offset = 0; offset < COLUMN_BEATS - 1; offset++) begin
+      for (int length = 1; length <= 6; length++) begin
+        queue_stalled_block(column_ends() >> (COLUMN_BEATS - 1 - offset), length);
+      end
+    end
+    for (int b = 0; b < BEATS_S; b++) begin
+      if (b % COLUMN_BEATS != COLUMN_BEATS - 1) queue_stalled_block(1 << b, 1 + b % 6);
+    end
+    drain("stalls at other beats");
+    end_case();
+  endtask
+
+  // Send beats outside a frame while the next block's first tile column is predicted
+  task automatic discarded_beats();
+    start_case("beats outside a frame");
+    end_case();
+    next_mode = 1;
+    check_timing = 1;
+    check_ready = 1;
+    queue_frame(BEATS_S, 1);
+    queue_beat(0, 0);
+    queue_frame(BEATS_S, 1);
+    queue_beat(0, 0, 3);
+    queue_beat(0, 1, 2);
+    queue_block(BEATS_S, 1, 4, 1);
+    queue_frame(BEATS_S, 0);
+    queue_beat(0, 0);
+    queue_beat(0, 0, 5);
+    queue_frame(BEATS_S, 1);
+    drain("beats outside a frame with the output ready");
+
+    // Leave the latency unchecked, because the zero rows of a block that ends early have no
+    // input beats
+    check_timing = 0;
+    queue_frame(3 * COLUMN_BEATS + 1, 1);
+    queue_beat(0, 0);
+    queue_block(BEATS_S, 1, 2, 1);
+    drain("beats outside a frame after an early end");
+    end_case();
+
+    // Hold a discarded beat behind beat 31, which drops the predicted column
+    ready_mode = 4;
+    for (int length = 1; length <= 6; length++) begin
+      queue_stalled_block(column_end(COLUMNS - 1), length);
+      queue_beat(0, 0);
+      if (length % 2 == 0) queue_beat(0, 0);
+    end
+    queue_frame(BEATS_S, 1);
+    drain("beats outside a frame behind a stall");
+    end_case();
+  endtask
+
+  // Cut blocks at a tile-column start and one beat after it, and end blocks early there
+  task automatic cuts_at_columns();
+    start_case("cuts at tile-column starts");
+    end_case();
+    next_mode   = 1;
+    check_ready = 1;
+    for (int column = 0; column < COLUMNS; column++) begin
+      if (column > 0) queue_frame(COLUMN_BEATS * column, 0);
+      queue_frame(COLUMN_BEATS * column + 1, 0);
+    end
+    queue_frame(BEATS_S, 1);
+    for (int column = 1; column < COLUMNS; column++) begin
+      queue_frame(COLUMN_BEATS * column, 0);
+      queue_block(BEATS_S, 1, column + 1, 1);
+    end
+    queue_frame(COLUMN_BEATS * 2, 0);
+    queue_frame(1, 1);
+    queue_frame(COLUMN_BEATS * 5 + 1, 0);
+    queue_frame(1, 1);
+    queue_frame(BEATS_S, 1);
+    drain("cuts at tile-column starts");
+
+    start_case("early ends at tile-column starts");
+    for (int column = 0; column < COLUMNS; column++) begin
+      queue_frame(COLUMN_BEATS * column + 1, 1);
+      if (column > 0) queue_frame(COLUMN_BEATS * column, 1);
+      queue_frame(BEATS_S, 1);
+    end
+    for (int column = 1; column < COLUMNS; column++) begin
+      queue_block(COLUMN_BEATS * column + 1, 1, column, COLUMNS'(1) << column);
+      queue_frame(BEATS_S, 1);
+    end
+    drain("early ends at tile-column starts");
+    end_case();
+  endtask
+
+  // Restart the chain on a block whose first tile column was fetched while the input was idle
+  // A product frame in between makes the staircase start of frame a mode change, which restarts.
+  task automatic restart_after_idle();
+    start_case("chain restart after an idle");
+    end_case();
+    for (int idle = 2; idle <= 8; idle += 3) begin
+      next_mode = 1;
+      queue_frame(BEATS_S, 1);
+      next_mode = 0;
+      queue_block(BEATS_IN, 1, idle, 1);
+      next_mode = 1;
+      queue_block(BEATS_S, 1, idle, 1);
+      queue_frame(BEATS_S, 1);
+      drain($sformatf("chain restart after %0d idle cycles", idle));
+    end
+
+    // Bring the product start of frame in behind a stalled beat 31
+    ready_mode = 4;
+    next_mode  = 1;
+    queue_stalled_block(column_end(COLUMNS - 1), 3);
+    next_mode = 0;
+    queue_frame(BEATS_IN, 1);
+    next_mode = 1;
+    queue_block(BEATS_S, 1, 4, 1);
+    queue_frame(BEATS_S, 1);
+    drain("chain restart after a stall");
+    end_case();
+  endtask
+
+  // Reset for length cycles from the cycle in which a tile column is fetched, or the cycle after
+  // The column's fetch is in the cycle after beat 4c-1 is accepted, whether or not the input then
+  // idles, because it is predicted from the path's registers.
+  task automatic reset_at_fetch(input int column, input int idle, input int delay,
+                                input int length);
+    integer target;
+    string  name;
+    name = $sformatf("reset of %0d cycles, %0d after column %0d's fetch", length, delay, column);
+    name = $sformatf("%s, idle %0d", name, idle);
+    start_case(name);
+    end_case();
+    next_mode = 1;
+    target = next_index() + BEATS_S + COLUMN_BEATS * column - 1;
+    queue_frame(BEATS_S, 1);
+    queue_block(BEATS_S, 1, idle, COLUMNS'(1) << column);
+    do @(posedge clk); while (!(rst_n && accept && accepted_beats == target));
+    repeat (delay) @(posedge clk);
+    rst_n <= 1'b0;
+
+    // Forget the beats and blocks in flight, then queue a chain for after the reset
+    @(negedge clk);
+    beat_data.delete();
+    beat_sof.delete();
+    beat_last.delete();
+    beat_mode.delete();
+    beat_idle.delete();
+    discarded += expected.size();
+    expected.delete();
+    expected_stair.delete();
+    opened_stair.delete();
+    expected_code.delete();
+    expected_start.delete();
+    ref_reset();
+    queue_frame(BEATS_S, 1);
+    queue_block(BEATS_S, 1, idle, COLUMNS'(1) << column);
+    repeat (length) @(posedge clk);
+    rst_n <= 1'b1;
+    drain(name);
   endtask
 
   // Run the phases
@@ -771,6 +1051,20 @@ module tb_enc;
     change_on_stall(!next_mode, 3);
 
     reset_in_frame(1);
+
+    // Drive the staircase store's read schedule into its corners
+    idle_at_columns();
+    stall_at_columns();
+    discarded_beats();
+    cuts_at_columns();
+    restart_after_idle();
+    for (int column = 0; column < COLUMNS; column += 5) begin
+      for (int idle = 0; idle <= 4; idle += 4) begin
+        for (int delay = 0; delay <= 1; delay++) begin
+          for (int length = 1; length <= 3; length++) reset_at_fetch(column, idle, delay, length);
+        end
+      end
+    end
 
     // Compare the event counts
     if (event_errors != expected_errors) begin
