@@ -1288,10 +1288,11 @@ The encoder keeps the block before in a store of eight RAM macros
 16 x 16 bits, and tile ``(r, c)`` of a block with slot ``s`` (0 or 1, the
 slots alternate from block to block) is placed in bank ``(r + c) mod 8`` at
 address ``8s + r``. The encoder writes each tile row once its 16 coded rows
-are registered and reads a tile column at the first beat of the four that
-need it, so each bank sees at most one access a cycle. Tile ``(7, 0)`` is
-needed by the next block's first beat before it can be written, so the
-encoder keeps its information bits in registers and forwards them. The
+are registered and reads a tile column before the first of the four beats
+that need it enters, so each bank sees at most one access a cycle. Tile
+``(7, 0)`` is needed by the next block's first beat before it can be
+written, so the encoder keeps its information bits in registers and forwards
+them. The
 store needs no reset, because the first block of every chain reads none of
 it.
 

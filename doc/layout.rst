@@ -288,16 +288,16 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 91bf478
      - ``make pnr-mgw_bdd``
    * - ``mgw_enc``
-     - +293.0
-     - +24.4
-     - +527.4
-     - +11.2
+     - +295.7
+     - +21.0
+     - +529.4
+     - +7.6
      - 0
      - 0
-     - 70,641
-     - 22,382
+     - 71,533
+     - 22,482
      - 42%
-     - f7355a4
+     - 24e2edf
      - ``make pnr-mgw_enc``
    * - ``mgw_alloc``
      - +945.9

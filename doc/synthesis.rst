@@ -147,21 +147,21 @@ target reads the worst slack from ``slack.txt`` and prints it with the total
 negative slack and the number of failing endpoints. It fails on a negative
 worst slack, and also when the file is missing, lacks a figure, holds a line
 it cannot parse, or gives figures that contradict each other. A failed run
-prints a line such as the hard build's at 1782 ps::
+prints a line such as the soft build's at 1782 ps::
 
-   FAIL synth-hard (worst netlist slack -129.8906 ps, 285 failing endpoints)
+   FAIL synth-soft (worst netlist slack -5.4600 ps, 27 failing endpoints)
 
 The netlist and the other reports are still written, so you can read the
 failing paths in ``violators.txt`` and ``paths.txt``. The rule holds at both
-periods, so both builds fail at 1782 ps until the misses below are fixed.
+periods, so the soft build fails at 1782 ps until the miss below is fixed.
 
 Results
 -------
 
-Both builds are synthesized in full at 1876 ps on the RTL of commit
-6ef6702. The runs at 1782 ps are those of commit 3f0f693 and were not
-repeated on the later RTL. They used ``SYNTH_PATHS`` of 5000 (soft) and 3000
-(hard), so that every unit appears in ``paths.txt``.
+Both builds are synthesized in full at both periods on the RTL of commit
+24e2edf. The runs at 1782 ps used ``SYNTH_PATHS`` of 5000 (soft) and 3000
+(hard), so that every unit appears in ``paths.txt``. The run times are those
+that the synthesis log gives on four threads.
 
 .. list-table::
    :header-rows: 1
@@ -173,62 +173,61 @@ repeated on the later RTL. They used ``SYNTH_PATHS`` of 5000 (soft) and 3000
      - Soft, 1782 ps
      - Hard, 1782 ps
    * - Commit
-     - 6ef6702
-     - 6ef6702
-     - 3f0f693
-     - 3f0f693
+     - 24e2edf
+     - 24e2edf
+     - 24e2edf
+     - 24e2edf
    * - Cells
-     - 1,504,739
-     - 650,063
-     - 1,500,574
-     - 649,729
+     - 1,504,963
+     - 650,522
+     - 1,500,393
+     - 649,812
    * - Registers
-     - 319,949
-     - 173,182
-     - 319,920
-     - 173,153
+     - 319,954
+     - 173,187
+     - 319,954
+     - 173,187
    * - Worst slack, estimate (ps)
-     - +10
-     - +23
-     - +9
-     - +12
+     - +3.5
+     - +5.9
+     - +0.4
+     - +9.0
    * - Worst slack, netlist (ps)
-     - +40.7
-     - +87.5
-     - -28.0
-     - -129.9
+     - +14.7
+     - +36.7
+     - -5.5
+     - +35.2
    * - Failing endpoints, netlist
      - 0
      - 0
-     - 5
-     - 285
+     - 27
+     - 0
    * - Run time
-     - 267 s
-     - 177 s
-     - 203 s
-     - 86 s
+     - 89 s
+     - 79 s
+     - 93 s
+     - 50 s
 
-Both builds meet 1876 ps. The worst netlist path of each build at 1876 ps
-runs from ``paddr`` to ``prdata`` through the register file's read select.
-The estimate's worst path is the same in
-every run, from an egress row's buffer select (``g_row[n].select_reg``) to
-its row-check flags (``stripe_flags_reg[n]``) through a select net of 257
-loads.
+Both builds meet 1876 ps. The worst netlist path of the soft build runs
+from ``s_axis_llr_tlast`` to the ingress age counter (``u_ingress.age_reg``),
+and that of the hard build from ``paddr`` to ``prdata`` through the register
+file's read select. The estimate's worst path is the same in every run, from
+an egress row's buffer select (``g_row[n].select_reg``) to its row-check
+flags (``stripe_flags_reg[n]``) through a select net of 257 loads.
 
-Both builds missed at 1782 ps on the RTL of commit 3f0f693, on two paths
-that the staircase mode added. The staircase sequencer's count of decodes
-per block (``u_sched.u_stair.ring_decodes``, 5 endpoints soft and 29 hard,
-worst -129.9 ps) was incremented behind its slot decision. It is now
-written in the cycle after the decision from registered copies, which
-removes that path, but the run at 1782 ps has not been repeated. The hard
-build's staircase encoder
-(``u_enc.u_stair.tail_reg``, 256 endpoints, worst -109.6 ps) takes its load
-enable from ``m_axis_enc_tready`` through three unbuffered nets of 43 to 65
-loads. It needs that enable from registers, or a copy for each group of 16
-columns as the product encoder has, which has not been made. The two misses of the earlier
-hard-build run (``paddr`` to ``prdata`` and ``s_axis_llr_tvalid`` to the
-ingress age counter) are gone. The misses are listed in the known issues of
-``verification.rst``.
+The hard build meets 1782 ps. Its worst netlist path runs from
+``m_axis_enc_tready`` through the staircase encoder's pipeline advance to the
+load enables of its column registers (``u_enc.u_stair.load_columns_reg``).
+The staircase encoder drives the enables and addresses of its store macros
+from registers alone (see "Lane and encoder" below), so no port reaches a
+macro pin.
+
+The soft build misses 1782 ps by -5.5 ps at 27 endpoints, all of them bits of
+the ingress frame configuration (``u_ingress.frame_cfg_reg``). The path runs
+from the register file's pending commit (``u_regs.pending_reg``) through the
+configuration load enable, which synthesis leaves as unbuffered nets of 86,
+73 and 43 loads, and the estimate meets it. The miss is listed in the known
+issues of ``verification.rst``.
 
 Timing structure
 ----------------
@@ -309,6 +308,14 @@ three stage flags, and the next state of each column and the two output rows
 are kept nets, so that the output ready reaches every register through its
 enable multiplexer alone.
 
+The staircase encoder decides every access to its block store from registers.
+It predicts the beat that enters its pipeline next from the hold, fill and
+block state, reads that beat's tile column ahead, and keeps the tiles in its
+gather register until the column's first beat enters. It reads the column
+again only while the beat before it stalls, and a tile-row write waits only
+for a read. The input valid, the output ready and ``rst_n`` therefore reach
+the pipeline's load enables, not the macro enables and addresses.
+
 Timed as a kept module, the soft lane misses its estimate by about 37 ps from
 ``out_ok_reg`` to the success flags of ``out_st``, because synthesis requires
 those outputs 94 ps after the clock. The flat netlists do not show the path,
@@ -348,40 +355,36 @@ there (``layout.rst``), so none of the nets crosses the die.
      - 3,072 to 4,608 (1,024 to 1,536)
      - One level of the read rotators of the lane end's 16 words
    * - ``in_valid_reg`` and ``rotate_valid_reg`` of each lane end
-     - 1,568 to 3,074 (1,025 to 1,040)
+     - 1,571 to 3,073 (1,025 to 1,040)
      - Load enables of the lane end's crossing and output registers
    * - ``wb_amount_reg`` of each lane end, 3 bits
      - 1,024 to 1,536 (under 1,000)
      - One level of the write-back rotator
    * - ``out_lane_reg`` of each lane end, weight and threshold bits
-     - 1,064 to 1,444 (under 1,000)
+     - 1,261 to 1,536 (under 1,000)
      - The lane's scaled reliabilities and marks of 256 positions
    * - ``data_valid_reg`` of each bank column
-     - 1,545 to 1,575 (under 1,000)
+     - 1,554 to 1,574 (under 1,000)
      - Load enable of the column's output registers
    * - ``u_mon.u_counters.snap_take_reg``
-     - 1,079 (1,078)
+     - 1,181 (1,176)
      - Load enables of all counter snapshots
    * - ``u_egress.u_stair.phase_reg``, 3 bits
-     - 6,149 (6,167)
+     - 6,154 (6,157)
      - Rotation amount of the 8 tile-row rotators and the read row of the
        staircase block copy
    * - ``u_egress.u_stair.block_reg[0]``
-     - 4,124 (4,146)
+     - 4,127 (4,131)
      - Half select of the 8 rows read from the frame store (2,048 bits)
    * - ``u_enc.u_stair.u_store.column_reg``, 2 bits
-     - 6,144 to 6,145 (6,138 to 6,143)
+     - 6,142 to 6,145 (6,144 to 6,145)
      - Rotation of the 8 tiles read from the encoder store into tile-row
        order
    * - ``u_enc.u_stair.write_row_reg``, 3 bits
-     - 4,100 to 6,143 (4,101 to 6,142)
+     - 4,099 to 6,144 (4,100 to 6,130)
      - Tile cut of the written row for each of the 8 banks
-   * - ``u_enc.u_stair.fresh_reg``
-     - 2,063 (2,051)
-     - Choice between the fresh tiles and the forwarded tile register
-       (2,048 bits)
    * - ``u_enc.out_mode_reg``
-     - 1,041 (1,041)
+     - 1,040 (1,040)
      - Choice between the product and the staircase output beat
 
 Hard-build frame store

@@ -1424,8 +1424,9 @@ undecided job stops the target.
      - ``mgw_enc_frame_chk``
    * - ``enc_stair``
      - The staircase encoder's block store sees at most one access a bank
-       a cycle, and a finished tile row is written before its rows can
-       change.
+       a cycle, a finished tile row is written before its rows can change
+       and after at most one cycle of waiting, and the column that the store
+       holds or keeps is the one the next beat needs.
      - Induction, depth 8
      - ``mgw_enc_stair_chk``
    * - ``dm_gearbox``
@@ -1702,7 +1703,7 @@ and the macro model. Each runs three tests.
   test (``sc_smoke``) on the netlist, in the same way.
 
 Both builds pass all four on the netlists of the table in ``synthesis.rst``
-(``make gate`` and ``make gate-hard`` at commit 6ef6702): the control outputs
+(``make gate`` and ``make gate-hard`` at commit 24e2edf): the control outputs
 are known from the first edge, ``smoke`` and ``hard_smoke`` give a latency of
 441 cycles, ``mode6_smoke`` 649 and ``sc_smoke`` 348.
 
@@ -1718,7 +1719,8 @@ result. The check fails as it should on a planted fault (one NAND2 of the
 Every routed netlist whose figures ``layout.rst`` gives is proved equal to the
 RTL of its commit by ``make equiv-routed-<block>``. The proof counts the
 cells of the routed netlist as the layout table does, except for
-``mgw_fbuf_col``, whose proof counts 20,851 cells.
+``mgw_fbuf_col``, whose proof counts 20,851 cells, and ``mgw_enc``, whose
+proof counts its 8 macros as well (71,541).
 
 The register file of the demapper was proved only once its energy selection
 and sums sat in a module of their own (``mgw_dm_energy``) and its squares were
@@ -1755,15 +1757,13 @@ Misses
   across the 1.1 mm core to a lane end's ``in_valid_reg``: the bank columns
   register their own copy of ``rst_n``, and the lane ends do not. A copy
   registered in each lane end is the likely fix, which was not made.
-* The margin run at 95% of the period (``SYNTH_PERIOD=1782 make synth`` and
-  ``make synth-hard``) was last made at commit 3f0f693, where the soft build
-  missed by -28.0 ps at 5 endpoints and the hard build by -129.9 ps at 285.
-  The paths were the staircase sequencer's count of decodes per block,
-  which is now written a cycle after its slot decision, and in the hard
-  build the staircase encoder's tail register, whose load enable comes from
-  ``m_axis_enc_tready`` through unbuffered nets (``synthesis.rst``). The run
-  has not been repeated on the later RTL. Both builds meet 1876 ps at commit
-  6ef6702 (+40.7 and +87.5 ps).
+* The soft build misses the margin run at 95% of the period
+  (``SYNTH_PERIOD=1782 make synth``, commit 24e2edf) by -5.5 ps at 27
+  endpoints. Every one is a bit of the ingress frame configuration, loaded
+  from the register file's pending commit through unbuffered enable nets of
+  86, 73 and 43 loads (``synthesis.rst``). The estimate meets the path
+  (+0.4 ps), and the soft build meets 1876 ps (+14.7 ps). The hard build
+  meets both periods (+35.2 ps at 1782 ps).
 * The hard build's demapper output stage has never been laid out.
 
 Testbench and checkers
@@ -1938,6 +1938,9 @@ Design and flow
 * The gate-level runs have no delays and cover one frame per build and mode
   (one group per build for the demapper), so hold and setup at the macro
   pins and the timing of the clock-gate latches are left to static timing.
+  None of them drives the encoder's input, so the encoder in the full-size
+  netlists runs at gate level only from reset. The encoder's own routed
+  netlist is proved equal to its RTL (``make equiv-routed-mgw_enc``).
   Synthesis lint warns that the clock-gated stage registers of the lane, the
   frame store and the demapper's slices (``advance_reg`` in
   ``mgw_dm_out.v``) are enabled by registers of the same edge.

@@ -199,11 +199,11 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Staircase mode: loss against floating-point SABM-SR on the same schedule at post-FEC BER 1e-4, BI-AWGN, 2,000 blocks a point | at most 0.2 dB | 0.014 dB (4.412 against 4.398 dB); the product code crosses at 4.430 dB, staircase iBDD at 5.029 dB | `make ber BER_ARGS="--staircase"` |
 | Staircase encoder, back-to-back blocks, output ready | `s_axis_enc_tready` never low | never low after the mode's first block, 3 cycles for every beat | `make top TEST=enc_sc_throughput SEED=2101` |
 | Encoder, 64 back-to-back frames, output ready | one frame every 128 cycles | 8,192 cycles, input not ready 8 cycles a frame, latency 3 cycles for every beat | `make top TEST=enc_throughput SEED=503` |
-| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in the 27 blocks of [doc/layout.rst](doc/layout.rst); the 19 blocks that the staircase mode changed were laid out again on its RTL, among them the egress and the encoder with their block stores, the frame store's bank column (WC setup +904.8 ps) and lane end (+980.0 ps) of each build, the ingress, lane and 4-lane engine of both builds, and the scheduler (commit 6ef6702) and encoder (commit f7355a4) again on their mended RTL; closest figure +1.1 ps of hold at the fast corner (`mgw_fbuf_lane_hard`) | `make pnr-<block>` |
+| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in the 27 blocks of [doc/layout.rst](doc/layout.rst); the 19 blocks that the staircase mode changed were laid out again on its RTL, among them the egress and the encoder with their block stores, the frame store's bank column (WC setup +904.8 ps) and lane end (+980.0 ps) of each build, the ingress, lane and 4-lane engine of both builds, the scheduler (commit 6ef6702) again on its mended RTL, and the encoder again with its store driven from registers (commit 24e2edf, WC setup +295.7 ps, BC hold +7.6 ps); closest figure +1.1 ps of hold at the fast corner (`mgw_fbuf_lane_hard`) | `make pnr-<block>` |
 | Routed netlists | equal to their RTL | every block above proved equivalent | `make equiv-routed-<block>` |
-| Full-size synthesis at 533 MHz (1876 ps) | no failing endpoint | soft +40.7 ps netlist, +10 ps estimate; hard +87.5 ps, +23 ps (commit 6ef6702) | `make synth`, `make synth-hard` |
-| Full-size synthesis at 95% of the period (1782 ps) | no failing endpoint | soft -28.0 ps at 5 endpoints, hard -129.9 ps at 285 endpoints, both on paths of the staircase mode, a miss (commit 3f0f693, not repeated on the later RTL) | `SYNTH_PERIOD=1782 make synth`, `make synth-hard` |
-| Full-size netlists in simulation, from x, smoke, six-iteration smoke and staircase smoke | control outputs known, latency 441, 649 and 348 | met in both builds (commit 6ef6702) | `make gate`, `make gate-hard` |
+| Full-size synthesis at 533 MHz (1876 ps) | no failing endpoint | soft +14.7 ps netlist, +3.5 ps estimate; hard +36.7 ps, +5.9 ps (commit 24e2edf) | `make synth`, `make synth-hard` |
+| Full-size synthesis at 95% of the period (1782 ps) | no failing endpoint | hard +35.2 ps netlist, +9.0 ps estimate; soft -5.5 ps at 27 endpoints (register-file commit to the ingress frame configuration, estimate +0.4 ps), a miss (commit 24e2edf) | `SYNTH_PERIOD=1782 make synth`, `make synth-hard` |
+| Full-size netlists in simulation, from x, smoke, six-iteration smoke and staircase smoke | control outputs known, latency 441, 649 and 348 | met in both builds (commit 24e2edf) | `make gate`, `make gate-hard` |
 | Whole demapper at 1876 ps | no failing endpoint | soft +87.7 ps, hard +61.9 ps (commit 66e3eac); netlists pass `make gate-demap` and `make gate-demap-hard` | `make synth-demap`, `make synth-demap-hard` |
 | Tests and proofs | every run passes, every proof closes | 296 of 296 runs pass: 286 top-level runs (170 tests with their seeds) in `dv/tests/tests.txt`, 9 unit testbenches and the model cross-check; 8 of 8 proof jobs close (commit 6ef6702) | `make test`, `make formal` |
 | Line and branch coverage of `rtl/`, both builds merged | at least 90% each | 96.3% lines, 99.7% branches, 282 of 282 cover points, without the frame-store unit bench, whose coverage build runs out of memory (commit 6ef6702) | `make coverage` |
