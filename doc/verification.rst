@@ -845,6 +845,20 @@ the framing rules give.
        checked in every cycle from the start of frame to the first cycle in
        which it must be high again, with the cycle of the new mode's first
        beat and every coded bit, in each build.
+   * - ``enc_sc_stall_sweep``
+     - One case a block inside chains: gaps of 1 to 8 cycles before each
+       beat, stalls of ``m_axis_enc`` of 1 to 6 cycles from each beat, and
+       every gap with every stall at the same beat. ``tlast`` on beats 0 to
+       30 with the next start of frame waiting at the closed input or 0 to
+       5 cycles after it opens, and a start of frame on beats 1 to 31 after
+       0 to 5 idle cycles or with ``tlast``. Both again at each beat with
+       stalls of 1 to 6 cycles on the first zero row. Idles of 100 to 257
+       cycles, mode changes each way, and ``rst_n`` at eight points with the
+       beats sent before it checked.
+       Every beat is compared with the model, its latency checked when the
+       output was ready, and ``s_axis_enc_tready`` checked in every cycle,
+       except that it may stay low longer after a cut under stalls. The
+       mismatches are counted and the first twelve printed.
    * - ``enc_sc_decode``
      - Encoder to decoder without noise across cut blocks, every block
        exact (review case 29).

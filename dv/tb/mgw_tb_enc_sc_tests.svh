@@ -1,5 +1,622 @@
 // Encoder staircase-mode tests
 
+// Sweep stimulus, one block or frame with its gaps, output stalls and reset
+class mgw_enc_sweep_block;
+  string      label;
+  bit         stair;
+  bit [110:0] rows[ENC_SC_ROWS];
+  byte        info[];
+  int         beats;
+  int         tlast_beat;
+  int         gap[ENC_BEATS_IN];
+  int         stall[ENC_BEATS_IN];
+  int         reset_beat = -1;
+  int         reset_delay = 1;
+  int         reset_cycles = 1;
+  int         mode_after_sof = -1;
+  int         tail_stall = 0;
+
+  function new(string label, bit stair = 1);
+    this.label = label;
+    this.stair = stair;
+    gap        = '{default: 0};
+    stall      = '{default: 0};
+    if (stair) begin
+      foreach (rows[r]) rows[r] = {$urandom, $urandom, $urandom, $urandom};
+      beats = ENC_SC_BEATS;
+    end else begin
+      info = new[INFO_BITS];
+      foreach (info[i]) info[i] = $urandom_range(1, 0);
+      beats = ENC_BEATS_IN;
+    end
+    tlast_beat = beats - 1;
+  endfunction
+
+  // Fill the ignored bits with noise
+  function bit [477:0] beat_data(int beat);
+    bit [479:0] data;
+    for (int w = 0; w < 15; w++) data[32*w+:32] = $urandom;
+    if (stair) begin
+      for (int i = 0; i < 4; i++) data[ENC_SC_INFO*i+:ENC_SC_INFO] = rows[4*beat+i];
+      return data[477:0];
+    end
+    for (int c = 0; c < 239; c++) begin
+      data[c] = info[2*beat*239+c][0];
+      if (beat < ENC_BEATS_IN - 1) data[239+c] = info[(2*beat+1)*239+c][0];
+    end
+    return data[477:0];
+  endfunction
+endclass
+
+// Expected block or frame, built from the accepted input beats
+class mgw_enc_sweep_record;
+  int         index;
+  string      label;
+  bit         stair;
+  bit         chain_start;
+  bit         mode_first;
+  bit [110:0] rows[ENC_SC_ROWS];
+  byte        info[];
+  int         beats_in = 0;
+  longint     t_in[ENC_BEATS_IN];
+  bit         complete = 0;
+  bit [511:0] expected[];
+  bit [511:0] seen[];
+
+  function int beats_out();
+    return stair ? ENC_SC_BEATS : ENC_BEATS_OUT;
+  endfunction
+
+  function int latency();
+    return stair ? ENC_LAT_S : `MGW_ENC_LAT;
+  endfunction
+endclass
+
+// Cycle-exact driver and checker of both encoder streams
+// The checker follows the framing, hold and mode rules on its own and takes every coded bit from
+// the encoder model. It counts mismatches instead of stopping, so that a sweep reports them all.
+class mgw_enc_sweep;
+  virtual mgw_tb_if    vif;
+  mgw_apb              apb;
+  string               name;
+  longint              cyc = 0;
+  int                  print_max = 12;
+
+  // Driver state
+  bit                  enc_ctrl = 1;
+  bit                  apb_busy = 0;
+  bit                  stall[longint];
+  longint              taken_at = -1;
+  string               next_label = "idle";
+  bit                  ready_loose = 0;
+  bit                  check_release = 0;
+
+  // Input side of the model
+  bit                  rst_low = 0;
+  longint              release_cyc = -1;
+  bit                  in_block = 0;
+  longint              in_taken = -1;
+  mgw_enc_sweep_record current;
+  mgw_enc_sweep_record expect_q[$];
+  int                  started = 0;
+  bit                  mode_run = 0;
+  bit                  chain_fresh = 1;
+  bit [127:0]          chain_code[ENC_SC_ROWS];
+  bit [127:0]          seen_code[ENC_SC_ROWS];
+  string               last_label = "idle";
+  longint              last_sof = 0;
+
+  // Cycles of s_axis_enc_tready low that the rules give
+  bit                  closed[longint];
+  bit                  hold = 0;
+  int                  mode_close_index = -1;
+  longint              mode_close_from = 0;
+  longint              mode_old_last = -1000;
+
+  // Output side of the model
+  int                  out_beat = 0;
+  bit                  pending = 0;
+  bit [511:0]          held_data;
+  bit                  held_user;
+  bit                  held_last;
+  longint              prev_accept = -1000;
+  bit                  ready_ring[1024];
+
+  // Results
+  int                  errors = 0;
+  int                  kind_errors[string];
+  int                  frames_done = 0;
+  int                  framing_errors = 0;
+  int                  blocks_checked = 0;
+  int                  beats_checked = 0;
+  int                  timed_beats = 0;
+  int                  exact_beats = 0;
+  int                  mode_firsts = 0;
+  int                  abandoned = 0;
+  int                  releases_checked = 0;
+  int                  partial_checked = 0;
+  int                  loose_cycles = 0;
+  int                  rows_checked = 0;
+  int                  holds = 0;
+
+  function new(virtual mgw_tb_if vif, mgw_apb apb, string name);
+    this.vif  = vif;
+    this.apb  = apb;
+    this.name = name;
+    ready_ring = '{default: 0};
+  endfunction
+
+  // Count a mismatch and print the first ones
+  function void fail(string kind, string label, string text);
+    errors++;
+    if (kind_errors.exists(kind)) kind_errors[kind]++;
+    else kind_errors[kind] = 1;
+    if (errors <= print_max)
+      $display("[%0d] %s: ERROR %s, case \"%s\": %s", cyc, name, kind, label, text);
+    if (errors == print_max) $display("%s: further errors are counted only", name);
+  endfunction
+
+  function string at(longint cycle);
+    return $sformatf("cycle SOF+%0d of \"%s\"", cycle - last_sof, last_label);
+  endfunction
+
+  // Input side
+  function void store_beat(mgw_enc_sweep_record record);
+    int beat = record.beats_in;
+    if (record.stair)
+      for (int i = 0; i < 4; i++)
+        record.rows[4*beat+i] = vif.enc_in_tdata[ENC_SC_INFO*i+:ENC_SC_INFO];
+    else
+      for (int c = 0; c < 239; c++) begin
+        record.info[2*beat*239+c] = vif.enc_in_tdata[c];
+        if (beat < ENC_BEATS_IN - 1) record.info[(2*beat+1)*239+c] = vif.enc_in_tdata[239+c];
+      end
+    record.t_in[beat] = cyc;
+    record.beats_in++;
+  endfunction
+
+  // Encode with the model, the rows not received being zero
+  function void finish_input(mgw_enc_sweep_record record);
+    record.complete = 1;
+    in_block = 0;
+    record.expected = new[record.beats_out()];
+    if (record.stair) begin
+      bit [127:0] code[ENC_SC_ROWS];
+      if (record.chain_start) chain_code = '{default: '0};
+      mgw_enc_sc_block_packed(chain_code, record.rows, code);
+      chain_code = code;
+      foreach (record.expected[k])
+        record.expected[k] = {code[4*k+3], code[4*k+2], code[4*k+1], code[4*k]};
+    end else begin
+      byte info[INFO_BITS];
+      byte code[FRAME_BITS];
+      foreach (info[i]) info[i] = record.info[i];
+      mgw_enc_model_frame(info, code);
+      foreach (record.expected[k])
+        for (int c = 0; c < 256; c++) begin
+          record.expected[k][c]     = code[2*k*256+c][0];
+          record.expected[k][256+c] = code[(2*k+1)*256+c][0];
+        end
+    end
+  endfunction
+
+  function void close_for(int cycles);
+    for (int i = 1; i <= cycles; i++) closed[cyc+i] = 1;
+  endfunction
+
+  function void start_record();
+    mgw_enc_sweep_record record = new();
+
+    // Close the input at a mode change until the old mode's last beat has left
+    if (enc_ctrl != mode_run) begin
+      mode_run = enc_ctrl;
+      record.mode_first = 1;
+      if (expect_q.size() == 0) begin
+        closed[cyc+1] = 1;
+        mode_old_last = prev_accept;
+      end else begin
+        mode_close_index = expect_q[$].index;
+        mode_close_from  = cyc + 1;
+        mode_old_last    = -1;
+      end
+    end
+
+    record.index = started++;
+    record.label = next_label;
+    record.stair = enc_ctrl;
+    record.seen  = new[record.beats_out()];
+    if (record.stair) begin
+      record.chain_start = chain_fresh;
+      chain_fresh = 0;
+    end else begin
+      record.info = new[INFO_BITS];
+      chain_fresh = 1;
+    end
+    expect_q.push_back(record);
+    current    = record;
+    in_block   = 1;
+    last_sof   = cyc;
+    last_label = record.label;
+  endfunction
+
+  function void input_step();
+    bit sof;
+    bit last;
+    int beat;
+    if (!(vif.enc_in_tvalid && vif.enc_in_tready)) return;
+    in_taken = cyc;
+    if ($isunknown({vif.enc_in_tdata, vif.enc_in_tuser, vif.enc_in_tlast})) begin
+      fail("input", last_label, "unknown bits on an accepted input beat");
+      return;
+    end
+    if (vif.enc_out_tvalid && !vif.enc_out_tready) begin
+      hold = 1;
+      holds++;
+    end
+    sof  = vif.enc_in_tuser[0];
+    last = vif.enc_in_tlast;
+
+    // Take a start of frame, cutting a block in progress
+    if (sof) begin
+      int window = 0;
+      if (in_block) begin
+        beat = current.beats_in;
+        framing_errors++;
+        if (current.stair) window = last ? 64 - beat : 33 - beat;
+        else window = last ? 256 - beat : 129 - beat;
+        finish_input(current);
+      end else if (last) window = enc_ctrl ? ENC_SC_BEATS - 1 : ENC_BEATS_OUT - 1;
+      start_record();
+      store_beat(current);
+      if (last) begin
+        framing_errors++;
+        finish_input(current);
+      end
+      close_for(window);
+      return;
+    end
+    if (!in_block) return;
+
+    // Close the input for the zero rows or parity beats after the last information beat
+    store_beat(current);
+    beat = current.beats_in - 1;
+    if (current.stair) begin
+      if (beat == ENC_SC_BEATS - 1 || last) begin
+        if (!last || beat < ENC_SC_BEATS - 1) framing_errors++;
+        close_for(ENC_SC_BEATS - 1 - beat);
+        finish_input(current);
+      end
+    end else if (beat == ENC_BEATS_IN - 1 || last) begin
+      if (!last || beat < ENC_BEATS_IN - 1) framing_errors++;
+      close_for(ENC_BEATS_OUT - 1 - beat);
+      finish_input(current);
+    end
+  endfunction
+
+  // Compare s_axis_enc_tready with the rules in every cycle outside reset
+  function void check_ready();
+    bit low = closed.exists(cyc) || hold || (mode_close_index >= 0 && cyc >= mode_close_from);
+    if (closed.exists(cyc)) closed.delete(cyc);
+    if (ready_loose && !low && vif.enc_in_tready === 1'b0) loose_cycles++;
+    else if (vif.enc_in_tready !== !low)
+      fail("ready", last_label, $sformatf("s_axis_enc_tready %b in %s, expected %b",
+                                          vif.enc_in_tready, at(cyc), !low));
+    if (hold && vif.enc_out_tready) hold = 0;
+  endfunction
+
+  // Output side
+  function bit ready_since(longint first, longint last);
+    if (cyc - first >= $size(ready_ring)) return 0;
+    for (longint c = first; c <= last; c++) if (!ready_ring[c%$size(ready_ring)]) return 0;
+    return 1;
+  endfunction
+
+  function void check_beat(mgw_enc_sweep_record record);
+    int     beat = out_beat;
+    int     latency = record.latency();
+    longint t;
+    if (vif.enc_out_tuser[0] !== (beat == 0) ||
+        vif.enc_out_tlast !== (beat == record.beats_out() - 1))
+      fail("framing", record.label, $sformatf("block %0d beat %0d with tuser %b and tlast %b",
+                                              record.index, beat, vif.enc_out_tuser[0],
+                                              vif.enc_out_tlast));
+    if (beat >= record.beats_in) begin
+      if (!record.complete)
+        fail("latency", record.label, $sformatf("block %0d beat %0d valid before its input beat",
+                                                record.index, beat));
+      else if (!record.stair && beat >= ENC_BEATS_IN && cyc != prev_accept + 1)
+        fail("latency", record.label, $sformatf("parity beat %0d valid %0d cycles after the beat before was taken",
+                                                beat, cyc - prev_accept));
+      return;
+    end
+
+    // Time the beat from its input beat, exactly when the output was ready from then on
+    t = record.t_in[beat];
+    timed_beats++;
+    if (cyc - t < latency)
+      fail("latency", record.label, $sformatf("block %0d beat %0d valid %0d cycles after its input beat, at least %0d",
+                                              record.index, beat, cyc - t, latency));
+    else if (ready_since(t, t + latency - 1) && prev_accept <= t + latency - 1) begin
+      exact_beats++;
+      if (cyc - t != latency)
+        fail("latency", record.label, $sformatf("block %0d beat %0d valid %0d cycles after its input beat, expected %0d",
+                                                record.index, beat, cyc - t, latency));
+    end
+
+    // Time the first beat of a new mode from the old mode's last beat
+    if (beat == 0 && record.mode_first && mode_old_last != -1 && ready_since(t, cyc - 1)) begin
+      longint due = mode_old_last + 1 > t + latency ? mode_old_last + 1 : t + latency;
+      mode_firsts++;
+      if (cyc != due)
+        fail("mode", record.label, $sformatf("first beat of the new mode valid in cycle SOF+%0d, expected SOF+%0d",
+                                             cyc - t, due - t));
+    end
+  endfunction
+
+  // Compare the first beats taken of a block with the model, one error a beat
+  function void compare_beats(mgw_enc_sweep_record record, int beats);
+    int width = record.stair ? ENC_SC_ROWS : 256;
+    int rows = record.stair ? 4 : 2;
+    for (int k = 0; k < beats; k++) begin
+      bit [511:0] differ = record.seen[k] ^ record.expected[k];
+      beats_checked++;
+      if (differ == 0) continue;
+      for (int i = 0; i < 512; i++)
+        if (differ[i]) begin
+          fail("data", record.label,
+               $sformatf("%s %0d beat %0d: %0d bits differ, first row %0d column %0d, expected %b, seen %b",
+                         record.stair ? "block" : "frame", record.index, k, $countones(differ),
+                         rows * k + i / width, i % width, record.expected[k][i],
+                         record.seen[k][i]));
+          break;
+        end
+    end
+  endfunction
+
+  // Check every row of [B_{j-1}^T | B_j] with the testbench's own arithmetic, from the blocks seen
+  function void check_rows(mgw_enc_sweep_record record);
+    bit [127:0] block[ENC_SC_ROWS];
+    if (record.chain_start) seen_code = '{default: '0};
+    foreach (block[r]) block[r] = record.seen[r/4][128*(r%4)+:128];
+    foreach (block[r]) begin
+      bit [255:0] word;
+      for (int q = 0; q < ENC_SC_ROWS; q++) word[q] = seen_code[q][r];
+      word[255:128] = block[r];
+      rows_checked++;
+      if (!mgw_gf::is_codeword(word))
+        fail("codeword", record.label, $sformatf("block %0d row %0d of [B_{j-1}^T | B_j] is not a codeword",
+                                                 record.index, r));
+    end
+    seen_code = block;
+  endfunction
+
+  function void finish_output(mgw_enc_sweep_record record);
+    if (!record.complete) begin
+      fail("output", record.label, $sformatf("block %0d ended before its input", record.index));
+      return;
+    end
+    blocks_checked++;
+    compare_beats(record, record.beats_out());
+    if (record.stair) check_rows(record);
+  endfunction
+
+  function void output_step();
+    mgw_enc_sweep_record record;
+    if (!vif.enc_out_tvalid) begin
+      if (pending) fail("output", last_label, "m_axis_enc_tvalid fell before the beat was taken");
+      pending = 0;
+      return;
+    end
+    if ($isunknown({vif.enc_out_tdata, vif.enc_out_tuser, vif.enc_out_tlast})) begin
+      fail("output", last_label, $sformatf("unknown bits on output beat %0d", out_beat));
+      return;
+    end
+    if (expect_q.size() == 0) begin
+      if (!pending) fail("output", last_label, "output beat with no block started");
+      pending = !vif.enc_out_tready;
+      return;
+    end
+    record = expect_q[0];
+
+    // Hold the beat stable while stalled
+    if (pending) begin
+      if (vif.enc_out_tdata !== held_data || vif.enc_out_tuser[0] !== held_user ||
+          vif.enc_out_tlast !== held_last)
+        fail("output", record.label, $sformatf("block %0d beat %0d changed while stalled",
+                                               record.index, out_beat));
+    end else begin
+      pending   = 1;
+      held_data = vif.enc_out_tdata;
+      held_user = vif.enc_out_tuser[0];
+      held_last = vif.enc_out_tlast;
+      check_beat(record);
+    end
+    if (!vif.enc_out_tready) return;
+
+    // Take the beat
+    pending = 0;
+    record.seen[out_beat] = vif.enc_out_tdata;
+    prev_accept = cyc;
+    if (out_beat < record.beats_out() - 1) begin
+      out_beat++;
+      return;
+    end
+    out_beat = 0;
+    frames_done++;
+    void'(expect_q.pop_front());
+    if (record.index == mode_close_index) begin
+      mode_close_index = -1;
+      mode_old_last    = cyc;
+    end
+    finish_output(record);
+  endfunction
+
+  // Abandon every block on a datapath reset, checking the beats it delivered
+  // A delivered row depends only on its own input row and the block before, so a block cut short
+  // by the reset is encoded from the rows it received.
+  function void datapath_reset();
+    if (expect_q.size() != 0 && out_beat != 0) begin
+      if (!expect_q[0].complete) finish_input(expect_q[0]);
+      compare_beats(expect_q[0], out_beat);
+      partial_checked++;
+    end
+    abandoned += expect_q.size();
+    expect_q.delete();
+    closed.delete();
+    in_block         = 0;
+    out_beat         = 0;
+    pending          = 0;
+    hold             = 0;
+    mode_close_index = -1;
+    mode_run         = 0;
+    chain_fresh      = 1;
+    prev_accept      = -1000;
+  endfunction
+
+  // Follow both streams, then drive m_axis_enc_tready for the next cycle
+  // The flags in the cycle after an edge that samples rst_n low must show the reset, and an output
+  // beat taken at that edge has been delivered.
+  task monitor();
+    forever begin
+      @(posedge vif.clk);
+      cyc++;
+      ready_ring[cyc%$size(ready_ring)] = vif.enc_out_tready;
+      if (rst_low && (vif.enc_in_tready !== 1'b0 || vif.enc_out_tvalid !== 1'b0))
+        fail("reset", last_label, $sformatf("s_axis_enc_tready %b and m_axis_enc_tvalid %b after rst_n was sampled low",
+                                            vif.enc_in_tready, vif.enc_out_tvalid));
+      if (!vif.rst_n) begin
+        if (!rst_low) begin
+          check_ready();
+          output_step();
+        end
+        datapath_reset();
+        rst_low = 1;
+      end else if (rst_low) begin
+        rst_low = 0;
+        release_cyc = cyc;
+      end else begin
+        check_ready();
+        output_step();
+        input_step();
+      end
+      vif.enc_out_tready <= !stall.exists(cyc + 1);
+      if (stall.exists(cyc)) stall.delete(cyc);
+    end
+  endtask
+
+  // Driver, working between edges on what the checker has seen at the last edge
+  // A caller coming from an APB access resumes on a rising edge, where a write would race the
+  // design's sampling, so every entry first moves to the falling edge.
+  task sync();
+    if (vif.clk) @(negedge vif.clk);
+  endtask
+
+  task idle(int cycles);
+    vif.enc_in_tvalid = 1'b0;
+    vif.enc_in_tuser  = 1'b0;
+    vif.enc_in_tlast  = 1'b0;
+    repeat (cycles) @(negedge vif.clk);
+  endtask
+
+  task put(bit [477:0] data, bit sof, bit last);
+    int waited = 0;
+    vif.enc_in_tvalid = 1'b1;
+    vif.enc_in_tdata  = data;
+    vif.enc_in_tuser  = sof;
+    vif.enc_in_tlast  = last;
+    do begin
+      @(negedge vif.clk);
+      if (++waited > 2000) begin
+        summary();
+        $fatal(1, "%s: input beat of \"%s\" not taken in %0d cycles", name, next_label, waited);
+      end
+    end while (in_taken != cyc);
+    taken_at = cyc;
+  endtask
+
+  task send(mgw_enc_sweep_block block);
+    sync();
+    for (int beat = 0; beat < block.beats; beat++) begin
+      if (block.gap[beat] > 0) idle(block.gap[beat]);
+      if (beat == 0) begin
+        while (apb_busy) idle(1);
+        next_label = block.label;
+      end
+      put(block.beat_data(beat), beat == 0, beat == block.tlast_beat);
+      if (beat == 0 && block.mode_after_sof >= 0) write_mode(block.mode_after_sof, 0);
+      if (beat == 0 && check_release) begin
+        check_release = 0;
+        releases_checked++;
+        if (taken_at != release_cyc + 1)
+          fail("reset", block.label, $sformatf("start of frame taken %0d cycles after rst_n was sampled high, expected 1",
+                                               taken_at - release_cyc));
+      end
+      for (int i = 0; i < block.stall[beat]; i++)
+        stall[taken_at+(block.stair ? ENC_LAT_S : `MGW_ENC_LAT)+i] = 1;
+
+      // Stall from the cycle after the last beat's own output beat, where the first zero row is due
+      if (beat == block.beats - 1)
+        for (int i = 0; i < block.tail_stall; i++) stall[taken_at+ENC_LAT_S+1+i] = 1;
+      if (beat == block.reset_beat) begin
+        pulse_reset(block.reset_delay, block.reset_cycles);
+        return;
+      end
+    end
+    vif.enc_in_tvalid = 1'b0;
+    vif.enc_in_tuser  = 1'b0;
+    vif.enc_in_tlast  = 1'b0;
+  endtask
+
+  // Sample rst_n low delay cycles after the last beat taken, and present the next block's start
+  // of frame from the cycle rst_n is sampled high
+  task pulse_reset(int delay, int cycles);
+    idle(delay - 1);
+    vif.rst_n = 1'b0;
+    repeat (cycles) @(negedge vif.clk);
+    vif.rst_n = 1'b1;
+    stall.delete();
+    check_release = 1;
+  endtask
+
+  // Write ENC_CTRL, either waiting or while the driver goes on
+  task write_mode(bit value, bit wait_done);
+    sync();
+    apb_busy = 1;
+    fork
+      begin
+        apb.write(12'h100, {31'b0, value});
+        enc_ctrl = value;
+        apb_busy = 0;
+      end
+    join_none
+    if (wait_done) while (apb_busy) @(negedge vif.clk);
+  endtask
+
+  // Wait for every block out and both streams quiet
+  task drain(int quiet = 16);
+    int waited = 0;
+    sync();
+    idle(1);
+    while (expect_q.size() != 0 || stall.size() != 0 || apb_busy || cyc - prev_accept < quiet) begin
+      @(negedge vif.clk);
+      if (++waited > 5000) begin
+        summary();
+        $fatal(1, "%s: %0d blocks still expected after %0d cycles", name, expect_q.size(), waited);
+      end
+    end
+  endtask
+
+  function void summary();
+    $display("%s: %0d blocks and frames checked, %0d cut by rst_n checked up to the reset, %0d beats, %0d rows of [B_{j-1}^T | B_j]",
+             name, blocks_checked, partial_checked, beats_checked, rows_checked);
+    $display("%s: %0d beats timed, %0d on exact latency, %0d first beats of a mode, %0d releases, %0d framing errors",
+             name, timed_beats, exact_beats, mode_firsts, releases_checked, framing_errors);
+    $display("%s: %0d input beats held, %0d abandoned by rst_n, %0d cycles of s_axis_enc_tready low beyond a cut under stalls",
+             name, holds, abandoned, loose_cycles);
+    foreach (kind_errors[kind]) $display("%s: %0d %s errors", name, kind_errors[kind], kind);
+  endfunction
+endclass
+
 class mgw_enc_sc_tests;
   mgw_tests         top;
   virtual mgw_tb_if vif;
@@ -23,7 +640,8 @@ class mgw_enc_sc_tests;
     taken = 1;
     case (test_name)
       "enc_sc_throughput", "enc_sc_gaps", "enc_sc_backpressure", "enc_sc_random", "enc_sc_cut",
-          "enc_sc_reset", "enc_sc_mode", "enc_sc_decode", "enc_sc_loopback", "enc_mode_ready":
+          "enc_sc_reset", "enc_sc_mode", "enc_sc_decode", "enc_sc_loopback", "enc_mode_ready",
+          "enc_sc_stall_sweep":
       ;
       default: begin
         taken = 0;
@@ -42,10 +660,13 @@ class mgw_enc_sc_tests;
     dec = new(vif, hard);
     dec.verbose = env.verbose;
     mgw_sc_tests::take_over(dec);
-    fork
-      enc.monitor();
-      enc.sink.run();
-    join_none
+
+    // Leave both encoder streams to the sweep, which drives and checks them itself
+    if (name != "enc_sc_stall_sweep")
+      fork
+        enc.monitor();
+        enc.sink.run();
+      join_none
     set_mode(1);
     enc.baseline();
     case (name)
@@ -58,9 +679,10 @@ class mgw_enc_sc_tests;
       "enc_sc_decode": test_decode();
       "enc_sc_loopback": test_loopback();
       "enc_mode_ready": test_mode_ready();
+      "enc_sc_stall_sweep": test_stall_sweep();
       default: test_mode();
     endcase
-    enc.report();
+    if (name != "enc_sc_stall_sweep") enc.report();
   endtask
 
   task set_watchdog(longint cycles);
@@ -486,6 +1108,299 @@ class mgw_enc_sc_tests;
     expect_all_out("enc_sc mode", started_before, starts);
     $display("enc_sc mode: %0d blocks and %0d product frames out, %0d chain starts",
              enc.blocks_out, enc.frames_out - enc.blocks_out, enc.chain_starts_seen);
+  endtask
+
+  // Sweep gaps, stalls, early ends, cuts, idles, mode changes and resets through chains
+  mgw_enc_sweep    sweep;
+  longint unsigned sweep_frames;
+  longint unsigned sweep_framing;
+  int              section_frames;
+  int              section_framing;
+  int              section_errors;
+  int              section_timed;
+  int              section_exact;
+
+  function mgw_enc_sweep_block sweep_block(string label, bit stair = 1);
+    mgw_enc_sweep_block block = new(label, stair);
+    return block;
+  endfunction
+
+  task section_begin(string title);
+    sweep.drain();
+    $display("[%0d] %s: %s", sweep.cyc, name, title);
+    enc.read_counters(sweep_frames, sweep_framing);
+    section_frames  = sweep.frames_done;
+    section_framing = sweep.framing_errors;
+    section_errors  = sweep.errors;
+    section_timed   = sweep.timed_beats;
+    section_exact   = sweep.exact_beats;
+  endtask
+
+  // Drain and compare ENC_FRAMES and ENC_FRAMING_ERR with the checker
+  task section_end(string title);
+    longint unsigned frames;
+    longint unsigned framing;
+    sweep.drain();
+    enc.read_counters(frames, framing);
+    if (frames - sweep_frames != sweep.frames_done - section_frames)
+      sweep.fail("counter", title, $sformatf("ENC_FRAMES rose by %0d, %0d blocks and frames out",
+                                             frames - sweep_frames,
+                                             sweep.frames_done - section_frames));
+    if (framing - sweep_framing != sweep.framing_errors - section_framing)
+      sweep.fail("counter", title, $sformatf("ENC_FRAMING_ERR rose by %0d, expected %0d",
+                                             framing - sweep_framing,
+                                             sweep.framing_errors - section_framing));
+    $display("[%0d] %s: %s done, %0d out, %0d framing errors, %0d of %0d beats on exact latency, %0d errors (%0d in all)",
+             sweep.cyc, name, title, sweep.frames_done - section_frames,
+             sweep.framing_errors - section_framing, sweep.exact_beats - section_exact,
+             sweep.timed_beats - section_timed, sweep.errors - section_errors, sweep.errors);
+  endtask
+
+  task progress(string what);
+    $display("[%0d] %s: %s, %0d blocks checked, %0d errors", sweep.cyc, name, what,
+             sweep.blocks_checked, sweep.errors);
+  endtask
+
+  // Open a chain with two full blocks, so that the previous block's columns are never zero
+  task open_chain(string why);
+    for (int i = 0; i < 2; i++) sweep.send(sweep_block($sformatf("%s, block %0d", why, i)));
+  endtask
+
+  task sweep_gaps();
+    mgw_enc_sweep_block block;
+    section_begin("input gaps of 1 to 8 cycles before each beat");
+    for (int length = 1; length <= 8; length++) begin
+      for (int beat = 0; beat < ENC_SC_BEATS; beat++) begin
+        block = sweep_block($sformatf("gap of %0d before beat %0d", length, beat));
+        block.gap[beat] = length;
+        sweep.send(block);
+      end
+      progress($sformatf("gaps of %0d", length));
+    end
+    section_end("gaps");
+
+    // Require every beat timed exactly, as the output was never stalled
+    if (sweep.exact_beats - section_exact != sweep.timed_beats - section_timed)
+      sweep.fail("latency", "gaps", $sformatf("%0d of %0d beats on exact latency with the output ready",
+                                              sweep.exact_beats - section_exact,
+                                              sweep.timed_beats - section_timed));
+  endtask
+
+  // Stall m_axis_enc from the cycle in which a beat is first valid, with the input valid
+  // throughout or after a gap before the same beat
+  task sweep_stalls(int gap_max);
+    mgw_enc_sweep_block block;
+    string              title = gap_max == 0 ? "stalls of 1 to 6 cycles at each beat" :
+        $sformatf("gaps of 1 to %0d and stalls of 1 to 6 cycles at each beat", gap_max);
+    section_begin(title);
+    for (int beat = 0; beat < ENC_SC_BEATS; beat++) begin
+      for (int gap = gap_max == 0 ? 0 : 1; gap <= gap_max; gap++)
+        for (int length = 1; length <= 6; length++) begin
+          block = sweep_block($sformatf("gap of %0d before and stall of %0d at beat %0d", gap,
+                                        length, beat));
+          block.gap[beat]   = gap;
+          block.stall[beat] = length;
+          sweep.send(block);
+        end
+      if (beat % 8 == 7) progress($sformatf("beats 0 to %0d", beat));
+    end
+    section_end(gap_max == 0 ? "stalls" : "gaps with stalls");
+  endtask
+
+  // End blocks by tlast on beats 0 to 30, the next start of frame waiting at the closed input or
+  // coming 0 to 5 cycles after it opens
+  task sweep_early_tlast();
+    mgw_enc_sweep_block block;
+    section_begin("tlast on beats 0 to 30, then the next block");
+    for (int beat = 0; beat < ENC_SC_BEATS - 1; beat++) begin
+      for (int wait_cycles = -1; wait_cycles <= 5; wait_cycles++) begin
+        block = sweep_block($sformatf("tlast on beat %0d", beat));
+        block.beats      = beat + 1;
+        block.tlast_beat = beat;
+        sweep.send(block);
+        block = wait_cycles < 0 ?
+            sweep_block($sformatf("start of frame waiting after tlast on beat %0d", beat)) :
+            sweep_block($sformatf("start of frame %0d cycles after the input opens, tlast on beat %0d",
+                                  wait_cycles, beat));
+        block.gap[0] = wait_cycles < 0 ? 0 : ENC_SC_BEATS - 1 - beat + wait_cycles;
+        sweep.send(block);
+      end
+      if (beat % 8 == 7) progress($sformatf("tlast on beats 0 to %0d", beat));
+    end
+    section_end("early tlast");
+  endtask
+
+  // Cut blocks at beats 1 to 31 by a start of frame after 0 to 5 idle cycles, and by a start of
+  // frame that also carries tlast
+  function mgw_enc_sweep_block cut_block(int beat);
+    mgw_enc_sweep_block block = sweep_block($sformatf("cut at beat %0d", beat));
+    block.beats      = beat;
+    block.tlast_beat = -1;
+    return block;
+  endfunction
+
+  task sweep_cuts();
+    mgw_enc_sweep_block block;
+    section_begin("start of frame on beats 1 to 31");
+    for (int beat = 1; beat < ENC_SC_BEATS; beat++) begin
+      for (int wait_cycles = 0; wait_cycles <= 5; wait_cycles++) begin
+        sweep.send(cut_block(beat));
+        block = sweep_block($sformatf("start of frame cutting at beat %0d after %0d idle cycles",
+                                      beat, wait_cycles));
+        block.gap[0] = wait_cycles;
+        sweep.send(block);
+      end
+      sweep.send(cut_block(beat));
+      block = sweep_block($sformatf("start of frame with tlast cutting at beat %0d", beat));
+      block.beats      = 1;
+      block.tlast_beat = 0;
+      sweep.send(block);
+      sweep.send(sweep_block($sformatf("after a one-beat block cutting at beat %0d", beat)));
+      if (beat % 8 == 7) progress($sformatf("cuts at beats 1 to %0d", beat));
+    end
+    section_end("cuts");
+  endtask
+
+  // Stall the first zero row of blocks ended by tlast or cut, and the next block's first beats
+  // The rules give the cycles of s_axis_enc_tready low after a cut only with the output ready, so
+  // here the input must be closed in those cycles and in the holds, and may be closed longer.
+  task sweep_framing_stalls();
+    mgw_enc_sweep_block block;
+    section_begin("stalls on the zero rows of early-ended and cut blocks");
+    sweep.ready_loose = 1;
+    for (int beat = 0; beat < ENC_SC_BEATS - 1; beat++)
+      for (int length = 1; length <= 6; length++) begin
+        block = sweep_block($sformatf("tlast on beat %0d, stall of %0d on the first zero row",
+                                      beat, length));
+        block.beats      = beat + 1;
+        block.tlast_beat = beat;
+        block.tail_stall = length;
+        sweep.send(block);
+        block = sweep_block($sformatf("stall of %0d at beat 0 after tlast on beat %0d", length,
+                                      beat));
+        block.stall[0] = length;
+        sweep.send(block);
+      end
+    progress("early tlast with stalls");
+    for (int beat = 1; beat < ENC_SC_BEATS; beat++)
+      for (int length = 1; length <= 6; length++) begin
+        block = cut_block(beat);
+        block.label      = $sformatf("cut at beat %0d, stall of %0d on the first zero row", beat,
+                                     length);
+        block.tail_stall = length;
+        sweep.send(block);
+        block = sweep_block($sformatf("stall of %0d at beat 1 of the block cutting at beat %0d",
+                                      length, beat));
+        block.stall[1] = length;
+        sweep.send(block);
+      end
+    section_end("stalls on zero rows");
+    sweep.ready_loose = 0;
+  endtask
+
+  task sweep_idle();
+    int                 idles[3] = '{100, 129, 257};
+    mgw_enc_sweep_block block;
+    section_begin("long idles inside chains");
+    foreach (idles[i]) begin
+      block = sweep_block($sformatf("block after %0d idle cycles", idles[i]));
+      block.gap[0] = idles[i];
+      sweep.send(block);
+      sweep.send(sweep_block($sformatf("block after the one after %0d idle cycles", idles[i])));
+    end
+    block = sweep_block("idle of 150 cycles before beat 16");
+    block.gap[16] = 150;
+    sweep.send(block);
+    sweep.send(sweep_block("block after an idle inside a block"));
+    section_end("long idles");
+  endtask
+
+  // Change to the product mode and back, with ENC_CTRL written while idle and inside the last
+  // block of each mode, so that the next start of frame waits at the closed input or a few cycles
+  task sweep_modes();
+    int                 waits[3] = '{-1, 0, 3};
+    mgw_enc_sweep_block block;
+    section_begin("mode changes between blocks");
+    foreach (waits[i]) begin
+      string how = waits[i] < 0 ? "after ENC_CTRL written while idle" :
+          $sformatf("%0d cycles after the last block", waits[i]);
+      block = sweep_block($sformatf("last block before a product frame %s", how));
+      if (waits[i] >= 0) block.mode_after_sof = 0;
+      sweep.send(block);
+      if (waits[i] < 0) begin
+        sweep.drain();
+        sweep.write_mode(0, 1);
+      end
+      block = sweep_block($sformatf("product frame %s", how), 0);
+      block.gap[0] = waits[i] < 0 ? 0 : waits[i];
+      if (waits[i] >= 0) block.mode_after_sof = 1;
+      sweep.send(block);
+      if (waits[i] < 0) begin
+        sweep.drain();
+        sweep.write_mode(1, 1);
+      end
+      block = sweep_block($sformatf("first block of a new chain %s", how));
+      block.gap[0] = waits[i] < 0 ? 0 : waits[i];
+      sweep.send(block);
+      for (int j = 0; j < 2; j++) sweep.send(sweep_block($sformatf("new chain %s", how)));
+    end
+    section_end("mode changes");
+  endtask
+
+  // Pulse rst_n inside blocks and start a fresh chain in the first cycle after it
+  // Each case checks the counters on its own, because the edges around the last output beat
+  // decide whether the block counts.
+  task sweep_resets();
+    int                 beats[8] = '{0, 13, 31, 31, 31, 31, 31, 19};
+    int                 delays[8] = '{1, 1, 1, 2, 3, 4, 6, 2};
+    int                 cycles[8] = '{1, 2, 1, 1, 1, 2, 3, 2};
+    mgw_enc_sweep_block block;
+    foreach (beats[i]) begin
+      string what = $sformatf("rst_n sampled low %0d cycles after beat %0d for %0d cycles%s",
+                              delays[i], beats[i], cycles[i], i == 7 ? ", output stalled" : "");
+      section_begin(what);
+      block = sweep_block(what);
+      block.reset_beat   = beats[i];
+      block.reset_delay  = delays[i];
+      block.reset_cycles = cycles[i];
+      if (i == 7) block.stall[16] = 8;
+      sweep.send(block);
+      for (int j = 0; j < 3; j++) sweep.send(sweep_block($sformatf("fresh chain after %s", what)));
+      section_end($sformatf("reset case %0d", i));
+    end
+  endtask
+
+  task test_stall_sweep();
+    if (ENC_LAT_S < 0) $fatal(1, "%s: no staircase latency defined for the encoder", name);
+    sweep = new(vif, env.apb, name);
+    set_watchdog(2000000);
+    fork
+      sweep.monitor();
+    join_none
+    @(negedge vif.clk);
+
+    section_begin("chain start");
+    open_chain("chain start");
+    section_end("chain start");
+    sweep_gaps();
+    sweep_stalls(0);
+    sweep_stalls(8);
+    sweep_early_tlast();
+    sweep_cuts();
+    sweep_framing_stalls();
+    sweep_idle();
+    sweep_modes();
+    open_chain("chain after the mode changes");
+    sweep_resets();
+
+    // Require every kind of check to have run
+    sweep.summary();
+    if (sweep.exact_beats == 0 || sweep.holds == 0 || sweep.mode_firsts == 0 ||
+        sweep.partial_checked == 0 || sweep.releases_checked != 8)
+      sweep.fail("sweep", "whole run", "a kind of check never ran");
+    if (sweep.errors != 0) $fatal(1, "%s: %0d errors", name, sweep.errors);
+    $display("%s: every beat matched the encoder model and every cycle of s_axis_enc_tready the rules",
+             name);
   endtask
 
   // Set the decoder to the staircase mode with four decodes
