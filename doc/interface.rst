@@ -1287,14 +1287,14 @@ The encoder keeps the block before in a store of eight RAM macros
 (fakeram7_64x256), whatever the build. A block is cut into 8 x 8 tiles of
 16 x 16 bits, and tile ``(r, c)`` of a block with slot ``s`` (0 or 1, the
 slots alternate from block to block) is placed in bank ``(r + c) mod 8`` at
-address ``8s + r``. The encoder writes each tile row once its 16 coded rows
-are registered and reads a tile column before the first of the four beats
-that need it enters, so each bank sees at most one access a cycle. Tile
-``(7, 0)`` is needed by the next block's first beat before it can be
-written, so the encoder keeps its information bits in registers and forwards
-them. The
-store needs no reset, because the first block of every chain reads none of
-it.
+address ``8s + r``. The encoder reads a tile column before the first of the
+four beats that need it enters and keeps it in registers for those beats. It
+writes each tile row once its 16 coded rows are registered, or one cycle
+later if a read takes that cycle, so each bank sees at most one access a
+cycle. Tile ``(7, 0)`` is needed by the next block's first beat before it
+can be written, so the encoder keeps its information bits in registers and
+forwards them. The store needs no reset, because the first block of every
+chain reads none of it.
 
 Configuration
 -------------

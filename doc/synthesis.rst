@@ -106,8 +106,8 @@ the period, 1782 ps, where the port budgets become 534.6 ps:
    make synth SYNTH_PERIOD=1782 SYNTH_PATHS=5000
    make synth-hard SYNTH_PERIOD=1782 SYNTH_PATHS=3000
 
-A run of the soft build takes about 6 minutes on three threads and 4 GB of
-memory, and one of the hard build about 3 minutes and 1.7 GB. Both vary with
+A run of the soft build takes about 2 minutes on two threads and 4 GB of
+memory, and one of the hard build about 1 minute and 1.7 GB. Both vary with
 the load of the machine.
 
 Constraints
@@ -133,8 +133,8 @@ the same unbuffered nets, and the repair step of layout removes them.
 
 Synthesis builds a path only as fast as the clock needs and spends the rest
 on area, for example on ripple-carry adders where they fit. The estimate
-therefore stays a few tens of picoseconds above zero whatever the depth of
-the logic, and a path near the top of ``estimate.txt`` is not necessarily
+therefore stays a few picoseconds above zero whatever the depth of the
+logic, and a path near the top of ``estimate.txt`` is not necessarily
 deep. The run at 1782 ps is the one that shows margin.
 
 Netlist slacks behind a register with many loads move by tens of
@@ -161,7 +161,7 @@ Results
 Both builds are synthesized in full at both periods on the RTL of commit
 24e2edf. The runs at 1782 ps used ``SYNTH_PATHS`` of 5000 (soft) and 3000
 (hard), so that every unit appears in ``paths.txt``. The run times are those
-that the synthesis log gives on four threads.
+that the synthesis log gives.
 
 .. list-table::
    :header-rows: 1
@@ -207,20 +207,26 @@ that the synthesis log gives on four threads.
      - 79 s
      - 93 s
      - 50 s
+   * - Make target
+     - ``make synth``
+     - ``make synth-hard``
+     - ``make synth SYNTH_PERIOD=1782 SYNTH_PATHS=5000``
+     - ``make synth-hard SYNTH_PERIOD=1782 SYNTH_PATHS=3000``
 
 Both builds meet 1876 ps. The worst netlist path of the soft build runs
 from ``s_axis_llr_tlast`` to the ingress age counter (``u_ingress.age_reg``),
 and that of the hard build from ``paddr`` to ``prdata`` through the register
 file's read select. The estimate's worst path is the same in every run, from
 an egress row's buffer select (``g_row[n].select_reg``) to its row-check
-flags (``stripe_flags_reg[n]``) through a select net of 257 loads.
+flags (``stripe_flags_reg[n]``) through the select of the row's 256
+multiplexers.
 
 The hard build meets 1782 ps. Its worst netlist path runs from
-``m_axis_enc_tready`` through the staircase encoder's pipeline advance to the
-load enables of its column registers (``u_enc.u_stair.load_columns_reg``).
-The staircase encoder drives the enables and addresses of its store macros
-from registers alone (see "Lane and encoder" below), so no port reaches a
-macro pin.
+``m_axis_enc_tready`` through the staircase encoder's pipeline advance and
+the load enable of its column registers (``u_enc.u_stair.load_columns_reg``)
+to those registers. The staircase encoder drives the enables and addresses
+of its store macros from registers alone (see "Lane and encoder" below), so
+no input port reaches those macro pins.
 
 The soft build misses 1782 ps by -5.5 ps at 27 endpoints, all of them bits of
 the ingress frame configuration (``u_ingress.frame_cfg_reg``). The path runs
@@ -311,10 +317,10 @@ enable multiplexer alone.
 The staircase encoder decides every access to its block store from registers.
 It predicts the beat that enters its pipeline next from the hold, fill and
 block state, reads that beat's tile column ahead, and keeps the tiles in its
-gather register until the column's first beat enters. It reads the column
-again only while the beat before it stalls, and a tile-row write waits only
-for a read. The input valid, the output ready and ``rst_n`` therefore reach
-the pipeline's load enables, not the macro enables and addresses.
+gather register until the column's last beat has taken them. It reads the
+column again only while the beat before it stalls, and a tile-row write waits
+only for a read. The input valid, the output ready and ``rst_n`` therefore
+reach the pipeline's load enables, not the macro enables and addresses.
 
 Timed as a kept module, the soft lane misses its estimate by about 37 ps from
 ``out_ok_reg`` to the success flags of ``out_st``, because synthesis requires
@@ -340,9 +346,10 @@ loads puts one net across a large part of the die, so it is copied beside its
 loads, or its loads are taken away where they only saved power. You should
 check the file after any change to a control path.
 
-The registers over 1,000 loads in the runs at 1876 ps are listed below. Each
-drives loads inside one block that is laid out on its own and meets timing
-there (``layout.rst``), so none of the nets crosses the die.
+The registers over 1,000 loads in the runs at 1876 ps (``make synth`` and
+``make synth-hard`` at commit 24e2edf) are listed below. Each drives loads
+inside one block that is laid out on its own and meets timing there
+(``layout.rst``), so none of the nets crosses the die.
 
 .. list-table::
    :header-rows: 1
@@ -369,7 +376,7 @@ there (``layout.rst``), so none of the nets crosses the die.
    * - ``u_mon.u_counters.snap_take_reg``
      - 1,181 (1,176)
      - Load enables of all counter snapshots
-   * - ``u_egress.u_stair.phase_reg``, 3 bits
+   * - ``u_egress.u_stair.phase_reg[1]``
      - 6,154 (6,157)
      - Rotation amount of the 8 tile-row rotators and the read row of the
        staircase block copy

@@ -1701,7 +1701,7 @@ the RTL with its macros in place of the behavioural arrays with
 ``make gate`` and ``make gate-hard`` take the full-size flat netlist of
 ``make synth`` or ``make synth-hard`` (or the one that ``GATE_NETLIST``
 names) and simulate it with the platform's RVT cell models, without delays,
-and the macro model. Each runs three tests.
+and the macro model. Each runs four tests.
 
 * Reset from x (``dv/gate/reset_tb.sv``). Nothing is initialized, so every
   register is x at time 0. Both resets are held low for 16 cycles and the
@@ -1775,9 +1775,10 @@ Misses
   (``SYNTH_PERIOD=1782 make synth``, commit 24e2edf) by -5.5 ps at 27
   endpoints. Every one is a bit of the ingress frame configuration, loaded
   from the register file's pending commit through unbuffered enable nets of
-  86, 73 and 43 loads (``synthesis.rst``). The estimate meets the path
-  (+0.4 ps), and the soft build meets 1876 ps (+14.7 ps). The hard build
-  meets both periods (+35.2 ps at 1782 ps).
+  86, 73 and 43 loads (``synthesis.rst``). The estimate meets it, with
+  +0.4 ps on its worst path, and the soft build meets 1876 ps (+14.7 ps,
+  ``make synth``). The hard build meets both periods (+35.2 ps at 1782 ps,
+  ``SYNTH_PERIOD=1782 make synth-hard``).
 * The hard build's demapper output stage has never been laid out.
 
 Testbench and checkers

@@ -202,7 +202,7 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in the 27 blocks of [doc/layout.rst](doc/layout.rst); the 19 blocks that the staircase mode changed were laid out again on its RTL, among them the egress and the encoder with their block stores, the frame store's bank column (WC setup +904.8 ps) and lane end (+980.0 ps) of each build, the ingress, lane and 4-lane engine of both builds, the scheduler (commit 6ef6702) again on its mended RTL, and the encoder again with its store driven from registers (commit 24e2edf, WC setup +295.7 ps, BC hold +7.6 ps); closest figure +1.1 ps of hold at the fast corner (`mgw_fbuf_lane_hard`) | `make pnr-<block>` |
 | Routed netlists | equal to their RTL | every block above proved equivalent | `make equiv-routed-<block>` |
 | Full-size synthesis at 533 MHz (1876 ps) | no failing endpoint | soft +14.7 ps netlist, +3.5 ps estimate; hard +36.7 ps, +5.9 ps (commit 24e2edf) | `make synth`, `make synth-hard` |
-| Full-size synthesis at 95% of the period (1782 ps) | no failing endpoint | hard +35.2 ps netlist, +9.0 ps estimate; soft -5.5 ps at 27 endpoints (register-file commit to the ingress frame configuration, estimate +0.4 ps), a miss (commit 24e2edf) | `SYNTH_PERIOD=1782 make synth`, `make synth-hard` |
+| Full-size synthesis at 95% of the period (1782 ps) | no failing endpoint | hard +35.2 ps netlist, +9.0 ps estimate; soft -5.5 ps at 27 endpoints (register-file commit to the ingress frame configuration, estimate +0.4 ps), a miss (commit 24e2edf) | `SYNTH_PERIOD=1782 make synth`, `SYNTH_PERIOD=1782 make synth-hard` |
 | Full-size netlists in simulation, from x, smoke, six-iteration smoke and staircase smoke | control outputs known, latency 441, 649 and 348 | met in both builds (commit 24e2edf) | `make gate`, `make gate-hard` |
 | Whole demapper at 1876 ps | no failing endpoint | soft +87.7 ps, hard +61.9 ps (commit 66e3eac); netlists pass `make gate-demap` and `make gate-demap-hard` | `make synth-demap`, `make synth-demap-hard` |
 | Tests and proofs | every run passes, every proof closes | 296 of 296 runs pass: 286 top-level runs (170 tests with their seeds) in `dv/tests/tests.txt`, 9 unit testbenches and the model cross-check; 8 of 8 proof jobs close (commit 6ef6702) | `make test`, `make formal` |
