@@ -142,8 +142,8 @@ module mgw_enc_stair (
   // Fetch the tile column before its first beat can enter and keep it in the gather register
   // The macro controls come from registers, never from the ports. The tiles are taken in the cycle
   // after the read unless a beat in the pipeline still uses the tiles kept for the column before;
-  // then the column is read again. A write waits for a read, which is one cycle unless that beat
-  // stalls, and then the rows it writes cannot change either.
+  // then the column is read again. A write waits at most the one cycle of a read, because no write
+  // is pending while that beat stalls.
   wire busy = in_valid_reg && (in_beat_reg[1:0] != 2'd0);
   wire take = fetch_reg && !busy;
   wire have = (kept_reg || take) && (fetch_address_reg == need_address);
