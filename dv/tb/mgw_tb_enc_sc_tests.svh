@@ -1,5 +1,7 @@
 // Encoder staircase-mode tests
 
+typedef class mgw_enc_soak;
+
 class mgw_enc_sc_tests;
   mgw_tests         top;
   virtual mgw_tb_if vif;
@@ -23,7 +25,8 @@ class mgw_enc_sc_tests;
     taken = 1;
     case (test_name)
       "enc_sc_throughput", "enc_sc_gaps", "enc_sc_backpressure", "enc_sc_random", "enc_sc_cut",
-          "enc_sc_reset", "enc_sc_mode", "enc_sc_decode", "enc_sc_loopback", "enc_mode_ready":
+          "enc_sc_reset", "enc_sc_mode", "enc_sc_decode", "enc_sc_loopback", "enc_mode_ready",
+          "enc_sc_soak":
       ;
       default: begin
         taken = 0;
@@ -42,6 +45,10 @@ class mgw_enc_sc_tests;
     dec = new(vif, hard);
     dec.verbose = env.verbose;
     mgw_sc_tests::take_over(dec);
+    if (name == "enc_sc_soak") begin
+      test_soak();
+      return;
+    end
     fork
       enc.monitor();
       enc.sink.run();
@@ -61,6 +68,12 @@ class mgw_enc_sc_tests;
       default: test_mode();
     endcase
     enc.report();
+  endtask
+
+  // Run the soak with its own reference, sink and counts in place of the encoder monitor
+  task test_soak();
+    mgw_enc_soak soak = new(vif, env.apb, dec, hard);
+    soak.run();
   endtask
 
   task set_watchdog(longint cycles);
@@ -755,5 +768,1016 @@ class mgw_enc_sc_tests;
       mode_edge(0, stalls[i], leads[i]);
     end
     $display("enc_mode_ready: %0d mode changes each way", $size(stalls));
+  endtask
+endclass
+
+// Frame as the soak's reference follows it
+class mgw_enc_soak_frame;
+  int         index;
+  bit         stair;
+  bit         chain_start = 0;
+  int         chain_index = 0;
+  int         beats_in = 0;
+  int         beats_out;
+  longint     serial;
+  longint     t_in[128];
+  longint     due[128];
+  longint     first_due = -1;
+  longint     done = -1;
+  bit         complete = 0;
+  bit         truncated = 0;
+  bit         dropped = 0;
+  bit         encoded = 0;
+  bit [110:0] rows[128];
+  byte        info[];
+  bit [511:0] expected[128];
+  int         early_beat[$];
+  bit [511:0] early_data[$];
+
+  function new(int index, bit stair, longint serial);
+    this.index  = index;
+    this.stair  = stair;
+    this.serial = serial;
+    beats_out   = stair ? ENC_SC_BEATS : ENC_BEATS_OUT;
+    due         = '{default: -1};
+    rows        = '{default: '0};
+    if (!stair) info = new[INFO_BITS];
+  endfunction
+
+  function int beats_max();
+    return stair ? ENC_SC_BEATS : ENC_BEATS_IN;
+  endfunction
+
+  function string label();
+    if (stair) return $sformatf("block %0d (chain block %0d)", index, chain_index);
+    return $sformatf("product frame %0d", index);
+  endfunction
+endclass
+
+// Cycles in which s_axis_enc_tready must or may be low
+// A framing window must be low for length cycles from cycle from. Unless the output was ready
+// throughout, it may stay low until its frame's last beat is taken. A mode window must be low
+// from cycle from until the last beat of the old mode is taken.
+class mgw_enc_soak_window;
+  bit                mode = 0;
+  longint            from;
+  int                length = 0;
+  mgw_enc_soak_frame frame;
+  bit                decided = 0;
+  bit                exact = 0;
+  mgw_enc_soak_frame next;
+  longint            accepted;
+  int                next_length = 0;
+  bit                resolved = 0;
+endclass
+
+// Beats that the soak's source sends as one piece
+class mgw_enc_soak_item;
+  string      kind;
+  bit         stair;
+  bit         sof = 1;
+  int         beats;
+  int         tlast_beat;
+  int         gap[];
+  bit [477:0] data[];
+  int         write_beat = -1;
+  bit         write_values[$];
+endclass
+
+// Constrained-random soak of both encoder modes against the reference model
+class mgw_enc_soak;
+  typedef enum int {
+    PACE_NONE,
+    PACE_BEAT,
+    PACE_GROUP,
+    PACE_EVERY_GROUP,
+    PACE_DENSE
+  } pace_e;
+
+  typedef enum int {
+    ERR_DATA,
+    ERR_FLAGS,
+    ERR_ORDER,
+    ERR_LATENCY,
+    ERR_HOLD,
+    ERR_READY,
+    ERR_RESET,
+    ERR_COUNT,
+    ERR_KINDS
+  } error_e;
+
+  localparam int LAT = ENC_LAT_S;
+  localparam int PRINT_MAX = 6;
+  localparam int ERROR_STOP = 2000;
+
+  virtual mgw_tb_if   vif;
+  mgw_apb             apb;
+  mgw_sc_env          dec;
+  string              name = "enc_sc_soak";
+  bit                 hard;
+  bit                 verbose;
+  int                 target;
+
+  // Reference state on the ports
+  longint             cyc = 0;
+  bit                 rst_prev = 1;
+  bit                 ctrl = 0;
+  longint             ctrl_written = -1;
+  bit                 mode_run = 0;
+  bit                 chain_fresh = 1;
+  int                 chain_blocks = 0;
+  bit [127:0]         chain_prev[128];
+  byte                product_info[INFO_BITS];
+  byte                product_code[FRAME_BITS];
+  bit                 in_frame = 0;
+  mgw_enc_soak_frame  current;
+  mgw_enc_soak_frame  out_q[$];
+  mgw_enc_soak_window windows[$];
+  bit                 hold_open = 0;
+  longint             hold_from = 0;
+  longint             ready_low_last = -1000;
+  longint             next_serial = 0;
+  longint             accepted_serial = 0;
+  int                 out_beat = 0;
+  bit                 beat_valid = 0;
+  bit [511:0]         held_data;
+  bit                 held_user;
+  bit                 held_last;
+  longint             last_activity = 0;
+  longint             last_input = -1;
+  mgw_enc_soak_frame  last_input_frame;
+  bit                 last_input_sof;
+  bit                 last_input_tlast;
+  mgw_enc_soak_window last_window;
+  longint             last_window_end = -1;
+
+  // Beats waiting for the cycle that decides whether their latency is exact
+  mgw_enc_soak_frame  timing_frame[$];
+  int                 timing_beat[$];
+  longint             timing_t[$];
+
+  // Stimulus state
+  int                 writes = 0;
+  bit                 resetting = 0;
+  pace_e              in_pace = PACE_NONE;
+  pace_e              out_pace = PACE_NONE;
+  int                 idle_stall_permille = 0;
+  int                 out_stall = 0;
+  bit                 open = 0;
+
+  // Counts
+  int                 started = 0;
+  int                 blocks_started = 0;
+  int                 products_started = 0;
+  int                 chains = 0;
+  int                 frames_out = 0;
+  int                 frames_flushed = 0;
+  int                 frames_cut = 0;
+  int                 framing_errors = 0;
+  int                 strays = 0;
+  int                 mode_changes[2] = '{0, 0};
+  int                 resets = 0;
+  int                 ctrl_writes = 0;
+  int                 beats_compared = 0;
+  int                 exact_beats = 0;
+  int                 first_beats = 0;
+  int                 starts_after_write = 0;
+  int                 exact_windows = 0;
+  int                 loose_windows = 0;
+  int                 hold_windows = 0;
+  int                 group_stalls = 0;
+  int                 group_gaps = 0;
+  int                 gap_bins[4] = '{0, 0, 0, 0};
+  int                 stall_bins[4] = '{0, 0, 0, 0};
+  int                 kind_count[string];
+  int                 errors[ERR_KINDS];
+  int                 error_total = 0;
+  longint unsigned    base_frames = 0;
+  longint unsigned    base_errors = 0;
+  int                 irq_errors = 0;
+
+  function new(virtual mgw_tb_if vif, mgw_apb apb, mgw_sc_env dec, bit hard);
+    this.vif  = vif;
+    this.apb  = apb;
+    this.dec  = dec;
+    this.hard = hard;
+    verbose  = $test$plusargs("VERBOSE");
+    errors   = '{default: 0};
+    chain_prev = '{default: '0};
+  endfunction
+
+  // Report a mismatch, printing the first few of each kind
+  function void error(error_e kind, string text);
+    errors[kind]++;
+    error_total++;
+    if (errors[kind] <= PRINT_MAX) $display("[%0d] %s: MISMATCH %s", cyc, name, text);
+    if (errors[kind] == PRINT_MAX + 1)
+      $display("[%0d] %s: further %s mismatches are counted only", cyc, name, kind.name());
+    if (error_total == ERROR_STOP) begin
+      report();
+      $fatal(1, "%s: stopped after %0d mismatches", name, error_total);
+    end
+  endfunction
+
+  // Draw a length: none with zero_percent, else mostly 1 to 4, sometimes 5 to 40, rarely hundreds
+  function int heavy(int zero_percent);
+    int roll;
+    if ($urandom_range(99, 0) < zero_percent) return 0;
+    roll = $urandom_range(999, 0);
+    if (roll < 740) return $urandom_range(4, 1);
+    if (roll < 985) return $urandom_range(40, 5);
+    return $urandom_range(400, 100);
+  endfunction
+
+  function int bin(int length);
+    return length == 0 ? 0 : length <= 4 ? 1 : length <= 40 ? 2 : 3;
+  endfunction
+
+  function int pick(int weights[$]);
+    int total = 0;
+    int roll;
+    foreach (weights[i]) total += weights[i];
+    roll = $urandom_range(total - 1, 0);
+    foreach (weights[i]) begin
+      if (roll < weights[i]) return i;
+      roll -= weights[i];
+    end
+    return 0;
+  endfunction
+
+  // Idle cycles before a beat, or stall cycles on it, for a pace
+  function int pause(pace_e pace, bit stair, int beat);
+    bit group = stair && beat % 4 == 0;
+    case (pace)
+      PACE_BEAT: return heavy(90);
+      PACE_GROUP: return heavy(group ? 35 : 97);
+      PACE_EVERY_GROUP: return group ? 1 + heavy(60) : stair ? 0 : heavy(95);
+      PACE_DENSE: return heavy(60);
+      default: return 0;
+    endcase
+  endfunction
+
+  function void draw_paces();
+    in_pace  = pace_e'(pick('{30, 35, 20, 10, 5}));
+    out_pace = pace_e'(pick('{25, 35, 20, 10, 10}));
+    case (out_pace)
+      PACE_BEAT: idle_stall_permille = 10;
+      PACE_DENSE: idle_stall_permille = 40;
+      PACE_NONE: idle_stall_permille = 0;
+      default: idle_stall_permille = 5;
+    endcase
+    if (verbose)
+      $display("[%0d] %s: input %s, output %s", cyc, name, in_pace.name(), out_pace.name());
+  endfunction
+
+  // Reference: input side
+  function void framing_error(string reason);
+    framing_errors++;
+    if (verbose) $display("[%0d] %s: %s framing error (%s)", cyc, name, current.label(), reason);
+  endfunction
+
+  function void start_frame(bit stair);
+    current = new(started++, stair, next_serial);
+    next_serial += current.beats_out;
+    if (!stair) begin
+      chain_fresh = 1;
+      products_started++;
+    end else begin
+      current.chain_start = chain_fresh;
+      if (chain_fresh) begin
+        chain_blocks = 0;
+        chains++;
+      end
+      current.chain_index = chain_blocks++;
+      chain_fresh = 0;
+      blocks_started++;
+    end
+    out_q.push_back(current);
+    in_frame = 1;
+  endfunction
+
+  function void store_beat(mgw_enc_soak_frame frame);
+    int beat = frame.beats_in;
+    bit [477:0] data = vif.enc_in_tdata;
+    if (frame.stair)
+      for (int i = 0; i < 4; i++) frame.rows[4*beat+i] = data[ENC_SC_INFO*i+:ENC_SC_INFO];
+    else
+      for (int c = 0; c < 239; c++) begin
+        frame.info[2*beat*239+c] = data[c];
+        if (beat < ENC_BEATS_IN - 1) frame.info[(2*beat+1)*239+c] = data[239+c];
+      end
+    frame.t_in[beat] = cyc;
+    frame.beats_in++;
+    timing_frame.push_back(frame);
+    timing_beat.push_back(beat);
+    timing_t.push_back(cyc);
+  endfunction
+
+  // Encode a finished frame with the model and compare the beats already seen
+  function void encode(mgw_enc_soak_frame frame);
+    if (frame.stair) begin
+      bit [127:0] code[128];
+      if (frame.chain_start) chain_prev = '{default: '0};
+      mgw_enc_sc_block_packed(chain_prev, frame.rows, code);
+      chain_prev = code;
+      for (int k = 0; k < ENC_SC_BEATS; k++)
+        frame.expected[k] = {code[4*k+3], code[4*k+2], code[4*k+1], code[4*k]};
+    end else begin
+      foreach (product_info[i]) product_info[i] = frame.info[i];
+      mgw_enc_model_frame(product_info, product_code);
+      for (int k = 0; k < ENC_BEATS_OUT; k++)
+        for (int c = 0; c < 256; c++) begin
+          frame.expected[k][c]     = product_code[2*k*256+c][0];
+          frame.expected[k][256+c] = product_code[(2*k+1)*256+c][0];
+        end
+      frame.info.delete();
+    end
+    frame.encoded = 1;
+    foreach (frame.early_beat[i]) compare(frame, frame.early_beat[i], frame.early_data[i]);
+    frame.early_beat.delete();
+    frame.early_data.delete();
+  endfunction
+
+  function void finish_input(mgw_enc_soak_frame frame);
+    frame.complete = 1;
+    if (frame == current) in_frame = 0;
+    encode(frame);
+  endfunction
+
+  function void add_window(longint from, int length, mgw_enc_soak_frame frame);
+    mgw_enc_soak_window window;
+    if (length <= 0) return;
+    window        = new();
+    window.from   = from;
+    window.length = length;
+    window.frame  = frame;
+    windows.push_back(window);
+  endfunction
+
+  // Settle a mode change once the old mode's last beat is taken
+  function void resolve_mode(mgw_enc_soak_window window);
+    longint taken = window.frame == null ? -1 : window.frame.done;
+    longint first = taken + 1 > window.accepted + LAT ? taken + 1 : window.accepted + LAT;
+    window.resolved = 1;
+    window.next.first_due = first;
+    add_window(first - LAT + 1, window.next_length, window.next);
+  endfunction
+
+  function void input_step();
+    bit sof;
+    bit last;
+    int beat;
+    if (!(vif.enc_in_tvalid && vif.enc_in_tready)) return;
+    last_activity = cyc;
+    if ($isunknown({vif.enc_in_tuser, vif.enc_in_tlast, vif.enc_in_tdata}))
+      $fatal(1, "%s: unknown bits on an accepted input beat", name);
+    sof  = vif.enc_in_tuser[0];
+    last = vif.enc_in_tlast;
+    last_input       = cyc;
+    last_input_frame = in_frame ? current : null;
+    last_input_sof   = sof;
+    last_input_tlast = last;
+
+    // Hold the beat while the output is stalled
+    if (vif.enc_out_tvalid && !vif.enc_out_tready) begin
+      hold_open = 1;
+      hold_from = cyc + 1;
+      hold_windows++;
+    end
+
+    // Start a frame, cutting the one in progress
+    if (sof) begin
+      mgw_enc_soak_frame cut = null;
+      mgw_enc_soak_frame tail = out_q.size() > 0 ? out_q[$] : null;
+      bit                change = ctrl != mode_run;
+      int                cut_length = 0;
+      int                one_beat;
+      if (cyc == ctrl_written) $fatal(1, "%s: start of frame in the cycle of an ENC_CTRL write", name);
+      if (cyc == ctrl_written + 1) starts_after_write++;
+      if (in_frame) begin
+        cut = current;
+        cut_length = cut.beats_out + 1 - cut.beats_in;
+        framing_error($sformatf("start of frame on beat %0d", cut.beats_in));
+        finish_input(cut);
+      end
+      start_frame(ctrl);
+      store_beat(current);
+      one_beat = last ? current.beats_out - 1 : 0;
+      if (last) framing_error("start of frame with tlast");
+      if (change) begin
+        mgw_enc_soak_window window = new();
+        window.mode        = 1;
+        window.from        = cyc + 1;
+        window.frame       = tail;
+        window.next        = current;
+        window.accepted    = cyc;
+        window.next_length = one_beat;
+        windows.push_back(window);
+        if (tail == null) resolve_mode(window);
+        add_window(cyc + 1, cut_length, cut);
+        mode_changes[ctrl]++;
+        if (verbose)
+          $display("[%0d] %s: mode change to %s", cyc, name, ctrl ? "staircase" : "product");
+      end else if (cut != null) add_window(cyc + 1, cut_length + one_beat, last ? current : cut);
+      else add_window(cyc + 1, one_beat, current);
+      mode_run = ctrl;
+      if (last) finish_input(current);
+      return;
+    end
+
+    // Discard beats outside a frame
+    if (!in_frame) begin
+      strays++;
+      return;
+    end
+
+    // End the information on the last beat or on tlast
+    store_beat(current);
+    beat = current.beats_in - 1;
+    if (current.beats_in == current.beats_max() || last) begin
+      if (!last) framing_error($sformatf("no tlast on beat %0d", beat));
+      else if (current.beats_in < current.beats_max())
+        framing_error($sformatf("tlast on beat %0d", beat));
+      add_window(cyc + 1, current.beats_out - 1 - beat, current);
+      finish_input(current);
+    end
+  endfunction
+
+  // Reference: output side
+  function void compare(mgw_enc_soak_frame frame, int beat, bit [511:0] data);
+    int    rows = frame.stair ? 4 : 2;
+    int    width = frame.stair ? ENC_SC_ROWS : 256;
+    string text;
+    beats_compared++;
+    if (data === frame.expected[beat]) return;
+    text = $sformatf("%s beat %0d (%0d input beats%s) differs from the model:", frame.label(), beat,
+                     frame.beats_in, frame.truncated ? ", cut by reset" : "");
+    for (int i = 0; i < rows; i++) begin
+      bit [255:0] seen = '0;
+      bit [255:0] model = '0;
+      for (int c = 0; c < width; c++) begin
+        seen[c]  = data[width*i+c];
+        model[c] = frame.expected[beat][width*i+c];
+      end
+      if (seen != model)
+        text = {text, $sformatf("\n    row %0d seen  0x%0h\n    row %0d model 0x%0h",
+                                rows * beat + i, seen, rows * beat + i, model)};
+    end
+    error(ERR_DATA, text);
+  endfunction
+
+  function void new_beat();
+    mgw_enc_soak_frame frame;
+    bit [511:0]        data = vif.enc_out_tdata;
+    if (out_q.size() == 0) begin
+      error(ERR_ORDER, $sformatf("output beat (tuser %b, tlast %b) with no frame started",
+                                 vif.enc_out_tuser[0], vif.enc_out_tlast));
+      return;
+    end
+    frame = out_q[0];
+    if (vif.enc_out_tuser[0] !== (out_beat == 0) || vif.enc_out_tlast !== (out_beat == frame.beats_out - 1))
+      error(ERR_FLAGS, $sformatf("%s beat %0d has tuser %b and tlast %b", frame.label(), out_beat,
+                                 vif.enc_out_tuser[0], vif.enc_out_tlast));
+
+    // Time the beat from its input beat, the previous beat or the mode change
+    if (out_beat < frame.beats_in) begin
+      longint t = frame.t_in[out_beat];
+      if (cyc < t + LAT)
+        error(ERR_LATENCY, $sformatf("%s beat %0d valid %0d cycles after its input beat", frame.label(),
+                                     out_beat, cyc - t));
+    end else if (!frame.complete)
+      error(ERR_ORDER, $sformatf("%s beat %0d valid before its input beat", frame.label(), out_beat));
+    if (frame.due[out_beat] >= 0) begin
+      exact_beats++;
+      if (cyc != frame.due[out_beat])
+        error(ERR_LATENCY, $sformatf("%s beat %0d valid in cycle %0d, expected %0d (input beat in %0d)",
+                                     frame.label(), out_beat, cyc, frame.due[out_beat],
+                                     out_beat < frame.beats_in ? frame.t_in[out_beat] : -1));
+    end
+    if (out_beat == 0 && frame.first_due >= 0) first_beats++;
+    if (out_beat == 0 && frame.first_due >= 0 && cyc != frame.first_due)
+      error(ERR_LATENCY, $sformatf("%s, first of its mode, valid in cycle %0d, expected %0d",
+                                   frame.label(), cyc, frame.first_due));
+
+    if (frame.encoded) compare(frame, out_beat, data);
+    else begin
+      frame.early_beat.push_back(out_beat);
+      frame.early_data.push_back(data);
+    end
+  endfunction
+
+  function void output_step();
+    mgw_enc_soak_frame frame;
+    if (!vif.enc_out_tvalid) begin
+      if (beat_valid) error(ERR_HOLD, $sformatf("m_axis_enc_tvalid fell before beat %0d was taken", out_beat));
+      beat_valid = 0;
+      return;
+    end
+    last_activity = cyc;
+    if ($isunknown({vif.enc_out_tdata, vif.enc_out_tuser, vif.enc_out_tlast}))
+      error(ERR_HOLD, $sformatf("unknown bits on output beat %0d", out_beat));
+
+    // Keep a stalled beat stable
+    if (beat_valid) begin
+      if (vif.enc_out_tdata !== held_data || vif.enc_out_tuser[0] !== held_user ||
+          vif.enc_out_tlast !== held_last)
+        error(ERR_HOLD, $sformatf("output beat %0d changed while stalled", out_beat));
+    end else begin
+      beat_valid = 1;
+      held_data  = vif.enc_out_tdata;
+      held_user  = vif.enc_out_tuser[0];
+      held_last  = vif.enc_out_tlast;
+      new_beat();
+    end
+    if (!vif.enc_out_tready) return;
+
+    // Take the beat
+    beat_valid = 0;
+    if (out_q.size() == 0) return;
+    frame = out_q[0];
+    accepted_serial++;
+    if (!frame.stair && out_beat >= ENC_BEATS_IN - 1 && out_beat < ENC_BEATS_OUT - 1 &&
+        frame.beats_in == ENC_BEATS_IN && ready_low_last < frame.t_in[ENC_BEATS_IN-1])
+      frame.due[out_beat+1] = cyc + 1;
+    if (out_beat == frame.beats_out - 1) begin
+      frame.done = cyc;
+      void'(out_q.pop_front());
+      frames_out++;
+      out_beat = 0;
+      if (verbose) $display("[%0d] %s: %s out", cyc, name, frame.label());
+    end else out_beat++;
+  endfunction
+
+  function string describe_input();
+    string text = last_input_sof ? "start of frame" :
+        last_input_frame == null ? "beat outside a frame" : last_input_frame.label();
+    return last_input_tlast ? {text, " with tlast"} : text;
+  endfunction
+
+  function string describe(mgw_enc_soak_window window);
+    if (window.mode)
+      return $sformatf("mode change accepted in %0d, old mode's last beat taken in %0d",
+                       window.accepted, window.frame == null ? -1 : window.frame.done);
+    return $sformatf("%0d cycles from %0d for %s, whose last beat was taken in %0d%s", window.length,
+                     window.from, window.frame.label(), window.frame.done,
+                     window.exact ? "" : ", output stalled");
+  endfunction
+
+  // Check s_axis_enc_tready against the hold, framing and mode-change rules
+  function void check_ready();
+    bit    must = hold_open && cyc >= hold_from;
+    bit    may = 0;
+    string reasons = must ? $sformatf("; hold from %0d", hold_from) : "";
+    foreach (windows[i]) begin
+      mgw_enc_soak_window window = windows[i];
+      if (cyc < window.from) continue;
+      if (window.mode) begin
+        if (cyc == window.from || (window.frame != null && (window.frame.done < 0 ||
+                                                            window.frame.done >= cyc))) begin
+          must = 1;
+          reasons = {reasons, "; ", describe(window)};
+        end
+      end else if (cyc < window.from + window.length) begin
+        must = 1;
+        reasons = {reasons, "; ", describe(window)};
+      end else if (!window.exact && (window.frame.done < 0 || window.frame.done >= cyc))
+        may = 1;
+    end
+    if (vif.enc_in_tready === 1'b1 && must)
+      error(ERR_READY, $sformatf("s_axis_enc_tready high, expected low (%s)",
+                                 reasons.substr(2, reasons.len() - 1)));
+    if (vif.enc_in_tready !== 1'b1 && !must && !may)
+      error(ERR_READY, $sformatf("s_axis_enc_tready low, expected high (last input beat in %0d, %s; last rule %s, retired in %0d)",
+                                 last_input, describe_input(),
+                                 last_window == null ? "none" : describe(last_window),
+                                 last_window_end));
+  endfunction
+
+  // Close, settle and retire windows after the cycle's beats
+  function void update_windows();
+    mgw_enc_soak_window kept[$];
+    if (hold_open && cyc >= hold_from && vif.enc_out_tready) hold_open = 0;
+    for (int i = 0; i < windows.size(); i++) begin
+      mgw_enc_soak_window window = windows[i];
+      bit                 done;
+      if (window.mode) begin
+        if (!window.resolved && window.frame.done >= 0) resolve_mode(window);
+        done = cyc >= window.from && window.resolved;
+      end else begin
+        if (!window.decided && cyc >= window.from + window.length - 1) begin
+          window.decided = 1;
+          window.exact   = ready_low_last < window.from - 1 - LAT;
+          if (window.exact) exact_windows++;
+          else loose_windows++;
+        end
+        done = window.decided && (window.exact || (window.frame.done >= 0 && window.frame.done <= cyc));
+      end
+      if (!done) kept.push_back(window);
+      else begin
+        last_window     = window;
+        last_window_end = cyc;
+      end
+    end
+    windows = kept;
+  endfunction
+
+  // Fix the latency of beats whose own cycle and the two after it had the output ready
+  function void time_beats();
+    while (timing_t.size() > 0 && timing_t[0] + LAT - 1 <= cyc) begin
+      mgw_enc_soak_frame frame = timing_frame.pop_front();
+      int                beat = timing_beat.pop_front();
+      longint            t = timing_t.pop_front();
+      if (!frame.dropped && ready_low_last < t && accepted_serial >= frame.serial + beat)
+        frame.due[beat] = t + LAT;
+    end
+  endfunction
+
+  // Take the output beat on the edge that samples rst_n low, then drop every frame
+  function void datapath_reset();
+    if (in_frame) begin
+      current.truncated = 1;
+      finish_input(current);
+    end
+    if (out_beat != 0 || beat_valid) frames_cut++;
+    foreach (out_q[i]) out_q[i].dropped = 1;
+    frames_flushed += out_q.size();
+    out_q.delete();
+    windows.delete();
+    hold_open   = 0;
+    beat_valid  = 0;
+    out_beat    = 0;
+    in_frame    = 0;
+    mode_run    = 0;
+    chain_fresh = 1;
+    next_serial = accepted_serial;
+    resets++;
+    if (verbose) $display("[%0d] %s: rst_n sampled low", cyc, name);
+  endfunction
+
+  // Follow ENC_CTRL from the writes that complete on the bus
+  function void apb_step();
+    if (vif.psel && vif.penable && vif.pready && vif.pwrite && vif.paddr == 12'h100 &&
+        vif.pstrb[0]) begin
+      ctrl = vif.pwdata[0];
+      ctrl_written = cyc;
+    end
+  endfunction
+
+  task monitor();
+    forever begin
+      @(posedge vif.clk);
+      cyc++;
+      if (!rst_prev) begin
+        if (vif.enc_in_tready !== 1'b0 || vif.enc_out_tvalid !== 1'b0)
+          error(ERR_RESET, $sformatf("s_axis_enc_tready %b and m_axis_enc_tvalid %b during rst_n",
+                                     vif.enc_in_tready, vif.enc_out_tvalid));
+        if (!vif.enc_out_tready) ready_low_last = cyc;
+      end else begin
+        check_ready();
+        if (!vif.enc_out_tready) ready_low_last = cyc;
+        if (vif.rst_n) input_step();
+        output_step();
+        update_windows();
+        time_beats();
+        if (!vif.rst_n) datapath_reset();
+      end
+      apb_step();
+      rst_prev = vif.rst_n;
+    end
+  endtask
+
+  // Drive m_axis_enc_tready between edges, deciding each stall in a beat's first valid cycle
+  task sink();
+    forever begin
+      bit ready = 1;
+      @(negedge vif.clk);
+      if (out_stall > 0) begin
+        ready = 0;
+        out_stall--;
+      end else if (vif.enc_out_tvalid === 1'b1 && !beat_valid) begin
+        bit stair = out_q.size() > 0 ? out_q[0].stair : 1;
+        int length = pause(out_pace, stair, out_beat);
+        stall_bins[bin(length)]++;
+        if (length > 0) begin
+          ready = 0;
+          out_stall = length - 1;
+          if (stair && out_beat % 4 == 0) group_stalls++;
+        end
+      end else if (vif.enc_out_tvalid !== 1'b1 && $urandom_range(999, 0) < idle_stall_permille) begin
+        ready = 0;
+        out_stall = heavy(0) - 1;
+      end
+      vif.enc_out_tready <= ready;
+    end
+  endtask
+
+  // Stimulus
+  function bit [477:0] random_data(int fill);
+    bit [477:0] data;
+    for (int w = 0; w < 15; w++) data[32*w+:32] = $urandom;
+    case (fill)
+      1: for (int i = 0; i < 478; i++) data[i] = $urandom_range(49, 0) == 0;
+      2: data = '1;
+      3: data = '0;
+      default: ;
+    endcase
+    return data;
+  endfunction
+
+  // Keep the ignored bits random, so that the encoder must leave them out
+  function void fill_item(mgw_enc_soak_item item, int fill);
+    item.data = new[item.beats];
+    item.gap  = new[item.beats];
+    foreach (item.data[beat]) begin
+      item.data[beat] = random_data(fill);
+      if (item.stair) item.data[beat][477:4*ENC_SC_INFO] = random_data(0);
+      else if (beat == ENC_BEATS_IN - 1) item.data[beat][477:239] = random_data(0);
+      item.gap[beat] = pause(in_pace, item.stair, beat);
+      if (item.stair && beat % 4 == 0 && item.gap[beat] > 0) group_gaps++;
+      gap_bins[bin(item.gap[beat])]++;
+    end
+  endfunction
+
+  function mgw_enc_soak_item frame_item(string kind, bit stair, int beats, int tlast_beat,
+                                        int fill);
+    mgw_enc_soak_item item = new();
+    item.kind       = kind;
+    item.stair      = stair;
+    item.beats      = beats;
+    item.tlast_beat = tlast_beat;
+    fill_item(item, fill);
+    return item;
+  endfunction
+
+  function mgw_enc_soak_item stray_item(bit stair);
+    mgw_enc_soak_item item = new();
+    item.kind       = "stray beats";
+    item.stair      = stair;
+    item.sof        = 0;
+    item.beats      = $urandom_range(6, 1);
+    item.tlast_beat = $urandom_range(2, 0) == 0 ? $urandom_range(item.beats - 1, 0) : -1;
+    fill_item(item, 0);
+    return item;
+  endfunction
+
+  // Draw one frame with its framing case, as one to three pieces
+  function void draw_frame(bit stair, output mgw_enc_soak_item items[$]);
+    int    beats = stair ? ENC_SC_BEATS : ENC_BEATS_IN;
+    int    fill = pick('{90, 5, 3, 2});
+    string kinds[7] = '{"complete", "early tlast", "cut", "no tlast", "one beat", "stray beats after",
+                        "cut then one beat"};
+    int    kind = pick('{72, 7, 7, 4, 3, 5, 2});
+    items.delete();
+    case (kind)
+      1: begin
+        int last = $urandom_range(beats - 2, 1);
+        items.push_back(frame_item(kinds[kind], stair, $urandom_range(1, 0) ? beats : last + 1, last,
+                                   fill));
+      end
+      2, 6: items.push_back(frame_item(kinds[kind], stair, $urandom_range(beats - 1, 1), -1, fill));
+      3: items.push_back(frame_item(kinds[kind], stair, beats, -1, fill));
+      4: items.push_back(frame_item(kinds[kind], stair, 1, 0, fill));
+      default: items.push_back(frame_item(kinds[kind], stair, beats, beats - 1, fill));
+    endcase
+    if (kind == 5) items.push_back(stray_item(stair));
+    if (kind == 6) items.push_back(frame_item(kinds[kind], stair, 1, 0, fill));
+    if (kind_count.exists(kinds[kind])) kind_count[kinds[kind]]++;
+    else kind_count[kinds[kind]] = 1;
+  endfunction
+
+  task write_ctrl(bit values[$]);
+    writes++;
+    foreach (values[i]) begin
+      apb.write(12'h100, {31'b0, values[i]});
+      ctrl_writes++;
+      if (verbose) $display("[%0d] %s: ENC_CTRL = %0d", cyc, name, values[i]);
+    end
+    writes--;
+  endtask
+
+  task drive(mgw_enc_soak_item item, int beat);
+    vif.enc_in_tvalid <= 1'b1;
+    vif.enc_in_tdata  <= item.data[beat];
+    vif.enc_in_tuser  <= item.sof && beat == 0;
+    vif.enc_in_tlast  <= beat == item.tlast_beat;
+    do @(posedge vif.clk); while (!(vif.enc_in_tready && vif.rst_n));
+  endtask
+
+  function void idle();
+    vif.enc_in_tvalid <= 1'b0;
+    vif.enc_in_tuser  <= 1'b0;
+    vif.enc_in_tlast  <= 1'b0;
+  endfunction
+
+  // Send a piece, never presenting a start of frame while ENC_CTRL is being written
+  task send(mgw_enc_soak_item item);
+    for (int beat = 0; beat < item.beats; beat++) begin
+      if (item.gap[beat] > 0) begin
+        idle();
+        repeat (item.gap[beat]) @(posedge vif.clk);
+      end
+      if (beat == item.write_beat)
+        fork
+          write_ctrl(item.write_values);
+        join_none
+
+      // Look between edges, so that a start of frame follows a write in the next cycle
+      if (beat == 0 && item.sof) while (writes != 0) @(negedge vif.clk);
+      drive(item, beat);
+    end
+    idle();
+  endtask
+
+  // Pulse rst_n once, some cycles into the traffic
+  task pulse_reset(int delay, int length);
+    resetting = 1;
+    repeat (delay) @(posedge vif.clk);
+    vif.rst_n <= 1'b0;
+    repeat (length) @(posedge vif.clk);
+    vif.rst_n <= 1'b1;
+    @(posedge vif.clk);
+    resetting = 0;
+  endtask
+
+  // Read ENC_FRAMES and ENC_FRAMING_ERR from a fresh snapshot
+  task read_counters(output longint unsigned frames, output longint unsigned framing);
+    bit [31:0] low;
+    bit [31:0] high;
+    apb.write(12'h038, 32'd1);
+    apb.read(12'h040 + 12'(8 * CNT_ENC_FRAMES), low);
+    apb.read(12'h044 + 12'(8 * CNT_ENC_FRAMES), high);
+    frames = {high[15:0], low};
+    apb.read(12'h040 + 12'(8 * CNT_ENC_FRAMING_ERR), low);
+    apb.read(12'h044 + 12'(8 * CNT_ENC_FRAMING_ERR), high);
+    framing = {high[15:0], low};
+  endtask
+
+  // Wait until every frame has left and both streams are quiet
+  // Stop at a stuck output, because no stall of the sink lasts 2000 cycles.
+  task drain();
+    do @(posedge vif.clk); while (writes != 0 || resetting);
+    while (out_q.size() != 0 || cyc - last_activity < 16) begin
+      @(posedge vif.clk);
+      if (out_q.size() != 0 && cyc - last_activity >= 2000) begin
+        error(ERR_ORDER, $sformatf("%s and %0d more frames never left", out_q[0].label(),
+                                   out_q.size() - 1));
+        report();
+        $fatal(1, "%s: m_axis_enc stuck with %0d mismatches", name, error_total);
+      end
+    end
+  endtask
+
+  // Compare the counters, IRQ_STATUS bit 4 and ENC_CTRL with the reference while quiet
+  task checkpoint();
+    longint unsigned frames;
+    longint unsigned framing;
+    bit [31:0]       data;
+    drain();
+    read_counters(frames, framing);
+    if (frames - base_frames != frames_out || framing - base_errors != framing_errors)
+      error(ERR_COUNT, $sformatf("ENC_FRAMES +%0d and ENC_FRAMING_ERR +%0d, expected %0d and %0d",
+                                 frames - base_frames, framing - base_errors, frames_out,
+                                 framing_errors));
+    apb.read(12'h030, data);
+    if (data[4] !== (framing_errors != irq_errors))
+      error(ERR_COUNT, $sformatf("IRQ_STATUS bit 4 is %b after %0d new framing errors", data[4],
+                                 framing_errors - irq_errors));
+    apb.write(12'h030, 32'h10);
+    irq_errors = framing_errors;
+    apb.read(12'h100, data);
+    if (data !== {31'b0, ctrl})
+      error(ERR_COUNT, $sformatf("ENC_CTRL reads 0x%08h, written %0d", data, ctrl));
+  endtask
+
+  function void progress();
+    $display("[%0d] %s: %0d of %0d frames started (%0d blocks in %0d chains, %0d product frames), %0d out, %0d mode changes, %0d resets, %0d mismatches",
+             cyc, name, started, target, blocks_started, chains, products_started, frames_out,
+             mode_changes[0] + mode_changes[1], resets, error_total);
+    dec.watchdog = dec.cyc + 1000000;
+  endfunction
+
+  function void report();
+    string kinds = "";
+    foreach (kind_count[kind]) kinds = {kinds, $sformatf(", %s %0d", kind, kind_count[kind])};
+    $display("%s: %0d frames started, %0d blocks in %0d chains and %0d product frames", name,
+             started, blocks_started, chains, products_started);
+    $display("%s: %0d frames out, %0d flushed and %0d cut by %0d resets, %0d beats compared with the model",
+             name, frames_out, frames_flushed, frames_cut, resets, beats_compared);
+    $display("%s: %0d framing errors, %0d stray beats, %0d mode changes to staircase and %0d to product",
+             name, framing_errors, strays, mode_changes[1], mode_changes[0]);
+    $display("%s: %0d ENC_CTRL writes, %0d starts of frame in the cycle after one", name,
+             ctrl_writes, starts_after_write);
+    $display("%s: frame kinds%s", name, kinds.substr(1, kinds.len() - 1));
+    $display("%s: %0d beats on exact latency, %0d first beats of a mode timed, %0d tready windows exact and %0d behind a stall, %0d holds",
+             name, exact_beats, first_beats, exact_windows, loose_windows, hold_windows);
+    $display("%s: input gaps before %0d beats: none %0d, 1 to 4 %0d, 5 to 40 %0d, 100 to 400 %0d, %0d on the first beat of a group",
+             name, gap_bins.sum(), gap_bins[0], gap_bins[1], gap_bins[2], gap_bins[3], group_gaps);
+    $display("%s: output stalls on %0d beats: none %0d, 1 to 4 %0d, 5 to 40 %0d, 100 to 400 %0d, %0d on the first beat of a group",
+             name, stall_bins.sum(), stall_bins[0], stall_bins[1], stall_bins[2], stall_bins[3],
+             group_stalls);
+    $display("%s: mismatches: data %0d, flags %0d, order %0d, latency %0d, hold %0d, tready %0d, reset %0d, counters %0d",
+             name, errors[ERR_DATA], errors[ERR_FLAGS], errors[ERR_ORDER], errors[ERR_LATENCY],
+             errors[ERR_HOLD], errors[ERR_READY], errors[ERR_RESET], errors[ERR_COUNT]);
+  endfunction
+
+  function int segment_length(bit stair);
+    if (!stair) return pick('{75, 25}) == 0 ? 1 : $urandom_range(3, 2);
+    case (pick('{40, 40, 17, 3}))
+      0: return $urandom_range(3, 1);
+      1: return $urandom_range(16, 4);
+      2: return $urandom_range(64, 17);
+      default: return $urandom_range(160, 65);
+    endcase
+  endfunction
+
+  function int reset_length();
+    case (pick('{70, 25, 5}))
+      0: return $urandom_range(3, 1);
+      1: return $urandom_range(20, 4);
+      default: return $urandom_range(200, 50);
+    endcase
+  endfunction
+
+  // Send chains of random length and product runs, changing the mode between and inside frames
+  task run();
+    int               progress_step;
+    int               progress_next;
+    int               pace_left = 0;
+    bit               stair = 1;
+    bit               at_edge = 0;
+    mgw_enc_soak_item items[$];
+
+    // Fill about three minutes of simulation in either build, the hard one running four times faster
+    if (!$value$plusargs("SOAK_FRAMES=%d", target)) target = hard ? 80000 : 15000;
+    progress_step = target / 40 > 100 ? target / 40 : 100;
+    progress_next = progress_step;
+    dec.watchdog = dec.cyc + 1000000;
+    fork
+      monitor();
+      sink();
+    join_none
+    read_counters(base_frames, base_errors);
+    $display("[%0d] %s: %0d frames to send", cyc, name, target);
+    write_ctrl('{stair});
+
+    while (started < target) begin
+      int count = segment_length(stair);
+      int placement = pick('{40, 35, 25});
+      bit changed = 0;
+      if (verbose)
+        $display("[%0d] %s: %0d %s", cyc, name, count, stair ? "blocks" : "product frames");
+      for (int i = 0; i < count && started < target; i++) begin
+        if (pace_left == 0) begin
+          draw_paces();
+          pace_left = $urandom_range(8, 1);
+        end
+        pace_left--;
+        draw_frame(stair, items);
+        if (i == 0 && at_edge) items[0].gap[0] = 0;
+
+        // Change the mode inside the segment's last frame, or rewrite ENC_CTRL without a change
+        if (items[0].beats >= 2 && i == count - 1 && placement == 1) begin
+          items[0].write_beat   = $urandom_range(items[0].beats - 1, 1);
+          items[0].write_values = '{!stair};
+          changed = 1;
+        end else if (items[0].beats >= 2 && i < count - 1 && $urandom_range(99, 0) < 4) begin
+          items[0].write_beat   = $urandom_range(items[0].beats - 1, 1);
+          items[0].write_values = $urandom_range(3, 0) == 0 ? '{!stair, stair} : '{stair};
+        end
+
+        // Reset the encoder under traffic, rarely
+        if (!resetting && $urandom_range(999, 0) < 2)
+          fork
+            pulse_reset($urandom_range(3 * items[0].beats, 0), reset_length());
+          join_none
+
+        foreach (items[piece]) send(items[piece]);
+        open = items[$].kind == "cut";
+        if (started >= progress_next && !open) begin
+          checkpoint();
+          progress();
+          progress_next += progress_step;
+        end
+      end
+
+      // Change the mode between segments, at a distance or right before the next start of frame
+      if (!changed) write_ctrl('{!stair});
+      at_edge = placement == 2;
+      stair   = !stair;
+    end
+
+    // Close an open frame and take every frame out
+    if (open)
+      send(frame_item("complete", ctrl, ctrl ? ENC_SC_BEATS : ENC_BEATS_IN,
+                      ctrl ? ENC_SC_BEATS - 1 : ENC_BEATS_IN - 1, 0));
+    out_pace = PACE_NONE;
+    idle_stall_permille = 0;
+    checkpoint();
+    progress();
+    report();
+    if (exact_beats == 0 || exact_windows == 0 || beats_compared == 0)
+      error(ERR_COUNT, "no beat or tready window was timed exactly");
+    if (error_total != 0) $fatal(1, "%s: %0d mismatches", name, error_total);
+    $display("%s: every output beat matched the model and every port rule held", name);
   endtask
 endclass
