@@ -859,6 +859,17 @@ the framing rules give.
        output was ready, and ``s_axis_enc_tready`` checked in every cycle,
        except that it may stay low longer after a cut under stalls. The
        mismatches are counted and the first twelve printed.
+   * - ``enc_sc_soak``
+     - Random staircase chains of 1 to 160 blocks between product frames,
+       with ``ENC_CTRL`` written between, inside and just before frames.
+       Early ends, cuts, missing ``tlast``, one-beat frames and beats
+       outside a frame, input gaps and output stalls mostly of 1 to 4 cycles
+       and rarely of 100 to 400 (often on the first beat of a 4-beat group),
+       and ``rst_n`` in about one frame of 500. Every beat is compared with
+       the model, with its latency and the ``s_axis_enc_tready`` windows
+       checked where the output was ready, and the encoder counters and
+       ``ENC_CTRL`` read back 40 times a run (15,000 frames soft, 80,000
+       hard).
    * - ``enc_sc_decode``
      - Encoder to decoder without noise across cut blocks, every block
        exact (review case 29).
