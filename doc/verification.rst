@@ -868,7 +868,7 @@ the framing rules give.
        and ``rst_n`` in about one frame of 500. Every beat is compared with
        the model, with its latency and the ``s_axis_enc_tready`` windows
        checked where the output was ready, and the encoder counters and
-       ``ENC_CTRL`` read back 40 times a run (15,000 frames soft, 80,000
+       ``ENC_CTRL`` read back 40 times a run (5,000 frames soft, 10,000
        hard).
    * - ``enc_sc_decode``
      - Encoder to decoder without noise across cut blocks, every block

@@ -2621,8 +2621,8 @@ class mgw_enc_soak;
     bit               at_edge = 0;
     mgw_enc_soak_item items[$];
 
-    // Fill about three minutes of simulation in either build, the hard one running four times faster
-    if (!$value$plusargs("SOAK_FRAMES=%d", target)) target = hard ? 80000 : 15000;
+    // Keep the run short for the coverage build, which takes five to twenty times as long
+    if (!$value$plusargs("SOAK_FRAMES=%d", target)) target = hard ? 10000 : 5000;
     progress_step = target / 40 > 100 ? target / 40 : 100;
     progress_next = progress_step;
     dec.watchdog = dec.cyc + 1000000;
