@@ -1209,8 +1209,8 @@ process, up to 4 GB, for the whole compile. The C++ is compiled with ``-O1``,
 except that of the unit testbenches, which is compiled with ``-O0`` because
 each of them runs for about a second.
 
-The last full run (``.ci/run`` at commit 6ef6702) gave the following,
-without the frame-store unit bench (see Known issues).
+The last full run (``.ci/run`` at commit 3636233) gave the following, with
+the frame-store unit bench (see Known issues).
 
 .. list-table::
    :header-rows: 1
@@ -1601,7 +1601,7 @@ proof, which steps once from a free register state, cannot show that, and a
 comparison of the two gearboxes at the size of the gearbox proof, run outside
 the flow, found them equal.
 
-The last full run (``.ci/run`` at commit 6ef6702) ran all 215 rows: 205 were
+The last full run (``.ci/run`` at commit 3636233) ran all 215 rows: 205 were
 killed (114 by top-level tests alone), 8 are proved equivalent and 2 are
 waived. None survived, timed out or failed to build.
 
@@ -1886,22 +1886,26 @@ Testbench and checkers
   codewords and corrected counts) are checked by the unit bench, the
   checkers and the top-level tests, but not by ``formal-sched``.
 
-* ``make coverage`` cannot build the frame-store unit bench
-  (``build-unit-fbuf``) on a machine of 24 GB: Verilator's translation of the
-  bench, which holds the whole frame store of both builds and now its
-  staircase parts, grows past 18 GB and is killed, so ``unit-fbuf`` gives no
-  coverage data. Both runs are listed in ``dv/tests/known_failures.txt``.
-  The bench itself passes in ``make test``, and the line and branch figures
-  of ``rtl/`` stay above 90% without it (96.3% and 99.7% at commit 6ef6702).
+* ``make coverage`` may fail to build the frame-store unit bench
+  (``build-unit-fbuf``) on a machine of 24 GB. Verilator's translation of the
+  bench, which holds the whole frame store of both builds and its staircase
+  parts, grows past 18 GB, and it was killed in two earlier full runs while
+  other builds ran beside it. In the run at commit 3636233 it built in 3,894 s
+  and ``unit-fbuf`` passed. Both runs stay listed in
+  ``dv/tests/known_failures.txt``. The bench itself passes in ``make test``,
+  and the line and branch figures of ``rtl/`` were 96.3% and 99.7% both with
+  it (3636233) and without it (6ef6702).
 
 Design and flow
 ~~~~~~~~~~~~~~~
 
-* ``.ci/run`` took 88 minutes (5,272 s) on a clean clone with eight cores at
-  commit 6ef6702, against the aim of about 30 minutes: 303 passed and 0
-  failed. For its first quarter hour a full-size gate-level run and an
-  equivalence check ran beside it. The test suite and the coverage runs each
-  took most of that time, and no step was split to shorten it.
+* ``.ci/run`` took 83 minutes (5,006 s) on a clean clone with eight cores at
+  commit 3636233, against the aim of about 30 minutes: 307 passed and 0
+  failed. The coverage step set that time, and within it the frame-store
+  unit bench's build (3,894 s) and the hard build's encoder soak (2,795 s,
+  at 80,000 frames). The soak now sends 10,000 frames, and no full run was
+  made after that change. The test suite took 2,570 s. No step was split to
+  shorten the run.
 * The sequential proof of row m451 depends on how the staircase
   sequencer's record index is written. With the next record held in a
   counter of its own, which gives the same index, the prover did not decide

@@ -165,9 +165,9 @@ start once both lint builds are done, because each lint build takes about
 `JOB_SLOTS` names), so that no more simulations, builds and proofs run at once
 than the machine has cores, and the planted faults run outside the slots on
 half the cores. Each step leaves its log in `build/ci/`. On a clean clone
-with eight cores, `.ci/run` took 88 minutes at commit 6ef6702, against the
-aim of 30 (303 passed, 0 failed, with the frame-store bench's coverage build
-listed as a known failure). `make test` runs
+with eight cores, `.ci/run` took 83 minutes at commit 3636233, against the
+aim of 30 (307 passed, 0 failed). The frame-store bench's coverage build,
+listed as a known failure, passed in that run. `make test` runs
 every unit test and every top-level test in `dv/tests/tests.txt` side by side
 and ends with a line `N passed, N failed`. Single runs are `make unit-lane`
 or `make top TEST=smoke SEED=1` (add `VARIANT=hard` for the hard build).
@@ -205,9 +205,9 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Full-size synthesis at 95% of the period (1782 ps) | no failing endpoint | hard +35.2 ps netlist, +9.0 ps estimate; soft -5.5 ps at 27 endpoints (register-file commit to the ingress frame configuration, estimate +0.4 ps), a miss (commit 24e2edf) | `SYNTH_PERIOD=1782 make synth`, `SYNTH_PERIOD=1782 make synth-hard` |
 | Full-size netlists in simulation, from x, smoke, six-iteration smoke and staircase smoke | control outputs known, latency 441, 649 and 348 | met in both builds (commit 24e2edf) | `make gate`, `make gate-hard` |
 | Whole demapper at 1876 ps | no failing endpoint | soft +87.7 ps, hard +61.9 ps (commit 66e3eac); netlists pass `make gate-demap` and `make gate-demap-hard` | `make synth-demap`, `make synth-demap-hard` |
-| Tests and proofs | every run passes, every proof closes | 296 of 296 runs pass: 286 top-level runs (170 tests with their seeds) in `dv/tests/tests.txt`, 9 unit testbenches and the model cross-check; 8 of 8 proof jobs close (commit 6ef6702) | `make test`, `make formal` |
-| Line and branch coverage of `rtl/`, both builds merged | at least 90% each | 96.3% lines, 99.7% branches, 282 of 282 cover points, without the frame-store unit bench, whose coverage build runs out of memory (commit 6ef6702) | `make coverage` |
-| Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 215 rows: 205 killed, 114 of them by top-level tests alone, 8 proved equivalent, 2 waived, none survived (commit 6ef6702) | `make mutants` |
+| Tests and proofs | every run passes, every proof closes | 300 of 300 runs pass: 290 top-level runs (172 tests with their seeds) in `dv/tests/tests.txt`, 9 unit testbenches and the model cross-check; 8 of 8 proof jobs close (commit 3636233) | `make test`, `make formal` |
+| Line and branch coverage of `rtl/`, both builds merged | at least 90% each | 96.3% lines, 99.7% branches, 282 of 282 cover points, with the frame-store unit bench, whose coverage build is listed as a known failure because it can run out of memory (commit 3636233) | `make coverage` |
+| Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 215 rows: 205 killed, 114 of them by top-level tests alone, 8 proved equivalent, 2 waived, none survived (commit 3636233) | `make mutants` |
 | Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 15 cycles soft, 13 hard, with `s_axis_sym_tready` never low (commit 66e3eac) | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
 | Loss of the bit-exact demapper and decoder against floating-point max-log and SABM-SR at post-FEC BER 1e-4, 4D AWGN, 500 frames a point | at most 0.2 dB | 0.093 dB PM-8QAM, 0.074 dB ring-switched format, with the specified cut of products and energies | `make ber-dm` |
 | Cells of one demapper symbol unit | at most 30,000 | 27,018 soft, 23,453 hard at most (commit 66e3eac) | `make synth-demap`, `make synth-demap-hard` |
