@@ -40,6 +40,33 @@ localparam int ENC_LAT_S = `MGW_ENC_LAT_S;
 localparam int ENC_LAT_S = -1;
 `endif
 
+// Encode a block against its chain's previous block, or a product frame, into its output beats
+function automatic void mgw_enc_expect_beats(input bit stair, input bit chain_start,
+                                             input bit [110:0] rows[ENC_SC_ROWS],
+                                             input byte info[],
+                                             inout bit [127:0] chain[ENC_SC_ROWS],
+                                             output bit [511:0] beats[ENC_BEATS_OUT]);
+  bit  [127:0] code     [ENC_SC_ROWS];
+  byte         frame_info[INFO_BITS];
+  byte         frame_code[FRAME_BITS];
+  beats = '{default: '0};
+  if (stair) begin
+    if (chain_start) chain = '{default: '0};
+    mgw_enc_sc_block_packed(chain, rows, code);
+    chain = code;
+    for (int k = 0; k < ENC_SC_BEATS; k++)
+      beats[k] = {code[4*k+3], code[4*k+2], code[4*k+1], code[4*k]};
+    return;
+  end
+  foreach (frame_info[i]) frame_info[i] = info[i];
+  mgw_enc_model_frame(frame_info, frame_code);
+  for (int k = 0; k < ENC_BEATS_OUT; k++)
+    for (int c = 0; c < 256; c++) begin
+      beats[k][c]     = frame_code[2*k*256+c][0];
+      beats[k][256+c] = frame_code[(2*k+1)*256+c][0];
+    end
+endfunction
+
 // Framing cases seen by the reference monitor
 localparam int ENC_ERR_EARLY_TLAST = 0;
 localparam int ENC_ERR_SOF_TLAST = 1;

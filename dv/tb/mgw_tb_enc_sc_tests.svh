@@ -177,27 +177,13 @@ class mgw_enc_sweep;
 
   // Encode with the model, the rows not received being zero
   function void finish_input(mgw_enc_sweep_record record);
+    bit [511:0] beats[ENC_BEATS_OUT];
     record.complete = 1;
     in_block = 0;
+    mgw_enc_expect_beats(record.stair, record.chain_start, record.rows, record.info, chain_code,
+                         beats);
     record.expected = new[record.beats_out()];
-    if (record.stair) begin
-      bit [127:0] code[ENC_SC_ROWS];
-      if (record.chain_start) chain_code = '{default: '0};
-      mgw_enc_sc_block_packed(chain_code, record.rows, code);
-      chain_code = code;
-      foreach (record.expected[k])
-        record.expected[k] = {code[4*k+3], code[4*k+2], code[4*k+1], code[4*k]};
-    end else begin
-      byte info[INFO_BITS];
-      byte code[FRAME_BITS];
-      foreach (info[i]) info[i] = record.info[i];
-      mgw_enc_model_frame(info, code);
-      foreach (record.expected[k])
-        for (int c = 0; c < 256; c++) begin
-          record.expected[k][c]     = code[2*k*256+c][0];
-          record.expected[k][256+c] = code[(2*k+1)*256+c][0];
-        end
-    end
+    foreach (record.expected[k]) record.expected[k] = beats[k];
   endfunction
 
   function void close_for(int cycles);
@@ -1801,8 +1787,6 @@ class mgw_enc_soak;
   bit                 chain_fresh = 1;
   int                 chain_blocks = 0;
   bit [127:0]         chain_prev[128];
-  byte                product_info[INFO_BITS];
-  byte                product_code[FRAME_BITS];
   bit                 in_frame = 0;
   mgw_enc_soak_frame  current;
   mgw_enc_soak_frame  out_q[$];
@@ -1989,23 +1973,9 @@ class mgw_enc_soak;
 
   // Encode a finished frame with the model and compare the beats already seen
   function void encode(mgw_enc_soak_frame frame);
-    if (frame.stair) begin
-      bit [127:0] code[128];
-      if (frame.chain_start) chain_prev = '{default: '0};
-      mgw_enc_sc_block_packed(chain_prev, frame.rows, code);
-      chain_prev = code;
-      for (int k = 0; k < ENC_SC_BEATS; k++)
-        frame.expected[k] = {code[4*k+3], code[4*k+2], code[4*k+1], code[4*k]};
-    end else begin
-      foreach (product_info[i]) product_info[i] = frame.info[i];
-      mgw_enc_model_frame(product_info, product_code);
-      for (int k = 0; k < ENC_BEATS_OUT; k++)
-        for (int c = 0; c < 256; c++) begin
-          frame.expected[k][c]     = product_code[2*k*256+c][0];
-          frame.expected[k][256+c] = product_code[(2*k+1)*256+c][0];
-        end
-      frame.info.delete();
-    end
+    mgw_enc_expect_beats(frame.stair, frame.chain_start, frame.rows, frame.info, chain_prev,
+                         frame.expected);
+    frame.info.delete();
     frame.encoded = 1;
     foreach (frame.early_beat[i]) compare(frame, frame.early_beat[i], frame.early_data[i]);
     frame.early_beat.delete();
