@@ -33,6 +33,17 @@ module mgw_fbuf_lane #(
   localparam ST_WORD_W = `MGW_TILE * ST_W;
   localparam WORDS = `MGW_BANKS;
 
+  // Register the reset in the lane end
+  // One rst_n net cannot reach all 16 lane ends across the store within a cycle, so each takes
+  // its own copy, as the bank columns do. The lane end leaves reset a cycle after rst_n rises,
+  // while rd_valid is still held low. It also enters reset a cycle late, so a read under way may
+  // still load the data registers, which the store's eng_in_valid no longer marks valid.
+  (* keep *) reg rst_n_reg;
+
+  always @(posedge clk) begin
+    rst_n_reg <= rst_n;
+  end
+
   // Copy the read controls into the lane end
   // Synthesis must keep the copies of the 16 lane ends apart, because a merged copy puts one
   // select net back across all of them.
@@ -47,7 +58,7 @@ module mgw_fbuf_lane #(
   (* keep *) reg [`MGW_LANE_W-1:0] rotate_lane_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n_reg) begin
       in_valid_reg     <= 1'b0;
       rotate_valid_reg <= 1'b0;
     end else begin
