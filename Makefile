@@ -302,16 +302,16 @@ equiv-routed-%:
 # is also laid out whole, as the soft one's reduced size.
 # Ingress and egress are past 40,000 cells too, but have no reduced size and no sub-units that
 # cover them, so they are laid out whole.
-# The hard build adds the blocks that differ from the soft build: ingress, engine, lane and
-# frame store.
+# The hard build adds the blocks that differ from the soft build: ingress, engine, lane, frame
+# store and the demapper's output stage and slice.
 # The demapper is laid out as its input and output stages and register file, whole, and as a
-# slice of 4 symbol units with its table copy and clock gate, one of the 24 slices, in both builds.
+# slice of 4 symbol units with its table copy and clock gate, one of the 24 slices.
 # The largest blocks come first, so that they run beside all the others.
 PNR_BLOCKS  := mgw_fbuf_hard mgw_engine mgw_ingress mgw_fbuf_col mgw_fbuf_col_hard \
                mgw_dm_slice4 mgw_regs mgw_mon mgw_sched mgw_sabm mgw_bdd mgw_egress mgw_enc \
                mgw_alloc mgw_fbuf_lane mgw_fbuf_lane_hard mgw_ram_ch mgw_ram_st mgw_ingress_hard \
                mgw_sabm_hard mgw_bdd_hard mgw_engine_hard mgw_lane mgw_lane_hard mgw_dm_in \
-               mgw_dm_out mgw_dm_regs mgw_dm_slice4_hard
+               mgw_dm_out mgw_dm_out_hard mgw_dm_regs mgw_dm_slice4_hard
 PNR_JOBS    ?= 2
 PNR_CORES   ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) )))
 PNR_PERIOD  ?= 1876
@@ -431,6 +431,9 @@ PNR_FLOW_mgw_enc          := MACRO_PLACEMENT_TCL=$(abspath syn/pnr/place_macros.
 # Demapper blocks
 PNR_PARAMS_mgw_dm_in      :=
 PNR_PARAMS_mgw_dm_out     := HARD=0
+PNR_TOP_mgw_dm_out_hard   := mgw_dm_out
+PNR_PARAMS_mgw_dm_out_hard := HARD=1
+PNR_LIST_mgw_dm_out_hard  := hard.f
 PNR_PARAMS_mgw_dm_regs    := HARD=0
 PNR_TOP_mgw_dm_slice4     := mgw_dm_slice
 PNR_PARAMS_mgw_dm_slice4  := HARD=0 UNITS=4
@@ -445,6 +448,7 @@ PNR_LIST_mgw_dm_slice4_hard   := hard.f
 # register through two cells and ended 0.6 ps short at the fast corner after routing.
 PNR_FLOW_mgw_dm_in        := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' HOLD_SLACK_MARGIN=10
 PNR_FLOW_mgw_dm_out       := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
+PNR_FLOW_mgw_dm_out_hard  := $(PNR_FLOW_mgw_dm_out)
 
 # Top and file list of a block, by default the block's own name and the soft build
 pnr_top  = $(or $(PNR_TOP_$(1)),$(1))
