@@ -71,11 +71,20 @@ SYNTH_MEMORY_MAX_BITS ?= 4096
 # Clock period of make synth in ps, 533 MHz by default
 SYNTH_PERIOD ?= 1876
 
-# Synthesize and time a build: make synth (soft) or make synth-hard
+# Synthesize and time the full-size design: make synth runs the decoder top and the whole
+# demapper in both builds, one after another, and fails if any of them fails.
+SYNTH_ALL := $(addprefix synth-,$(VARIANTS)) $(addprefix synth-demap-,$(VARIANTS))
+
+synth:
+	@passed=0; failed=0; for target in $(SYNTH_ALL); do \
+	  if $(MAKE) --no-print-directory $$target; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); echo "FAIL $$target"; fi; done; \
+	  echo "synth: $$passed passed, $$failed failed"; test $$failed -eq 0
+
+# Synthesize and time one build of the decoder top: make synth-soft or make synth-hard
 # SYNTH_LIST replaces the build's file list, for example to time one unit on its own.
 # SYNTH_PERIOD reaches the constraints as CLOCK_PERIOD, as PNR_PERIOD does for the layout.
 # The run fails on a negative worst netlist slack, or on a slack report that is missing or unparsed.
-synth: synth-soft
 
 $(addprefix synth-,$(VARIANTS)): export CLOCK_PERIOD := $(SYNTH_PERIOD)
 $(addprefix synth-,$(VARIANTS)): synth-%:
@@ -488,6 +497,10 @@ $(PNR_TARGETS): pnr-%:
 	  PNR_BLOCK=$* PNR_TOP=$(call pnr_top,$*) PNR_NETLIST=$(BUILD_DIR)/$*/synth/$(call pnr_top,$*).v \
 	  PNR_CLOCK_PERIOD=$(PNR_PERIOD) PNR_MACROS='$(PNR_MACROS_$*)' $(PNR_FLOW_$*)) \
 	  || { echo "FAIL pnr-$* (log in $(BUILD_DIR)/$*/flow.log)"; exit 1; }
+	@echo "pnr $*: proof of the routed netlist against the RTL"
+	-@$(call equiv_cmd,$(BUILD_DIR)/$*/equiv-routed-$*,$(BUILD_DIR)/$*/rtl.f,$(call pnr_top,$*),\
+	  $(PNR_PARAMS_$*),MGW_SYNTH_MACROS,$(BUILD_DIR)/$*/results/asap7/$*/base/6_final.v,routed,\
+	  $(EQUIV_PHYSICAL_CELLS),$(shell git rev-parse --short $(PNR_COMMIT)))
 	@python3 scripts/pnr_report.py $(BUILD_DIR)/$*
 
 # Proofs of the bank skew, allocator order, egress queue and launch, scheduler starts,

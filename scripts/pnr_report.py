@@ -105,6 +105,20 @@ def read_design_area(path):
     raise ReportError(f"no design area in {path}")
 
 
+def read_proof(folder, record):
+    """Verdict of the routed netlist's proof, or None when there is none."""
+    path = os.path.join(folder, f"equiv-routed-{record['block']}", "result.tsv")
+    if not os.path.isfile(path):
+        return None
+    fields = read_text(path).rstrip("\n").split("\t")
+    if len(fields) != 7:
+        raise ReportError(f"unparsed proof result in {path}")
+    _, kind, _, _, verdict, seconds, commit = fields
+    if kind != "routed" or not commit or not record["rtl_commit"].startswith(commit):
+        raise ReportError(f"{path} is not the proof of this layout")
+    return verdict, seconds
+
+
 def report_block(folder):
     record = read_record(folder)
     block = record["block"]
@@ -113,6 +127,7 @@ def report_block(folder):
                           flow_file(folder, "reports", block, "5_route_drc.rpt"))
     design_area, utilization = read_design_area(
         flow_file(folder, "logs", block, "6_report.log"))
+    proof = read_proof(folder, record)
 
     # Judge the block
     faults = []
@@ -125,6 +140,10 @@ def report_block(folder):
         faults.append("unrouted nets")
     if violations:
         faults.append("DRC")
+    if proof is None:
+        faults.append("no proof")
+    elif proof[0] != "equivalent":
+        faults.append(f"proof {proof[0]}")
 
     parts = [f"{block:<16}"]
     for corner in CORNERS:
@@ -139,6 +158,7 @@ def report_block(folder):
     parts.append(f"area {design_area:.0f} um2 ({utilization:.0f}%)")
     parts.append(f"core {areas['core_area']:.0f} um2")
     parts.append(f"RTL {record['rtl_commit'][:7]}")
+    parts.append(f"proof {proof[0] if proof else 'missing'}")
     verdict = "FAIL " + ", ".join(faults) if faults else "PASS"
     print(" | ".join(parts) + " | " + verdict, flush=True)
     return not faults
