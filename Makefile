@@ -487,9 +487,9 @@ $(PNR_TARGETS): pnr-%:
 	  case "$$line" in +incdir+*) echo "+incdir+$$PWD/$${line#+incdir+}" ;; \
 	  *) if [ -f "$$line" ]; then echo "$$PWD/$$line"; fi ;; esac; \
 	  done < rtl/$(call pnr_list,$*) > ../rtl.f
-	@printf 'block %s\ntop %s\nparameters %s\nrtl_commit %s\nfile_list %s\nnetlist %s\n' \
+	@printf 'block %s\ntop %s\nparameters %s\nrtl_commit %s\nfile_list %s\nnetlist %s\nperiod %s\n' \
 	  $* $(call pnr_top,$*) '$(PNR_PARAMS_$*)' $$(git rev-parse $(PNR_COMMIT)) $(BUILD_DIR)/$*/rtl.f \
-	  $(BUILD_DIR)/$*/results/asap7/$*/base/6_final.v > $(BUILD_DIR)/$*/block.txt
+	  $(BUILD_DIR)/$*/results/asap7/$*/base/6_final.v $(PNR_PERIOD) > $(BUILD_DIR)/$*/block.txt
 	@echo "pnr $*: synthesis"
 	@$(call synth_cmd,$(BUILD_DIR)/$*/rtl.f,$(call pnr_top,$*),$(PNR_PARAMS_$*),MGW_SYNTH_MACROS,$(BUILD_DIR)/$*/synth)
 	@echo "pnr $*: layout (log in $(BUILD_DIR)/$*/flow.log)"

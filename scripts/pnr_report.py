@@ -8,6 +8,7 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
+CLOCK_PERIOD = 1876.0
 CHECKS = ("setup", "hold")
 
 SLACK_LINE = re.compile(
@@ -41,9 +42,13 @@ def read_record(folder):
     for line in read_text(os.path.join(folder, "block.txt")).splitlines():
         key, _, value = line.partition(" ")
         record[key] = value.strip()
-    for key in ("block", "top", "rtl_commit"):
+    for key in ("block", "top", "rtl_commit", "period"):
         if not record.get(key):
             raise ReportError(f"block.txt in {folder} has no {key}")
+    try:
+        record["period"] = float(record["period"])
+    except ValueError as error:
+        raise ReportError(f"block.txt in {folder} has no period in ps") from error
     return record
 
 
@@ -131,6 +136,8 @@ def report_block(folder):
 
     # Judge the block
     faults = []
+    if record["period"] > CLOCK_PERIOD:
+        faults.append(f"clock of {record['period']:g} ps")
     for corner in CORNERS:
         for check in CHECKS:
             worst, _, failing = slack[(corner, check)]
@@ -157,6 +164,7 @@ def report_block(folder):
     parts.append(f"macros {counts['macros']}")
     parts.append(f"area {design_area:.0f} um2 ({utilization:.0f}%)")
     parts.append(f"core {areas['core_area']:.0f} um2")
+    parts.append(f"clock {record['period']:g} ps")
     parts.append(f"RTL {record['rtl_commit'][:7]}")
     parts.append(f"proof {proof[0] if proof else 'missing'}")
     verdict = "FAIL " + ", ".join(faults) if faults else "PASS"
