@@ -414,16 +414,15 @@ PNR_FLOW_mgw_fbuf_lane_hard   := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7'
 # Place the 128 macros of the hard frame store in bank columns with channels between them,
 # because the networks need room beside every macro edge with pins. Size the core for 20%,
 # because at 40% global routing ran short of tracks between the die edge and the macros.
-# Bring the ingress data in at the bottom edge, below the channel stores, so that it runs up
-# the channels between the bank columns, because the earlier runs ran short of tracks between
-# the die edge and the macros where it entered.
-# Place without timing-driven passes, because with them global placement took 41 minutes.
+# Give each bank column its ingress and egress bits on the bottom edge below it, each lane end a
+# sixteenth of the top edge, and the requests the middle of the top edge, because pins left to
+# the pin placer pulled the registers of a lane end or column across the die.
 # Repair hold to 10 ps, because without the margin the routed store missed hold at the fast corner.
 PNR_FLOW_mgw_fbuf_hard    := IO_PLACER_H='M4 M6' IO_PLACER_V='M5 M7' \
                              MACRO_PLACEMENT_TCL=$(abspath syn/pnr/place_fbuf_macros.tcl) \
                              PRE_IO_PLACEMENT_TCL=$(abspath syn/pnr/place_fbuf_pins.tcl) \
                              POST_CTS_TCL=$(abspath syn/pnr/repair_hold.tcl) \
-                             CORE_UTILIZATION=20 GPL_TIMING_DRIVEN=0 HOLD_SLACK_MARGIN=10
+                             CORE_UTILIZATION=20 HOLD_SLACK_MARGIN=10
 
 # Repair egress hold to 10 ps, because its 4,096 read-data inputs ended up to 2 ps short at the
 # fast corner once the routed wires were extracted.

@@ -93,3 +93,26 @@ foreach lane [lsort -integer [dict keys $lane_pins]] {
     [llength $names] $lane $left $right]
   set_io_pin_constraint -pin_names $names -region [format "top:%.2f-%.2f" $left $right]
 }
+
+# Put the request and control pins in the middle of the top edge
+# Each of them reaches the copy registers of all 16 columns or lane ends, and from the middle of
+# an edge no copy is more than half the die away. Left to the pin placer, one write-back valid
+# sat at the right edge and missed setup to the leftmost column by 42 ps after global routing.
+set placed {}
+foreach bus {ch_wr_data eg_rd_h eng_in_ch eng_in_st eng_out_st eng_in_lane} {
+  foreach bit [bus_bits $bus] {
+    dict set placed [lindex $bit 1] 1
+  }
+}
+set names {}
+foreach port [get_ports *] {
+  set name [get_full_name $port]
+  if {$name ne "clk" && ![dict exists $placed $name]} {
+    lappend names $name
+  }
+}
+set left [expr {$core_left + 0.375 * $core_width}]
+set right [expr {$core_left + 0.625 * $core_width}]
+puts [format "Placing %d request and control pins on the top edge, %.1f to %.1f um" \
+  [llength $names] $left $right]
+set_io_pin_constraint -pin_names $names -region [format "top:%.2f-%.2f" $left $right]
