@@ -42,26 +42,12 @@ module mgw_demap #(
   localparam integer BITS = `MGW_DM_BITS;
   localparam integer OUT_W = `MGW_DM_UNIT_OUT_W(HARD);
   localparam integer SAT_W = UNITS * BITS;
-  localparam integer SHORT_SAT_W = `MGW_DM_LAST_SYMS * BITS;
-  localparam integer COUNT_W = `MGW_DM_SAT_COUNT_W;
-  localparam integer POINTS = `MGW_DM_POINTS;
-  localparam integer DIMS = `MGW_DM_DIMS;
-  localparam integer ENTRY_W = `MGW_DM_ENTRY_W;
-  localparam integer IDX_W = `MGW_DM_IDX_W;
-  localparam integer FIELD_W = ENTRY_W / DIMS;
-  localparam integer PICK_W = `MGW_DM_PICK_W;
-  localparam integer MAGS = `MGW_DM_MAGS;
-  localparam integer ENERGY_W = `MGW_DM_ENERGY_W;
-  localparam integer PART_E_W = `MGW_DM_PART_E_W;
-  localparam integer CUT = `MGW_DM_CUT;
 
   wire table_ready;
   wire group_start;
   wire group_resync;
   wire group_discard;
   wire [`MGW_DM_MAGS_W-1:0] act_mag;
-  wire [`MGW_DM_TAB_W-1:0] act_tab;
-  wire [`MGW_DM_ENERGIES_W-1:0] act_energy;
   wire [`MGW_DM_PICKS_W-1:0] act_pick;
   wire [`MGW_DM_PART_ES_W-1:0] act_part_energy;
   wire [`MGW_DM_SHIFT_W-1:0] act_shift;
@@ -80,41 +66,36 @@ module mgw_demap #(
 
   wire [UNITS*OUT_W-1:0] results;
   wire [SAT_W-1:0] sats;
-  wire take_valid;
-  wire take_last;
-
-  reg [SAT_W-1:0] sat_bits_reg;
-  reg [COUNT_W-1:0] sat_count_reg;
-  wire [COUNT_W-1:0] sat_sum;
+  wire [`MGW_DM_SAT_COUNT_W-1:0] sat_count;
 
   // Registers and table
   mgw_dm_regs #(
       .HARD(HARD)
   ) u_regs (
-      .clk          (clk),
-      .presetn      (presetn),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .irq          (irq),
-      .group_start  (group_start),
-      .group_resync (group_resync),
-      .group_discard(group_discard),
-      .sat_count    (sat_count_reg),
-      .table_ready  (table_ready),
-      .act_mag      (act_mag),
-      .act_tab      (act_tab),
-      .act_energy   (act_energy),
-      .act_shift    (act_shift),
-      .act_stair    (act_stair),
-      .dec_commit   (dec_commit)
+      .clk            (clk),
+      .presetn        (presetn),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .paddr          (paddr),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .pprot          (pprot),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .irq            (irq),
+      .group_start    (group_start),
+      .group_resync   (group_resync),
+      .group_discard  (group_discard),
+      .sat_count      (sat_count),
+      .table_ready    (table_ready),
+      .act_mag        (act_mag),
+      .act_pick       (act_pick),
+      .act_part_energy(act_part_energy),
+      .act_shift      (act_shift),
+      .act_stair      (act_stair),
+      .dec_commit     (dec_commit)
   );
 
   // Symbol input and words
@@ -140,30 +121,6 @@ module mgw_demap #(
       .flow_flush       (flow_flush),
       .flow_advance_next(flow_advance_next)
   );
-
-  // Decode the applied table into picks and cut the energies to the metric's scale
-  // Decoding once here lets all 24 table copies hold ready selects for their units.
-  genvar point;
-  genvar dim;
-  generate
-    for (point = 0; point < POINTS; point = point + 1) begin : g_pick
-      // The energy bits below the metric's scale are dropped.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [ENERGY_W-1:0] energy = act_energy[point*ENERGY_W+:ENERGY_W];
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      for (dim = 0; dim < DIMS; dim = dim + 1) begin : g_dim
-        wire [IDX_W-1:0] index = act_tab[point*ENTRY_W+FIELD_W*dim+:IDX_W];
-        wire sign = act_tab[point*ENTRY_W+FIELD_W*dim+IDX_W];
-
-        assign act_pick[(point*DIMS+dim)*PICK_W+:PICK_W] = {
-          sign, {{(MAGS - 1) {1'b0}}, 1'b1} << index
-        };
-      end
-
-      assign act_part_energy[point*PART_E_W+:PART_E_W] = energy[CUT+1+:PART_E_W];
-    end
-  endgenerate
 
   // Symbol units
   genvar slice;
@@ -200,6 +157,7 @@ module mgw_demap #(
       .word_last        (word_last),
       .word_young       (word_young),
       .results          (results),
+      .sats             (sats),
       .flow_start       (flow_start),
       .flow_flush       (flow_flush),
       .flow_advance_next(flow_advance_next),
@@ -209,36 +167,7 @@ module mgw_demap #(
       .m_axis_llr_tdata (m_axis_llr_tdata),
       .m_axis_llr_tuser (m_axis_llr_tuser),
       .m_axis_llr_tlast (m_axis_llr_tlast),
-      .take_valid       (take_valid),
-      .take_last        (take_last)
+      .sat_count        (sat_count)
   );
-
-  // Count saturated LLRs of the real symbols of each word taken
-  // Register the masked flags and the sum, to keep the 576-input count off the output path.
-  always @(posedge clk) begin
-    if (!rst_n || !take_valid) begin
-      sat_bits_reg <= {SAT_W{1'b0}};
-    end else if (take_last) begin
-      sat_bits_reg <= {{(SAT_W - SHORT_SAT_W) {1'b0}}, sats[0+:SHORT_SAT_W]};
-    end else begin
-      sat_bits_reg <= sats;
-    end
-  end
-
-  mgw_popcount #(
-      .WIDTH(SAT_W),
-      .OUT_W(COUNT_W)
-  ) u_sat_sum (
-      .in_bits  (sat_bits_reg),
-      .out_count(sat_sum)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sat_count_reg <= {COUNT_W{1'b0}};
-    end else begin
-      sat_count_reg <= sat_sum;
-    end
-  end
 
 endmodule

@@ -5,25 +5,25 @@
 module mgw_dm_out #(
     parameter HARD = 0
 ) (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    output wire                              advance,
-    input  wire                              word_valid,
-    input  wire                              word_first,
-    input  wire                              word_last,
-    input  wire                              word_young,
-    input  wire [ `MGW_DM_RES_W(HARD)-1:0]   results,
-    input  wire                              flow_start,
-    input  wire                              flow_flush,
-    output wire                              flow_advance_next,
-    input  wire                              act_stair,
-    output wire                              m_axis_llr_tvalid,
-    input  wire                              m_axis_llr_tready,
-    output wire [512*(HARD ? 1 : 6)-1:0]     m_axis_llr_tdata,
-    output wire [                   0:0]     m_axis_llr_tuser,
-    output wire                              m_axis_llr_tlast,
-    output wire                              take_valid,
-    output wire                              take_last
+    input  wire                                  clk,
+    input  wire                                  rst_n,
+    output wire                                  advance,
+    input  wire                                  word_valid,
+    input  wire                                  word_first,
+    input  wire                                  word_last,
+    input  wire                                  word_young,
+    input  wire [       `MGW_DM_RES_W(HARD)-1:0] results,
+    input  wire [`MGW_DM_UNITS*`MGW_DM_BITS-1:0] sats,
+    input  wire                                  flow_start,
+    input  wire                                  flow_flush,
+    output wire                                  flow_advance_next,
+    input  wire                                  act_stair,
+    output wire                                  m_axis_llr_tvalid,
+    input  wire                                  m_axis_llr_tready,
+    output wire [        512*(HARD ? 1 : 6)-1:0] m_axis_llr_tdata,
+    output wire [                           0:0] m_axis_llr_tuser,
+    output wire                                  m_axis_llr_tlast,
+    output wire [       `MGW_DM_SAT_COUNT_W-1:0] sat_count
 );
 
   localparam integer LAT = `MGW_DM_SYM_LAT(HARD);
@@ -35,6 +35,9 @@ module mgw_dm_out #(
   localparam integer BLOCK_IDX_W = 5;
   localparam integer LAST_BLOCK_BEAT_N = `MGW_DM_BLOCK_BEATS - 1;
   localparam [BLOCK_IDX_W-1:0] LAST_BLOCK_BEAT = LAST_BLOCK_BEAT_N[BLOCK_IDX_W-1:0];
+  localparam integer SAT_W = `MGW_DM_UNITS * `MGW_DM_BITS;
+  localparam integer SHORT_SAT_W = `MGW_DM_LAST_SYMS * `MGW_DM_BITS;
+  localparam integer COUNT_W = `MGW_DM_SAT_COUNT_W;
 
   // Keep four beats, so that advance never falls at the line rate
   localparam integer SLOTS = 32;
@@ -58,11 +61,14 @@ module mgw_dm_out #(
   reg stair_reg;
   reg tuser_reg;
   reg tlast_reg;
+  reg [SAT_W-1:0] sat_bits_reg;
+  reg [COUNT_W-1:0] sat_count_reg;
 
   wire room_full_next;
   wire room_short_next;
   wire emit;
   wire emit_young;
+  wire [COUNT_W-1:0] sat_sum;
 
   // Take the word leaving the symbol units unless a flush drops it
   wire [LAT-1:0] valid_line = {valid_tag[LAT-1:1], word_valid};
@@ -76,12 +82,12 @@ module mgw_dm_out #(
     if (advance_reg) begin
       valid_next = valid_line;
       first_next = first_line;
-      last_next = last_line;
+      last_next  = last_line;
       young_next = young_line;
     end else begin
       valid_next = valid_tag;
       first_next = first_tag;
-      last_next = last_tag;
+      last_next  = last_tag;
       young_next = young_tag;
     end
     if (flow_flush) begin
@@ -97,10 +103,9 @@ module mgw_dm_out #(
 
   assign advance = advance_reg;
   assign flow_advance_next = advance_next;
-  assign take_valid = take;
-  assign take_last = last_tag[LAT];
   assign m_axis_llr_tuser = tuser_reg;
   assign m_axis_llr_tlast = tlast_reg;
+  assign sat_count = sat_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -192,6 +197,34 @@ module mgw_dm_out #(
       tuser_reg <= beat_stair ? (beat_reg[BLOCK_IDX_W-1:0] == {BLOCK_IDX_W{1'b0}}) : frame_start;
       tlast_reg <= beat_stair ? (beat_reg[BLOCK_IDX_W-1:0] == LAST_BLOCK_BEAT) :
           (beat_reg == LAST_BEAT);
+    end
+  end
+
+  // Count saturated LLRs of the real symbols of each word taken
+  // Register the masked flags and the sum, to keep the 576-input count off the output path.
+  always @(posedge clk) begin
+    if (!rst_n || !take) begin
+      sat_bits_reg <= {SAT_W{1'b0}};
+    end else if (last_tag[LAT]) begin
+      sat_bits_reg <= {{(SAT_W - SHORT_SAT_W) {1'b0}}, sats[0+:SHORT_SAT_W]};
+    end else begin
+      sat_bits_reg <= sats;
+    end
+  end
+
+  mgw_popcount #(
+      .WIDTH(SAT_W),
+      .OUT_W(COUNT_W)
+  ) u_sat_sum (
+      .in_bits  (sat_bits_reg),
+      .out_count(sat_sum)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sat_count_reg <= {COUNT_W{1'b0}};
+    end else begin
+      sat_count_reg <= sat_sum;
     end
   end
 

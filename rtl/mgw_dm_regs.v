@@ -23,8 +23,8 @@ module mgw_dm_regs #(
     input      [`MGW_DM_SAT_COUNT_W-1:0] sat_count,
     output                               table_ready,
     output     [     `MGW_DM_MAGS_W-1:0] act_mag,
-    output     [      `MGW_DM_TAB_W-1:0] act_tab,
-    output     [ `MGW_DM_ENERGIES_W-1:0] act_energy,
+    output     [    `MGW_DM_PICKS_W-1:0] act_pick,
+    output     [  `MGW_DM_PART_ES_W-1:0] act_part_energy,
     output     [    `MGW_DM_SHIFT_W-1:0] act_shift,
     output                               act_stair,
     output                               dec_commit
@@ -53,6 +53,11 @@ module mgw_dm_regs #(
   localparam IDX_W = `MGW_DM_IDX_W;
   localparam POINTS = `MGW_DM_POINTS;
   localparam ENTRY_W = `MGW_DM_ENTRY_W;
+  localparam FIELD_W = ENTRY_W / DIMS;
+  localparam PICK_W = `MGW_DM_PICK_W;
+  localparam ENERGY_W = `MGW_DM_ENERGY_W;
+  localparam PART_E_W = `MGW_DM_PART_E_W;
+  localparam CUT = `MGW_DM_CUT;
   localparam SHIFT_W = `MGW_DM_SHIFT_W;
   localparam IRQ_W = `MGW_DM_IRQ_W;
   localparam COUNTERS = `MGW_DM_COUNTERS;
@@ -83,6 +88,7 @@ module mgw_dm_regs #(
   reg                          stair_reg;
   reg                          act_stair_reg;
   wire [POINTS*DIMS*IDX_W-1:0] act_index;
+  wire [  POINTS*ENERGY_W-1:0] act_energy;
 
   // Commit state
   reg                          pending_reg;
@@ -328,8 +334,29 @@ module mgw_dm_regs #(
       .act_energy(act_energy)
   );
 
+  // Decode the applied table into picks and cut the energies to the metric's scale
+  // Decoding once here lets all 24 table copies hold ready selects for their units.
+  generate
+    for (point = 0; point < POINTS; point = point + 1) begin : g_pick
+      // The energy bits below the metric's scale are dropped.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [ENERGY_W-1:0] energy = act_energy[point*ENERGY_W+:ENERGY_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      for (dim = 0; dim < DIMS; dim = dim + 1) begin : g_dim
+        wire [IDX_W-1:0] index = act_tab_reg[point*ENTRY_W+FIELD_W*dim+:IDX_W];
+        wire sign = act_tab_reg[point*ENTRY_W+FIELD_W*dim+IDX_W];
+
+        assign act_pick[(point*DIMS+dim)*PICK_W+:PICK_W] = {
+          sign, {{(MAGS - 1) {1'b0}}, 1'b1} << index
+        };
+      end
+
+      assign act_part_energy[point*PART_E_W+:PART_E_W] = energy[CUT+1+:PART_E_W];
+    end
+  endgenerate
+
   assign act_mag = act_mag_reg;
-  assign act_tab = act_tab_reg;
   assign act_shift = act_shift_reg;
   assign act_stair = act_stair_reg;
   assign dec_commit = dec_commit_reg;

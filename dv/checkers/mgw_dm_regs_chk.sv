@@ -20,6 +20,8 @@ module mgw_dm_regs_chk (
     input [     `MGW_DM_MAGS_W-1:0]   act_mag,
     input [      `MGW_DM_TAB_W-1:0]   act_tab,
     input [ `MGW_DM_ENERGIES_W-1:0]   act_energy,
+    input [    `MGW_DM_PICKS_W-1:0]   act_pick,
+    input [  `MGW_DM_PART_ES_W-1:0]   act_part_energy,
     input [    `MGW_DM_SHIFT_W-1:0]   act_shift,
     input                             act_stair,
     input                             dec_commit,
@@ -84,6 +86,31 @@ module mgw_dm_regs_chk (
     end
   endfunction
 
+  // One-hot picks and cut energies by a loop over every magnitude index
+  function automatic [`MGW_DM_PICKS_W-1:0] picks(input [`MGW_DM_TAB_W-1:0] tab);
+    integer point, dim, mag;
+    begin
+      picks = '0;
+      for (point = 0; point < `MGW_DM_POINTS; point++) begin
+        for (dim = 0; dim < `MGW_DM_DIMS; dim++) begin
+          for (mag = 0; mag < `MGW_DM_MAGS; mag++) begin
+            picks[9*(4*point+dim)+mag] = tab[16*point+4*dim+:3] == mag;
+          end
+          picks[9*(4*point+dim)+`MGW_DM_PICK_SIGN] = tab[16*point+4*dim+3];
+        end
+      end
+    end
+  endfunction
+
+  function automatic [`MGW_DM_PART_ES_W-1:0] cut_energies(input [`MGW_DM_ENERGIES_W-1:0] energy);
+    integer point;
+    begin
+      for (point = 0; point < `MGW_DM_POINTS; point++) begin
+        cut_energies[8*point+:8] = energy[14*point+:14] >> (`MGW_DM_CUT + 1);
+      end
+    end
+  endfunction
+
   // Table applied only at a group start
   a_table_on_apply_only :
   assert property (@(posedge clk) applied_once && !apply |=> $stable(
@@ -106,6 +133,15 @@ module mgw_dm_regs_chk (
   assert property (@(posedge clk) applied_once && $past(applied_once) && $changed(act_energy) |->
       $past($changed({act_mag, act_tab})))
   else $error("energies changed other than one edge after the applied table");
+
+  a_picks_from_table :
+  assert property (@(posedge clk) applied_once |-> act_pick == picks(act_tab))
+  else $error("picks differ from the applied table");
+
+  a_cut_energies :
+  assert property (@(posedge clk) applied_once && $past(applied_once) |->
+      act_part_energy == cut_energies(act_energy))
+  else $error("cut energies differ from the applied energies");
 
   // Pending commit and system commit
   a_commit_sets_pending :
@@ -230,8 +266,10 @@ bind mgw_dm_regs mgw_dm_regs_chk u_dm_regs_chk (
     .sat_count     (sat_count),
     .table_ready   (table_ready),
     .act_mag       (act_mag),
-    .act_tab       (act_tab),
+    .act_tab       (act_tab_reg),
     .act_energy    (act_energy),
+    .act_pick      (act_pick),
+    .act_part_energy(act_part_energy),
     .act_shift     (act_shift),
     .act_stair     (act_stair),
     .dec_commit    (dec_commit),
