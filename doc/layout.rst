@@ -531,7 +531,9 @@ The demapper is laid out as five blocks with the settings and constraints of
 the decoder's blocks. Its input stage, output stage and register file are
 laid out whole. The 96 symbol units sit in 24 slices of four, each slice with
 its own table copy and clock gate, and one slice is laid out whole in each
-build.
+build. ``mgw_demap`` itself holds only the wiring between these blocks. The
+register file decodes the applied table into the picks that the slices load,
+and the output stage counts the saturated LLRs of each word it takes.
 
 .. list-table::
    :header-rows: 1
@@ -638,7 +640,10 @@ insertion delay of the gated tree, which filled the rows with hold buffers.
 
 The register file's RTL changed in one line after commit 8d7567e, the
 table-ready rule at ``presetn`` (commit 6a07045), and has not been laid out
-since. The slice RTL of commit 8d7567e is that of commit fd31daf.
+since. The slice RTL of commit 8d7567e is that of commit fd31daf. The pick
+decode and the saturation count moved from ``mgw_demap`` into the register
+file and the output stage after the layouts above, so neither layout holds
+them yet.
 
 Not laid out
 ------------

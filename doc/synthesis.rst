@@ -502,9 +502,9 @@ A unit meets the cap for three reasons:
 * The specification cuts the five low bits of every product magnitude and
   the six low bits of every energy, so the metrics are 8 and 12 bits wide.
   The loss of the cut is given in ``ber.rst``.
-* The table is decoded once in ``mgw_demap`` into a one-hot pick per table
-  entry and dimension, which every table copy holds (2,304 bits), so a unit
-  selects a product with an AND-OR of eight terms.
+* The table is decoded once in the register file (``mgw_dm_regs``) into a
+  one-hot pick per table entry and dimension, which every table copy holds
+  (2,304 bits), so a unit selects a product with an AND-OR of eight terms.
 * Each metric is added in one stage, and the minima use plain compares.
 
 Every table-copy load enable comes from registers only, and the register

@@ -1080,10 +1080,10 @@ phase by 8 cycles to show that the phase is pinned.
 ``mgw_dm_in_chk``, ``mgw_dm_out_chk``, ``mgw_dm_regs_chk`` and
 ``mgw_dm_sym_chk`` are bound in the demapper testbench and check the
 handshakes, the hold of stage 0 and of the tags on held edges, the
-gearboxes' fill bounds, commit timing, energies, counters and interrupts,
-and the range of every LLR. ``make formal-dm_gearbox`` proves, without a
-depth bound, that both gearboxes pass every item once and in order at a
-group of 4 beats and 6 words, with the real buffer sizes, group starts,
+gearboxes' fill bounds, commit timing, energies, picks, counters and
+interrupts, and the range of every LLR. ``make formal-dm_gearbox`` proves,
+without a depth bound, that both gearboxes pass every item once and in order
+at a group of 4 beats and 6 words, with the real buffer sizes, group starts,
 flushes and backpressure.
 
 Targets
@@ -1791,6 +1791,9 @@ Misses
   ``make synth``). The hard build meets both periods (+35.2 ps at 1782 ps,
   ``SYNTH_PERIOD=1782 make synth-hard``).
 * The hard build's demapper output stage has never been laid out.
+* The demapper's register file and output stage have not been laid out since
+  they took over the pick decode and the saturation count from
+  ``mgw_demap``.
 
 Testbench and checkers
 ~~~~~~~~~~~~~~~~~~~~~~
