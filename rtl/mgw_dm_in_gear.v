@@ -91,8 +91,25 @@ module mgw_dm_in_gear #(
   wire [FILL_W-1:0] left_next = fill_next - (take_next ? need_next : {FILL_W{1'b0}});
   wire head_first_next = (index_next == {INDEX_W{1'b0}}) && (fill_next >= WORD_Q);
 
-  assign room_one_next = (left_next <= ROOM_ONE);
-  assign room_two_next = (left_next <= ROOM_TWO);
+  // Work out the room for each outcome of the beat and of advance_next
+  // Both arrive late, from the port handshake and the output stage, so the room of every outcome
+  // is found ahead and they only select it. The sums match fill_next and left_next.
+  wire [FILL_W-1:0] fill_idle = base;
+  wire [FILL_W-1:0] fill_beat = base + BEAT_Q;
+  wire take_idle = (fill_idle >= need_next);
+  wire take_beat = (fill_beat >= need_next) && !(key_next && (fill_beat < need_next + BEAT_Q));
+  wire [FILL_W-1:0] left_idle = fill_idle - (take_idle ? need_next : {FILL_W{1'b0}});
+  wire [FILL_W-1:0] left_beat = fill_beat - (take_beat ? need_next : {FILL_W{1'b0}});
+
+  wire [3:0] room_one_outcome = {
+    left_beat <= ROOM_ONE, fill_beat <= ROOM_ONE, left_idle <= ROOM_ONE, fill_idle <= ROOM_ONE
+  };
+  wire [3:0] room_two_outcome = {
+    left_beat <= ROOM_TWO, fill_beat <= ROOM_TWO, left_idle <= ROOM_TWO, fill_idle <= ROOM_TWO
+  };
+
+  assign room_one_next = room_one_outcome[{in_valid, advance_next}];
+  assign room_two_next = room_two_outcome[{in_valid, advance_next}];
   assign load_first = load && (index_reg == {INDEX_W{1'b0}});
   assign head_first = head_first_reg;
   assign word_data = word_reg;
