@@ -2,6 +2,7 @@
 """Model check against galois"""
 
 import ctypes
+import inspect
 import os
 import subprocess
 import sys
@@ -15,6 +16,15 @@ N, K, FRAME, INFO = 256, 239, 256 * 256, 239 * 239
 PATTERNS = 800
 
 failures = []
+
+
+def decode_with_counts(bch, words):
+    """Corrected codewords and corrected-bit counts (-1 on failure) from galois.
+
+    galois names the count switch return_errors from 0.5 and errors before."""
+    params = inspect.signature(bch.decode).parameters
+    switch = "return_errors" if "return_errors" in params else "errors"
+    return bch.decode(words, output="codeword", **{switch: True})
 
 
 def report(name, bad, total):
@@ -67,7 +77,7 @@ class Reference:
     def ext_decode(self, words):
         """Extended decode: ok flags and corrected 256-bit words"""
         head = galois.GF2(words[:, :255].astype(np.uint8))
-        fixed, errors = self.bch.decode(head, output="codeword", errors=True)
+        fixed, errors = decode_with_counts(self.bch, head)
         fixed = np.asarray(fixed, dtype=np.int8)
         errors = np.atleast_1d(np.asarray(errors))
         parity = words.sum(axis=1) % 2

@@ -2,6 +2,7 @@
 """Staircase model check against galois"""
 
 import ctypes
+import inspect
 import os
 import subprocess
 import sys
@@ -24,6 +25,15 @@ SLOT_OF_DECODE = {3: 0, 2: 1, 1: 2, 4: 3}
 STEP_OF_DECODE = {1: 0, 2: 2, 3: 4, 4: 5}
 
 failures = []
+
+
+def decode_with_counts(bch, words):
+    """Corrected codewords and corrected-bit counts (-1 on failure) from galois.
+
+    galois names the count switch return_errors from 0.5 and errors before."""
+    params = inspect.signature(bch.decode).parameters
+    switch = "return_errors" if "return_errors" in params else "errors"
+    return bch.decode(words, output="codeword", **{switch: True})
 
 
 def report(name, bad, total):
@@ -108,7 +118,7 @@ class Codec:
                 todo[key] = i
         if todo:
             batch = words[list(todo.values()), :255].astype(np.uint8)
-            fixed, counts = self.bch.decode(galois.GF2(batch), output="codeword", errors=True)
+            fixed, counts = decode_with_counts(self.bch, galois.GF2(batch))
             fixed = np.asarray(fixed, dtype=np.int8)
             counts = np.atleast_1d(np.asarray(counts))
             self.calls += len(batch)

@@ -2,6 +2,7 @@
 """Write the bounded-distance decoder's test vectors, with expected results from galois."""
 
 import argparse
+import inspect
 import pathlib
 
 import galois
@@ -29,6 +30,15 @@ PLAN = [
 RANDOM_WORDS = 400
 
 
+def decode_with_counts(bch, words):
+    """Corrected codewords and corrected-bit counts (-1 on failure) from galois.
+
+    galois names the count switch return_errors from 0.5 and errors before."""
+    params = inspect.signature(bch.decode).parameters
+    switch = "return_errors" if "return_errors" in params else "errors"
+    return bch.decode(words, output="codeword", **{switch: True})
+
+
 def make_code():
     bch = galois.BCH(BCH_N, BCH_K)
     field = bch.extension_field
@@ -41,7 +51,7 @@ def extended_decode(bch, words):
     """Decode the BCH part with galois, then apply the overall parity rule."""
     gf2 = galois.GF(2)
     received = words[:, :BCH_N]
-    decoded, errors = bch.decode(gf2(received), output="codeword", errors=True)
+    decoded, errors = decode_with_counts(bch, gf2(received))
     bch_flips = np.asarray(decoded, dtype=np.uint8) ^ received
     parity = words.sum(axis=1) & 1
     results = []
