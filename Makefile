@@ -325,6 +325,9 @@ PNR_JOBS    ?= 2
 PNR_CORES   ?= $(shell echo $$(( $$(nproc) / $(PNR_JOBS) )))
 PNR_PERIOD  ?= 1876
 PNR_COMMIT  ?= HEAD
+# A laid-out block keeps its final database, netlist, layout, logs and reports; the stage
+# databases before it are removed once the proof has run, unless PNR_KEEP_STAGES=1.
+PNR_KEEP_STAGES ?= 0
 PNR_CONFIG  := $(abspath syn/pnr/config.mk)
 PNR_SDC     := $(abspath syn/pnr/constraints.sdc)
 PNR_TARGETS := $(addprefix pnr-,$(PNR_BLOCKS))
@@ -500,6 +503,8 @@ $(PNR_TARGETS): pnr-%:
 	-@$(call equiv_cmd,$(BUILD_DIR)/$*/equiv-routed-$*,$(BUILD_DIR)/$*/rtl.f,$(call pnr_top,$*),\
 	  $(PNR_PARAMS_$*),MGW_SYNTH_MACROS,$(BUILD_DIR)/$*/results/asap7/$*/base/6_final.v,routed,\
 	  $(EQUIV_PHYSICAL_CELLS),$(shell git rev-parse --short $(PNR_COMMIT)))
+	@if [ "$(PNR_KEEP_STAGES)" != 1 ]; then cd $(BUILD_DIR)/$*/results/asap7/$*/base && \
+	  rm -f [1-5]_*.odb 6_1_fill.odb 6_1_merged.gds *.guide; fi
 	@python3 scripts/pnr_report.py $(BUILD_DIR)/$*
 
 # Proofs of the bank skew, allocator order, egress queue and launch, scheduler starts,
