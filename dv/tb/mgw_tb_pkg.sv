@@ -26,4 +26,5 @@ package mgw_tb_pkg;
   `include "mgw_tb_control_tests.svh"
   `include "mgw_tb_spec_tests.svh"
   `include "mgw_tb_iter6_tests.svh"
+  `include "mgw_tb_reset_tests.svh"
 endpackage

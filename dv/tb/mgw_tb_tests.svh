@@ -7,6 +7,7 @@ typedef class mgw_spec_tests;
 typedef class mgw_iter6_tests;
 typedef class mgw_stop_tests;
 typedef class mgw_enc_sc_tests;
+typedef class mgw_reset_tests;
 
 class mgw_tests;
   virtual mgw_tb_if vif;
@@ -184,6 +185,7 @@ class mgw_tests;
     mgw_iter6_tests    iter6 = new(this);
     mgw_stop_tests     stop = new(this);
     mgw_enc_sc_tests   enc_sc = new(this);
+    mgw_reset_tests    reset = new(this);
     bit                taken;
 
     datapath.run(test_name, taken);
@@ -195,6 +197,7 @@ class mgw_tests;
     if (!taken) mgw_mode_tests::dispatch(this, test_name, taken);
     if (!taken) mgw_sc_tests::dispatch(this, test_name, taken);
     if (!taken) enc_sc.dispatch(test_name, taken);
+    if (!taken) reset.run(test_name, taken);
     if (!taken) $fatal(1, "tb: unknown test %s", test_name);
   endtask
 
