@@ -440,6 +440,14 @@ Test plan
        outputs hold a beat under backpressure. Every frame out is compared
        with the models, and after the pulses both datapaths carry new
        frames with all counters checked. Both builds run it.
+   * - ``reset_read_sweep``
+     - ``rst_n`` low for 1, 2 and 3 cycles at each of the 32 offsets from
+       the cycle after beat 127 of a frame, so across its last stripe write,
+       its decode start and its first reads, with traffic on both datapaths
+       and backpressure about one round in three. The ready and valid
+       flags under and after each pulse, the order and latency of the
+       frames sent after each release, and every frame counter up to the
+       edge that sampled ``rst_n`` low are checked. Both builds run it.
    * - ``enc_loopback``, ``enc_loopback_hard``
      - Encoder output into ``s_axis_llr`` without noise and on BI-AWGN at
        4.60 dB (soft) and 5.40 dB (hard). The decoded information equals the
