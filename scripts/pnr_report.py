@@ -3,6 +3,7 @@
 
 import argparse
 import glob
+import math
 import os
 import re
 import sys
@@ -11,12 +12,14 @@ CORNERS = ("WC", "BC")
 CLOCK_PERIOD = 1876.0
 CHECKS = ("setup", "hold")
 
+NUMBER = r"\d+(?:\.\d+)?"
 SLACK_LINE = re.compile(
-    r"^slack (\S+) (setup|hold) worst (-?[\d.]+) total (-?[\d.]+) failing (\d+)$")
+    rf"^slack ({'|'.join(CORNERS)}) (setup|hold) worst (-?{NUMBER}) total (-?{NUMBER}) "
+    r"failing (\d+)$")
 COUNT_LINE = re.compile(r"^(unrouted_nets|cells|macros) (\d+)$")
-AREA_LINE = re.compile(r"^(cell_area|core_area) ([\d.]+)$")
+AREA_LINE = re.compile(rf"^(cell_area|core_area) ({NUMBER})$")
 DRC_LINE = re.compile(r"Number of violations = (\d+)")
-DESIGN_AREA_LINE = re.compile(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization")
+DESIGN_AREA_LINE = re.compile(rf"^Design area ({NUMBER}) um\^2 ({NUMBER})% utilization")
 
 
 class ReportError(Exception):
@@ -45,6 +48,8 @@ def read_record(folder):
     for key in ("block", "top", "rtl_commit", "period"):
         if not record.get(key):
             raise ReportError(f"block.txt in {folder} has no {key}")
+    if record["block"] != os.path.basename(os.path.normpath(folder)):
+        raise ReportError(f"block.txt in {folder} is for {record['block']}")
     try:
         record["period"] = float(record["period"])
     except ValueError as error:
@@ -56,24 +61,28 @@ def read_figures(path):
     slack = {}
     counts = {}
     areas = {}
+    seen = set()
     for line in read_text(path).splitlines():
         line = line.strip()
         if not line:
             continue
-        match = SLACK_LINE.match(line)
-        if match:
+        match = SLACK_LINE.match(line) or COUNT_LINE.match(line) or AREA_LINE.match(line)
+        if not match:
+            raise ReportError(f"unparsed line in {path}: {line}")
+
+        # Refuse a figure given twice, because either value could be the one meant
+        key = match.groups()[:2] if match.re is SLACK_LINE else match.group(1)
+        if key in seen:
+            raise ReportError(f"repeated line in {path}: {line}")
+        seen.add(key)
+
+        if match.re is SLACK_LINE:
             corner, check, worst, total, failing = match.groups()
             slack[(corner, check)] = (float(worst), float(total), int(failing))
-            continue
-        match = COUNT_LINE.match(line)
-        if match:
+        elif match.re is COUNT_LINE:
             counts[match.group(1)] = int(match.group(2))
-            continue
-        match = AREA_LINE.match(line)
-        if match:
+        else:
             areas[match.group(1)] = float(match.group(2))
-            continue
-        raise ReportError(f"unparsed line in {path}: {line}")
 
     # Check every section is present
     for corner in CORNERS:
@@ -118,10 +127,16 @@ def read_proof(folder, record):
     fields = read_text(path).rstrip("\n").split("\t")
     if len(fields) != 7:
         raise ReportError(f"unparsed proof result in {path}")
-    _, kind, _, _, verdict, seconds, commit = fields
-    if kind != "routed" or not commit or not record["rtl_commit"].startswith(commit):
+    label, kind, parameters, _, verdict, seconds, commit = fields
+    if (label != record["block"] or kind != "routed"
+            or parameters.split() != record.get("parameters", "").split()
+            or len(commit) < 7 or not record["rtl_commit"].startswith(commit)):
         raise ReportError(f"{path} is not the proof of this layout")
     return verdict, seconds
+
+
+def negative(value):
+    return math.copysign(1.0, value) < 0
 
 
 def report_block(folder):
@@ -136,12 +151,14 @@ def report_block(folder):
 
     # Judge the block
     faults = []
-    if record["period"] > CLOCK_PERIOD:
+    if record["period"] != CLOCK_PERIOD:
         faults.append(f"clock of {record['period']:g} ps")
     for corner in CORNERS:
         for check in CHECKS:
-            worst, _, failing = slack[(corner, check)]
-            if worst < 0 or failing:
+            worst, total, failing = slack[(corner, check)]
+
+            # A slack of -0.0 is a small negative one rounded, so its sign decides
+            if negative(worst) or negative(total) or failing:
                 faults.append(f"{check} at {corner}")
     if counts["unrouted_nets"]:
         faults.append("unrouted nets")
