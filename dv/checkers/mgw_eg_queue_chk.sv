@@ -176,11 +176,20 @@ module mgw_eg_queue_chk (
       rst_n && eg_launch |-> pending_reg && eg_launch_set == set_reg[started_reg-1'b1])
   else $error("launch of a frame other than the one read ahead");
 
+  // Count the edges in a row that sampled rst_n high, up to LEAD
+  int unsigned high_run_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) high_run_reg <= 0;
+    else if (high_run_reg < LEAD) high_run_reg <= high_run_reg + 1;
+  end
+
   // Give every record one status, two cycles later, and keep each until its last beat
+  // A one-cycle rst_n between the record and its status discards both, so every edge between
+  // them must sample rst_n high.
   a_status_follows_record :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
-      rst_n, LEAD
-  ) |-> status_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && high_run_reg >= LEAD |->
+      status_valid == $past(
       done_valid, LEAD
   ))
   else $error("status not two cycles after its record");

@@ -295,7 +295,7 @@ module mgw_enc_stair_chk (
   end
 
   a_first_block_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) load_first |=> load_columns_zero)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && load_first |=> load_columns_zero)
   else $error("first block of a chain encoded against a block that is not zero");
 
   wire stall = m_valid && !m_ready;
@@ -312,7 +312,7 @@ module mgw_enc_stair_chk (
   else $error("encoder tile row not written before its coded rows could change");
 
   a_store_write_soon :
-  assert property (@(posedge clk) disable iff (!rst_n) write_pending && !write |=> write)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && write_pending && !write |=> write)
   else $error("encoder tile row waited more than one cycle for the store");
 
   // Use tiles of the right column and block: follow the address of the macro outputs and of the
@@ -493,12 +493,13 @@ module mgw_enc_mode_chk (
 
   // Hold the input from the cycle after a mode change until the old mode's last beat is taken
   a_change_ready_low :
-  assert property (@(posedge clk) disable iff (!rst_n) take && sof && enc_stair != mode |=> !s_tready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && take && sof && enc_stair != mode |=> !s_tready)
   else $error("s_axis_enc_tready high in the cycle after a mode change");
 
   a_change_ready_back :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mode != out_mode && (old_pending == '0 || (old_pending == PENDING_W'(1) && old_sent)) |=>
+      rst_n && mode != out_mode && (old_pending == '0 || (old_pending == PENDING_W'(1) && old_sent)) |=>
       s_tready == new_ready)
   else $error("s_axis_enc_tready still held after the old mode's last beat was taken");
 

@@ -721,16 +721,18 @@ module mgw_fbuf_chk #(
   else $error("eg_drain of idle set %0d", eg_drain_set);
 
   // Ring order
+  // Each antecedent samples rst_n, because the edge that last samples it low releases it and
+  // the attempt started there is not disabled.
   a_ring_next :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_start && !fill_abort |=> fill_set == $past(
+      rst_n && fill_start && !fill_abort |=> fill_set == $past(
       fill_set
   ) + 1'b1)
   else $error("fill_start did not advance the ring from set %0d", $past(fill_set));
 
   a_ring_back :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_abort && !fill_start |=> fill_set == $past(
+      rst_n && fill_abort && !fill_start |=> fill_set == $past(
       fill_set
   ) - 1'b1)
   else $error("fill_abort did not step the ring back from set %0d", $past(fill_set));
