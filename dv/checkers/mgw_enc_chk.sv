@@ -360,7 +360,7 @@ module mgw_enc_stair_chk (
   // Keep tready high for whole blocks back to back with the output ready
   a_ready_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept && advance && !cut_beat && !(info_end && !at_last) |=> s_ready)
+      rst_n && accept && advance && !cut_beat && !(info_end && !at_last) |=> s_ready)
   else $error("encoder tready fell after a beat that neither cut nor ended its block early");
 
   a_ready_reason :
@@ -376,7 +376,7 @@ module mgw_enc_stair_chk (
   // Send each kept beat LAT_S cycles after it was accepted with the output ready
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      keep && !cut_beat && m_ready ##1 m_ready [* LAT_S-1] |=> m_valid && m_sof == $past(
+      rst_n && keep && !cut_beat && m_ready ##1 m_ready [* LAT_S-1] |=> m_valid && m_sof == $past(
       s_sof, LAT_S
   ))
   else $error("encoder block beat not on the output MGW_ENC_LAT_S cycles after it was accepted");
