@@ -92,8 +92,8 @@ module mgw_dm_in_gear #(
   wire head_first_next = (index_next == {INDEX_W{1'b0}}) && (fill_next >= WORD_Q);
 
   // Work out the room for each outcome of the beat and of advance_next
-  // Both arrive late, from the port handshake and the output stage, so the room of every outcome
-  // is found ahead and they only select it. The sums match fill_next and left_next.
+  // Both arrive late, in_valid from presetn through the table-ready flag and advance_next from
+  // m_axis_llr_tready, so the room of each outcome is found ahead and they only select it.
   wire [FILL_W-1:0] fill_idle = base;
   wire [FILL_W-1:0] fill_beat = base + BEAT_Q;
   wire take_idle = (fill_idle >= need_next);

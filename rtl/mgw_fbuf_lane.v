@@ -34,8 +34,8 @@ module mgw_fbuf_lane #(
   localparam WORDS = `MGW_BANKS;
 
   // Register the reset in the lane end
-  // One rst_n net cannot reach all 16 lane ends across the store within a cycle, so each takes
-  // its own copy, as the bank columns do. The lane end leaves reset a cycle after rst_n rises,
+  // rst_n then ends at one register in each lane end, so its tree across the store has the whole
+  // cycle, as in the bank columns. The lane end leaves reset a cycle after rst_n rises,
   // while rd_valid is still held low. It also enters reset a cycle late, so a read under way may
   // still load the data registers, which the store's eng_in_valid no longer marks valid.
   (* keep *) reg rst_n_reg;
