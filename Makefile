@@ -260,7 +260,7 @@ top-macros:
 EQUIV_BLOCKS  := mgw_regs mgw_mon mgw_sched mgw_egress mgw_ingress mgw_engine mgw_fbuf mgw_enc \
                  mgw_lane mgw_sabm mgw_bdd mgw_dm_in mgw_dm_out mgw_dm_regs mgw_dm_slice \
                  mgw_fbuf_col mgw_fbuf_lane
-EQUIV_ROUTED  ?= build/pnr
+EQUIV_ROUTED  ?= $(BUILD_DIR)
 EQUIV_COMMIT  ?= $(shell git rev-parse --short HEAD 2>/dev/null)$(if $(shell git status --porcelain rtl 2>/dev/null),+work-tree)
 EQUIV_PHYSICAL_CELLS := TAPCELL_ASAP7_75t_R FILLER_ASAP7_75t_R FILLERxp5_ASAP7_75t_R \
   $(foreach n,1 2 4 6 10,DECAPx$(n)_ASAP7_75t_R)
@@ -289,8 +289,9 @@ $(addprefix equiv-,$(EQUIV_BLOCKS)): equiv-%:
 	  MGW_SYNTH_MACROS,,synthesized,,$(EQUIV_COMMIT))
 
 # Print every result so far: block, netlist, parameters, cells, verdict, seconds, RTL commit
+# The proofs that make pnr runs stay in each block's folder.
 equiv-results:
-	@cat $(wildcard $(BUILD_DIR)/equiv-*/result.tsv) /dev/null
+	@cat $(wildcard $(BUILD_DIR)/equiv-*/result.tsv $(BUILD_DIR)/*/equiv-routed-*/result.tsv) /dev/null
 
 equiv_field = $(shell sed -n 's/^$(2) //p' $(EQUIV_ROUTED)/$(1)/block.txt)
 
