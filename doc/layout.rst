@@ -5,17 +5,19 @@ Each unit is synthesized on its own and then placed and routed by the stock
 OpenROAD flow scripts on the ASAP7 platform at 533 MHz (1876 ps). Every block
 is timed at the slow corner (WC: SS, 0.63 V, 100 C) and the fast corner (BC:
 FF, 0.77 V, 25 C) after extraction of the routed wires. A block passes when
-every net is routed, the router reports no DRC violation, and neither corner
-has a negative setup or hold slack.
+every net is routed, the router reports no DRC violation, neither corner
+has a negative setup or hold slack, and its routed netlist is proved equal
+to its RTL.
 
 Running the layout
 ------------------
 
-You run every block, two at a time, and then the report:
+You synthesize, lay out and prove every block, two at a time, and then
+report them all:
 
 .. code-block:: sh
 
-    make pnr BUILD=build/pnr
+    make pnr
 
 You can run one block with ``make pnr-<block>``, for example
 ``make pnr-mgw_sabm``. The flow needs ``FLOW_HOME`` to point at
@@ -43,6 +45,9 @@ Each block is run from scratch. The tools behind each step are listed in
    * - ``PNR_COMMIT``
      - ``HEAD``
      - Commit whose RTL is laid out
+   * - ``PNR_KEEP_STAGES``
+     - 0
+     - 1 keeps the stage databases of each block
 
 A block's folder, ``$(BUILD)/<block>/``, contains the following files.
 
@@ -52,7 +57,8 @@ A block's folder, ``$(BUILD)/<block>/``, contains the following files.
    * - File
      - Contents
    * - ``block.txt``
-     - Block, top, parameters, RTL commit, file list and netlist paths
+     - Block, top, parameters, RTL commit, file list, netlist path and clock
+       period
    * - ``rtl.f``, ``src/``
      - File list and RTL sources of the commit
    * - ``synth/``
@@ -67,16 +73,26 @@ A block's folder, ``$(BUILD)/<block>/``, contains the following files.
      - Log of every step
    * - ``flow.log``
      - Output of the whole flow
+   * - ``equiv-routed-<block>/``
+     - Proof of the routed netlist against the RTL, with its verdict in
+       ``result.tsv``
 
-``scripts/pnr_report.py`` prints one line per block with its slacks,
-unrouted nets, DRC count, cells and area, and fails on a missing report,
-section or figure. ``make pnr`` ends with it over every block of the list,
-and ``make pnr-report`` runs it alone on the blocks of the build folder, so a
-block that has no report fails either way. After a layout you prove the
-routed netlist equal to its RTL with ``make equiv-routed-<block>``
-(``verification.rst``). The largest frame-store blocks need several
-gigabytes each, so you should clear a block's folder once its figures and
-proof are read.
+After the flow, each block proves its routed netlist equal to the RTL it was
+laid out from, as ``make equiv-routed-<block>`` does (``verification.rst``).
+``scripts/pnr_report.py`` then prints one line per block with its slacks,
+unrouted nets, DRC count, cells, area, clock and proof. A block fails on a
+negative worst or total setup or hold slack at either corner (a slack of
+-0.0 included), a failing path, an unrouted net, a DRC violation, a clock
+period other than 1876 ps, or a proof that is missing, is not a proof, or
+belongs to another block, parameter set or commit. It also fails on a
+missing report, section or figure, a line it cannot parse and a figure given
+twice. ``make pnr``
+ends with the report over every block of the list, and ``make pnr-report``
+runs it alone on the blocks of the build folder, so a block that has no
+report fails either way. Once the proof has run, a block keeps its final
+database, netlist, layout, logs and reports, and the stage databases before
+them are removed, because the whole store's stages take about 15 GB. Set
+``PNR_KEEP_STAGES=1`` to keep them.
 
 Settings
 --------
@@ -119,11 +135,13 @@ Frame store
 ~~~~~~~~~~~
 
 The frame store is laid out as the blocks that it repeats. One bank column
-stands for all 16, because ``BANK`` changes only the constant of its address
-skew, and one lane end for all 16. The columns and lane ends meet only
-through registered crossings, so the paths between them are the wires from a
-register to a register. The allocator and one channel bank and one state bank
-of the RAM wrapper are laid out as well.
+stands for all 16, because ``BANK`` changes only constants (its address
+skew and which half of a staircase stripe it holds), and one lane end for
+all 16. The columns and lane ends meet only through registered crossings,
+so the paths between them are the wires from a register to a register. Each
+column and each lane end registers its own copy of ``rst_n`` for the same
+reason. The allocator and one channel bank and one state bank of the RAM
+wrapper are laid out as well.
 
 * The bank column places its macros with
   ``syn/pnr/place_fbuf_col_macros.tcl`` in a grid of one column a slice and
@@ -148,10 +166,21 @@ of the RAM wrapper are laid out as well.
   columns, rows and the core edge is of one width. The core is sized for 20%
   (1,077 um square), which gives channels of about 60 um beside the columns
   and 78 um beside the rows, because at 40% global routing ran short of
-  tracks. The ingress data (``ch_wr_data``) enters at the bottom edge
-  (``syn/pnr/place_fbuf_pins.tcl``), below the channel macros, so that it
-  runs up the channels. The block is placed without the timing-driven passes
-  of global placement, which took 41 minutes at 40%.
+  tracks.
+* The whole store's pins are placed in regions
+  (``syn/pnr/place_fbuf_pins.tcl``). Each bank column's ingress data
+  (``ch_wr_data``) and egress read data (``eg_rd_h``) enter and leave at the
+  bottom edge below its own macros, so the ingress data runs up beside its
+  channel macros. Each lane end's engine words (``eng_in_ch``,
+  ``eng_in_st``, ``eng_in_lane`` and ``eng_out_st``) take a sixteenth of the
+  top edge, as the engine's lanes would sit beside the store, and the
+  requests and other controls take the middle quarter of the top edge, where
+  no column or lane end is more than half the die away. Left to the pin
+  placer, the pins of one lane end spread over the die and pulled its
+  registers apart. In that layout 178 endpoints missed setup after global
+  routing, and the router left 80 violations. The whole store is placed
+  with the timing-driven passes of global placement, which take about
+  10 minutes.
 
 Both frame-store macro scripts stop with an error if they cannot read the
 set and store from a macro's name or if two macros would take the same place.
@@ -165,7 +194,11 @@ A unit is laid out whole where it synthesizes to at most 40,000 cells.
 Larger units are laid out at a reduced size where they have one, or as their
 sub-units. The ingress and egress have no reduced size, because the beat
 width is a fixed definition in ``mgw_defs.vh``, so both are laid out whole.
-The hard build adds the blocks that differ from the soft build.
+The hard build adds the blocks that differ from the soft build. In the
+register file, the scheduler, the egress and the demapper's register file,
+``HARD`` only ties a constant or removes logic (the build bit of the BUILD
+register, the scheduler's weight-order check) or is unused, so the soft
+layout of each stands for both builds.
 
 .. list-table::
    :header-rows: 1
@@ -224,17 +257,21 @@ The hard build adds the blocks that differ from the soft build.
    * - ``mgw_fbuf_hard``
      - ``mgw_fbuf``, HARD=1
      - Whole unit in the hard build, 128 macros, as the soft frame store's
-       reduced size
+       reduced size. It also holds the store's own request registers, which
+       are the same in both builds.
 
 Results
 -------
 
-The table gives the routed figures of each block at 533 MHz, as
-``make pnr-<block>`` measured them and ``scripts/pnr_report.py`` read them.
-Slack is in ps after extraction of the routed wires. Cells count every
-placed cell but fill and tap cells, and area is the area of those cells.
-Every block in the table passes, so its total negative slack is 0. Each
-routed netlist is proved equal to its RTL (``verification.rst``).
+The table gives the routed figures of each block at 533 MHz from one run
+of ``make pnr`` on a clean clone of commit d23a794, as
+``scripts/pnr_report.py`` read them. Slack is in ps after extraction of the
+routed wires. Cells count every placed cell but fill and tap cells, and area
+is the area of those cells. Every block passes, so its total negative slack
+is 0, and every routed netlist was proved equal to its RTL in the same run.
+The demapper's blocks are in their own table below. The RTL changed after
+commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
+``mgw_dm_in_gear.v``), and no block was laid out again after that.
 
 .. list-table::
    :header-rows: 1
@@ -261,7 +298,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 2,888
      - 313
      - 63%
-     - bdf4255
+     - d23a794
      - ``make pnr-mgw_regs``
    * - ``mgw_mon``
      - +682.3
@@ -273,7 +310,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 11,646
      - 1,575
      - 45%
-     - bdf4255
+     - d23a794
      - ``make pnr-mgw_mon``
    * - ``mgw_bdd``
      - +646.0
@@ -285,7 +322,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 4,049
      - 485
      - 44%
-     - 91bf478
+     - d23a794
      - ``make pnr-mgw_bdd``
    * - ``mgw_enc``
      - +295.7
@@ -297,7 +334,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 71,533
      - 22,482
      - 42%
-     - 24e2edf
+     - d23a794
      - ``make pnr-mgw_enc``
    * - ``mgw_alloc``
      - +945.9
@@ -309,7 +346,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 94
      - 11
      - 56%
-     - 4632b37
+     - d23a794
      - ``make pnr-mgw_alloc``
    * - ``mgw_fbuf_col``
      - +904.8
@@ -321,7 +358,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 20,626
      - 40,391
      - 41%
-     - bdf4255
+     - d23a794
      - ``make pnr-mgw_fbuf_col``
    * - ``mgw_ram_ch``
      - +1058.5
@@ -333,7 +370,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 5,159
      - 6,719
      - 43%
-     - 9e0adfc
+     - d23a794
      - ``make pnr-mgw_ram_ch``
    * - ``mgw_ram_st``
      - +1066.4
@@ -345,7 +382,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 2,591
      - 3,368
      - 43%
-     - 9e0adfc
+     - d23a794
      - ``make pnr-mgw_ram_st``
    * - ``mgw_bdd_hard``
      - +646.7
@@ -357,7 +394,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 2,355
      - 299
      - 45%
-     - 91bf478
+     - d23a794
      - ``make pnr-mgw_bdd_hard``
    * - ``mgw_egress``
      - +392.5
@@ -369,7 +406,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 157,623
      - 33,028
      - 44%
-     - bdf4255
+     - d23a794
      - ``make pnr-mgw_egress``
    * - ``mgw_engine``
      - +274.2
@@ -381,7 +418,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 198,052
      - 25,559
      - 44%
-     - bdf4255
+     - d23a794
      - ``make pnr-mgw_engine``
    * - ``mgw_engine_hard``
      - +303.8
@@ -393,7 +430,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 67,031
      - 9,968
      - 44%
-     - bdf4255
+     - d23a794
      - ``make pnr-mgw_engine_hard``
    * - ``mgw_fbuf_col_hard``
      - +1023.8
@@ -405,32 +442,44 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 7,895
      - 13,715
      - 21%
-     - d850be6
+     - d23a794
      - ``make pnr-mgw_fbuf_col_hard``
    * - ``mgw_fbuf_lane``
-     - +980.0
-     - +13.7
-     - +1150.2
-     - +2.5
+     - +1011.2
+     - +7.5
+     - +1162.2
+     - +2.6
      - 0
      - 0
-     - 25,236
-     - 3,072
-     - 49%
-     - bdf4255
+     - 24,616
+     - 3,028
+     - 48%
+     - d23a794
      - ``make pnr-mgw_fbuf_lane``
    * - ``mgw_fbuf_lane_hard``
-     - +1021.9
-     - +11.7
-     - +1168.9
-     - +1.1
+     - +1025.4
+     - +10.8
+     - +1171.3
+     - +1.4
      - 0
      - 0
-     - 8,929
-     - 1,112
+     - 8,927
+     - 1,111
      - 48%
-     - bdf4255
+     - d23a794
      - ``make pnr-mgw_fbuf_lane_hard``
+   * - ``mgw_fbuf_hard``
+     - +204.8
+     - +28.2
+     - +625.5
+     - +12.0
+     - 0
+     - 0
+     - 379,359
+     - 247,533
+     - 22%
+     - d23a794
+     - ``make pnr-mgw_fbuf_hard``
    * - ``mgw_ingress``
      - +341.6
      - +24.3
@@ -441,7 +490,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 166,852
      - 20,529
      - 46%
-     - 0d680c2
+     - d23a794
      - ``make pnr-mgw_ingress``
    * - ``mgw_ingress_hard``
      - +398.5
@@ -453,7 +502,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 25,896
      - 3,436
      - 47%
-     - 0d680c2
+     - d23a794
      - ``make pnr-mgw_ingress_hard``
    * - ``mgw_lane``
      - +312.6
@@ -465,7 +514,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 47,784
      - 6,278
      - 43%
-     - bdf4255
+     - d23a794
      - ``make pnr-mgw_lane``
    * - ``mgw_lane_hard``
      - +305.5
@@ -477,7 +526,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 16,351
      - 2,442
      - 44%
-     - bdf4255
+     - d23a794
      - ``make pnr-mgw_lane_hard``
    * - ``mgw_sabm``
      - +321.1
@@ -489,7 +538,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 44,327
      - 5,877
      - 44%
-     - bdf4255
+     - d23a794
      - ``make pnr-mgw_sabm``
    * - ``mgw_sabm_hard``
      - +317.1
@@ -501,7 +550,7 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 14,862
      - 2,224
      - 45%
-     - bdf4255
+     - d23a794
      - ``make pnr-mgw_sabm_hard``
    * - ``mgw_sched``
      - +93.7
@@ -513,26 +562,22 @@ routed netlist is proved equal to its RTL (``verification.rst``).
      - 10,447
      - 1,458
      - 44%
-     - 6ef6702
+     - d23a794
      - ``make pnr-mgw_sched``
 
 The rows of the bank columns give the core area, which holds the macros.
 The fast-corner hold slack is the closest figure of most blocks, because each
-input port has a minimum delay of 0. The RTL of every block in the table is
-unchanged since the commit that laid it out. The 4-lane engine was laid
-out at a commit whose egress was older, and the bank
-columns and lane ends at commits whose other units were older, which their
-layouts do not contain.
+input port has a minimum delay of 0.
 
 Demapper
 --------
 
-The demapper is laid out as five blocks with the settings and constraints of
-the decoder's blocks. Its input stage, output stage and register file are
-laid out whole. The 96 symbol units sit in 24 slices of four, each slice with
-its own table copy and clock gate, and one slice is laid out whole in each
-build. ``mgw_demap`` itself holds only the wiring between these blocks. The
-register file decodes the applied table into the picks that the slices load,
+The demapper is laid out as six blocks with the settings and constraints of
+the decoder's blocks. Its input stage and register file are laid out whole,
+and its output stage whole in each build. The 96 symbol units sit in 24
+slices of four, each slice with its own table copy and clock gate, and one
+slice is laid out whole in each build. ``mgw_demap`` itself holds only the
+wiring between these blocks. The register file decodes the applied table into the picks that the slices load,
 and the output stage counts the saturated LLRs of each word it takes.
 
 .. list-table::
@@ -547,6 +592,9 @@ and the output stage counts the saturated LLRs of each word it takes.
    * - ``mgw_dm_out``
      - ``mgw_dm_out``, HARD=0
      - Whole unit
+   * - ``mgw_dm_out_hard``
+     - ``mgw_dm_out``, HARD=1
+     - Whole unit, hard build
    * - ``mgw_dm_regs``
      - ``mgw_dm_regs``, HARD=0
      - Whole unit
@@ -578,40 +626,52 @@ insertion delay of the gated tree, which filled the rows with hold buffers.
      - RTL commit
      - Make target
    * - ``mgw_dm_in``
-     - +648.9
-     - +26.4
-     - +698.2
-     - +11.4
+     - +657.8
+     - +13.2
+     - +701.4
+     - +5.9
      - 0
      - 0
-     - 113,719
-     - 15,998
-     - 47%
-     - cc6a851
+     - 114,218
+     - 15,978
+     - 46%
+     - d23a794
      - ``make pnr-mgw_dm_in``
    * - ``mgw_dm_out``
-     - +279.1
-     - +29.4
-     - +515.1
-     - +18.2
+     - +133.2
+     - +30.8
+     - +451.2
+     - +18.4
      - 0
      - 0
-     - 141,780
-     - 17,677
-     - 44%
-     - bdf4255
-     - ``make pnr-mgw_dm_out``
-   * - ``mgw_dm_regs``
-     - +127.6
-     - +45.5
-     - +445.9
-     - +14.1
-     - 0
-     - 0
-     - 36,414
-     - 4,771
+     - 134,100
+     - 17,239
      - 45%
-     - 12e2c4a
+     - d23a794
+     - ``make pnr-mgw_dm_out``
+   * - ``mgw_dm_out_hard``
+     - +255.8
+     - +14.8
+     - +508.0
+     - +2.9
+     - 0
+     - 0
+     - 20,293
+     - 2,718
+     - 45%
+     - d23a794
+     - ``make pnr-mgw_dm_out_hard``
+   * - ``mgw_dm_regs``
+     - +124.4
+     - +38.3
+     - +442.3
+     - +12.6
+     - 0
+     - 0
+     - 36,627
+     - 4,698
+     - 46%
+     - d23a794
      - ``make pnr-mgw_dm_regs``
    * - ``mgw_dm_slice4``
      - +258.9
@@ -623,7 +683,7 @@ insertion delay of the gated tree, which filled the rows with hold buffers.
      - 136,372
      - 18,226
      - 43%
-     - 8d7567e
+     - d23a794
      - ``make pnr-mgw_dm_slice4``
    * - ``mgw_dm_slice4_hard``
      - +256.4
@@ -635,15 +695,8 @@ insertion delay of the gated tree, which filled the rows with hold buffers.
      - 119,382
      - 16,076
      - 43%
-     - 8d7567e
+     - d23a794
      - ``make pnr-mgw_dm_slice4_hard``
-
-The register file's RTL changed in one line after commit 8d7567e, the
-table-ready rule at ``presetn`` (commit 6a07045), and has not been laid out
-since. The slice RTL of commit 8d7567e is that of commit fd31daf. The pick
-decode and the saturation count moved from ``mgw_demap`` into the register
-file and the output stage after the layouts above, so neither layout holds
-them yet.
 
 Not laid out
 ------------
@@ -653,9 +706,10 @@ known:
 
 * The soft frame store as a whole. Its 16 bank columns and 16 lane ends are
   laid out one of each, and the wiring between them runs from register to
-  register.
-* The full-size top level of either build.
-* The hard build's demapper output stage.
-
-The blocks whose RTL changed after their last layout are listed in the
-known issues of ``verification.rst``.
+  register. Its own request registers are laid out in the hard build's whole
+  store.
+* The full-size top level of either build: ``mgw_top``, ``mgw_rx`` and the
+  wiring between the units. Apart from wiring, the two tops hold the APB read
+  select of the two register files and the OR of their interrupts in
+  ``mgw_rx``, and three OR gates of event inputs in ``mgw_top``, about 45
+  cells.

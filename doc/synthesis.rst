@@ -16,13 +16,19 @@ You run synthesis from the repository root:
 
 .. code-block:: sh
 
-   make synth        # soft build, mgw_top with HARD=0
+   make synth        # all four runs below, one after the other
+   make synth-soft   # soft build, mgw_top with HARD=0
    make synth-hard   # hard build, mgw_top with HARD=1
 
-Both targets need the ASAP7 platform of OpenROAD-flow-scripts. It is found
-through ``FLOW_HOME``, or you can give its folder as ``PLATFORM_DIR``. The
-run prints its progress and leaves its results in ``build/synth-soft/`` or
-``build/synth-hard/``, which are not under version control. The tools behind
+``make synth`` also synthesizes the whole demapper in both builds
+(``make synth-demap`` and ``make synth-demap-hard``, see Demapper below). It
+runs every one of the four even when one fails, and ends with a line such as
+``synth: 4 passed, 0 failed``. Every target needs the ASAP7 platform of
+OpenROAD-flow-scripts. It is found through ``FLOW_HOME``, or you can give its
+folder as ``PLATFORM_DIR``. Each run prints its progress and leaves its
+results in ``build/synth-soft/``, ``build/synth-hard/``,
+``build/synth-demap-soft/`` or ``build/synth-demap-hard/``, which are not
+under version control. The tools behind
 each step are listed in ``tools/README.rst``.
 
 .. list-table::
@@ -90,7 +96,8 @@ The following variables change a run.
      - Fewest loads of a register listed in ``fanout.txt``
    * - ``SYNTH_LIST``, ``SYNTH_TOP``
      - ``rtl/<build>.f``, ``mgw_top``
-     - Another file list or top module, for example to time one unit
+     - Another file list or top module of ``make synth-soft`` or
+       ``make synth-hard``, for example to time one unit
 
 The cells are the RVT libraries of the platform's slow corner with the
 platform's own don't-use list (the ``x1p`` and ``xp`` sizes, scan flip-flops
@@ -103,12 +110,12 @@ the period, 1782 ps, where the port budgets become 534.6 ps:
 
 .. code-block:: sh
 
-   make synth SYNTH_PERIOD=1782 SYNTH_PATHS=5000
+   make synth-soft SYNTH_PERIOD=1782 SYNTH_PATHS=5000
    make synth-hard SYNTH_PERIOD=1782 SYNTH_PATHS=3000
 
-A run of the soft build takes about 2 minutes on two threads and 4 GB of
-memory, and one of the hard build about 1 minute and 1.7 GB. Both vary with
-the load of the machine.
+A run of the soft build takes about 3 minutes on six threads and 4.2 GB of
+memory, and one of the hard build about 1 minute and 2 GB, as the runs of the
+table below gave. Both vary with the load of the machine.
 
 Constraints
 -----------
@@ -147,21 +154,23 @@ target reads the worst slack from ``slack.txt`` and prints it with the total
 negative slack and the number of failing endpoints. It fails on a negative
 worst slack, and also when the file is missing, lacks a figure, holds a line
 it cannot parse, or gives figures that contradict each other. A failed run
-prints a line such as the soft build's at 1782 ps::
+prints a line such as the soft build's at 1782 ps on the RTL of commit
+24e2edf::
 
    FAIL synth-soft (worst netlist slack -5.4600 ps, 27 failing endpoints)
 
 The netlist and the other reports are still written, so you can read the
 failing paths in ``violators.txt`` and ``paths.txt``. The rule holds at both
-periods, so the soft build fails at 1782 ps until the miss below is fixed.
+periods.
 
 Results
 -------
 
 Both builds are synthesized in full at both periods on the RTL of commit
-24e2edf. The runs at 1782 ps used ``SYNTH_PATHS`` of 5000 (soft) and 3000
-(hard), so that every unit appears in ``paths.txt``. The run times are those
-that the synthesis log gives.
+d23a794, the runs at 1876 ps by ``make synth`` and those at 1782 ps one by
+one with ``SYNTH_PATHS`` of 5000 (soft) and 3000 (hard), so that every unit
+appears in ``paths.txt``. The run times are those that the synthesis log
+gives. The runs at 1782 ps had two threads and the others six.
 
 .. list-table::
    :header-rows: 1
@@ -173,67 +182,61 @@ that the synthesis log gives.
      - Soft, 1782 ps
      - Hard, 1782 ps
    * - Commit
-     - 24e2edf
-     - 24e2edf
-     - 24e2edf
-     - 24e2edf
+     - d23a794
+     - d23a794
+     - d23a794
+     - d23a794
    * - Cells
-     - 1,504,963
-     - 650,522
-     - 1,500,393
-     - 649,812
+     - 1,507,924
+     - 649,627
+     - 1,500,274
+     - 649,830
    * - Registers
-     - 319,954
-     - 173,187
-     - 319,954
-     - 173,187
+     - 319,970
+     - 173,203
+     - 319,970
+     - 173,203
    * - Worst slack, estimate (ps)
-     - +3.5
-     - +5.9
-     - +0.4
-     - +9.0
+     - +1.6
+     - +11.8
+     - +2.3
+     - +1.8
    * - Worst slack, netlist (ps)
-     - +14.7
-     - +36.7
-     - -5.5
-     - +35.2
+     - +33.7
+     - +83.0
+     - +29.0
+     - +72.6
    * - Failing endpoints, netlist
      - 0
      - 0
-     - 27
+     - 0
      - 0
    * - Run time
-     - 89 s
-     - 79 s
-     - 93 s
-     - 50 s
+     - 169 s
+     - 71 s
+     - 261 s
+     - 126 s
    * - Make target
-     - ``make synth``
+     - ``make synth-soft``
      - ``make synth-hard``
-     - ``make synth SYNTH_PERIOD=1782 SYNTH_PATHS=5000``
+     - ``make synth-soft SYNTH_PERIOD=1782 SYNTH_PATHS=5000``
      - ``make synth-hard SYNTH_PERIOD=1782 SYNTH_PATHS=3000``
 
-Both builds meet 1876 ps. The worst netlist path of the soft build runs
-from ``s_axis_llr_tlast`` to the ingress age counter (``u_ingress.age_reg``),
-and that of the hard build from ``paddr`` to ``prdata`` through the register
-file's read select. The estimate's worst path is the same in every run, from
-an egress row's buffer select (``g_row[n].select_reg``) to its row-check
-flags (``stripe_flags_reg[n]``) through the select of the row's 256
-multiplexers.
+Both builds meet both periods. The worst netlist path of the soft build at
+1876 ps runs from the register file's pending commit (``u_regs.pending_reg``)
+to the ingress frame configuration (``u_ingress.frame_cfg_reg``) through its
+load enable. The other three worst netlist paths run from ``paddr`` to
+``prdata`` through the register file's read select. The estimate's worst
+path is the same in every run, from an egress row's buffer select
+(``g_row[n].select_reg``) to its row-check flags (``stripe_flags_reg[n]``)
+through the select of the row's 256 multiplexers.
 
-The hard build meets 1782 ps. Its worst netlist path runs from
-``m_axis_enc_tready`` through the staircase encoder's pipeline advance and
-the load enable of its column registers (``u_enc.u_stair.load_columns_reg``)
-to those registers. The staircase encoder drives the enables and addresses
-of its store macros from registers alone (see "Lane and encoder" below), so
-no input port reaches those macro pins.
-
-The soft build misses 1782 ps by -5.5 ps at 27 endpoints, all of them bits of
-the ingress frame configuration (``u_ingress.frame_cfg_reg``). The path runs
-from the register file's pending commit (``u_regs.pending_reg``) through the
-configuration load enable, which synthesis leaves as unbuffered nets of 86,
-73 and 43 loads, and the estimate meets it. The miss is listed in the known
-issues of ``verification.rst``.
+The soft build missed 1782 ps by -5.5 ps at 27 bits of the ingress frame
+configuration on the RTL of commit 24e2edf, on the path from the pending
+commit that is now its worst at 1876 ps. The RTL of that path has not
+changed since. Synthesis leaves the configuration's load enable as
+unbuffered nets of many loads, so the netlist slack of this path moves by
+tens of picoseconds from run to run.
 
 Timing structure
 ----------------
@@ -252,7 +255,7 @@ registers its own copy of every request and of ``rst_n``, so that no control
 net crosses the die and reaches a RAM in the same cycle. The copies are
 marked ``(* keep *)``, because merged copies would put one net back across
 all 16 columns. Each lane end likewise registers its own copy of the read
-controls and takes the write-back stripe from ``eng_out_tag_early``, one
+controls and of ``rst_n``, and takes the write-back stripe from ``eng_out_tag_early``, one
 cycle ahead of ``eng_out_tag``, into a register of its own.
 
 The rotation into codeword order happens at the user end of each crossing.
@@ -346,8 +349,8 @@ loads puts one net across a large part of the die, so it is copied beside its
 loads, or its loads are taken away where they only saved power. You should
 check the file after any change to a control path.
 
-The registers over 1,000 loads in the runs at 1876 ps (``make synth`` and
-``make synth-hard`` at commit 24e2edf) are listed below. Each drives loads
+The registers over 1,000 loads in the runs at 1876 ps (``make synth-soft``
+and ``make synth-hard`` at commit d23a794) are listed below. Each drives loads
 inside one block that is laid out on its own and meets timing there
 (``layout.rst``), so none of the nets crosses the die.
 
@@ -362,33 +365,33 @@ inside one block that is laid out on its own and meets timing there
      - 3,072 to 4,608 (1,024 to 1,536)
      - One level of the read rotators of the lane end's 16 words
    * - ``in_valid_reg`` and ``rotate_valid_reg`` of each lane end
-     - 1,571 to 3,073 (1,025 to 1,040)
+     - 1,573 to 3,073 (1,025 to 1,040)
      - Load enables of the lane end's crossing and output registers
    * - ``wb_amount_reg`` of each lane end, 3 bits
-     - 1,024 to 1,536 (under 1,000)
+     - 1,019 to 1,536 (under 1,000)
      - One level of the write-back rotator
    * - ``out_lane_reg`` of each lane end, weight and threshold bits
      - 1,261 to 1,536 (under 1,000)
      - The lane's scaled reliabilities and marks of 256 positions
    * - ``data_valid_reg`` of each bank column
-     - 1,554 to 1,574 (under 1,000)
+     - 1,551 to 1,578 (under 1,000)
      - Load enable of the column's output registers
    * - ``u_mon.u_counters.snap_take_reg``
-     - 1,181 (1,176)
+     - 1,176 (1,176)
      - Load enables of all counter snapshots
    * - ``u_egress.u_stair.phase_reg[1]``
-     - 6,154 (6,157)
+     - 6,154 (6,134)
      - Rotation amount of the 8 tile-row rotators and the read row of the
        staircase block copy
    * - ``u_egress.u_stair.block_reg[0]``
-     - 4,127 (4,131)
+     - 4,130 (4,136)
      - Half select of the 8 rows read from the frame store (2,048 bits)
    * - ``u_enc.u_stair.u_store.column_reg``, 2 bits
-     - 6,142 to 6,145 (6,144 to 6,145)
+     - 6,144 to 6,145 (6,144)
      - Rotation of the 8 tiles read from the encoder store into tile-row
        order
    * - ``u_enc.u_stair.write_row_reg``, 3 bits
-     - 4,099 to 6,144 (4,100 to 6,130)
+     - 4,100 to 6,142 (4,099 to 6,145)
      - Tile cut of the written row for each of the 8 banks
    * - ``u_enc.out_mode_reg``
      - 1,040 (1,040)
@@ -439,7 +442,7 @@ Demapper
 --------
 
 The demapper ``mgw_demap`` is synthesized on its own, with the libraries,
-constraints and period of the decoder:
+constraints and period of the decoder, and ``make synth`` runs both builds:
 
 .. code-block:: sh
 
@@ -472,7 +475,8 @@ of paths across them. The target fails when a symbol unit has more than
 30,000 cells or when any endpoint of the netlist has a negative slack.
 
 The 96 symbol units sit in 24 slices of four, each slice with its own table
-copy. The table gives the runs at 1876 ps on the RTL of commit 66e3eac.
+copy. The table gives the runs at 1876 ps of ``make synth`` on the RTL of
+commit d23a794.
 
 .. list-table::
    :header-rows: 1
@@ -482,16 +486,16 @@ copy. The table gives the runs at 1876 ps on the RTL of commit 66e3eac.
      - ``make synth-demap``
      - ``make synth-demap-hard``
    * - Cells
-     - 3,047,584
-     - 2,601,130
+     - 3,046,222
+     - 2,602,042
    * - Registers
-     - 305,463
-     - 243,718
+     - 305,468
+     - 243,723
    * - Cells of one symbol unit (cap 30,000)
      - 27,018
-     - 23,395 to 23,453
+     - 23,394 to 23,463
    * - Worst slack, netlist (ps)
-     - +87.7
+     - +89.3
      - +61.9
    * - Failing endpoints
      - 0
@@ -512,6 +516,16 @@ file squares the magnitudes as a commit is applied, so that the energy stage
 only selects and adds. The symbol input is registered in a slice of its own
 before the input gearbox, so that no input port reaches the placement of a
 beat. The slice adds one cycle to the frame latency (``LAT_DM``).
+
+The input gearbox's registered ready depends on the room its buffer will
+have, which in turn depends on whether a beat enters the buffer (late
+through the table-ready flag, from ``presetn``) and whether the word pipeline
+advances (late from ``m_axis_llr_tready``). The gearbox computes the room for
+each of the four outcomes ahead and selects one with those two signals, so
+that neither reaches the ready register through the room arithmetic. Before this
+split, ``make synth-demap`` missed by -50.1 ps from ``m_axis_llr_tready`` and
+``make synth-demap-hard`` by -126.1 ps from ``presetn``, both at the ready
+register (commit 6b6f3f4).
 
 Gate level of the demapper
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -539,7 +553,7 @@ models and no delays. Each runs two benches.
   no resynchronisation, no discarded group and the model's count of saturated
   LLRs.
 
-Both builds pass both benches on the netlists of commit 66e3eac
+Both builds pass both benches on the netlists of commit d23a794
 (``make gate-demap``, ``make gate-demap-hard``).
 
 ``make gate-demap-rtl-soft`` and ``make gate-demap-rtl-hard`` run the group

@@ -1736,7 +1736,7 @@ and the macro model. Each runs four tests.
   test (``sc_smoke``) on the netlist, in the same way.
 
 Both builds pass all four on the netlists of the table in ``synthesis.rst``
-(``make gate`` and ``make gate-hard`` at commit 24e2edf): the control outputs
+(``make gate`` and ``make gate-hard`` at commit d23a794): the control outputs
 are known from the first edge, ``smoke`` and ``hard_smoke`` give a latency of
 441 cycles, ``mode6_smoke`` 649 and ``sc_smoke`` 348.
 
@@ -1750,10 +1750,10 @@ result. The check fails as it should on a planted fault (one NAND2 of the
 ``mgw_regs`` netlist changed to an AND2 was reported on ``prdata[0]``).
 
 Every routed netlist whose figures ``layout.rst`` gives is proved equal to the
-RTL of its commit by ``make equiv-routed-<block>``. The proof counts the
-cells of the routed netlist as the layout table does, except for
-``mgw_fbuf_col``, whose proof counts 20,851 cells, and ``mgw_enc``, whose
-proof counts its 8 macros as well (71,541).
+RTL of its commit within ``make pnr`` (``make pnr-<block>`` proves its own,
+and ``make equiv-routed-<block>`` proves one again). The proof counts the
+cells of the routed netlist as the layout table does, and the RAM macros as
+well (for example 20,650 in ``mgw_fbuf_col`` with its 24 macros).
 
 The register file of the demapper was proved only once its energy selection
 and sums sat in a module of their own (``mgw_dm_energy``) and its squares were
@@ -1777,31 +1777,9 @@ Misses
 * The soft frame store as a whole and the full-size top level of either build
   are not laid out. The frame store is laid out as one bank column and one
   lane end of each build, whose copies meet only through registered
-  crossings.
-* The hard build's whole frame store (``make pnr-mgw_fbuf_hard``) does not
-  pass. A run on the RTL of commit 11f1a6d met setup at both corners but
-  missed hold at the fast corner by -7.8 ps at 37 endpoints, from the input
-  ports ``eng_out_st`` through the lane ends' write-back rotation. The run on
-  the staircase RTL (commit d850be6) with a hold repair margin of 10 ps
-  meets hold at both corners (+40.0 ps slow, +3.9 ps fast) and setup at the
-  fast corner (+396.1 ps), routes every net with no DRC violation, and is
-  proved equal to its RTL, but misses setup at the slow corner by -154.9 ps
-  at 10 endpoints (total -779.8 ps). Every failing path runs from ``rst_n``
-  across the 1.1 mm core to a lane end's ``in_valid_reg``: the bank columns
-  register their own copy of ``rst_n``, and the lane ends do not. A copy
-  registered in each lane end is the likely fix, which was not made.
-* The soft build misses the margin run at 95% of the period
-  (``SYNTH_PERIOD=1782 make synth``, commit 24e2edf) by -5.5 ps at 27
-  endpoints. Every one is a bit of the ingress frame configuration, loaded
-  from the register file's pending commit through unbuffered enable nets of
-  86, 73 and 43 loads (``synthesis.rst``). The estimate meets it, with
-  +0.4 ps on its worst path, and the soft build meets 1876 ps (+14.7 ps,
-  ``make synth``). The hard build meets both periods (+35.2 ps at 1782 ps,
-  ``SYNTH_PERIOD=1782 make synth-hard``).
-* The hard build's demapper output stage has never been laid out.
-* The demapper's register file and output stage have not been laid out since
-  they took over the pick decode and the saturation count from
-  ``mgw_demap``.
+  crossings. Every block of ``layout.rst`` passes in the one run of
+  ``make pnr`` at commit d23a794. No block was laid out again after the
+  RTL comments of ``mgw_fbuf_lane.v`` and ``mgw_dm_in_gear.v`` changed.
 
 Testbench and checkers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1865,6 +1843,31 @@ Testbench and checkers
   ``wire`` declarations with a value, ``end else if`` lines or port
   connections, so the frame store's set hits, the scheduler's due look-ahead
   and the top's wiring have aimed rows instead (m411 to m420, m430 to m440).
+* The demapper input gearbox finds the room of each outcome of the beat and
+  of ``advance_next`` with its own copies of the take rule and the count
+  left, and selects one. Its old and new forms were proved equal once, but
+  no checker or proof ties ``room_one_next`` and ``room_two_next`` to
+  ``left_next`` now, and the gearbox proof connects ``room_one_next`` only.
+  Faults planted by hand in copies of the file (the key-word hold left out
+  of the beat outcome's take, and ``<`` for ``<=`` in the beat outcome's
+  compares of either room) passed ``dm_full_rate``, ``dm_backpressure``,
+  ``dm_line_rate`` and ``dm_line_rate_gaps``. Whether the states that tell
+  them apart are reachable was not settled. A ready that rises one cycle
+  late when the buffer empties with no beat (``left_idle`` taken as
+  ``fill_idle``) also passes every demapper test, because the specification
+  bounds ``s_axis_sym_tready`` from above only and the throughput tests
+  still meet their figures. With ``advance_next`` unknown, the room is
+  unknown in simulation, where the earlier form gave 1.
+* The saturation count's move into the demapper output stage was proved
+  equal to the old output stage with the old count in the hard build. One
+  proof of the soft build gave no answer in 28 minutes. The routed output
+  stage of each build is proved equal to its own RTL.
+* Bound checkers that start an attempt on the edge that samples ``rst_n``
+  low must sample ``rst_n`` themselves, because a one-cycle pulse is
+  released on that edge and ``disable iff`` does not see it. The checkers
+  were searched for properties with ``|=>`` or ``$past`` and those found
+  were mended, but a property written another way could still raise a
+  false alarm at such an edge.
 * The harnesses of ``eg_queue``, ``sched``, ``enc_col`` and ``enc_frame`` name
   internal registers of their units for the induction, so a rewrite of those
   units must update them. The gearbox proof runs at a group of 4 beats and 6
@@ -1925,8 +1928,10 @@ Design and flow
   within the full run above. A later edit of that logic may need
   another proof method for the row.
 
-* Each bank column registers its own copy of ``rst_n``, so the frame store
-  takes no request in the first cycle after ``rst_n`` rises. No unit makes
+* Each bank column and each lane end registers its own copy of ``rst_n``,
+  so the frame store takes no request in the first cycle after ``rst_n``
+  rises. A lane end also enters reset a cycle late, so a read under way may
+  still load its data registers, which the store no longer marks valid. No unit makes
   one then, because every request follows a filled frame, and
   ``mgw_fbuf_chk`` asserts it (``a_idle_after_reset``). A unit that could
   request at once after reset would lose its request. A request made in the
@@ -1946,15 +1951,15 @@ Design and flow
   start and copy, 8 in the egress store and one being sent) is reasoned, not
   proved.
 * Hold slack is thin in some blocks after layout, because every input port
-  has a minimum delay of 0. At the fast corner the lane end has +2.5 ps
-  (+1.1 ps in the hard build) and ``mgw_sabm_hard`` +1.6 ps.
+  has a minimum delay of 0. At the fast corner the lane end has +2.6 ps
+  (+1.4 ps in the hard build) and ``mgw_sabm_hard`` +1.6 ps.
 * The scheduler presents ``rd_req_valid`` and ``rd_req_tag`` from its start
   decision and stop flag in the edge cycle, not from a register of their own,
   as ``rd_next`` did before, and they go straight to the 16 bank columns'
   copy registers. Registering them would move the start decision to three
   cycles before the slot start, which needs the fill completion and the
   egress drain a further cycle ahead. The scheduler's layout meets with
-  +126.3 ps, but the wire to the bank columns is timed only in a layout of the
+  +93.7 ps, but the wire to the bank columns is timed only in a layout of the
   whole store.
 * The block layouts of the bank column and the lane end do not time the
   central tag pipeline or the crossing wires between them. Only the hard

@@ -174,14 +174,18 @@ or `make top TEST=smoke SEED=1` (add `VARIANT=hard` for the hard build).
 `make coverage` runs the whole suite again in Verilator for line, branch and
 cover-point coverage. `make ber` measures the decoder against floating-point
 SABM-SR, and `make ber-dm` the demapper and decoder against floating-point
-max-log demapping and SABM-SR on a 4D channel. `make synth-demap` and
-`make synth-demap-hard` synthesize the whole demapper, and `make gate-demap`
-runs its netlist. Outside continuous integration, `make synth` and `make synth-hard`
-synthesize the full-size design (`SYNTH_PERIOD` sets the period), `make pnr`
-lays out each block,
-`make equiv-routed-<block>` proves a routed netlist equal to its RTL, and
-`make gate` and `make gate-hard` run the synthesized netlists. The tools
-behind each step are listed in [tools/README.rst](tools/README.rst).
+max-log demapping and SABM-SR on a 4D channel.
+
+Outside continuous integration, `make synth` synthesizes the full-size
+decoder and the whole demapper in both builds, one after the other
+(`make synth-soft`, `make synth-hard`, `make synth-demap` and
+`make synth-demap-hard` run one each, and `SYNTH_PERIOD` sets the period).
+`make pnr` synthesizes and lays out every block of
+[doc/layout.rst](doc/layout.rst), proves each routed netlist equal to its
+RTL, and fails on any block that misses timing, routing, DRC or the proof.
+`make gate`, `make gate-hard`, `make gate-demap` and `make gate-demap-hard`
+run the synthesized netlists. The tools behind each step are listed in
+[tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -199,29 +203,39 @@ behind each step are listed in [tools/README.rst](tools/README.rst).
 | Staircase mode: loss against floating-point SABM-SR on the same schedule at post-FEC BER 1e-4, BI-AWGN, 2,000 blocks a point | at most 0.2 dB | 0.014 dB (4.412 against 4.398 dB); the product code crosses at 4.430 dB, staircase iBDD at 5.029 dB | `make ber BER_ARGS="--staircase"` |
 | Staircase encoder, back-to-back blocks, output ready | `s_axis_enc_tready` never low | never low after the mode's first block, 3 cycles for every beat | `make top TEST=enc_sc_throughput SEED=2101` |
 | Encoder, 64 back-to-back frames, output ready | one frame every 128 cycles | 8,192 cycles, input not ready 8 cycles a frame, latency 3 cycles for every beat | `make top TEST=enc_throughput SEED=503` |
-| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in the 27 blocks of [doc/layout.rst](doc/layout.rst); the 19 blocks that the staircase mode changed were laid out again on its RTL, among them the egress and the encoder with their block stores, the frame store's bank column (WC setup +904.8 ps) and lane end (+980.0 ps) of each build, the ingress, lane and 4-lane engine of both builds, the scheduler (commit 6ef6702) again on its mended RTL, and the encoder again with its store driven from registers (commit 24e2edf, WC setup +295.7 ps, BC hold +7.6 ps); closest figure +1.1 ps of hold at the fast corner (`mgw_fbuf_lane_hard`) | `make pnr-<block>` |
-| Routed netlists | equal to their RTL | every block above proved equivalent | `make equiv-routed-<block>` |
-| Full-size synthesis at 533 MHz (1876 ps) | no failing endpoint | soft +14.7 ps netlist, +3.5 ps estimate; hard +36.7 ps, +5.9 ps (commit 24e2edf) | `make synth`, `make synth-hard` |
-| Full-size synthesis at 95% of the period (1782 ps) | no failing endpoint | hard +35.2 ps netlist, +9.0 ps estimate; soft -5.5 ps at 27 endpoints (register-file commit to the ingress frame configuration, estimate +0.4 ps), a miss (commit 24e2edf) | `SYNTH_PERIOD=1782 make synth`, `SYNTH_PERIOD=1782 make synth-hard` |
-| Full-size netlists in simulation, from x, smoke, six-iteration smoke and staircase smoke | control outputs known, latency 441, 649 and 348 | met in both builds (commit 24e2edf) | `make gate`, `make gate-hard` |
-| Whole demapper at 1876 ps | no failing endpoint | soft +87.7 ps, hard +61.9 ps (commit 66e3eac); netlists pass `make gate-demap` and `make gate-demap-hard` | `make synth-demap`, `make synth-demap-hard` |
+| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in all 29 blocks of [doc/layout.rst](doc/layout.rst) in one run on a clean clone (commit d23a794), among them the hard build's whole frame store (WC setup +204.8 ps, BC hold +12.0 ps); closest figures +93.7 ps of setup at the slow corner (`mgw_sched`) and +1.4 ps of hold at the fast corner (`mgw_fbuf_lane_hard`) | `make pnr` (`make pnr-<block>`) |
+| Routed netlists | equal to their RTL | all 29 proved equivalent in the same run (commit d23a794) | `make pnr` (`make equiv-routed-<block>`) |
+| Full-size synthesis at 533 MHz (1876 ps) | no failing endpoint | soft +33.7 ps netlist, +1.6 ps estimate; hard +83.0 ps, +11.8 ps (commit d23a794) | `make synth` (`make synth-soft`, `make synth-hard`) |
+| Full-size synthesis at 95% of the period (1782 ps) | no failing endpoint | soft +29.0 ps netlist, +2.3 ps estimate; hard +72.6 ps, +1.8 ps (commit d23a794) | `make synth-soft SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
+| Full-size netlists in simulation, from x, smoke, six-iteration smoke and staircase smoke | control outputs known, latency 441, 649 and 348 | met in both builds (commit d23a794) | `make gate`, `make gate-hard` |
+| Whole demapper at 1876 ps | no failing endpoint | soft +89.3 ps, hard +61.9 ps (commit d23a794); netlists pass `make gate-demap` and `make gate-demap-hard` | `make synth` (`make synth-demap`, `make synth-demap-hard`) |
 | Tests and proofs | every run passes, every proof closes | 300 of 300 runs pass: 290 top-level runs (172 tests with their seeds) in `dv/tests/tests.txt`, 9 unit testbenches and the model cross-check; 8 of 8 proof jobs close (commit 3636233) | `make test`, `make formal` |
 | Line and branch coverage of `rtl/`, both builds merged | at least 90% each | 96.3% lines, 99.7% branches, 282 of 282 cover points, with the frame-store unit bench, whose coverage build is listed as a known failure because it can run out of memory (commit 3636233) | `make coverage` |
 | Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 215 rows: 205 killed, 114 of them by top-level tests alone, 8 proved equivalent, 2 waived, none survived (commit 3636233) | `make mutants` |
-| Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 15 cycles soft, 13 hard, with `s_axis_sym_tready` never low (commit 66e3eac) | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
+| Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 15 cycles soft, 13 hard, with `s_axis_sym_tready` never low (commit 2f2659e) | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
 | Loss of the bit-exact demapper and decoder against floating-point max-log and SABM-SR at post-FEC BER 1e-4, 4D AWGN, 500 frames a point | at most 0.2 dB | 0.093 dB PM-8QAM, 0.074 dB ring-switched format, with the specified cut of products and energies | `make ber-dm` |
-| Cells of one demapper symbol unit | at most 30,000 | 27,018 soft, 23,453 hard at most (commit 66e3eac) | `make synth-demap`, `make synth-demap-hard` |
+| Cells of one demapper symbol unit | at most 30,000 | 27,018 soft, 23,463 hard at most (commit d23a794) | `make synth-demap`, `make synth-demap-hard` |
 
 Synthesis is described in [doc/synthesis.rst](doc/synthesis.rst) and layout
 in [doc/layout.rst](doc/layout.rst), with every laid-out block, its size,
-slacks and area. Layout takes each block from one `syn/pnr/config.mk` and SDC.
-The frame store is laid out as one bank column and one lane end of each
-build, whose 16 copies meet only through registered crossings, and as one
-channel bank and one state bank. The hard build's whole store routes and
-meets hold at both corners, but misses setup at the slow corner by 154.9 ps
-on the paths from `rst_n` to the lane ends (`make pnr-mgw_fbuf_hard`). The
-soft frame store
-as a whole and the full top level are not laid out. The
-blocks whose RTL changed after their last layout, and every other check that
-is not met or not run, are listed in the known issues of
+slacks and area. Layout takes each block from one `syn/pnr/config.mk` and SDC,
+at the requirements' clock, corners and budgets. The full-size design is too
+large to lay out whole, so every unit is laid out on its own, at a reduced
+size where it has one, or as the sub-units that it repeats:
+
+- The 16-lane engine as a 4-lane engine, and as one lane and each of its
+  halves (`mgw_sabm`, `mgw_bdd`), in each build.
+- The frame store as one bank column and one lane end of each build, whose
+  16 copies meet only through registered crossings, the allocator, and one
+  channel bank and one state bank of the RAM wrapper. The hard build's store
+  is also laid out whole, with its 128 macros and the wires between columns
+  and lane ends.
+- The ingress and egress whole (the ingress in each build), and the
+  scheduler, register file, monitor and encoder whole.
+- The demapper as its input stage, register file and output stage (in each
+  build) whole, and one slice of four symbol units in each build, one of its
+  24 slices.
+
+The soft frame store as a whole and the full-size tops (`mgw_top`, `mgw_rx`)
+are not laid out. What is not met or not run is listed in the known issues of
 [doc/verification.rst](doc/verification.rst).
