@@ -1913,9 +1913,11 @@ Testbench and checkers
 Design and flow
 ~~~~~~~~~~~~~~~
 
-* ``.ci/run`` took 83 minutes (5,006 s) on a clean clone with eight cores at
-  commit 3636233, against the aim of about 30 minutes: 307 passed and 0
-  failed. The coverage step set that time, and within it the frame-store
+* ``.ci/run`` took 154 minutes (9,213 s) on a clean clone with eight cores at
+  commit 913231c, 309 passed and 0 failed, over the limit of 120 minutes and
+  against the aim of about 30. The coverage step set that time, and the test
+  suite took 4,688 s. The run before it, at commit 3636233, took 83 minutes
+  (5,006 s) with 307 passed and 0 failed. The coverage step set that time, and within it the frame-store
   unit bench's build (3,894 s) and the hard build's encoder soak (2,795 s,
   at 80,000 frames). The soak now sends 10,000 frames, and no full run was
   made after that change. The test suite took 2,570 s. No step was split to

@@ -165,8 +165,9 @@ start once both lint builds are done, because each lint build takes about
 `JOB_SLOTS` names), so that no more simulations, builds and proofs run at once
 than the machine has cores, and the planted faults run outside the slots on
 half the cores. Each step leaves its log in `build/ci/`. On a clean clone
-with eight cores, `.ci/run` took 83 minutes at commit 3636233, against the
-aim of 30 (307 passed, 0 failed). The frame-store bench's coverage build,
+with eight cores, `.ci/run` took 154 minutes at commit 913231c (309 passed,
+0 failed), against the aim of 30 and over the limit of 120, because the
+coverage step alone took 9,213 s. The frame-store bench's coverage build,
 listed as a known failure, passed in that run. `make test` runs
 every unit test and every top-level test in `dv/tests/tests.txt` side by side
 and ends with a line `N passed, N failed`. Single runs are `make unit-lane`
