@@ -210,7 +210,7 @@ run the synthesized netlists. The tools behind each step are listed in
 | Full-size synthesis at 95% of the period (1782 ps) | no failing endpoint | soft +29.0 ps netlist, +2.3 ps estimate; hard +72.6 ps, +1.8 ps (commit d23a794) | `make synth-soft SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
 | Full-size netlists in simulation, from x, smoke, six-iteration smoke and staircase smoke | control outputs known, latency 441, 649 and 348 | met in both builds (commit d23a794) | `make gate`, `make gate-hard` |
 | Whole demapper at 1876 ps | no failing endpoint | soft +89.3 ps, hard +61.9 ps (commit d23a794); netlists pass `make gate-demap` and `make gate-demap-hard` | `make synth` (`make synth-demap`, `make synth-demap-hard`) |
-| Tests and proofs | every run passes, every proof closes | 300 of 300 runs pass: 290 top-level runs (172 tests with their seeds) in `dv/tests/tests.txt`, 9 unit testbenches and the model cross-check; 8 of 8 proof jobs close (commit 3636233) | `make test`, `make formal` |
+| Tests and proofs | every run passes, every proof closes | 302 of 302 runs pass: 292 top-level runs (173 tests with their seeds) in `dv/tests/tests.txt`, 9 unit testbenches and the model cross-check; the proof jobs of `make formal` close (commit 913231c, `.ci/run`) | `make test`, `make formal` |
 | Line and branch coverage of `rtl/`, both builds merged | at least 90% each | 96.3% lines, 99.7% branches, 282 of 282 cover points, with the frame-store unit bench, whose coverage build is listed as a known failure because it can run out of memory (commit 3636233) | `make coverage` |
 | Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 215 rows: 205 killed, 114 of them by top-level tests alone, 8 proved equivalent, 2 waived, none survived (commit 3636233) | `make mutants` |
 | Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 15 cycles soft, 13 hard, with `s_axis_sym_tready` never low (commit 2f2659e) | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
