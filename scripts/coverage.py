@@ -203,6 +203,22 @@ def build_unit(unit, out, build, log):
     return build_binary(arguments, f"tb_{unit}", folder, build, log, UNIT_OPTIMIZE)
 
 
+def memory_kib(field):
+    with open("/proc/meminfo") as meminfo:
+        for line in meminfo:
+            if line.startswith(field + ":"):
+                return int(line.split()[1])
+    raise RuntimeError(f"no {field} in /proc/meminfo")
+
+
+# Free memory that a slot needs, as the other steps' slot script asks for it
+SLOT_KIB = int(os.environ.get("JOB_SLOT_GB", "3")) << 20
+
+
+def memory_room(slots):
+    return memory_kib("MemAvailable") >= min(slots * SLOT_KIB, memory_kib("MemTotal") // 2)
+
+
 class Slots:
     """Job slots that the other steps of a run share (a folder named by JOB_SLOTS), if any."""
 
@@ -227,6 +243,14 @@ class Slots:
             if len(handles) >= least:
                 break
             time.sleep(poll)
+
+        # Give back the slots that free memory cannot feed, and wait for memory for the least
+        # A job started on a machine short of memory slows every other job by paging.
+        while handles and not memory_room(len(handles)):
+            if len(handles) > least:
+                handles.pop().close()
+            else:
+                time.sleep(poll)
         return handles
 
 

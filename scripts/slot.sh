@@ -32,4 +32,13 @@ while [ "$held" -lt "$count" ]; do
   done
   [ "$held" -ge "$count" ] || sleep "${JOB_SLOTS_POLL:-1}"
 done
+
+# Wait for free memory too, JOB_SLOT_GB a slot
+# A job started on a machine short of memory slows every other job by paging, far past its limit.
+need=$((count * ${JOB_SLOT_GB:-3} * 1048576))
+total=$(awk '/^MemTotal:/ { print $2 }' /proc/meminfo)
+[ "$need" -le $((total / 2)) ] || need=$((total / 2))
+while [ "$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo)" -lt "$need" ]; do
+  sleep "${JOB_SLOTS_POLL:-1}"
+done
 "$@"
