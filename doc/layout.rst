@@ -164,9 +164,9 @@ wrapper are laid out as well.
   and the state macros in the upper half. The columns are placed in pairs,
   back to back with the pins facing outward, and every channel between
   columns, rows and the core edge is of one width. The core is sized for 20%
-  (1,077 um square), which gives channels of about 60 um beside the columns
-  and 78 um beside the rows, because at 40% global routing ran short of
-  tracks.
+  (a die of 1,069 um square), which gives channels of about 58 um beside the
+  columns and 77 um beside the rows, because at 40% global routing ran short
+  of tracks.
 * The whole store's pins are placed in regions
   (``syn/pnr/place_fbuf_pins.tcl``). Each bank column's ingress data
   (``ch_wr_data``) and egress read data (``eg_rd_h``) enter and leave at the
@@ -179,8 +179,8 @@ wrapper are laid out as well.
   placer, the pins of one lane end spread over the die and pulled its
   registers apart. In that layout 178 endpoints missed setup after global
   routing, and the router left 80 violations. The whole store is placed
-  with the timing-driven passes of global placement, which take about
-  10 minutes.
+  with the timing-driven passes of global placement, which took about
+  3 minutes on four cores.
 
 Both frame-store macro scripts stop with an error if they cannot read the
 set and store from a macro's name or if two macros would take the same place.
@@ -263,15 +263,16 @@ layout of each stands for both builds.
 Results
 -------
 
-The table gives the routed figures of each block at 533 MHz from one run
-of ``make pnr`` on a clean clone of commit d23a794, as
-``scripts/pnr_report.py`` read them. Slack is in ps after extraction of the
+The table gives the routed figures of each block at 533 MHz from the run
+of plain ``make synth`` and then plain ``make pnr`` on a clean clone of
+commit ad435bb, as ``scripts/pnr_report.py`` read them. Slack is in ps after extraction of the
 routed wires. Cells count every placed cell but fill and tap cells, and area
 is the area of those cells. Every block passes, so its total negative slack
 is 0, and every routed netlist was proved equal to its RTL in the same run.
-The demapper's blocks are in their own table below. The RTL changed after
-commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
-``mgw_dm_in_gear.v``), and no block was laid out again after that.
+The demapper's blocks are in their own table below. An earlier run at
+commit d23a794, whose RTL differs only in two comments (``mgw_fbuf_lane.v``
+and ``mgw_dm_in_gear.v``), gave the same figures. The RTL has not changed
+since commit ad435bb.
 
 .. list-table::
    :header-rows: 1
@@ -298,7 +299,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 2,888
      - 313
      - 63%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_regs``
    * - ``mgw_mon``
      - +682.3
@@ -310,7 +311,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 11,646
      - 1,575
      - 45%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_mon``
    * - ``mgw_bdd``
      - +646.0
@@ -322,7 +323,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 4,049
      - 485
      - 44%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_bdd``
    * - ``mgw_enc``
      - +295.7
@@ -334,7 +335,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 71,533
      - 22,482
      - 42%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_enc``
    * - ``mgw_alloc``
      - +945.9
@@ -346,7 +347,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 94
      - 11
      - 56%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_alloc``
    * - ``mgw_fbuf_col``
      - +904.8
@@ -358,7 +359,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 20,626
      - 40,391
      - 41%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_fbuf_col``
    * - ``mgw_ram_ch``
      - +1058.5
@@ -370,7 +371,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 5,159
      - 6,719
      - 43%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_ram_ch``
    * - ``mgw_ram_st``
      - +1066.4
@@ -382,7 +383,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 2,591
      - 3,368
      - 43%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_ram_st``
    * - ``mgw_bdd_hard``
      - +646.7
@@ -394,7 +395,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 2,355
      - 299
      - 45%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_bdd_hard``
    * - ``mgw_egress``
      - +392.5
@@ -406,7 +407,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 157,623
      - 33,028
      - 44%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_egress``
    * - ``mgw_engine``
      - +274.2
@@ -418,7 +419,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 198,052
      - 25,559
      - 44%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_engine``
    * - ``mgw_engine_hard``
      - +303.8
@@ -430,7 +431,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 67,031
      - 9,968
      - 44%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_engine_hard``
    * - ``mgw_fbuf_col_hard``
      - +1023.8
@@ -442,7 +443,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 7,895
      - 13,715
      - 21%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_fbuf_col_hard``
    * - ``mgw_fbuf_lane``
      - +1011.2
@@ -454,7 +455,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 24,616
      - 3,028
      - 48%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_fbuf_lane``
    * - ``mgw_fbuf_lane_hard``
      - +1025.4
@@ -466,7 +467,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 8,927
      - 1,111
      - 48%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_fbuf_lane_hard``
    * - ``mgw_fbuf_hard``
      - +204.8
@@ -478,7 +479,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 379,359
      - 247,533
      - 22%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_fbuf_hard``
    * - ``mgw_ingress``
      - +341.6
@@ -490,7 +491,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 166,852
      - 20,529
      - 46%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_ingress``
    * - ``mgw_ingress_hard``
      - +398.5
@@ -502,7 +503,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 25,896
      - 3,436
      - 47%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_ingress_hard``
    * - ``mgw_lane``
      - +312.6
@@ -514,7 +515,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 47,784
      - 6,278
      - 43%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_lane``
    * - ``mgw_lane_hard``
      - +305.5
@@ -526,7 +527,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 16,351
      - 2,442
      - 44%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_lane_hard``
    * - ``mgw_sabm``
      - +321.1
@@ -538,7 +539,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 44,327
      - 5,877
      - 44%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_sabm``
    * - ``mgw_sabm_hard``
      - +317.1
@@ -550,7 +551,7 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 14,862
      - 2,224
      - 45%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_sabm_hard``
    * - ``mgw_sched``
      - +93.7
@@ -562,10 +563,10 @@ commit d23a794 only in two comments (``mgw_fbuf_lane.v`` and
      - 10,447
      - 1,458
      - 44%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_sched``
 
-The rows of the bank columns give the core area, which holds the macros.
+The area of a block with macros includes its macros.
 The fast-corner hold slack is the closest figure of most blocks, because each
 input port has a minimum delay of 0.
 
@@ -635,7 +636,7 @@ insertion delay of the gated tree, which filled the rows with hold buffers.
      - 114,218
      - 15,978
      - 46%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_dm_in``
    * - ``mgw_dm_out``
      - +133.2
@@ -647,7 +648,7 @@ insertion delay of the gated tree, which filled the rows with hold buffers.
      - 134,100
      - 17,239
      - 45%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_dm_out``
    * - ``mgw_dm_out_hard``
      - +255.8
@@ -659,7 +660,7 @@ insertion delay of the gated tree, which filled the rows with hold buffers.
      - 20,293
      - 2,718
      - 45%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_dm_out_hard``
    * - ``mgw_dm_regs``
      - +124.4
@@ -671,7 +672,7 @@ insertion delay of the gated tree, which filled the rows with hold buffers.
      - 36,627
      - 4,698
      - 46%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_dm_regs``
    * - ``mgw_dm_slice4``
      - +258.9
@@ -683,7 +684,7 @@ insertion delay of the gated tree, which filled the rows with hold buffers.
      - 136,372
      - 18,226
      - 43%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_dm_slice4``
    * - ``mgw_dm_slice4_hard``
      - +256.4
@@ -695,7 +696,7 @@ insertion delay of the gated tree, which filled the rows with hold buffers.
      - 119,382
      - 16,076
      - 43%
-     - d23a794
+     - ad435bb
      - ``make pnr-mgw_dm_slice4_hard``
 
 Not laid out

@@ -113,9 +113,9 @@ the period, 1782 ps, where the port budgets become 534.6 ps:
    make synth-soft SYNTH_PERIOD=1782 SYNTH_PATHS=5000
    make synth-hard SYNTH_PERIOD=1782 SYNTH_PATHS=3000
 
-A run of the soft build takes about 3 minutes on six threads and 4.2 GB of
-memory, and one of the hard build about 1 minute and 2 GB, as the runs of the
-table below gave. Both vary with the load of the machine.
+A run of the soft build takes 1 to 3 minutes on six threads and 4.2 GB of
+memory, and one of the hard build under a minute to about a minute and 2 GB,
+as the runs of the table below gave. Both vary with the load of the machine.
 
 Constraints
 -----------
@@ -170,7 +170,11 @@ Both builds are synthesized in full at both periods on the RTL of commit
 d23a794, the runs at 1876 ps by ``make synth`` and those at 1782 ps one by
 one with ``SYNTH_PATHS`` of 5000 (soft) and 3000 (hard), so that every unit
 appears in ``paths.txt``. The run times are those that the synthesis log
-gives. The runs at 1782 ps had two threads and the others six.
+gives. The runs at 1782 ps had two threads and the others six. Plain
+``make synth`` was run again on a clean clone of commit ad435bb, whose RTL
+differs from that of d23a794 only in two comments, and gave the same cells,
+registers and slacks at 1876 ps in 64 s (soft) and 29 s (hard) on an idle
+machine. The runs at 1782 ps were not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -476,7 +480,8 @@ of paths across them. The target fails when a symbol unit has more than
 
 The 96 symbol units sit in 24 slices of four, each slice with its own table
 copy. The table gives the runs at 1876 ps of ``make synth`` on the RTL of
-commit d23a794.
+commit d23a794. The run on a clean clone of commit ad435bb gave the same
+figures.
 
 .. list-table::
    :header-rows: 1

@@ -1777,9 +1777,9 @@ Misses
 * The soft frame store as a whole and the full-size top level of either build
   are not laid out. The frame store is laid out as one bank column and one
   lane end of each build, whose copies meet only through registered
-  crossings. Every block of ``layout.rst`` passes in the one run of
-  ``make pnr`` at commit d23a794. No block was laid out again after the
-  RTL comments of ``mgw_fbuf_lane.v`` and ``mgw_dm_in_gear.v`` changed.
+  crossings. Every block of ``layout.rst`` passes in the run of plain
+  ``make synth`` and then plain ``make pnr`` on a clean clone of commit
+  ad435bb, and in the earlier run at commit d23a794.
 
 Testbench and checkers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1990,9 +1990,6 @@ Design and flow
   Synthesis lint warns that the clock-gated stage registers of the lane, the
   frame store and the demapper's slices (``advance_reg`` in
   ``mgw_dm_out.v``) are enabled by registers of the same edge.
-* The 24 slice clock-gate latches are listed among the violators of
-  ``make synth-demap`` with a slack of exactly 0 ps from ``rst_n``, which the
-  target does not count as failing.
 * The demapper's applied table and energies have no reset, because
   ``presetn`` must not change them for a group in flight. They are unknown
   until the first commit, and the table-valid flag discards every group

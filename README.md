@@ -204,12 +204,12 @@ run the synthesized netlists. The tools behind each step are listed in
 | Staircase mode: loss against floating-point SABM-SR on the same schedule at post-FEC BER 1e-4, BI-AWGN, 2,000 blocks a point | at most 0.2 dB | 0.014 dB (4.412 against 4.398 dB); the product code crosses at 4.430 dB, staircase iBDD at 5.029 dB | `make ber BER_ARGS="--staircase"` |
 | Staircase encoder, back-to-back blocks, output ready | `s_axis_enc_tready` never low | never low after the mode's first block, 3 cycles for every beat | `make top TEST=enc_sc_throughput SEED=2101` |
 | Encoder, 64 back-to-back frames, output ready | one frame every 128 cycles | 8,192 cycles, input not ready 8 cycles a frame, latency 3 cycles for every beat | `make top TEST=enc_throughput SEED=503` |
-| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in all 29 blocks of [doc/layout.rst](doc/layout.rst) in one run on a clean clone (commit d23a794), among them the hard build's whole frame store (WC setup +204.8 ps, BC hold +12.0 ps); closest figures +93.7 ps of setup at the slow corner (`mgw_sched`) and +1.4 ps of hold at the fast corner (`mgw_fbuf_lane_hard`) | `make pnr` (`make pnr-<block>`) |
-| Routed netlists | equal to their RTL | all 29 proved equivalent in the same run (commit d23a794) | `make pnr` (`make equiv-routed-<block>`) |
-| Full-size synthesis at 533 MHz (1876 ps) | no failing endpoint | soft +33.7 ps netlist, +1.6 ps estimate; hard +83.0 ps, +11.8 ps (commit d23a794) | `make synth` (`make synth-soft`, `make synth-hard`) |
+| Layout at 533 MHz, slow and fast corners, each laid-out block | no negative setup or hold slack, every net routed, no DRC violation | met in all 29 blocks of [doc/layout.rst](doc/layout.rst) by plain `make synth` and then plain `make pnr` on a clean clone (commit ad435bb, and with the same figures at d23a794), among them the hard build's whole frame store (WC setup +204.8 ps, BC hold +12.0 ps); closest figures +93.7 ps of setup at the slow corner (`mgw_sched`) and +1.4 ps of hold at the fast corner (`mgw_fbuf_lane_hard`) | `make pnr` (`make pnr-<block>`) |
+| Routed netlists | equal to their RTL | all 29 proved equivalent in the same run (commit ad435bb) | `make pnr` (`make equiv-routed-<block>`) |
+| Full-size synthesis at 533 MHz (1876 ps) | no failing endpoint | soft +33.7 ps netlist, +1.6 ps estimate; hard +83.0 ps, +11.8 ps (commit ad435bb) | `make synth` (`make synth-soft`, `make synth-hard`) |
 | Full-size synthesis at 95% of the period (1782 ps) | no failing endpoint | soft +29.0 ps netlist, +2.3 ps estimate; hard +72.6 ps, +1.8 ps (commit d23a794) | `make synth-soft SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
 | Full-size netlists in simulation, from x, smoke, six-iteration smoke and staircase smoke | control outputs known, latency 441, 649 and 348 | met in both builds (commit d23a794) | `make gate`, `make gate-hard` |
-| Whole demapper at 1876 ps | no failing endpoint | soft +89.3 ps, hard +61.9 ps (commit d23a794); netlists pass `make gate-demap` and `make gate-demap-hard` | `make synth` (`make synth-demap`, `make synth-demap-hard`) |
+| Whole demapper at 1876 ps | no failing endpoint | soft +89.3 ps, hard +61.9 ps (commit ad435bb); the netlists of d23a794 pass `make gate-demap` and `make gate-demap-hard` | `make synth` (`make synth-demap`, `make synth-demap-hard`) |
 | Tests and proofs | every run passes, every proof closes | 302 of 302 runs pass: 292 top-level runs (173 tests with their seeds) in `dv/tests/tests.txt`, 9 unit testbenches and the model cross-check; the proof jobs of `make formal` close (commit 913231c, `.ci/run`) | `make test`, `make formal` |
 | Line and branch coverage of `rtl/`, both builds merged | at least 90% each | 96.3% lines, 99.7% branches, 282 of 282 cover points, with the frame-store unit bench, whose coverage build is listed as a known failure because it can run out of memory (commit 3636233) | `make coverage` |
 | Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 215 rows: 205 killed, 114 of them by top-level tests alone, 8 proved equivalent, 2 waived, none survived (commit 3636233) | `make mutants` |
