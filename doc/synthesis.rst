@@ -173,8 +173,8 @@ appears in ``paths.txt``. The run times are those that the synthesis log
 gives. The runs at 1782 ps had two threads and the others six. Plain
 ``make synth`` was run again on a clean clone of commit ad435bb, whose RTL
 differs from that of d23a794 only in two comments, and gave the same cells,
-registers and slacks at 1876 ps in 64 s (soft) and 29 s (hard) on an idle
-machine. The runs at 1782 ps were not repeated.
+registers and slacks at 1876 ps in 64 s (soft) and 29 s (hard) with little
+else running. The runs at 1782 ps were not repeated.
 
 .. list-table::
    :header-rows: 1
