@@ -99,8 +99,9 @@ $(addprefix synth-,$(VARIANTS)): synth-%:
 
 # Synthesize and time the whole demapper: make synth-demap (soft) or make synth-demap-hard
 # The cells are grouped by instance, so the report gives the cells of each of the 96 symbol units
-# and of the slices. It fails on a unit over DEMAP_UNIT_CELLS or a negative netlist slack. The
-# worst paths from and to the table copies are in focus_from.txt and focus_to.txt.
+# and of the slices. It fails on a unit over DEMAP_UNIT_CELLS, a negative netlist slack or a
+# failing endpoint, or a slack report that is missing or unparsed. The worst paths from and to
+# the table copies are in focus_from.txt and focus_to.txt.
 DEMAP_TOP         := mgw_demap
 DEMAP_UNITS       := 96
 DEMAP_UNIT_CELLS  := 30000
@@ -118,6 +119,7 @@ $(addprefix synth-demap-,$(VARIANTS)): export SYNTH_FOCUS := $(DEMAP_TABLE_CELLS
 $(addprefix synth-demap-,$(VARIANTS)): synth-demap-%:
 	@test -d "$(PLATFORM_DIR)" || { echo "FAIL synth-demap-$* (no platform at PLATFORM_DIR)"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/synth-demap-$*
+	@rm -f $(BUILD_DIR)/synth-demap-$*/slack.txt $(BUILD_DIR)/synth-demap-$*/results.txt
 	@echo "synth demapper, $* build, at $(SYNTH_PERIOD) ps"
 	@$(call synth_cmd,$(or $(SYNTH_LIST),rtl/$*.f),$(DEMAP_TOP),$(PARAMS_$*),MGW_SYNTH_MACROS,$(BUILD_DIR)/synth-demap-$*)
 	@python3 scripts/synth_units.py $(BUILD_DIR)/synth-demap-$*/$(DEMAP_TOP).v \
@@ -125,7 +127,8 @@ $(addprefix synth-demap-,$(VARIANTS)): synth-demap-%:
 	  --units $(DEMAP_UNITS) --max-unit-cells $(DEMAP_UNIT_CELLS) > $(BUILD_DIR)/synth-demap-$*/units.txt; \
 	  status=$$?; cat $(BUILD_DIR)/synth-demap-$*/units.txt; \
 	  if [ $$status -ne 0 ]; then echo "FAIL synth-demap-$*"; exit 1; fi
-	@echo "PASS synth-demap-$*"
+	@python3 scripts/synth_slack.py $(BUILD_DIR)/synth-demap-$*/slack.txt --name synth-demap-$* \
+	  || { echo "FAIL synth-demap-$*"; exit 1; }
 
 # Gate-level runs of the synthesized netlists: make gate (soft) or make gate-hard
 # Each build leaves reset from x with known control outputs, then runs its smoke test in each of
