@@ -476,7 +476,8 @@ be counted, and builds each repeated module (the symbol unit and the slice)
 once for all its places. Their ports stay as borders in the netlist, a net
 that crosses one is left unbuffered, and the estimate does not know the slack
 of paths across them. The target fails when a symbol unit has more than
-30,000 cells or when any endpoint of the netlist has a negative slack.
+30,000 cells, when any endpoint of the netlist has a negative slack, or when
+its slack report is missing or cannot be read.
 
 The 96 symbol units sit in 24 slices of four, each slice with its own table
 copy. The table gives the runs at 1876 ps of ``make synth`` on the RTL of
