@@ -12,6 +12,8 @@ import subprocess
 import sys
 import threading
 import time
+
+import memory_room
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -47,6 +49,9 @@ BUILD_JOBS = 4
 # Give the frame-store bench the share of a large build, because it holds the whole frame store
 # of both builds and its C++ took 36 minutes to compile in one slot
 LARGE_UNITS = {"fbuf"}
+
+# Memory that the translation of a large bench reaches (about 18 GB for the frame-store bench)
+LARGE_KIB = 19 << 20
 BUILD_GUESS = {"lane": 60.0, "slice": 120.0, "top": 400.0, "dm": 150.0, "rx": 450.0,
                "unit": 120.0}
 RUN_GUESS = 60.0
@@ -82,11 +87,14 @@ def expand(path):
     return entries
 
 
-def run_logged(command, log, cwd=ROOT):
+def run_logged(command, log, cwd=ROOT, started=None):
     with open(log, "a") as handle:
         handle.write(" ".join(command) + "\n")
         handle.flush()
-        return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT).returncode
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT)
+        if started:
+            started(process.pid)
+        return process.wait()
 
 
 # Build a block as a library that its build's benches link, so that it is verilated and compiled
@@ -203,22 +211,6 @@ def build_unit(unit, out, build, log):
     return build_binary(arguments, f"tb_{unit}", folder, build, log, UNIT_OPTIMIZE)
 
 
-def memory_kib(field):
-    with open("/proc/meminfo") as meminfo:
-        for line in meminfo:
-            if line.startswith(field + ":"):
-                return int(line.split()[1])
-    raise RuntimeError(f"no {field} in /proc/meminfo")
-
-
-# Free memory that a slot needs, as the other steps' slot script asks for it
-SLOT_KIB = int(os.environ.get("JOB_SLOT_GB", "3")) << 20
-
-
-def memory_room(slots):
-    return memory_kib("MemAvailable") >= min(slots * SLOT_KIB, memory_kib("MemTotal") // 2)
-
-
 class Slots:
     """Job slots that the other steps of a run share (a folder named by JOB_SLOTS), if any."""
 
@@ -244,13 +236,14 @@ class Slots:
                 break
             time.sleep(poll)
 
-        # Give back the slots that free memory cannot feed, and wait for memory for the least
+        # Give back the slots that free memory cannot feed, then wait for memory for the least
         # A job started on a machine short of memory slows every other job by paging.
-        while handles and not memory_room(len(handles)):
-            if len(handles) > least:
-                handles.pop().close()
-            else:
-                time.sleep(poll)
+        shared = memory_room.folder()
+        while shared and len(handles) > least and \
+                not memory_room.has_room(shared, len(handles) * memory_room.SLOT_KIB):
+            handles.pop().close()
+        if handles:
+            memory_room.wait_for_room(len(handles) * memory_room.SLOT_KIB, "a coverage job", poll)
         return handles
 
 
@@ -398,16 +391,25 @@ def rank(tasks, times):
 class Build:
     """The job slots of one build: those it verilates in, and more for its compile."""
 
-    def __init__(self, slots, shared):
+    def __init__(self, slots, shared, large=False):
         self.slots = slots
         self.shared = shared
+        self.large = large
         self.handles = []
 
-    # Verilate in one slot, because no bench verilates in more than a gigabyte now that the
-    # lanes and demapper slices are libraries
+    # Verilate in one slot, because no other bench verilates in more than a gigabyte now that the
+    # lanes and demapper slices are libraries. A large bench reserves its memory first, so that
+    # no job starts in the room its translation will take.
     def verilate(self, command, log):
         self.handles += self.shared.take(1, 1, 0.2)
-        return run_logged(command, log)
+        if not self.large or not self.shared.files:
+            return run_logged(command, log)
+        reservation = memory_room.Reservation(LARGE_KIB)
+        try:
+            reservation.wait(f"the translation of {command[-1]}")
+            return run_logged(command, log, started=reservation.started)
+        finally:
+            reservation.close()
 
     # Take free slots up to the build's share without waiting, and compile with those held
     def jobs(self):
@@ -431,7 +433,7 @@ def in_slots(task, slots, shared):
         finally:
             for handle in handles:
                 handle.close()
-    build = Build(slots, shared)
+    build = Build(slots, shared, task.large)
     try:
         return task.action(build)
     finally:

@@ -12,6 +12,8 @@ import shutil
 import subprocess
 import sys
 
+import memory_room
+
 REPO = pathlib.Path(__file__).resolve().parents[1]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
 UNITS_FILE = REPO / "dv" / "mutants" / "units.txt"
@@ -295,9 +297,11 @@ def prepare(mutant_id, rel_path, number, old, new):
     return root
 
 
+# Wait for free memory before the limit starts, as the slot runs do
 def make(args, root, limit):
     command = ["make", "-s", "--no-print-directory", "-C", str(REPO),
                f"ROOT={root}", f"BUILD={root / 'out'}", f"TEST_TIMEOUT={limit}"] + args
+    memory_room.wait_for_room(memory_room.SLOT_KIB, f"planted-fault run {' '.join(args)}")
     try:
         return subprocess.run(command, capture_output=True, text=True, timeout=limit + 60)
     except subprocess.TimeoutExpired:

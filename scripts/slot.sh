@@ -33,12 +33,7 @@ while [ "$held" -lt "$count" ]; do
   [ "$held" -ge "$count" ] || sleep "${JOB_SLOTS_POLL:-1}"
 done
 
-# Wait for free memory too, JOB_SLOT_GB a slot
+# Wait for free memory too, less what large jobs have reserved
 # A job started on a machine short of memory slows every other job by paging, far past its limit.
-need=$((count * ${JOB_SLOT_GB:-3} * 1048576))
-total=$(awk '/^MemTotal:/ { print $2 }' /proc/meminfo)
-[ "$need" -le $((total / 2)) ] || need=$((total / 2))
-while [ "$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo)" -lt "$need" ]; do
-  sleep "${JOB_SLOTS_POLL:-1}"
-done
+python3 "$(dirname "$0")/memory_room.py" --slots "$count" || echo "slot: no memory check" >&2
 "$@"
