@@ -165,15 +165,8 @@ def build_binary(arguments, top, folder, build, log, optimize=OPTIMIZE):
                "--top-module", top, "--Mdir", str(folder)]
     if build.verilate(command, log) != 0:
         return False
-    jobs = build.jobs()
-    options = [f"-j{jobs}"]
-
-    # Let a large build's compile widen as the run's other jobs end, to one job a core by load,
-    # because it is the last job of the run and its share of slots was taken while others ran
-    if build.large:
-        cores = os.cpu_count() or 1
-        options = [f"-j{max(jobs, cores)}", f"-l{cores}"]
-    if run_logged(["make", "-C", str(folder), "-f", f"V{top}.mk", *options, *optimize], log) != 0:
+    if run_logged(["make", "-C", str(folder), "-f", f"V{top}.mk", f"-j{build.jobs()}", *optimize],
+                  log) != 0:
         return False
     return (folder / f"V{top}").exists()
 
