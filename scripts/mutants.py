@@ -23,6 +23,7 @@ SEED = 20261220
 PER_CLASS = 15
 BUILD_LIMIT = 300
 TEST_LIMIT = 900
+SIGNAL_END = re.compile(r"exit status (1[3-5][0-9])\b")
 WAIVERS_MAX = 2
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "test"]
 
@@ -680,6 +681,8 @@ def run_one(row):
         result = make(test.split(), root, TEST_LIMIT)
         if result.returncode == 124 or "timed out" in (result.stdout or ""):
             return "timed out", f"{test}: a wall-clock time-out is no kill"
+        if SIGNAL_END.search(result.stdout or ""):
+            return "stopped", f"{test}: a run ended by a signal (such as the kernel's for memory) is no kill"
         if result.returncode != 0:
             # A test that no longer compiles has not caught the fault
             if not builds(root, test):
@@ -705,7 +708,7 @@ def run(args):
     say(f"mutants: running {len(rows)} of the table's rows")
 
     counts = {"killed": 0, "equivalent": 0, "waived": 0, "survived": 0, "no build": 0,
-              "timed out": 0}
+              "timed out": 0, "stopped": 0}
     survivors = []
     killed_top = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -726,14 +729,16 @@ def run(args):
     say(f"mutants: {killed_top} of {len(rows)} rows killed by top-level tests alone")
     say(f"mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
         f"{counts['waived']} waived, {counts['survived']} survived, "
-        f"{counts['timed out']} timed out, {counts['no build']} did not build")
+        f"{counts['timed out']} timed out, {counts['stopped']} stopped by a signal, "
+        f"{counts['no build']} did not build")
 
     # Fail on more waivers in the whole table than the rules allow
     waived = [row["id"] for row in read_table() if row["test"].startswith("waived:")]
     if len(waived) > WAIVERS_MAX:
         say(f"FAIL mutants ({len(waived)} rows waived, at most {WAIVERS_MAX}: {', '.join(waived)})")
         return 1
-    return 1 if counts["survived"] or counts["timed out"] or counts["no build"] else 0
+    return 1 if counts["survived"] or counts["timed out"] or counts["stopped"] or counts["no build"] \
+        else 0
 
 
 def main():
