@@ -50,8 +50,9 @@ BUILD_JOBS = 4
 # of both builds and its C++ took 36 minutes to compile in one slot
 LARGE_UNITS = {"fbuf"}
 
-# Memory that the translation of a large bench reaches (about 18 GB for the frame-store bench)
-LARGE_KIB = 19 << 20
+# Memory that the frame-store bench reserves to translate (it reached about 18 GB) and to compile
+# (one of its largest files took about 11 GB)
+LARGE_MEMORY = {"translation": 19 << 20, "compile": 12 << 20}
 BUILD_GUESS = {"lane": 60.0, "slice": 120.0, "top": 400.0, "dm": 150.0, "rx": 450.0,
                "unit": 120.0}
 RUN_GUESS = 60.0
@@ -160,13 +161,15 @@ def build_slice(variant, out, build, log):
 # Verilate a testbench into a binary, then compile it in a second step
 # Verilator's own build keeps its process, up to a gigabyte, for the whole compile, so the
 # compile runs after it has ended.
-def build_binary(arguments, top, folder, build, log, optimize=OPTIMIZE):
+def build_binary(arguments, top, folder, build, log, optimize=OPTIMIZE, memory=None):
+    memory = memory or {}
     command = ["verilator", "--cc", "--exe", "--main", "--timing", *COMMON_FLAGS, *arguments,
                "--top-module", top, "--Mdir", str(folder)]
-    if build.verilate(command, log) != 0:
+    if build.verilate(command, log, memory.get("translation")) != 0:
         return False
-    if run_logged(["make", "-C", str(folder), "-f", f"V{top}.mk", f"-j{build.jobs()}", *optimize],
-                  log) != 0:
+    compile_command = ["make", "-C", str(folder), "-f", f"V{top}.mk", f"-j{build.jobs()}",
+                       *optimize]
+    if build.run(compile_command, log, memory.get("compile"), f"compile of {top}") != 0:
         return False
     return (folder / f"V{top}").exists()
 
@@ -208,7 +211,8 @@ def build_unit(unit, out, build, log):
                       for entry in expand(f"dv/unit/{unit}/tb.f") if entry.endswith(".sv"))
     model = model_sources() if calls_model else []
     arguments = ["-f", f"dv/unit/{unit}/tb.f", COVER_FILE, *model]
-    return build_binary(arguments, f"tb_{unit}", folder, build, log, UNIT_OPTIMIZE)
+    memory = LARGE_MEMORY if unit in LARGE_UNITS else None
+    return build_binary(arguments, f"tb_{unit}", folder, build, log, UNIT_OPTIMIZE, memory)
 
 
 class Slots:
@@ -391,22 +395,25 @@ def rank(tasks, times):
 class Build:
     """The job slots of one build: those it verilates in, and more for its compile."""
 
-    def __init__(self, slots, shared, large=False):
+    def __init__(self, slots, shared):
         self.slots = slots
         self.shared = shared
-        self.large = large
         self.handles = []
 
-    # Verilate in one slot, because no other bench verilates in more than a gigabyte now that the
-    # lanes and demapper slices are libraries. A large bench reserves its memory first, so that
-    # no job starts in the room its translation will take.
-    def verilate(self, command, log):
+    # Verilate in one slot, because no bench but the frame store's verilates in more than a
+    # gigabyte now that the lanes and demapper slices are libraries
+    def verilate(self, command, log, memory=None):
         self.handles += self.shared.take(1, 1, 0.2)
-        if not self.large or not self.shared.files:
+        return self.run(command, log, memory, f"translation of {command[-1]}")
+
+    # Run one step, first reserving the memory it will take where it is given, so that no
+    # other job of the run starts in that room
+    def run(self, command, log, memory, what):
+        if not memory or not self.shared.files:
             return run_logged(command, log)
-        reservation = memory_room.Reservation(LARGE_KIB)
+        reservation = memory_room.Reservation(memory)
         try:
-            reservation.wait(f"the translation of {command[-1]}")
+            reservation.wait(f"the {what}")
             return run_logged(command, log, started=reservation.started)
         finally:
             reservation.close()
@@ -433,7 +440,7 @@ def in_slots(task, slots, shared):
         finally:
             for handle in handles:
                 handle.close()
-    build = Build(slots, shared, task.large)
+    build = Build(slots, shared)
     try:
         return task.action(build)
     finally:

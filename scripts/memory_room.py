@@ -7,17 +7,25 @@ import sys
 import time
 from pathlib import Path
 
+
+def setting(name, default):
+    try:
+        return max(0.0, float(os.environ.get(name, default)))
+    except ValueError:
+        return float(default)
+
+
 # Memory a job slot needs before its job starts
-SLOT_KIB = int(float(os.environ.get("JOB_SLOT_GB", "3")) * (1 << 20))
+SLOT_KIB = int(setting("JOB_SLOT_GB", "3") * (1 << 20))
 
 # Longest wait for memory; a job then starts anyway, so that a wrong reservation cannot stop a run
-WAIT_LIMIT = float(os.environ.get("JOB_MEMORY_WAIT", "1800"))
+WAIT_LIMIT = setting("JOB_MEMORY_WAIT", "1800")
 
 
 def folder():
     """The run's shared folder of slots and reservations, if any."""
     name = os.environ.get("JOB_MEMORY") or os.environ.get("JOB_SLOTS") or ""
-    return Path(name) if name else None
+    return Path(name) if name and Path(name).is_dir() else None
 
 
 def meminfo(field):
@@ -88,9 +96,14 @@ def reserved_kib(shared, own=None):
     return total
 
 
+# Take a machine without the figures as one with room, so that the check never stops a run
 def has_room(shared, kib, own=None):
-    need = min(kib, meminfo("MemTotal") - 2 * SLOT_KIB)
-    return meminfo("MemAvailable") - reserved_kib(shared, own) >= need
+    try:
+        total = meminfo("MemTotal")
+        need = min(kib, max(total // 2, total - 2 * SLOT_KIB))
+        return meminfo("MemAvailable") - reserved_kib(shared, own) >= need
+    except (OSError, RuntimeError, ValueError):
+        return True
 
 
 def wait_for_room(kib, what, poll=1.0, own=None):
@@ -121,8 +134,15 @@ class Reservation:
         Reservation.count += 1
         self.kib = kib
         self.path = shared / f"reserve.{os.getpid()}.{Reservation.count}" if shared else None
-        if self.path:
-            self.path.write_text(f"{kib} -\n")
+        self.write("-")
+
+    # Replace the file whole, so that no reader sees it half written
+    def write(self, pid):
+        if not self.path:
+            return
+        draft = self.path.with_name("." + self.path.name)
+        draft.write_text(f"{self.kib} {pid}\n")
+        os.replace(draft, self.path)
 
     # Wait for the room this reservation needs, not counting itself
     def wait(self, what):
@@ -130,8 +150,7 @@ class Reservation:
             wait_for_room(self.kib, what, own=self.path.name)
 
     def started(self, pid):
-        if self.path:
-            self.path.write_text(f"{self.kib} {pid}\n")
+        self.write(pid)
 
     def close(self):
         if self.path:
