@@ -1587,8 +1587,11 @@ original module. A row can also name a line of the testbench, to show that a
 figure of a checker is pinned (row m392 pins the system checker's slot phase).
 You run them with ``make mutants``, which plants each fault in a copy under
 the build folder, builds it, and runs the row's tests in turn until one fails.
-A row is killed when a test fails while its testbench still compiles. The
-target fails on any survivor, time-out or row that does not build. Only rows
+A row is killed when a test fails while its testbench still compiles. A
+test that reaches its wall-clock limit, or whose simulator is ended by a
+signal (such as the kernel's when memory runs out), kills no row. The target
+fails on any survivor, time-out, run ended by a signal or row that does not
+build. Only rows
 of units listed in ``dv/mutants/units.txt`` run, and
 ``MUTANTS_ARGS="--ids m40,m41"`` runs a few rows.
 
