@@ -1148,7 +1148,9 @@ seed 1, each as soon as its build has passed, several at a time
 (``COVERAGE_JOBS``, by default ``JOBS``). The builds come first, then the runs
 that took longest in the last run in the same folder (``times.txt``). A build
 verilates in one job slot and takes its compile slots only once verilation
-has finished. The target merges the coverage data of all runs, keeps the points
+has finished. When the run shares job slots with other steps, every job also
+waits for free memory, and the frame-store bench reserves 19 GB for its
+translation and 12 GB for its compile before they start. The target merges the coverage data of all runs, keeps the points
 of ``rtl/`` and prints the line and branch figures, then every cover point by
 name with its count. A source point counts as covered when any instance in
 either build reached it.
@@ -1217,7 +1219,7 @@ process, up to 4 GB, for the whole compile. The C++ is compiled with ``-O1``,
 except that of the unit testbenches, which is compiled with ``-O0`` because
 each of them runs for about a second.
 
-The last full run (``.ci/run`` at commit 3636233) gave the following, with
+The last full run (``.ci/run`` at commit e5eec21) gave the following, with
 the frame-store unit bench (see Known issues).
 
 .. list-table::
@@ -1612,9 +1614,9 @@ proof, which steps once from a free register state, cannot show that, and a
 comparison of the two gearboxes at the size of the gearbox proof, run outside
 the flow, found them equal.
 
-The last full run (``.ci/run`` at commit 3636233) ran all 215 rows: 205 were
+The last full run (``.ci/run`` at commit e5eec21) ran all 215 rows: 205 were
 killed (114 by top-level tests alone), 8 are proved equivalent and 2 are
-waived. None survived, timed out or failed to build.
+waived. None survived, timed out, was stopped by a signal or failed to build.
 
 Rows are only ever added, and a row leaves the table only when it no longer
 builds or its line is gone. After an RTL edit, ``make mutants-reline`` points
@@ -1907,8 +1909,8 @@ Testbench and checkers
   (``build-unit-fbuf``) on a machine of 24 GB. Verilator's translation of the
   bench, which holds the whole frame store of both builds and its staircase
   parts, grows past 18 GB, and it was killed in two earlier full runs while
-  other builds ran beside it. In the run at commit 3636233 it built in 3,894 s
-  and ``unit-fbuf`` passed. Both runs stay listed in
+  other builds ran beside it. In the runs at commits 3636233 and e5eec21 it
+  built in 3,894 s and 3,080 s and ``unit-fbuf`` passed. Both runs stay listed in
   ``dv/tests/known_failures.txt``. The bench itself passes in ``make test``,
   and the line and branch figures of ``rtl/`` were 96.3% and 99.7% both with
   it (3636233) and without it (6ef6702).
@@ -1916,13 +1918,27 @@ Testbench and checkers
 Design and flow
 ~~~~~~~~~~~~~~~
 
-* ``.ci/run`` took 154 minutes (9,213 s) on a clean clone with eight cores at
-  commit 913231c, 309 passed and 0 failed, over the limit of 120 minutes and
-  against the aim of about 30. The coverage step set that time, and the test
-  suite took 4,688 s. The run before it, at commit 3636233, took 83 minutes
-  (5,006 s) with 307 passed and 0 failed, its coverage step set by the
-  frame-store unit bench's build (3,894 s). Why the coverage step took longer
-  in the last run was not found, and no step was split to shorten the run.
+* ``.ci/run`` took 67 minutes (4,040 s) on a clean clone with eight cores
+  at commit e5eec21, 309 passed and 0 failed, against the aim of about 30.
+  The coverage step sets that time, because the frame-store bench's build
+  (``build-unit-fbuf``) translates for about 10 minutes and then compiles its
+  C++ with the one or two jobs that free memory allows, for 24 to 45
+  minutes (one job in that run). At commit f600c68, with the wait for free
+  memory but without the bench's reservation, the run took 51 minutes
+  (3,085 s, 309 passed). An earlier run at commit 913231c took 154 minutes,
+  for reasons that were not found.
+* One earlier CI run failed because ``rx_mode6_rate`` (seed 985, soft
+  build) reached its wall-clock limit of 900 s with nothing wrong in its
+  log. The run takes about 20 s alone and gave the same log in 28 runs here,
+  eight at a time and at 1, 2, 3 and 8 simulator threads, so the cause was
+  not proved. In the run at commit f600c68 the free memory fell to 168 MB
+  while the frame-store bench translated in 17.9 GB beside the simulations,
+  which slows every job by paging. Every job of a run now waits for free
+  memory, and that bench reserves 19 GB for its translation and 12 GB for
+  its compile. In the run at commit e5eec21 the free memory stayed above
+  1.2 GB. The check does not count jobs that started in the last poll and
+  have not grown yet, so several jobs can still start into the same room,
+  and the planted faults' equivalence proofs do not wait.
 * The sequential proof of row m451 depends on how the staircase
   sequencer's record index is written. With the next record held in a
   counter of its own, which gives the same index, the prover did not decide
