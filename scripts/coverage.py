@@ -12,9 +12,9 @@ import subprocess
 import sys
 import threading
 import time
+from pathlib import Path
 
 import memory_room
-from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 LIMIT = 90.0

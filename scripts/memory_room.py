@@ -161,7 +161,8 @@ def main():
     parser = argparse.ArgumentParser(description="Wait for free memory for a job's slots")
     parser.add_argument("--slots", type=int, default=1)
     args = parser.parse_args()
-    wait_for_room(args.slots * SLOT_KIB, f"a job of {args.slots} slot" + ("s" if args.slots != 1 else ""))
+    plural = "s" if args.slots != 1 else ""
+    wait_for_room(args.slots * SLOT_KIB, f"a job of {args.slots} slot{plural}")
 
 
 if __name__ == "__main__":
