@@ -682,7 +682,7 @@ def run_one(row):
         if result.returncode == 124 or "timed out" in (result.stdout or ""):
             return "timed out", f"{test}: a wall-clock time-out is no kill"
         if SIGNAL_END.search(result.stdout or ""):
-            return "stopped", f"{test}: a run ended by a signal (such as the kernel's for memory) is no kill"
+            return "stopped", f"{test}: a run ended by a signal is no kill"
         if result.returncode != 0:
             # A test that no longer compiles has not caught the fault
             if not builds(root, test):
@@ -737,8 +737,8 @@ def run(args):
     if len(waived) > WAIVERS_MAX:
         say(f"FAIL mutants ({len(waived)} rows waived, at most {WAIVERS_MAX}: {', '.join(waived)})")
         return 1
-    return 1 if counts["survived"] or counts["timed out"] or counts["stopped"] or counts["no build"] \
-        else 0
+    failing = ("survived", "timed out", "stopped", "no build")
+    return 1 if any(counts[outcome] for outcome in failing) else 0
 
 
 def main():
