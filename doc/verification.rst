@@ -1219,7 +1219,7 @@ process, up to 4 GB, for the whole compile. The C++ is compiled with ``-O1``,
 except that of the unit testbenches, which is compiled with ``-O0`` because
 each of them runs for about a second.
 
-The last full run (``.ci/run`` at commit e5eec21) gave the following, with
+The last full run (``.ci/run`` at commit 37d95d3) gave the following, with
 the frame-store unit bench (see Known issues).
 
 .. list-table::
@@ -1614,7 +1614,7 @@ proof, which steps once from a free register state, cannot show that, and a
 comparison of the two gearboxes at the size of the gearbox proof, run outside
 the flow, found them equal.
 
-The last full run (``.ci/run`` at commit e5eec21) ran all 215 rows: 205 were
+The last full run (``.ci/run`` at commit 37d95d3) ran all 215 rows: 205 were
 killed (114 by top-level tests alone), 8 are proved equivalent and 2 are
 waived. None survived, timed out, was stopped by a signal or failed to build.
 
@@ -1909,17 +1909,17 @@ Testbench and checkers
   (``build-unit-fbuf``) on a machine of 24 GB. Verilator's translation of the
   bench, which holds the whole frame store of both builds and its staircase
   parts, grows past 18 GB, and it was killed in two earlier full runs while
-  other builds ran beside it. In the runs at commits 3636233 and e5eec21 it
-  built in 3,894 s and 3,080 s and ``unit-fbuf`` passed. Both runs stay listed in
-  ``dv/tests/known_failures.txt``. The bench itself passes in ``make test``,
+  other builds ran beside it. In the runs at commits 3636233, e5eec21 and
+  37d95d3 it built in 3,894 s, 3,080 s and 3,121 s, and ``unit-fbuf``
+  passed. Both runs stay listed in ``dv/tests/known_failures.txt``. The bench itself passes in ``make test``,
   and the line and branch figures of ``rtl/`` were 96.3% and 99.7% both with
   it (3636233) and without it (6ef6702).
 
 Design and flow
 ~~~~~~~~~~~~~~~
 
-* ``.ci/run`` took 67 minutes (4,040 s) on a clean clone with eight cores
-  at commit e5eec21, 309 passed and 0 failed, against the aim of about 30.
+* ``.ci/run`` took 68 minutes (4,068 s) on a clean clone with eight cores
+  at commit 37d95d3, 309 passed and 0 failed, against the aim of about 30.
   The coverage step sets that time, because the frame-store bench's build
   (``build-unit-fbuf``) translates for about 10 minutes and then compiles its
   C++ with the one or two jobs that free memory allows, for 24 to 45
@@ -1935,8 +1935,8 @@ Design and flow
   while the frame-store bench translated in 17.9 GB beside the simulations,
   which slows every job by paging. Every job of a run now waits for free
   memory, and that bench reserves 19 GB for its translation and 12 GB for
-  its compile. In the run at commit e5eec21 the free memory stayed above
-  1.2 GB. The check does not count jobs that started in the last poll and
+  its compile. In the runs at commits e5eec21 and 37d95d3 the free memory stayed
+  above 1.2 GB and 2.5 GB. The check does not count jobs that started in the last poll and
   have not grown yet, so several jobs can still start into the same room,
   and the planted faults' equivalence proofs do not wait.
 * The sequential proof of row m451 depends on how the staircase

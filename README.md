@@ -169,8 +169,8 @@ memory for each slot it takes (`JOB_SLOT_GB`), less the memory that the
 frame-store bench's coverage build has reserved for its translation and its
 compile, because a job started short of memory slows every other job by
 paging (`scripts/memory_room.py`). Each step leaves its log in `build/ci/`.
-On a clean clone with eight cores, `.ci/run` took 67 minutes at commit
-e5eec21 (309 passed, 0 failed), against the aim of 30, and the coverage
+On a clean clone with eight cores, `.ci/run` took 68 minutes at commit
+37d95d3 (309 passed, 0 failed), against the aim of 30, and the coverage
 step set that time. The frame-store bench's coverage build, listed as a
 known failure, passed in that run. `make test` runs
 every unit test and every top-level test in `dv/tests/tests.txt` side by side
@@ -214,9 +214,9 @@ run the synthesized netlists. The tools behind each step are listed in
 | Full-size synthesis at 95% of the period (1782 ps) | no failing endpoint | soft +29.0 ps netlist, +2.3 ps estimate; hard +72.6 ps, +1.8 ps (commit d23a794) | `make synth-soft SYNTH_PERIOD=1782`, `make synth-hard SYNTH_PERIOD=1782` |
 | Full-size netlists in simulation, from x, smoke, six-iteration smoke and staircase smoke | control outputs known, latency 441, 649 and 348 | met in both builds (commit d23a794) | `make gate`, `make gate-hard` |
 | Whole demapper at 1876 ps | no failing endpoint | soft +89.3 ps, hard +61.9 ps (commit ad435bb); the netlists of d23a794 pass `make gate-demap` and `make gate-demap-hard` | `make synth` (`make synth-demap`, `make synth-demap-hard`) |
-| Tests and proofs | every run passes, every proof closes | 302 of 302 runs pass: 292 top-level runs (173 tests with their seeds) in `dv/tests/tests.txt`, 9 unit testbenches and the model cross-check; the proof jobs of `make formal` close (commit e5eec21, `.ci/run`) | `make test`, `make formal` |
-| Line and branch coverage of `rtl/`, both builds merged | at least 90% each | 96.3% lines, 99.7% branches, 282 of 282 cover points, with the frame-store unit bench, whose coverage build is listed as a known failure because it can run out of memory (commit e5eec21) | `make coverage` |
-| Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 215 rows: 205 killed, 114 of them by top-level tests alone, 8 proved equivalent, 2 waived, none survived (commit e5eec21) | `make mutants` |
+| Tests and proofs | every run passes, every proof closes | 302 of 302 runs pass: 292 top-level runs (173 tests with their seeds) in `dv/tests/tests.txt`, 9 unit testbenches and the model cross-check; the proof jobs of `make formal` close (commit 37d95d3, `.ci/run`) | `make test`, `make formal` |
+| Line and branch coverage of `rtl/`, both builds merged | at least 90% each | 96.3% lines, 99.7% branches, 282 of 282 cover points, with the frame-store unit bench, whose coverage build is listed as a known failure because it can run out of memory (commit 37d95d3) | `make coverage` |
+| Planted faults (deliberate test bugs) | every row killed or proved equivalent, at most two waived | 215 rows: 205 killed, 114 of them by top-level tests alone, 8 proved equivalent, 2 waived, none survived (commit 37d95d3) | `make mutants` |
 | Demapper frame latency, from the input beat that completes a frame's first LLR beat | constant per frame position, at most 16 cycles | 15 cycles soft, 13 hard, with `s_axis_sym_tready` never low (commit 2f2659e) | `make top TEST=dm_line_rate SEED=937` (`SEED=938 VARIANT=hard`) |
 | Loss of the bit-exact demapper and decoder against floating-point max-log and SABM-SR at post-FEC BER 1e-4, 4D AWGN, 500 frames a point | at most 0.2 dB | 0.093 dB PM-8QAM, 0.074 dB ring-switched format, with the specified cut of products and energies | `make ber-dm` |
 | Cells of one demapper symbol unit | at most 30,000 | 27,018 soft, 23,463 hard at most (commit d23a794) | `make synth-demap`, `make synth-demap-hard` |
